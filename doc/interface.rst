@@ -1,0 +1,1218 @@
+Kaltern-DBA interface specification
+===================================
+
+Kaltern-DBA computes upstream grants for one 10G-EPON port. It takes REPORT
+records from the MAC's MPCP parser, decides each link's grant, places the
+grant on the receive timeline with round-trip compensation and sends a GATE
+record to the MAC's framer. Software programs it through AXI4-Lite. This
+document states what is seen at the ports and registers, exactly enough to
+build a reference model and tests from it. Where the RTL and this document
+disagree, the RTL is fixed.
+
+The grant timeline and the limited service scheme follow the reference paper
+"Dynamic Bandwidth Allocation Schemes to Improve Utilization under
+Non-Uniform Traffic in Ethernet Passive Optical Networks" (section II,
+Table I, and section III). The weighted max-min mode generalizes its scheme P2
+(section III-B) to per-link weights.
+
+All macro names below (``KD_...``) are defined in ``rtl/kd_defs.vh`` and
+``sw/kd_regs.h``.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk`` (333 MHz), and one synchronous active-low
+reset, ``rst_n``. There is no other clock domain.
+
+While ``rst_n`` is low, and in the first clock after it rises, no port
+accepts a transfer: ``s_rpt_tready``, ``s_burst_tready``,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and
+``m_gate_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
+From the second clock after reset every port works.
+
+After reset:
+
+* every register holds its reset value, ``CTRL.ENABLE`` is 0 and the epoch is 0,
+* the local time ``now`` is 0,
+* every link is FREE with no token, no pending re-poll and serial 0,
+* no ONU is blocked, every counter is 0, both FIFOs are empty,
+* the polling cycle number is 0 and no link is marked served.
+
+RAM contents are never assumed. Software must write a link's configuration
+and its ONU's parameters before it enables the link, and the hardware writes
+every dynamic RAM word before it reads it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``mpcp_tick``
+     - in
+     - 1
+     - advances ``now`` by one time quantum in the clock it is high
+   * - ``mpcp_load``
+     - in
+     - 1
+     - loads ``now`` from ``mpcp_load_time`` (takes precedence over the tick)
+   * - ``mpcp_load_time``
+     - in
+     - 32
+     - new local time
+   * - ``s_axil_*``
+     - in/out
+     - 32-bit data, 12-bit address
+     - AXI4-Lite slave, ``awprot`` and ``arprot`` ignored
+   * - ``s_rpt_tvalid``, ``s_rpt_tready``, ``s_rpt_tdata``
+     - in, out, in
+     - 1, 1, 128
+     - REPORT, REGISTER_REQ and REGISTER_ACK records
+   * - ``s_burst_tvalid``, ``s_burst_tready``, ``s_burst_tdata``
+     - in, out, in
+     - 1, 1, 128
+     - burst events, one per received link segment
+   * - ``m_gate_tvalid``, ``m_gate_tready``, ``m_gate_tdata``
+     - out, in, out
+     - 1, 1, 128
+     - GATE, discovery GATE, ranging GATE, REGISTER and DEREGISTER records
+       (polling build)
+   * - ``m_map_tvalid``, ``m_map_tready``, ``m_map_tdata``, ``m_map_tlast``
+     - out, in, out, out
+     - 1, 1, 128, 1
+     - per-frame bandwidth map (framed build)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+
+The streams follow AXI4-Stream. A record whose ``tvalid`` is high keeps its
+data until ``tready`` is seen high, and ``tvalid`` never falls without a
+transfer.
+
+The MAC may hold ``m_gate_tready`` low for at most ``KD_GATE_STALL_MAX``
+(128) clocks in a row. The register ``MAC_MARGIN`` must cover that time plus
+the MAC's own framing delay, because a GATE record that is already presented
+is never withdrawn, even when its transmit deadline passes.
+
+Records
+-------
+
+Every record is 128 bits. Bits not listed are zero when sent and ignored when
+received. Times are 32-bit local times in time quanta (TQ, 16 ns).
+
+s_rpt records
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - REPORT (type 1)
+     - REGISTER_REQ (type 2)
+     - REGISTER_ACK (type 3)
+   * - 127:124
+     - type
+     - type
+     - type
+   * - 120
+     -
+     -
+     - NACK, the ONU refuses the registration
+   * - 119:112
+     - link index
+     -
+     - link index
+   * - 110:96
+     - LLID
+     -
+     - LLID
+   * - 111:64
+     -
+     - ONU MAC address
+     -
+   * - 95:64
+     - queue length in bytes
+     -
+     -
+   * - 63:32
+     - ONU timestamp
+     - ONU timestamp
+     - ONU timestamp
+   * - 31:0
+     - receive time at the OLT
+     - receive time
+     - receive time
+
+The link index is the MAC's decode of the LLID. The receive time is the local
+time at which the MPCPDU arrived, so the measured round-trip time is
+``receive time - timestamp``.
+
+s_burst records
+~~~~~~~~~~~~~~~
+
+One record per received link segment, in receive order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 127:124
+     - type, 1 (BURST)
+   * - 123
+     - continuation: the segment follows a segment of the same ONU without a
+       laser-off
+   * - 122
+     - unknown: the source could not be decoded, the link field is invalid
+   * - 121:120
+     - status: 0 good, 1 collision, 2 errored
+   * - 119:112
+     - link index
+   * - 87:64
+     - data quanta received in the segment
+   * - 63:32
+     - start time at the OLT
+   * - 31:0
+     - end time at the OLT
+
+m_gate records
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 127:124
+     - type: 1 GATE, 2 discovery GATE, 3 ranging GATE, 4 REGISTER,
+       5 DEREGISTER
+   * - 123
+     - bundle follower (GATE only): the window starts where the same ONU's
+       previous window ends
+   * - 119:112
+     - link index (0 for a discovery GATE)
+   * - 110:96
+     - LLID (``KD_LLID_BCAST`` for a discovery GATE, the assigned LLID for
+       REGISTER)
+   * - 94:88
+     - ONU index
+   * - 87:80
+     - window serial
+   * - 63:32
+     - transmit start in ONU time, ``S - RTT`` (0 for REGISTER and
+       DEREGISTER)
+   * - 31:0
+     - length ``E - S`` in TQ (0 for REGISTER and DEREGISTER)
+
+The ONU turns its laser on at the transmit start, sends its data and ends the
+window with a REPORT. The whole window, overheads included, is the length.
+
+m_map records (framed build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A map is one header record followed by one entry per window of the frame, in
+start order, with ``m_map_tlast`` on the last record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - header (type 1)
+     - entry (type 2)
+   * - 127:124
+     - type
+     - type
+   * - 119:112
+     -
+     - link index
+   * - 111:96
+     - number of entries
+     - LLID in 110:96
+   * - 95:64
+     - frame number
+     -
+   * - 63:32
+     - frame start time
+     - window start at the OLT
+   * - 31:0
+     -
+     - window stop at the OLT
+
+Time
+----
+
+``now`` is a 32-bit counter of TQ. It increments in every clock in which
+``mpcp_tick`` is high and is loaded in a clock in which ``mpcp_load`` is high.
+Every comparison of two times is made on their difference as a signed 32-bit
+number (``a`` is later than ``b`` when ``a - b`` is positive), which is correct
+while the two are less than 2^31 TQ apart. Every stored time is kept within
+that distance of ``now``.
+
+Link states
+-----------
+
+Each link is in one of five states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - code
+     - meaning
+   * - FREE
+     - 0
+     - no context in use
+   * - RANGING
+     - 1
+     - added, registration and ranging in progress
+   * - ACTIVE
+     - 2
+     - polled every cycle
+   * - DRAINING
+     - 3
+     - removed, waiting for its outstanding window to close
+   * - QUARANTINED
+     - 4
+     - taken out of polling after a timestamp drift or too many misses
+
+An ONU can be BLOCKED after a rogue alarm. A link is *active* when it is
+ACTIVE and its ONU is not blocked. Only active links are granted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cause
+   * - FREE
+     - RANGING
+     - a commit lands while the link is enabled in the new configuration
+   * - any but FREE
+     - DRAINING
+     - a commit lands while the link is disabled in the new configuration
+   * - RANGING
+     - ACTIVE
+     - a valid REGISTER_ACK completes ranging
+   * - RANGING
+     - FREE
+     - ranging failed after ``RANGE_RETRIES`` retries
+   * - ACTIVE
+     - QUARANTINED
+     - a REPORT's timestamp drift exceeds ``DRIFT_LIMIT``, or the miss count
+       exceeds ``MISS_LIMIT``
+   * - QUARANTINED
+     - RANGING
+     - reranging starts
+   * - DRAINING
+     - FREE
+     - the link holds no token, no request and no pending re-poll
+
+The commit transitions are applied to every link in the clock of the commit.
+When two units change one link's state in one clock, the commit wins, then
+the intake, then ranging, then the drain check. Every other state change
+names the state it expects and is ignored if the link is no longer in it.
+
+Grant token
+-----------
+
+Every active link holds exactly one grant token. The token is one of two
+things:
+
+* *busy*: a request for the link has been accepted at the intake and its
+  window has not been placed yet,
+* *awaiting*: the window ``[S, E)`` with serial ``n`` has been placed and its
+  REPORT has not been accepted.
+
+Each link has an 8-bit window serial. Placing a window gives it the serial
+carried by its request, which is the link's current serial plus one, and the
+link's serial becomes that value.
+
+The token closes when the intake accepts the REPORT that ends the window, or
+when it accepts a re-poll for the window (retirement or cancellation), and in
+no other way except a time load. A request that would need a token the link
+does not have is dropped. This rule makes grants neither lost nor duplicated.
+
+Re-polls
+--------
+
+Internal requests reach the intake through a per-link pending re-poll entry
+(reason and serial), never through a queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - set by
+     - accepted when
+     - demand used
+   * - RETIRE
+     - burst monitor, window retired without a REPORT
+     - link awaiting with the same serial
+     - zero
+   * - CANCEL
+     - GATE queue, grant cancelled
+     - link awaiting with the same serial
+     - the link's last reported demand
+   * - START
+     - ranging done, ONU unblocked, time load, ``CTRL.ENABLE`` set
+     - link active, neither busy nor awaiting
+     - zero
+
+A new re-poll for a link replaces the link's pending entry. ONU unblock, time
+load and setting ``CTRL.ENABLE`` set a START entry for every link at once, and
+the acceptance rule drops those that do not apply.
+
+Intake
+------
+
+The intake takes one request at a time, alternating between ``s_rpt`` and
+the pending re-polls whenever both have one. Among pending re-polls it serves
+links round-robin.
+
+Records on ``s_rpt`` are handled by type. A REGISTER_REQ or REGISTER_ACK goes
+to discovery and ranging. A record of any other type, or a REPORT whose link
+index is not below the number of links, is dropped as malformed. While
+``CTRL.ENABLE`` is 0, every REPORT is dropped (counted as disabled) and
+pending re-polls wait.
+
+A REPORT is checked in this order, and the first failing check drops it and
+increments the named counter:
+
+#. The link is ACTIVE with an unblocked ONU, or DRAINING. Otherwise
+   ``DROP_STATE``.
+#. The LLID equals the link's configured LLID. Otherwise ``DROP_LLID``.
+#. The link is awaiting. Otherwise ``DROP_TOKEN``.
+#. The receive time lies in ``[S - RX_TOLERANCE, E + RX_TOLERANCE]`` of the
+   outstanding window. Otherwise ``DROP_WINDOW``.
+#. If the link is DRAINING, the token closes, no grant follows, and the
+   REPORT counts as accepted.
+#. The measured round-trip time ``m = receive time - timestamp`` differs from
+   the stored RTT by more than ``DRIFT_LIMIT``. Then the link becomes
+   QUARANTINED, its token closes, a QUARANTINE event is queued (info: the low
+   16 bits of ``m``) and ``DROP_DRIFT`` increments.
+#. Otherwise the REPORT is accepted. The stored RTT becomes ``m`` (saturated
+   to 16 bits), the demand becomes the converted queue length, the link
+   becomes busy, and a request goes to allocation.
+
+A re-poll is checked the same way with the table of the previous section. A
+RETIRE or CANCEL for a link that is not ACTIVE or DRAINING, and a START for a
+link that is not active, is dropped as ``DROP_STATE``. A re-poll whose token
+rule fails is dropped as ``DROP_STALE``. A RETIRE or CANCEL for a DRAINING
+link closes its token without a grant.
+
+The queue length in bytes converts to quanta as
+``R = ceil(bytes * QUANTA_SCALE / 2^16)``. A result above ``2^24 - 1`` is
+saturated and counted as ``QUEUE_SAT``.
+
+A second request for a link stalls at the intake until the request ahead of
+it has updated the link's token, and is then checked against the new token.
+
+Polling cycle
+~~~~~~~~~~~~~
+
+The intake keeps a served bit per link and a 16-bit cycle number. A request
+that is accepted and goes to allocation opens a new cycle if its link's
+served bit is set: the cycle number increments, every served bit clears and
+the link's bit is set. Otherwise it sets its link's served bit. Each request
+carries its cycle number, whether it opened the cycle, the epoch current when
+it was accepted, and the number of active links other than its own whose
+served bit is clear after its own update.
+
+Allocation
+----------
+
+All demands, grants and budgets are unsigned 24-bit TQ. ``R_i`` is link i's
+demand from its request. ``B`` is ``CYCLE_BUDGET``.
+
+Base amount. Every active link j has a base ``base_j = max(F_j + a_j,
+MIN_GRANT)`` with ``a_j = min(max(R_j - F_j, 0), A_j)``. Outside tiered mode
+``F`` and ``A`` count as zero, so the base is ``MIN_GRANT``. For a link other
+than the one being granted, ``R_j`` is its last accepted demand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - code
+     - grant before the ledger
+   * - limited
+     - 0
+     - ``max(min(R_i, GMAX), MIN_GRANT)``
+   * - weighted max-min
+     - 1
+     - ``base_i + share_i``
+   * - tiered SLA
+     - 2
+     - ``base_i + share_i``
+
+Weighted and tiered modes split the excess budget ``X = B - sum_j base_j``
+(over active links, at least zero) over the excess demands
+``D_j = max(min(R_j, P_j) - base_j, 0)``, where a peak ``P_j`` of zero means
+no cap and outside tiered mode ``P`` counts as zero. The water level ``L`` is
+an unsigned fixed-point number with 16 fraction bits, and it is the largest
+such number for which ``sum_j min(D_j, w_j * L) <= X``, with the products
+taken exactly. If every excess demand fits, ``L`` is unbounded and each share
+equals its demand. Link i keeps a carry ``c_i`` of 16 fraction bits, zero after
+reset and at link add. Its share is
+``share_i = min(D_i, floor(w_i * L + c_i))``, and its new carry is the
+fraction of ``w_i * L + c_i`` when the share is below ``D_i``, and zero
+otherwise.
+
+Ledger. Within one polling cycle the grants never sum above ``B``. The ledger
+holds the sum ``U`` of the grants given in the current cycle and resets to
+zero when a request opens a new cycle. Each grant is capped at
+``max(B - U - reserve, 0)``, where ``reserve`` is the sum of the bases of the
+active links other than this one that are not yet served in the cycle
+(``unserved * MIN_GRANT`` outside tiered mode). When a GATE of the current
+cycle is cancelled, its grant is subtracted from ``U``.
+
+A grant of zero still opens a window for the REPORT, which is the minimum
+report grant.
+
+The commit checks below make the ledger non-binding in steady state: in
+limited mode the sum of ``max(GMAX, MIN_GRANT)`` over enabled links is at most
+``B``, and in the other modes the level is computed over ``B`` less every base.
+
+Bundling. A grant is a bundle candidate when the previous grant that left
+allocation went to the same ONU.
+
+Grant timeline
+--------------
+
+The timeline places one window at a time. For a grant of ``G`` data quanta
+to link i of ONU o, with ``RTT_i`` the link's stored RTT and the ONU's
+registers ``laser_on``, ``sync``, ``report`` (r), ``laser_off`` and ``guard``
+(g), and with ``t = now + GATE_LEAD`` at the clock of placement:
+
+* ``S = max(SEI, t + RTT_i)``, compared wrap-safe,
+* ``E = S + laser_on + sync + G + report``,
+* ``SEI = E + laser_off + guard``.
+
+``GATE_LEAD`` turns the rule of Table I of the reference paper into
+hardware: ``now`` in the paper's rule is the earliest time the GATE can leave
+the OLT.
+
+Shared guard. A bundle candidate is placed as a follower when all of the
+following hold: the last window placed belongs to ONU o, its end ``E_tail``
+is still reachable (``E_tail >= t + RTT_i``), and the window that leads the
+bundle has either been presented on ``m_gate`` already or has a transmit
+deadline at least ``KD_TL_OUT_LAT_TQ`` after ``now``. A follower starts at
+``S = E_tail`` and pays no laser-on and no sync time:
+``E = S + G + report``, and ``SEI = E + laser_off + guard``. Otherwise the
+grant is placed as a leader.
+
+Transmit deadline. A leader's deadline is ``S - RTT_i - MAC_MARGIN``. A
+follower takes the deadline of its bundle's leader while that leader has not
+been presented, so that the two leave or are cancelled together. Once the
+leader has been presented, a follower takes its own deadline
+``S - RTT_i - MAC_MARGIN``.
+
+Lookahead. When the timeline set the start (``S = SEI`` for a leader or
+``S = E_tail`` for a follower, rather than ``t + RTT_i``) and ``S - now``
+exceeds ``LOOKAHEAD``, the grant waits until time has advanced far enough.
+A start set by ``t + RTT_i`` never waits.
+
+SEI follows ``now``. Whenever SEI is earlier than ``now`` it is set to
+``now``. The tail (the last window's ONU, end and bundle leader) is forgotten
+once ``E_tail < now + GATE_LEAD``.
+
+Overlap guard. Before a window is emitted it is checked against the previous
+window: a leader must start no earlier than the previous end plus its ONU's
+laser-off and guard, and a follower no earlier than the previous end. A
+violation is a design fault. It increments ``OVERLAP``, raises
+``IRQ_STATUS.OVERLAP``, queues an OVERLAP event and moves the window to SEI
+as a leader.
+
+Reclaim. The timeline saves SEI and the tail as they were before the last
+window it placed. When the GATE queue cancels that window while it is still
+the last one placed, they are restored. Any other cancelled window stays idle
+time.
+
+Time load. A clock with ``mpcp_load`` high sets ``now`` to
+``mpcp_load_time`` and restarts polling. SEI becomes the new ``now``, the tail
+and the saved state are forgotten, every GATE record not yet presented is
+discarded without a cancellation, every link's awaiting token is cleared, the
+burst monitor forgets its expected windows without counting misses, and every
+link gets a START re-poll. Requests already accepted (busy links) are placed
+on the new timeline. ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is
+set. A record already presented on ``m_gate`` still leaves.
+
+Ranging and discovery windows are placed by the same rule as leaders, with
+the round-trip time and grant given in their sections below. REGISTER and
+DEREGISTER records take no window.
+
+GATE issue (polling build)
+--------------------------
+
+Placed windows enter a queue of 32 records ordered by transmit deadline,
+records with equal deadlines in arrival order. ``m_gate`` always presents the
+earliest deadline. When the head record would move to the output register and
+its deadline is earlier than ``now``, it is cancelled instead: it is never
+sent, ``GATE_CANCEL`` increments, ``IRQ_STATUS.DEADLINE`` is set, the timeline
+is told to reclaim it, the ledger is credited with its grant if its cycle is
+current, the burst monitor marks its window cancelled, and the link gets a
+CANCEL re-poll with the window's serial. REGISTER and DEREGISTER records have
+a deadline of the ``now`` at which they were queued and are never cancelled.
+A full queue stops the timeline. ``GATE_SENT`` counts records that leave.
+
+Registration and ranging
+------------------------
+
+A link enters RANGING at a commit. The ranging unit serves RANGING links one
+at a time, lowest index first among those waiting. For each attempt it sends
+a REGISTER record (the link, its ONU and LLID), then places a ranging window
+for the link as a leader with ``RTT = RTT_MIN`` and
+``G = RTT_MAX - RTT_MIN``, and sends its ranging GATE. The ONU answers with a
+REGISTER_ACK at the window's transmit start.
+
+A REGISTER_ACK for the link is valid when its LLID matches, its NACK bit is
+clear, its receive time lies in ``[S, E + RX_TOLERANCE]`` of the ranging
+window and ``m = receive time - timestamp`` lies in
+``[RTT_MIN, RTT_MAX]``. The link's RTT becomes ``m``, its last demand zero,
+it becomes ACTIVE, a RANGED event is queued (info: ``m``), ``RANGE_OK``
+increments, and the link gets a START re-poll.
+
+An attempt fails on an invalid REGISTER_ACK or when ``now`` passes
+``E + MISS_TIMEOUT`` without one. The next attempt starts after a random
+backoff of ``0`` to ``2^BACKOFF - 1`` TQ from a 16-bit LFSR. After
+``1 + RANGE_RETRIES`` failed attempts the link becomes FREE, a RANGE_FAIL
+event is queued and ``RANGE_FAIL`` increments. A REGISTER_ACK for a link
+that is not being ranged is ignored.
+
+Every REGISTER_REQ is counted (``REG_REQ``) and pushed into the registration
+FIFO with its MAC address, the measured ``receive time - timestamp``
+saturated to 16 bits, and its receive time. When the FIFO is full the entry
+is lost, ``REGF_OVF`` increments and ``IRQ_STATUS.OVERFLOW`` is set.
+
+When a drain completes, a DEREGISTER record is sent for the link.
+
+Discovery windows, collision handling and reranging after quarantine are
+specified with the burst monitor below.
+
+Configuration and commit
+------------------------
+
+Software never writes active state. Global parameters have a shadow register
+and an active copy. The link table and the ONU table have a shadow and an
+active copy of every entry, written and read whole through the staging
+registers. A commit makes every shadow value active at once, at one polling
+cycle boundary.
+
+A write of 1 to ``COMMIT`` starts a commit unless one is already in progress,
+in which case it is ignored. The commit proceeds as follows.
+
+#. Validation. The shadow set is checked in this order, and the first
+   failure ends the commit with ``COMMIT_STATUS.ERROR`` and its cause,
+   ``COMMIT_ERR`` increments and ``IRQ_STATUS.COMMIT_ERR`` is set. Nothing
+   active changes.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - cause
+        - code
+        - the commit fails when
+      * - MODE
+        - 10
+        - ``MODE`` is 3
+      * - RTT_RANGE
+        - 9
+        - ``RTT_MIN > RTT_MAX``
+      * - GMAX
+        - 3
+        - ``GMAX > B``
+      * - MARGIN
+        - 5
+        - ``MAC_MARGIN + KD_TL_OUT_LAT_TQ > GATE_LEAD``
+      * - WEIGHT
+        - 4
+        - an enabled link has weight 0
+      * - FA_PEAK
+        - 2
+        - tiered mode and an enabled link has ``P != 0`` and ``F + A > P``
+      * - REBIND
+        - 8
+        - a link that is not FREE has a different ONU or LLID in shadow than
+          in active
+      * - BASE_SUM
+        - 1
+        - the sum over enabled links of ``max(F + A, MIN_GRANT)`` (``F`` and
+          ``A`` as zero outside tiered mode) exceeds ``B``
+      * - LIMITED_SUM
+        - 7
+        - limited mode and the sum over enabled links of
+          ``max(GMAX, MIN_GRANT)`` exceeds ``B``
+      * - LOOKAHEAD
+        - 6
+        - ``LOOKAHEAD < GATE_LEAD + RTT_MAX + span``, where ``span`` is ``B``
+          plus, for every enabled link, its ONU's
+          ``laser_on + sync + report + laser_off + guard``, plus, when
+          ``DISC_PERIOD`` is not zero, ``RTT_MAX - RTT_MIN + DISC_OH +
+          DISC_SPREAD``
+
+   All sums are exact.
+
+#. The commit is pending until the intake reaches a cycle boundary: it holds
+   the next request that would open a new cycle, or it is idle while no link
+   is active. The commit also waits until no request of an older epoch than
+   the current one remains between the intake and the timeline.
+#. In one clock every global shadow value becomes active, every dirty table
+   entry becomes active, and the epoch increments. ``COMMITS`` increments and
+   ``IRQ_STATUS.COMMIT`` is set.
+#. The state transitions of the commit are applied: an enabled FREE link
+   enters RANGING and a disabled link that is not FREE enters DRAINING.
+#. The held request is released and is checked again against the new state,
+   so a link disabled by this commit is drained, not granted.
+
+Every request is computed entirely from the values of the epoch in which it
+was accepted: requests still in flight from before the commit use the old
+values, and the held request and every later one use the new values. A grant
+already in the GATE queue is still sent.
+
+While a commit is in progress, a write to a shadow register or a table write
+command is performed only after the commit has landed or failed, and its
+AXI4-Lite write response is returned then. A table write is also delayed while
+a request of the previous epoch is still in flight, because its old values
+share the entry's memory. In both cases ``LINK_CMD.BUSY`` or ``ONU_CMD.BUSY``
+reads 1 until the write is done.
+
+A removed link drains. A DRAINING link takes no new grant. Its REPORT or
+re-poll closes its token. Once it holds no token, no request and no pending
+re-poll, it becomes FREE, a DRAIN_DONE event is queued, ``DRAIN_DONE``
+increments and a DEREGISTER record is sent.
+
+Software unblocks an ONU by writing its index to ``ONU_UNBLOCK``. Every link
+then gets a START re-poll, which restarts the links of that ONU.
+
+Burst monitoring, discovery and statistics
+------------------------------------------
+
+These parts are specified here and built later. Until the burst monitor is
+present, ``s_burst`` accepts and discards every record and counts it as
+``BURST_DROP``.
+
+* Every placed window enters the burst monitor's expected-window list in
+  placement order. When the timeline reclaims its last window, that window's
+  entry is removed from the tail of the list before any later window is
+  added, so the list stays in start order.
+* A segment from the window's link starting within ``RX_TOLERANCE`` of ``S``
+  is on time. One outside that is early or late and counts one miss. A window
+  with no segment counts one miss. A window retires when ``now`` passes
+  ``E + MISS_TIMEOUT`` and its link then gets a RETIRE re-poll with the
+  window's serial.
+* A segment inside another ONU's window, or in no window and outside every
+  discovery window, raises a rogue alarm and blocks the suspect ONU. A segment
+  with an undecoded source raises the alarm without a block.
+* A link whose miss count exceeds ``MISS_LIMIT`` is quarantined and reranged.
+* When weighted max-min tables are re-derived at a commit, the re-derivation
+  starts only after the last request of the old epoch has finished its level
+  search, and the held request waits for it.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte offsets. Reads and writes of
+an address not listed return ``SLVERR``, with read data 0 and the write
+ignored. A write to a read-only register is ignored with ``OKAY``. Write
+strobes are honoured on read-write registers and ignored by command
+registers. A read and a write that arrive in the same clock are both served,
+and the read returns the value from before the write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x4B444241
+     - block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - register map version
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - bit 0 ENABLE; a 0 to 1 change gives every link a START re-poll
+   * - 0x00C
+     - BUILD
+     - RO
+     - build
+     - bit 0 framed build, bits 15:8 number of ONUs less one, bits 24:16
+       number of links
+   * - 0x010
+     - COMMIT
+     - WO
+     -
+     - write 1 to bit 0 to start a commit
+   * - 0x014
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - bit 0 pending, bit 1 busy (commit in progress), bit 2 error (last
+       commit failed), bits 7:4 cause, bits 15:8 epoch
+   * - 0x018
+     - CNT_CLEAR
+     - WO
+     -
+     - write 1 to bit 0 to clear every counter
+   * - 0x020
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - sticky interrupt causes, see below
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per cause
+   * - 0x030
+     - LINK_CMD
+     - RW
+     - 0
+     - bits 7:0 index, bit 8 read the active copy, bit 9 write, bit 31 BUSY
+       (RO); a write starts the command, and a write while BUSY returns
+       ``SLVERR`` and is ignored
+   * - 0x034 to 0x040
+     - LINK_DATA0 to LINK_DATA3
+     - RW
+     - 0
+     - staging words 0 to 3 of a link entry
+   * - 0x044
+     - LINK_STATUS
+     - RO
+     - 0
+     - from the last read command: bits 2:0 state, bit 3 ONU blocked, bit 4
+       awaiting, bit 5 busy, bit 6 dirty, bit 7 active bank, bits 15:8 serial,
+       bits 31:16 RTT
+   * - 0x048
+     - LINK_DYN
+     - RO
+     - 0
+     - from the last read command: bits 23:0 last demand, bit 31 RTT valid
+   * - 0x050
+     - ONU_CMD
+     - RW
+     - 0
+     - as ``LINK_CMD``, index in bits 6:0
+   * - 0x054 to 0x05C
+     - ONU_DATA0 to ONU_DATA2
+     - RW
+     - 0
+     - staging words of an ONU entry
+   * - 0x060
+     - ONU_UNBLOCK
+     - WO
+     -
+     - write an ONU index to clear its block
+   * - 0x064 to 0x070
+     - ONU_BLOCKED0 to ONU_BLOCKED3
+     - RO
+     - 0
+     - blocked bit of ONU ``32k + b`` in word k, bit b
+   * - 0x080
+     - REGF_STATUS
+     - RO
+     - 0
+     - bits 4:0 number of entries
+   * - 0x084 to 0x08C
+     - REGF_DATA0 to REGF_DATA2
+     - RO
+     - 0
+     - head entry: MAC bits 31:0; MAC bits 47:32 in 15:0 and RTT in 31:16;
+       receive time. Reading REGF_DATA2 removes the entry
+   * - 0x090
+     - EVT_STATUS
+     - RO
+     - 0
+     - bits 5:0 number of entries
+   * - 0x094
+     - EVT_DATA
+     - RO
+     - 0
+     - head event, 0 when empty; reading it removes the entry
+   * - 0x100 + 4i
+     - shadow parameter i
+     - RW
+     - see below
+     - global parameter i, shadow copy
+   * - 0x180 + 4i
+     - active parameter i
+     - RO
+     - see below
+     - global parameter i, active copy
+   * - 0x200 + 4i
+     - counter i
+     - RO
+     - 0
+     - 32-bit saturating event counter i
+
+Link entry
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 14:0
+     - LLID
+   * - 0
+     - 22:16
+     - ONU index
+   * - 0
+     - 31:24
+     - weight w, 1 to 255
+   * - 1
+     - 23:0
+     - fixed bandwidth F per cycle
+   * - 1
+     - 31
+     - enable
+   * - 2
+     - 23:0
+     - assured bandwidth A per cycle
+   * - 3
+     - 23:0
+     - peak bandwidth P per cycle, 0 for no cap
+
+Bits 31:24 of words 2 and 3 hold the weight reciprocal that the hardware
+computes. They read as written by the hardware and are ignored on write.
+
+ONU entry
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field (TQ)
+   * - 0
+     - 15:0
+     - guard g
+   * - 0
+     - 31:16
+     - report time r
+   * - 1
+     - 15:0
+     - laser on
+   * - 1
+     - 31:16
+     - laser off
+   * - 2
+     - 15:0
+     - sync
+
+Table commands
+~~~~~~~~~~~~~~
+
+A write command copies the staging words into the shadow copy of the entry
+and marks the entry dirty. A read command loads the staging words from the
+shadow copy (the active copy for an entry that is not dirty) or, with bit 8
+set, from the active copy, and snapshots the link's status and dynamic words.
+``BUSY`` reads 1 from the command write until the staging words are valid or
+the write is done. The status fields of one read are taken within a few clocks
+of each other and the order against hardware updates in those clocks is free.
+
+Global parameters
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - name
+     - bits
+     - reset
+     - meaning
+   * - 0
+     - MODE
+     - 1:0
+     - 0
+     - 0 limited, 1 weighted max-min, 2 tiered SLA
+   * - 1
+     - GMAX
+     - 23:0
+     - 7812
+     - limited-mode cap per grant
+   * - 2
+     - CYCLE_BUDGET
+     - 23:0
+     - 125000
+     - budget B per polling cycle
+   * - 3
+     - MIN_GRANT
+     - 23:0
+     - 0
+     - minimum grant per active link per cycle
+   * - 4
+     - QUANTA_SCALE
+     - 16:0
+     - 3277
+     - TQ per byte times 2^16
+   * - 5
+     - GATE_LEAD
+     - 15:0
+     - 256
+     - time from placement to the earliest GATE departure
+   * - 6
+     - MAC_MARGIN
+     - 15:0
+     - 64
+     - deadline margin before the ONU transmit start
+   * - 7
+     - LOOKAHEAD
+     - 31:0
+     - 262144
+     - furthest a timeline-set start may lie ahead of ``now``
+   * - 8
+     - RTT_MIN
+     - 15:0
+     - 0
+     - shortest round-trip time
+   * - 9
+     - RTT_MAX
+     - 15:0
+     - 12500
+     - longest round-trip time
+   * - 10
+     - RX_TOLERANCE
+     - 15:0
+     - 8
+     - receive tolerance
+   * - 11
+     - DRIFT_LIMIT
+     - 15:0
+     - 16
+     - largest RTT change accepted in one REPORT
+   * - 12
+     - MISS_TIMEOUT
+     - 15:0
+     - 1000
+     - time after a window's end at which it retires
+   * - 13
+     - MISS_LIMIT
+     - 7:0
+     - 3
+     - misses tolerated before quarantine
+   * - 14
+     - RANGE_RETRIES
+     - 3:0
+     - 3
+     - ranging retries after the first attempt
+   * - 15
+     - DISC_PERIOD
+     - 31:0
+     - 0
+     - discovery window period, 0 for none
+   * - 16
+     - DISC_OH
+     - 15:0
+     - 64
+     - REGISTER_REQ time and ONU overheads of a discovery window
+   * - 17
+     - DISC_SPREAD
+     - 15:0
+     - 0
+     - ONU random offset span
+   * - 18
+     - BACKOFF
+     - 4:0
+     - 6
+     - log2 of the random backoff span in TQ
+   * - 19
+     - FRAME_LEN
+     - 31:0
+     - 7812
+     - frame length (framed build)
+   * - 20
+     - MAP_LEAD
+     - 15:0
+     - 1000
+     - map lead before the frame start (framed build)
+
+Bits above a parameter's width read as 0 and are ignored on write.
+
+Interrupts and events
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+     - set when
+   * - 0
+     - COMMIT
+     - a commit landed
+   * - 1
+     - COMMIT_ERR
+     - a commit failed validation
+   * - 2
+     - EVENT
+     - an event entered the event FIFO
+   * - 3
+     - REGFIFO
+     - an entry entered the registration FIFO
+   * - 4
+     - OVERLAP
+     - the overlap guard fired
+   * - 5
+     - DEADLINE
+     - a GATE was cancelled at its deadline
+   * - 6
+     - OVERFLOW
+     - an entry was lost because the event or registration FIFO was full
+   * - 7
+     - TIME_LOAD
+     - a time load restarted polling
+
+Event FIFO entries (32 entries) carry a code in bits 31:28, information in
+bits 23:8 and a link or ONU index in bits 7:0. Codes: 1 QUARANTINE (link),
+2 ROGUE (ONU, or 0xFF when undecoded), 3 RANGE_FAIL (link), 4 DRAIN_DONE
+(link), 5 RANGED (link, RTT), 6 OVERLAP (link). An event that finds the FIFO
+full is lost, ``EVT_OVF`` increments and ``IRQ_STATUS.OVERFLOW`` is set.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - name
+     - counts
+   * - 0
+     - RPT_ACCEPT
+     - REPORTs accepted
+   * - 1
+     - DROP_MALF
+     - malformed records
+   * - 2
+     - DROP_DISABLE
+     - REPORTs dropped while disabled
+   * - 3
+     - DROP_STATE
+     - requests for links in the wrong state
+   * - 4
+     - DROP_TOKEN
+     - REPORTs without a token
+   * - 5
+     - DROP_WINDOW
+     - REPORTs outside their window
+   * - 6
+     - DROP_LLID
+     - REPORTs with the wrong LLID
+   * - 7
+     - DROP_STALE
+     - stale re-polls
+   * - 8
+     - DROP_DRIFT
+     - REPORTs past the drift limit
+   * - 9
+     - QUEUE_SAT
+     - demands saturated to 24 bits
+   * - 10
+     - GATE_SENT
+     - m_gate records sent
+   * - 11
+     - GATE_CANCEL
+     - GATEs cancelled at their deadline
+   * - 12
+     - OVERLAP
+     - overlap guard faults
+   * - 13
+     - BURST_DROP
+     - burst events discarded
+   * - 14
+     - REPOLL
+     - re-polls accepted
+   * - 15
+     - COMMITS
+     - commits landed
+   * - 16
+     - COMMIT_ERR
+     - commits failed
+   * - 17
+     - RANGE_OK
+     - rangings completed
+   * - 18
+     - RANGE_FAIL
+     - rangings failed
+   * - 19
+     - DRAIN_DONE
+     - drains completed
+   * - 20
+     - REG_REQ
+     - REGISTER_REQs received
+   * - 21
+     - EVT_OVF
+     - events lost
+   * - 22
+     - REGF_OVF
+     - registrations lost
+   * - 23
+     - TIME_LOAD
+     - time loads
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - meeting
+     - outcome
+   * - shadow write against a commit
+     - the write waits until the commit has landed or failed, so it belongs
+       to the next commit
+   * - table read against a hardware update
+     - each field is a snapshot from one clock; the order against an update
+       in the same few clocks is free
+   * - REPORT against a re-poll for one link
+     - the intake takes one first; the other stalls until the token is
+       updated and is then checked against it, so at most one is granted
+   * - cancellation against sending
+     - decided once, when the record would move to the output register; a
+       presented record is always sent
+   * - commit against an open discovery window
+     - the commit lands at the cycle boundary as usual; the placed window
+       keeps its place
+   * - time load against outstanding windows
+     - as stated under Time load; nothing placed before the load is
+       retired, missed or reclaimed afterwards
+   * - two units changing one link's state
+     - commit, then intake, then ranging, then drain check
+   * - AXI4-Lite read and write in the same clock
+     - both served; the read sees the value before the write
+
+Latency and throughput
+----------------------
+
+With 256 active links, one REPORT every 32 clocks, ``m_gate_tready`` high and
+no grant held by the lookahead limit, every accepted REPORT yields its GATE
+record on ``m_gate`` within 96 clocks of its ``s_rpt`` transfer. The intake
+accepts a record at least every 16 clocks.
