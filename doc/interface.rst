@@ -321,6 +321,8 @@ ACTIVE and its ONU is not blocked. Only active links are granted.
      - the link holds no token, no request and no pending re-poll
 
 The commit transitions are applied to every link in the clock of the commit.
+Until the burst monitor and reranging are built, a QUARANTINED link stays
+QUARANTINED until a commit disables it.
 When two units change one link's state in one clock, the commit wins, then
 the intake, then ranging, then the drain check. Every other state change
 names the state it expects and is ignored if the link is no longer in it.
@@ -665,10 +667,11 @@ in which case it is ignored. The commit proceeds as follows.
 
    All sums are exact.
 
-#. The commit is pending until the intake reaches a cycle boundary: it holds
-   the next request that would open a new cycle, or it is idle while no link
-   is active. The commit also waits until no request of an older epoch than
-   the current one remains between the intake and the timeline.
+#. The commit is pending until the intake reaches a cycle boundary. The
+   intake holds the next request that would open a new cycle, or it is idle
+   while no link is active. The commit also waits until no request of an
+   older epoch than the current one remains between the intake and the
+   timeline, so it lands at the first boundary after both.
 #. In one clock every global shadow value becomes active, every dirty table
    entry becomes active, and the epoch increments. ``COMMITS`` increments and
    ``IRQ_STATUS.COMMIT`` is set.
@@ -717,6 +720,11 @@ present, ``s_burst`` accepts and discards every record and counts it as
   discovery window, raises a rogue alarm and blocks the suspect ONU. A segment
   with an undecoded source raises the alarm without a block.
 * A link whose miss count exceeds ``MISS_LIMIT`` is quarantined and reranged.
+* A discovery window opens every ``DISC_PERIOD`` TQ (never while
+  ``DISC_PERIOD`` is 0). It is placed as a leader with ``RTT = RTT_MIN`` and
+  ``G = RTT_MAX - RTT_MIN + DISC_OH + DISC_SPREAD`` and no ONU overheads, and
+  its discovery GATE carries the broadcast LLID. Collisions reported in it
+  delay the next window by a random backoff.
 * When weighted max-min tables are re-derived at a commit, the re-derivation
   starts only after the last request of the old epoch has finished its level
   search, and the held request waits for it.
@@ -770,7 +778,8 @@ and the read returns the value from before the write.
      - RO
      - 0
      - bit 0 pending, bit 1 busy (commit in progress), bit 2 error (last
-       commit failed), bits 7:4 cause, bits 15:8 epoch
+       commit failed), bits 7:4 cause, bits 15:8 epoch; error and cause
+       clear when the next commit starts
    * - 0x018
      - CNT_CLEAR
      - WO
@@ -898,8 +907,12 @@ Link entry
      - 23:0
      - peak bandwidth P per cycle, 0 for no cap
 
-Bits 31:24 of words 2 and 3 hold the weight reciprocal that the hardware
-computes. They read as written by the hardware and are ignored on write.
+Bits 31:24 of word 2 hold bits 15:8 of the weight reciprocal, and bits
+31:24 of word 3 hold its bits 7:0. The hardware computes the reciprocal
+``floor(2^16 / w)`` (saturated to 16 bits) when the weighted modes are
+built. Until then these bits read as written and are not used. Every other
+bit not listed reads 0 and is ignored on write, in link and ONU entries
+alike.
 
 ONU entry
 ~~~~~~~~~
@@ -1208,11 +1221,16 @@ Requests that meet
      - commit, then intake, then ranging, then drain check
    * - AXI4-Lite read and write in the same clock
      - both served; the read sees the value before the write
+   * - interrupt cause and its W1C clear in the same clock
+     - the bit stays set
+   * - counter increment and ``CNT_CLEAR`` in the same clock
+     - the counter reads 0 afterwards
 
 Latency and throughput
 ----------------------
 
-With 256 active links, one REPORT every 32 clocks, ``m_gate_tready`` high and
-no grant held by the lookahead limit, every accepted REPORT yields its GATE
+With 256 active links, one REPORT every 32 clocks, ``m_gate_tready`` high,
+no commit landing and no grant held by the lookahead limit, in limited mode
+(and in every mode once the weighted modes are built), every accepted REPORT yields its GATE
 record on ``m_gate`` within 96 clocks of its ``s_rpt`` transfer. The intake
 accepts a record at least every 16 clocks.

@@ -1,0 +1,467 @@
+Kaltern-DBA architecture
+========================
+
+Kaltern-DBA computes the upstream grants of one 10G-EPON port. Every accepted
+REPORT, and every internal re-poll, travels down one in-order pipeline of four
+stages: intake (kd_rpt), allocation (kd_alloc), timeline (kd_tl) and issue
+(kd_gq). The other units sit beside that pipeline. They hold the per-link
+context, change parameters between polling cycles, range new links and, in a
+later build, check bursts and collect statistics.
+
+The block runs on one clock (``clk``, 333 MHz) with one synchronous
+active-low reset (``rst_n``). There is no second clock domain. What is seen at
+the ports and registers is fixed by the interface specification, and this
+note explains how the units share that work.
+
+Units
+-----
+
+::
+
+                 s_axil                                        irq
+                   |                                            ^
+                 kd_reg <----- commit, epoch, events ---- kd_cfg
+                   |                                        |
+                   | table access            drain, unblock |
+                   v                                        v
+      s_rpt ---> kd_rpt ---> kd_alloc ---> kd_tl ---> kd_gq ---> m_gate
+                  ^  |          :           ^  |        |
+                  |  |      kd_fair         |  |        | cancel (cx)
+                  |  v       (later)        |  |        v
+                  | kd_disc ----------------+  |   kd_tl, kd_alloc,
+                  |    ranging windows         |   kd_rpt re-poll
+                  |                            |
+                  +-- re-poll entries          +--> placed windows (pw)
+                                                    kd_ctx, kd_disc
+
+      kd_ctx holds link state, tokens and the context RAMs for every unit.
+      s_burst goes to a sink and the BURST_DROP counter until kd_bmon exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 60
+
+   * - unit
+     - this build
+     - job
+   * - kd_reg
+     - yes
+     - AXI4-Lite slave, global shadow registers and the two active banks,
+       table commands, event and registration FIFOs, counters, interrupts
+   * - kd_ctx
+     - yes
+     - link state, tokens and serials in flops, link and ONU tables in two
+       banks, link dynamic and window words, all RAMs of the main path
+   * - kd_rpt
+     - yes
+     - intake of REPORTs and re-polls, token and window checks, RTT update,
+       bytes to quanta, polling cycle, commit hold
+   * - kd_alloc
+     - yes
+     - allocation modes, base amounts, Gmax and peak caps, the per-cycle
+       ledger, bundle candidates
+   * - kd_tl
+     - yes
+     - local time, SEI, RTT-compensated placement, shared guard, deadlines,
+       lookahead hold, overlap guard, reclaim, time load
+   * - kd_gq
+     - yes
+     - GATE records ordered by transmit deadline, cancellation of late
+       records, the m_gate output register
+   * - kd_cfg
+     - yes
+     - commit validation and sequencing, epoch, in-flight accounting, drain,
+       ONU unblock
+   * - kd_disc
+     - yes
+     - registration, ranging, RTT measurement, deregistration
+   * - kd_fair
+     - later
+     - ordered demand table with prefix sums and the weighted max-min water
+       level
+   * - kd_bmon
+     - later
+     - expected-window list, burst matching, misses, retirement, rogue
+       detection
+   * - kd_stat
+     - later
+     - per-link granted, used and wasted quanta, cycle time, utilization
+   * - kd_map
+     - later
+     - framed build only, replaces kd_gq and emits the per-frame map
+
+RAMs sit behind ``kd_ram_sp`` (one port) and ``kd_ram_1r1w`` (one read and
+one write port). Until kd_fair is built, the weighted and tiered modes grant
+each link its base amount with a share of zero. Until kd_bmon is built,
+``s_burst`` is accepted, discarded and counted, so no window retires and no
+rogue is detected. Discovery windows and reranging after quarantine come with
+kd_bmon. The framed build comes last.
+
+Main pipeline
+-------------
+
+kd_rpt takes one request at a time, alternating between ``s_rpt`` and the
+pending re-poll entries. It reads the link configuration, ONU parameters,
+dynamic word and outstanding window from kd_ctx, runs the checks of the
+specification in order and converts the queue length to quanta with a 32x17
+multiply split over stages. An accepted REPORT closes the link's token and
+makes the link busy through ``tk_accept``. kd_rpt also keeps the served
+bitmap and the 16-bit cycle number, and stamps each request with its cycle,
+the new-cycle flag, its epoch and the number of active links not yet served.
+REGISTER_REQ and REGISTER_ACK records pass unchanged to kd_disc.
+
+kd_alloc computes the grant for the request's mode and caps it with the
+ledger, which holds the sum of the grants given in the current cycle. It
+marks a grant as a bundle candidate when the previous grant it sent went to
+the same ONU. kd_fair will join here. In limited mode the grant never waits
+for the water level, although the table is still updated.
+
+kd_tl places one window at a time. It takes ``s_disc`` from kd_disc ahead of
+``s_grant`` from kd_alloc. The SEI update is a loop-carried chain, so kd_tl
+spreads one placement over several clocks and accepts a new one at least
+every 16 clocks. Each placed window goes to kd_ctx (which sets the link
+awaiting and stores ``[S, E)``), to kd_disc and, later, to kd_bmon on the
+``pw`` bus, and its GATE record goes to kd_gq. REGISTER and DEREGISTER
+messages take no window and go straight to kd_gq.
+
+kd_gq keeps up to 32 records (parameter ``DEPTH``) in a register array sorted
+by deadline, with insertion by parallel compare and shift. The head moves to
+the output register when that register is free. At that moment a late record
+is cancelled instead. Each record entering the output register is reported to
+kd_tl on ``pr``, because the follower rule depends on whether the bundle's
+leader has been presented.
+
+Backpressure runs from ``m_gate`` through kd_gq, kd_tl, kd_alloc and kd_rpt to
+``s_rpt``. Anything that would close a loop back into kd_rpt (cancellations
+from kd_gq, ranging done from kd_disc, unblock from kd_cfg, retirement from
+kd_bmon later) sets a per-link pending re-poll entry instead of entering a
+queue, so it can never block its sender.
+
+Side paths
+----------
+
+Ranging
+   A commit moves an enabled FREE link to RANGING in kd_ctx. kd_disc serves
+   RANGING links one at a time, lowest index first. It sends a REGISTER
+   message and then a ranging window on ``s_disc``, watches ``pw`` for the
+   window's placement, and checks the REGISTER_ACK that kd_rpt forwards. A
+   valid answer writes the RTT into the dynamic word, moves the link to
+   ACTIVE and sets a START re-poll. Failed attempts retry after an LFSR
+   backoff.
+
+Commit
+   kd_cfg validates the shadow set through its own kd_ctx port, then asks
+   kd_rpt for a cycle boundary (``commit_req``). kd_rpt holds the first
+   request that would open a new cycle and raises ``commit_hold``. kd_cfg
+   swaps when no request of the previous epoch is left, then releases the
+   held request, which is checked again against the new state. The scheme is
+   described under Epochs and banks.
+
+Drain
+   A link disabled by a commit enters DRAINING. Its REPORT or re-poll closes
+   the token without a grant. kd_cfg looks for a DRAINING link with no token,
+   no busy request and no pending re-poll, sets it FREE, queues a DRAIN_DONE
+   event and asks kd_disc to send the DEREGISTER record.
+
+Re-polls
+   kd_rpt keeps one pending entry per link (reason and serial). A new set
+   replaces the old entry. CANCEL comes from kd_gq, START from kd_disc (link
+   ranged), kd_cfg (ONU unblock, every link at once), kd_tl (time load) and a
+   0 to 1 change of ``CTRL.ENABLE``. RETIRE will come from kd_bmon. The
+   acceptance rule drops entries that no longer apply, which is why a
+   broadcast START is safe.
+
+Time load
+   ``mpcp_load`` makes kd_tl reset SEI and the tail and pulse
+   ``tl_restart``. That pulse clears every awaiting token in kd_ctx, flushes
+   kd_gq except the presented record, and sets a START entry for every link
+   in kd_rpt.
+
+Inter-unit buses
+----------------
+
+Record buses carry one record per transfer, with fields named by the macro
+prefix in ``rtl/kd_defs.vh``. "valid/ready" means the record is held stable
+until the transfer, as on AXI4-Stream. A "pulse" has no ready and must be
+taken in the clock it is valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 24 12 34
+
+   * - bus
+     - from
+     - to
+     - format
+     - handshake
+   * - ``s_rpt``
+     - MAC
+     - kd_rpt
+     - ``KD_R_``
+     - AXI4-Stream
+   * - ``drec``
+     - kd_rpt
+     - kd_disc
+     - ``KD_R_``
+     - valid/ready
+   * - ``req``
+     - kd_rpt
+     - kd_alloc
+     - ``KD_RQ_``
+     - valid/ready
+   * - ``grant``
+     - kd_alloc
+     - kd_tl
+     - ``KD_GR_``
+     - valid/ready
+   * - ``dgrant``
+     - kd_disc
+     - kd_tl
+     - ``KD_GR_``
+     - valid/ready, served ahead of ``grant``
+   * - ``qg``
+     - kd_tl
+     - kd_gq
+     - ``KD_QG_``
+     - valid/ready, ready low when kd_gq is full
+   * - ``pw``
+     - kd_tl
+     - kd_ctx, kd_disc (kd_bmon later)
+     - ``KD_PW_``
+     - valid with ``pw_ready``, tied high until kd_bmon exists
+   * - ``cx``
+     - kd_gq
+     - kd_tl, kd_alloc, kd_rpt (kd_bmon later)
+     - ``KD_CX_``
+     - pulse
+   * - ``pr``
+     - kd_gq
+     - kd_tl
+     - ``KD_PR_``
+     - pulse
+   * - ``m_gate``
+     - kd_gq
+     - MAC
+     - ``KD_G_``
+     - AXI4-Stream
+   * - ``s_burst``
+     - MAC
+     - top-level sink (kd_bmon later)
+     - ``KD_B_``
+     - AXI4-Stream
+   * - ``rd_lc``, ``rd_op``, ``rd_ld``, ``rd_lw``
+     - kd_rpt
+     - kd_ctx
+     - ``KD_LC_``, ``KD_OP_``, ``KD_LD_``, ``KD_LW_``
+     - fixed latency ``KD_CTX_RD_LAT`` (2 clocks), never stalled
+   * - ``wr_ld``, ``tk_accept``
+     - kd_rpt
+     - kd_ctx
+     - ``KD_LD_``
+     - pulse
+   * - ``*_st_wr``
+     - kd_rpt, kd_disc, kd_cfg
+     - kd_ctx
+     - ``KD_ST_``
+     - pulse with the expected old state
+   * - ``*_aux``
+     - kd_reg, kd_cfg, kd_disc
+     - kd_ctx
+     - ``KD_TGT_`` and the word formats
+     - valid/ready request, one ``rvalid`` answer per request, in order
+   * - ``evt``
+     - kd_rpt, kd_disc, kd_cfg, kd_tl (kd_bmon later)
+     - kd_reg
+     - ``KD_EV_``
+     - valid/ready, round-robin
+   * - ``regf``
+     - kd_disc
+     - kd_reg
+     - MAC 47:0, RTT 63:48, receive time 95:64
+     - pulse, dropped and counted when the FIFO is full
+   * - ``rp_start``, ``rp_start_all``
+     - kd_disc, kd_cfg
+     - kd_rpt
+     - link index
+     - pulse
+   * - ``drain``
+     - kd_cfg
+     - kd_disc
+     - link index
+     - valid/ready
+   * - ``commit_req``, ``commit_hold``, ``commit_release``, ``commit_swap``
+     - kd_cfg, kd_rpt
+     - kd_rpt, kd_cfg, kd_ctx, kd_reg
+     - none
+     - level and pulse, see Epochs and banks
+   * - ``rq_start``, ``rq_end``
+     - kd_rpt, kd_tl
+     - kd_cfg
+     - epoch
+     - pulse, one per request
+   * - ``cnt_inc``, ``irq_set``
+     - every unit
+     - kd_reg
+     - ``KD_C_``, ``KD_IRQ_``
+     - one-clock strobe per event
+
+Global parameters reach every unit as three flat vectors (``gp_shadow``,
+``gp_bank0``, ``gp_bank1``), one 32-bit slot per parameter, read with
+``KD_GP``. The link vectors from kd_ctx (``st_vec``, ``active_vec``,
+``await_vec``, ``busy_vec``, ``serial_vec``, ``blocked_vec`` and the bank
+bits) are plain levels.
+
+Memories
+--------
+
+Every array over 4,096 bits maps to ASAP7 fakeram macros when ``KD_ASAP7`` is
+defined. Those macros have one port and no write mask, so every partial update
+is a read-modify-write in the unit that owns the RAM. We split the RAMs by
+writer so that no two main-path stages share a one-port RAM. The main path
+has fixed priority on every RAM it uses, and the auxiliary clients (software
+table commands, commit validation, ranging) wait a few clocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 20 18 32
+
+   * - memory
+     - owner
+     - size (bits)
+     - ports
+     - written by
+   * - link configuration
+     - kd_ctx
+     - 2 banks x 256 x 128
+     - one port per bank
+     - software through kd_reg, into the shadow bank (kd_cfg later writes
+       weight reciprocals)
+   * - ONU parameters
+     - kd_ctx
+     - 2 banks x 128 x 80
+     - one port per bank
+     - software through kd_reg, into the shadow bank
+   * - link dynamic (RTT, last demand)
+     - kd_ctx
+     - 256 x 48
+     - one port
+     - kd_rpt on an accepted REPORT, kd_disc after ranging
+   * - link window (S, E)
+     - kd_ctx
+     - 256 x 64
+     - one read, one write
+     - kd_tl on placement (``pw``), read by kd_rpt
+   * - GATE queue
+     - kd_gq
+     - 32 x 179 flops
+     - register array
+     - kd_tl
+   * - event and registration FIFOs
+     - kd_reg
+     - 32 x 32 and 16 x 96 flops
+     - register arrays
+     - event sources, kd_disc
+   * - fair table (later)
+     - kd_fair
+     - 256 entries in flops
+     - parallel compare
+     - kd_fair
+   * - expected windows (later)
+     - kd_bmon
+     - at least 512 x about 90
+     - one port
+     - kd_tl placements
+   * - statistics (later)
+     - kd_stat
+     - 256 x 3 counters
+     - one port
+     - kd_stat
+   * - frame maps (later)
+     - kd_map
+     - 2 x 512 records
+     - one port per buffer
+     - kd_map
+
+RAM contents are undefined after reset. Software writes a link's entry and its
+ONU's entry before enabling the link, and the hardware writes every dynamic
+and window word before it reads it.
+
+Epochs and banks
+----------------
+
+Software writes shadow copies only. A commit must never produce a grant
+computed from a mix of old and new values, and it must not drain the
+pipeline, because a drain of about 46 clocks would break the latency target.
+We therefore tag every request with the epoch in which kd_rpt accepted it and
+let each stage pick its values by that tag.
+
+* Global parameters have a shadow register set and two active banks. Bank
+  ``epoch[0]`` is the active one, and a stage reads the bank named by bit 0
+  of its request's epoch.
+* Each link and ONU entry has two RAM copies, an active-bank bit, a dirty bit
+  and a flipped bit in flops. A table write goes to the non-active copy and
+  sets the dirty bit.
+* At the swap every dirty entry flips its bank bit, ``flipped`` takes the
+  old ``dirty`` and ``dirty`` clears. The shadow globals are copied into the
+  bank of the new epoch, and the epoch increments, all in one clock.
+* A request of the previous epoch reads through ``rd_lc_old`` and
+  ``rd_op_old``, which select bank ``bank ^ flipped`` for the entry.
+
+Because one bit of epoch selects the bank, at most two epochs may be alive. kd_cfg
+counts requests per epoch between ``rq_start`` (kd_rpt) and ``rq_end``
+(kd_tl placement) and raises ``old_inflight`` while any request of the
+previous epoch remains. A swap waits for ``old_inflight`` to fall, and table
+writes from software wait as well, because the old values share the entry's
+memory. A GATE record already in kd_gq keeps its placement and is sent as
+usual.
+
+The commit sequence is:
+
+#. Software writes ``COMMIT``. kd_cfg checks the shadow set in the order of
+   the specification. A failure sets the error status and cause and changes
+   nothing active.
+#. kd_cfg raises ``commit_req``. kd_rpt holds the next request that would
+   open a polling cycle, or reports an idle intake while no link is active,
+   and raises ``commit_hold``.
+#. With ``commit_hold`` high and ``old_inflight`` low, kd_cfg pulses
+   ``commit_swap``. kd_ctx applies the commit's state changes in the same
+   step (FREE and enabled goes to RANGING, not FREE and disabled goes to
+   DRAINING).
+#. kd_fair re-derives the entries whose inputs changed (later build). In
+   this build kd_cfg goes straight on.
+#. kd_cfg pulses ``commit_release`` and kd_rpt checks the held request again
+   against the new state.
+
+In normal traffic a commit lands at the first cycle boundary after
+validation, well within the two polling cycles that the requirements allow.
+
+Latency budget
+--------------
+
+At 333 MHz a clock is 3.0 ns. At the slow corner a 32-bit add takes about
+1.1 ns and a 16x16 multiply about 1.5 ns, so each stage holds at most one
+32-bit add and compare, or one half of a 16x16 multiply. Wider multiplies are
+split over two stages, and no loop searches a RAM.
+
+=================================  ================  ======================
+unit                               latency (clocks)  new operation at least
+=================================  ================  ======================
+kd_rpt, record to request          12                every 16 clocks
+kd_alloc, without kd_fair          14                every 16 clocks
+kd_fair, update and level          40                every 24 clocks
+kd_tl                              12                every 16 clocks
+kd_gq to ``m_gate``                6                 every 16 clocks
+margin                             12
+total, REPORT to GATE              96
+=================================  ================  ======================
+
+The requirement is one REPORT every 32 clocks, so every unit has at least a
+factor of 1.3 in hand. kd_fair runs one operation at a time (update, then a
+multiway search of about 16 clocks), and its one divide per operation
+overlaps the next update. Fan-out from kd_fair to its 256 entries is
+registered and replicated. In limited mode the grant does not wait for
+kd_fair, so the path is shorter than the table shows.
+
+The full design is expected to exceed 40,000 cells, most of them in the
+kd_fair table. ``make synth`` times the full size, and ``make pnr`` lays out a
+reduced link count from one configuration and SDC.

@@ -1,0 +1,181 @@
+Kaltern-DBA design review
+=========================
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+only faults they could show with a failing case. The plan was fixed for every
+finding below, and the fix is part of the architecture and the interface
+specification. They also recomputed the target figures from the plan's
+formulas and found them consistent (limited 58.6 %, P2 95.8 %, limited-mode
+rho_th 0.338).
+
+A second review of the fixed plan and the specification found the cases
+DR-11 to DR-16. Tests marked planned are not built yet, and the test plan
+gives their status.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - A link's burst arrives on time but its REPORT is dropped by the MAC, or
+       lands past ``E + RX_TOLERANCE`` after a drift step. Nothing retires
+       the window, so the link stays awaiting and is never granted again.
+     - high
+     - Every window retires at ``E + MISS_TIMEOUT`` whatever its outcome and
+       sets a RETIRE re-poll with its serial, which the intake drops if the
+       REPORT was accepted.
+     - ``drop_report`` (planned, needs kd_bmon)
+   * - DR-2
+     - A link is disabled while its GATE waits in kd_gq. Its REPORT comes back
+       on time, but only ACTIVE links could close a token, so the link stays
+       DRAINING for good. A pending re-poll at the commit does the same.
+     - high
+     - A DRAINING link's in-window REPORT or re-poll closes the token without
+       a grant. The link becomes FREE once it has no token, no request and no
+       pending re-poll.
+     - ``remove_in_gq``, ``remove_pending`` (planned)
+   * - DR-3
+     - Two bundled links of one ONU share a guard. The overlap guard took the
+       zero gap for a fault, the burst monitor saw one burst and missed the
+       second window, a stall could cancel the leader and send the follower
+       without laser-on time, and reclaim lost the laser-off and guard.
+     - high
+     - A bundle flag travels with the window. The overlap guard allows a zero
+       gap after the same ONU, ``s_burst`` reports link segments with a
+       continuation flag, the follower shares the leader's deadline, and
+       reclaim restores the saved SEI and tail.
+     - ``limited_256``, ``bundle_cancel``, kd_tl bench (planned)
+   * - DR-4
+     - With ``LOOKAHEAD`` below one ONU's RTT the start never comes within
+       the limit, so kd_tl holds the grant and the pipeline stops for good. An
+       idle port for over 2^31 TQ makes a stale SEI look like the future.
+     - high
+     - The hold applies only when the timeline sets the start, the commit
+       check bounds ``LOOKAHEAD`` from below, SEI follows ``now``, the tail is
+       forgotten once unreachable, and a time load resets the timeline.
+     - ``lookahead_min``, ``time_load`` (planned)
+   * - DR-5
+     - A GATE already presented on ``m_gate`` passes its deadline under
+       backpressure. Cancelling it could not stop it leaving, so the link got
+       two grants and the next window overlapped.
+     - medium
+     - Cancellation is decided only when a record would enter the output
+       register. A presented record always leaves, and ``MAC_MARGIN`` covers
+       the longest stall the MAC may impose (``KD_GATE_STALL_MAX``).
+     - ``gate_stall``, kd_gq bench, kd_gq checker (planned)
+   * - DR-6
+     - The minimum grant was not reserved in the level, so with 56 backlogged
+       and 200 idle links the ledger cut the same link every cycle. A link
+       with a large fixed bandwidth passed the commit check but was capped
+       below it.
+     - high
+     - Every link has a base ``max(F + a, MIN_GRANT)``. The level splits
+       ``B`` less every base, the ledger reserves the bases of unserved links,
+       and BASE_SUM checks the sum of ``max(F + A, MIN_GRANT)``.
+     - ``min_grant_reserve`` (planned, needs kd_fair), ``reg_map`` (planned)
+   * - DR-7
+     - A serial binary search in kd_fair took about 50 clocks and accepted an
+       operation only every 33 clocks, and overlapping operations read a
+       table that was still changing.
+     - high
+     - kd_fair runs one operation at a time with a multiway search. It has a
+       latency of at most 40 clocks and accepts an operation at least every
+       24 clocks, and its divider overlaps the next update.
+     - kd_fair bench and ``latency_256`` (planned)
+   * - DR-8
+     - Draining the pipeline at a commit held the next REPORT for about 46
+       clocks, past the 96-clock bound. kd_fair kept entries derived from the
+       old weights, so the first new level mixed old and new values.
+     - high
+     - No drain. Requests carry their epoch, old-epoch requests read the old
+       bank, and kd_fair re-derives the changed entries before the held
+       request goes on.
+     - ``latency_commit``, ``fair_rederive`` (planned)
+   * - DR-9
+     - Rounding each share down left a weight-1 link among 255 links of
+       weight 255 about 48 % short of its share.
+     - medium
+     - kd_alloc carries each link's fractional remainder into its next grant.
+     - ``fairness_64`` (planned, needs kd_fair)
+   * - DR-10
+     - Pipeline delay, ``GATE_LEAD`` and ``MAC_MARGIN`` do not shrink with
+       time scaling. At a scale of 32 they moved the knee by 0.035, past its
+       tolerance, and frame packing cost used-data utilization.
+     - medium
+     - Each performance test chooses its scale so that the fixed delay moves
+       its figure by less than a fifth of the tolerance and shows the
+       computation. Utilization counts granted data time.
+     - ``util_limited``, ``util_p2``, ``knee_limited`` (planned)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-11
+     - A bundle's leader is presented and then stalled past the follower's
+       deadline. The follower, which inherited that deadline, is cancelled,
+       re-polled, bundled behind the same leader and cancelled again.
+     - high
+     - A follower takes the leader's deadline only while the leader has not
+       been presented, and its own deadline after that.
+     - ``bundle_stall``, kd_tl bench (planned)
+   * - DR-12
+     - A ``LOOKAHEAD`` that passes a check of ``GATE_LEAD + RTT_MAX`` plus one
+       window but is shorter than a polling cycle holds grants in normal
+       traffic. REPORTs back up at ``s_rpt`` while re-polls keep entering,
+       so re-polled links overtake waiting REPORTs.
+     - medium
+     - The LOOKAHEAD check adds a whole cycle span: ``B``, every enabled
+       link's overheads and the discovery window.
+     - ``reg_map``, ``lookahead_min`` (planned)
+   * - DR-13
+     - In limited mode the sum of ``GMAX`` over the links may exceed ``B``.
+       The ledger then binds every cycle and always starves the links
+       served last.
+     - high
+     - The LIMITED_SUM check rejects a limited-mode set whose sum of
+       ``max(GMAX, MIN_GRANT)`` exceeds ``B``.
+     - ``reg_map``, ``limited_16`` (planned)
+   * - DR-14
+     - A cancelled and reclaimed window stays in the burst monitor's list.
+       The next ONU's burst lands inside it and an innocent ONU is blocked as
+       rogue.
+     - high
+     - Reclaim removes the window's entry from the tail of the list before
+       any later window is added. The rule is in the specification, and the
+       burst monitor is not built yet.
+     - ``bmon_reclaim`` (planned, needs kd_bmon)
+   * - DR-15
+     - The kd_fair re-derivation at a commit starts while old-epoch requests
+       are stalled before their level search, so they search a table that
+       already holds new values.
+     - medium
+     - The re-derivation starts only after the last old-epoch request has
+       finished its search, and the held request waits for it. The rule is in
+       the specification, and kd_fair is not built yet.
+     - ``fair_rederive`` (planned, needs kd_fair)
+   * - DR-16
+     - A time load moves ``now`` but leaves the old windows and tokens in
+       place. REPORTs no longer match their windows and every link stops.
+     - high
+     - A time load resets SEI and the tail, discards GATEs not yet
+       presented, clears every awaiting token and gives every link a START
+       re-poll.
+     - ``time_load`` (planned)

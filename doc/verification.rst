@@ -1,0 +1,472 @@
+Kaltern-DBA verification
+========================
+
+We sign off the block with one class-based SystemVerilog testbench around
+``kd_top_poll``, run in Verilator 5.052, two unit benches for the hardest
+units (kd_tl and kd_gq), bound SVA checkers in every unit, SymbiYosys proofs
+of kd_tl and kd_gq at 4 links, two Murphi models of the protocols, and a set
+of RTL mutants. Expected values come from a transaction-level reference model
+written from the interface specification, never from the RTL. Where the model
+and the RTL disagree, the specification decides which one is fixed.
+
+Testbench
+---------
+
+The top module ``kd_tb`` drives a 333 MHz clock and raises ``mpcp_tick``
+three times every 16 clocks, so one TQ lasts 16 ns as on the real port. Tests
+are selected with ``+TEST=<name>`` and seeded with ``+SEED=<n>``. Every run
+starts from random initial state (``--x-assign unique --x-initial unique``
+and ``+verilator+rand+reset+2``) with assertions on.
+
+The environment contains:
+
+* an AXI4-Lite software model that programs the tables through the staging
+  registers, polls ``BUSY``, commits, reads status and services interrupts,
+* ONU models with bursty on-off sources, frames of 64 to 1518 bytes and RTTs
+  up to 200 us with drift. An ONU obeys each GATE, fills the window with whole
+  frames, ends it with a REPORT, and answers REGISTER with a REGISTER_ACK at
+  the ranging window's transmit start,
+* a MAC and receiver model that turns ONU traffic into ``s_rpt`` records and
+  ``s_burst`` segments (with the continuation flag), and can drop REPORTs and
+  inject misses, drift steps and rogue overlaps,
+* a GATE sink with random backpressure and long stalls up to
+  ``KD_GATE_STALL_MAX`` clocks,
+* the reference model of allocation and the timeline, bit-exact, with limited
+  mode now and weighted and tiered modes when kd_fair lands,
+* a scoreboard that compares every GATE record with the model and checks the
+  four invariants below,
+* a cycle watchdog that fails any test that stops making progress.
+
+Each test ends with exactly one line, ``TEST PASSED <name>`` or
+``TEST FAILED <name>: <reason>``, and exits non-zero on failure.
+``dv/tests.list`` holds one test per line with its seed, and a test that
+fails and is kept as a known issue carries ``xfail`` and a reason.
+
+Placement happens at an internal clock between the REPORT's ``s_rpt``
+transfer and the GATE's ``m_gate`` transfer. The model therefore predicts
+``S`` exactly when SEI or the bundle tail sets the start. When ``t + RTT``
+sets it, the scoreboard checks that ``S - RTT - GATE_LEAD`` lies within the
+values ``now`` took in that interval, and the model continues from the
+observed ``S``.
+
+Invariants
+~~~~~~~~~~
+
+The scoreboard fails a test on any of these:
+
+#. Burst windows at the OLT never overlap. A leader starts no earlier than
+   the previous end plus that ONU's laser-off and guard, and a follower no
+   earlier than the previous end.
+#. The grants of one polling cycle never exceed ``CYCLE_BUDGET``, and each
+   grant equals the model's.
+#. Every active link is granted within two polling cycles.
+#. No link outside the active state is ever granted.
+
+The bound checkers (``dv/checkers/kd_<unit>_chk.sv``) add the local rules:
+stable payload while valid and not ready on every record bus, ``m_gate``
+valid never falling without a transfer, deadline order out of kd_gq, FIFO
+and queue counts in range, at most one of awaiting and busy per link, and no
+swap while an old-epoch request is in flight.
+
+Tests
+-----
+
+Bring-up and steady state
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``link_add``
+     - A link added by a commit goes through REGISTER, the ranging GATE and a
+       REGISTER_ACK to ACTIVE, with a RANGED event and its first GATE.
+     - ranging
+     - planned
+   * - ``limited_16``
+     - 16 links with bursty traffic in limited mode. Every GATE is compared
+       with the model and the ledger never binds after the first cycle.
+     - grant timeline, limited mode, DR-13
+     - planned
+   * - ``limited_256``
+     - 256 links on 128 ONUs with two adjacent links per ONU, so bundles form
+       every cycle. No miss or overlap may appear.
+     - shared guard, DR-3
+     - planned
+   * - ``reg_map``
+     - Reset values, ``SLVERR`` on unlisted addresses, read-only and W1C
+       behaviour, counter clear, table commands in both banks, and every
+       commit error cause in its order. LIMITED_SUM is checked with 16 links,
+       ``GMAX`` 7812 and ``B`` 31248. BASE_SUM is checked with a tiered set
+       one TQ over ``B`` (rejected) and one exactly at ``B`` (accepted).
+     - registers, DR-6, DR-12, DR-13
+     - planned
+   * - ``reset_mid``
+     - Reset in mid-traffic. An AXI4-Lite access and an ``s_rpt`` record are
+       presented in the first clock after reset and must not be accepted until
+       the second. Every register, token and counter is back at its reset
+       value.
+     - reset rule
+     - planned
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``sei_behind``
+     - Sparse REPORTs on an idle port so that ``t + RTT`` sets every start,
+       mixed with bursts that put SEI ahead again.
+     - SEI behind now + RTT
+     - planned
+   * - ``remove_in_gq``
+     - A link is disabled while its GATE waits in kd_gq behind a stall. The
+       GATE is still sent, the REPORT closes the token, the link becomes FREE
+       with DRAIN_DONE and a DEREGISTER record, and it is then added again.
+     - link removed while its grant waits in kd_gq, DR-2
+     - planned
+   * - ``remove_pending``
+     - A link is disabled while its CANCEL re-poll is pending, and again when
+       its REPORT is the held commit-point request. Both drain to FREE.
+     - DR-2
+     - planned
+   * - ``drift_after_grant``
+     - The RTT changes by less than ``DRIFT_LIMIT`` after a grant has been
+       issued. The outstanding window keeps its placement and the next one
+       uses the new RTT. A step past the limit quarantines the link.
+     - RTT drift after a grant
+     - planned
+   * - ``all_zero``
+     - Every link reports zero. Each still gets a zero grant and a window of
+       ``r``, the cycle is ``N(r + g)`` and no link is skipped.
+     - all links reporting zero
+     - planned
+   * - ``time_wrap``
+     - ``now`` is loaded close to 2^32 so that windows, deadlines and REPORT
+       window checks straddle the wrap.
+     - local time wrapping inside a grant
+     - planned
+   * - ``commit_disc``
+     - A commit lands while a discovery window is open. The placed window
+       keeps its place. Until discovery windows exist the test lands the
+       commit during a ranging window.
+     - commit during a discovery window
+     - planned
+
+Review findings
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``drop_report``
+     - A REPORT is dropped after an on-time burst, and another arrives past
+       ``E + RX_TOLERANCE`` after a drift step. Both links are granted again
+       within two cycles through the RETIRE re-poll.
+     - DR-1
+     - planned, needs kd_bmon
+   * - ``bundle_cancel``
+     - An ``m_gate`` stall cancels a bundle. Leader and follower are
+       cancelled together and the tail follower is reclaimed.
+     - DR-3
+     - planned
+   * - ``bundle_stall``
+     - The leader is presented and then stalled. The follower takes its own
+       deadline and is not cancelled again and again.
+     - DR-11
+     - planned
+   * - ``lookahead_min``
+     - RTT of 200 us with the smallest ``LOOKAHEAD`` that passes the commit
+       check. No grant is held for good and every link meets the two-cycle
+       bound.
+     - DR-4, DR-12
+     - planned
+   * - ``time_load``
+     - A time load with GATEs queued and tokens outstanding, once by a small
+       step and once by more than 2^31. Queued GATEs are discarded, every
+       link is re-polled and granted within two cycles, ``TIME_LOAD``
+       increments and its interrupt is set.
+     - DR-4, DR-16
+     - planned
+   * - ``gate_stall``
+     - ``m_gate_tready`` is held low for ``KD_GATE_STALL_MAX`` clocks across
+       the head record's deadline. The presented record still leaves and
+       later ones are cancelled at their deadlines.
+     - DR-5
+     - planned
+   * - ``min_grant_reserve``
+     - 56 backlogged and 200 idle links with ``MIN_GRANT`` 4 and ``B``
+       125000. The ledger does not bind after the first cycle.
+     - DR-6
+     - planned, needs kd_fair
+   * - ``bmon_reclaim``
+     - A cancelled tail window is reclaimed. Its expected-window entry leaves
+       the list and no ONU is called rogue.
+     - DR-14
+     - planned, needs kd_bmon
+   * - ``fair_rederive``
+     - A weight change lands while old-epoch requests are stalled in
+       kd_fair. Every grant matches the model of its own epoch.
+     - DR-8, DR-15
+     - planned, needs kd_fair
+
+The unit benches (``dv/unit/tl`` and ``dv/unit/gq``) compare kd_tl and kd_gq
+with a scalar model of the rule written inside each bench. The kd_tl bench
+covers SEI behind ``now + RTT``, wrap inside a window, followers and their
+deadlines, the lookahead hold, reclaim and time load (DR-3, DR-4, DR-11). The
+kd_gq bench covers order, cancellation at the deadline, a stall across the
+head's deadline and flush (DR-5). Both run with backpressure and a reset in
+mid-traffic. kd_fair will get a bench of its own with back-to-back operations
+(DR-7).
+
+Performance tests
+-----------------
+
+The performance tests scale time parameters by a common factor ``s``, never
+the tick rate. Times are rounded to whole TQ (16 ns, half up) and every
+target is recomputed from the rounded values. The pipeline delay,
+``GATE_LEAD`` and ``MAC_MARGIN`` do not shrink with ``s``, so each test
+either shows that they cannot reach its figure or chooses ``s`` so that they
+move the figure by less than a fifth of its tolerance. Utilization is
+measured as granted data time over elapsed time on the receive timeline, over
+whole polling cycles after a warm-up of four cycles. The used-data figure is
+printed beside it but not checked, because packing whole frames leaves part
+of every large grant unused.
+
+Utilization, limited mode
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``util_limited`` (planned) uses N = 16 links on 16 ONUs, one of them
+backlogged and the others reporting zero. The parameters of the reference
+paper ("Dynamic Bandwidth Allocation Schemes to Improve Utilization under
+Non-Uniform Traffic in Ethernet Passive Optical Networks", section III) are
+taken unscaled. Laser on, laser off and sync are 0, because the paper's guard
+time includes them.
+
+======================  ======================  ================
+parameter               value                   TQ
+======================  ======================  ================
+Gmax                    125 us                  7813
+guard g                 5 us                    313
+report time r           0.512 us                32
+RTT                     up to 32 us             up to 2000
+``CYCLE_BUDGET``        N x Gmax                125008
+======================  ======================  ================
+
+The target is Gmax / (Gmax + N(r + g)) = 7813 / 13333 = 58.60 %, with a
+tolerance of 0.5 points.
+
+No scaling is needed. When the backlogged link reports, the windows of the
+15 idle links (15 x 345 TQ) and one guard lie between ``now`` and SEI. The
+fixed delays would only matter if RTT + ``GATE_LEAD`` + pipeline delay
+exceeded 5488 TQ, and here they are at most 2000 + 256 + 18 TQ. SEI therefore
+sets every start and the cycle is exactly Gmax + N(r + g). The test fails if
+any start in the measured cycles is set by ``t + RTT``. ``CYCLE_BUDGET`` must
+be at least N x Gmax for the LIMITED_SUM check to pass.
+
+Utilization, P2 mode
+~~~~~~~~~~~~~~~~~~~~
+
+``util_p2`` (planned, needs kd_fair) repeats the set-up in weighted mode with
+equal weights and ``CYCLE_BUDGET`` B = N x Gmax = 125008 TQ, which is the
+paper's N Gmax (section III-B). The backlogged link gets the whole budget.
+The target is B / (B + N(r + g)) = 125008 / 130528 = 95.77 %, within 0.5
+points. The argument for no scaling is the same as above, and a cycle lasts
+about 700,000 clocks, so the test measures four cycles.
+
+Utilization knee
+~~~~~~~~~~~~~~~~
+
+``knee_limited`` (planned) measures the RTT effect of section IV-C of the
+reference paper in limited mode. Link 1 is backlogged and links 2 to 16 offer
+a total load of rho at a constant rate. The paper's threshold is
+
+   rho_th = (RTT - (N - 1) r - N g) / (Gmax + r + RTT)
+
+which is 0.338 for RTT = 100 us, g = 1 us and N = 16. Below rho_th the
+utilization is Gmax / (Gmax + r + RTT) + rho, and above it
+(Gmax + rho N (r + g)) / (Gmax + N (r + g)).
+
+The fixed delay ``d`` (pipeline delay from ``s_rpt`` to placement, plus
+``GATE_LEAD``) adds to every RTT, and the knee moves by
+
+   delta = d (Gmax + N r + N g) / ((Gmax + r + RTT) (Gmax + r + RTT + d))
+
+in scaled TQ. We set ``MAC_MARGIN`` to 4 TQ and ``GATE_LEAD`` to 12 TQ (the
+smallest value that passes the MARGIN check with ``KD_TL_OUT_LAT_TQ`` = 8),
+and the GATE sink never stalls. The pipeline delay is bounded by the 96-clock
+latency target, 18 TQ. Counting ``MAC_MARGIN`` once more on top of
+``GATE_LEAD`` as slack gives d = 18 + 12 + 4 = 34 TQ. The shift must stay
+below 0.02 / 5 = 0.004.
+
+=====  =====  ===  ==  =====  ======  ======
+s      Gmax   r    g   RTT    rho_th  delta
+=====  =====  ===  ==  =====  ======  ======
+1      7813   32   63  6250   0.3379  0.0016
+2      3906   16   31  3125   0.3390  0.0032
+3      2604   11   21  2083   0.3367  0.0048
+=====  =====  ===  ==  =====  ======  ======
+
+We use s = 2, the largest scale that passes, which halves the run time
+against s = 1. The target is rho_th = 2389 / 7047 = 0.3390, within 0.02.
+``CYCLE_BUDGET`` is 16 x 3906 = 62496 TQ. The test measures 11 points from
+rho = 0.24 to 0.44 in steps of 0.02, 16 cycles each after the warm-up, which
+is about 7 million clocks. It fits one straight line to the points at least
+0.04 below the target and one to the points at least 0.04 above, and takes
+their crossing as the measured knee.
+
+Latency
+~~~~~~~
+
+``latency_256`` (planned) runs 256 active links in limited mode with one
+REPORT every 32 clocks and ``m_gate_tready`` high. It reports the largest
+time from a REPORT's ``s_rpt`` transfer to the ``m_gate`` transfer of the
+GATE it produced and fails above 96 clocks.
+
+The REPORT rate is set by the window length, because each REPORT ends its
+window. With ``GMAX`` 3 TQ, every link backlogged, r = 2, g = 1 and laser and
+sync at 0, each link takes 3 + 2 + 1 = 6 TQ of the timeline, which is
+exactly 32 clocks at three ticks every 16 clocks. Link l sits on ONU
+l mod 128, so consecutive grants never share an ONU and no window is
+bundled. A cycle is 256 x 6 = 1536 TQ, and RTTs from 100 to 1000 TQ keep
+RTT + ``GATE_LEAD`` + 18 TQ below it, so SEI sets every start and the
+lookahead limit never holds a grant. No time scaling enters, since the
+figure is in clocks.
+
+``latency_commit`` (planned) measures the same latency for the REPORTs behind
+commits that change 1, 16 and 256 links and behind a mode change, and prints
+the four figures. Until kd_fair exists the re-derivation hold is zero.
+
+Fairness
+~~~~~~~~
+
+``fairness_64`` (planned, needs kd_fair) runs 32 backlogged links in weighted
+mode with weights drawn from 1 to 255, some of them capped by a small demand
+so that the max-min split is not plain proportional. Demands stay constant,
+so the first cycle is the only one in which the ledger may bind. Over 64
+cycles after the warm-up, each link's total grant must be within 1 % of its
+ideal weighted max-min share from the model, computed in real numbers.
+
+The carry keeps each link within 1 TQ of its ideal total, and the 16-bit
+fraction of the level adds at most 255 x 64 / 2^16 = 0.25 TQ. The test
+therefore needs every ideal total to be at least 125 TQ, and it raises B from
+16384 TQ in steps of 4096 until the smallest ideal share is at least 4 TQ a
+cycle, which gives 256 TQ over 64 cycles and keeps the error under 0.5 %.
+Shares below 100 TQ a cycle are still present, as DR-9 asks. Guard and report
+time are 2 TQ each, because the overheads do not enter the shares.
+
+Cover points
+------------
+
+The covergroups record:
+
+* the start set by SEI, by ``t + RTT`` and by the bundle tail,
+* a follower placed, and refused for each of its three conditions,
+* a follower taking the leader's deadline and its own,
+* the lookahead hold, and a window that spans the wrap of ``now``,
+* cancellation at the deadline, reclaim of the last window, and a cancel of
+  a window that is no longer the last,
+* each drop counter, each re-poll reason accepted and dropped as stale,
+* a REPORT and a re-poll for one link meeting at the intake,
+* every link state transition in the specification's table,
+* commits with 0, 1, 16 and 256 changed entries, a mode change, and every
+  commit error cause,
+* the ledger binding, a credit from a cancelled GATE, and a new cycle opened
+  by a re-poll,
+* the event and registration FIFOs full, and an ``m_gate`` stall of
+  ``KD_GATE_STALL_MAX`` clocks.
+
+Coverage (90 % of lines and branches, every exclusion with a reason) joins CI
+once every unit runs at the top level.
+
+Formal proofs
+-------------
+
+SymbiYosys proves, with 4 links and a small queue:
+
+* kd_tl never emits overlapping windows (a leader starts at or after the
+  previous end plus laser-off and guard, a follower at or after the previous
+  end),
+* kd_gq sends records in deadline order, wrap-safe, except across a flush,
+* kd_gq loses and duplicates nothing: every accepted record is either sent
+  once or cancelled once.
+
+Each property is written as an immediate assertion or a one-expression
+``assert property`` in ``formal/kd_tl_fv.sv`` and ``formal/kd_gq_fv.sv``, and
+the same property is kept as concurrent SVA in the bound checker that
+Verilator runs. The engines are smtbmc and abc pdr. A bounded proof states
+its depth in the table below.
+
+==============  =================================  ========  =========
+harness         property                           depth     result
+==============  =================================  ========  =========
+``kd_tl.sby``   no overlap                         not run   not run
+``kd_gq.sby``   deadline order                     not run   not run
+``kd_gq.sby``   nothing lost or duplicated         not run   not run
+==============  =================================  ========  =========
+
+Protocol models
+---------------
+
+Two Murphi models run under ``make model`` (rumur, C compiled with
+``-O2 -mcx16``), outside CI. Each must finish within five minutes, and a
+model that does not is cut down, with what it leaves out written here.
+
+* ``model/kd_reg_handshake.m`` covers registration and deregistration for
+  one link and two ONUs, with discovery collisions, message loss, random
+  backoff, retries, software add and remove, and a NACK from the ONU. A
+  message that a state does not expect is an error. It checks that no LLID is
+  held by two ONUs, that an ACTIVE link's ONU is registered with its LLID once
+  messages settle, and that there is no deadlock.
+* ``model/kd_token.m`` follows the grant token through the intake, cycle by
+  cycle, for two links: the checks, busy and awaiting, serials, pending
+  entries replaced by newer ones, the same-link stall, the commit hold and
+  epoch, DRAINING close and time load. It checks that a link never holds more
+  than one outstanding grant, that an active link is always granted again,
+  that DRAINING reaches FREE, and that there is no deadlock.
+
+Each counterexample becomes a top-level test.
+
+==========================  ======  ========  ===================
+model                       states  run time  result
+==========================  ======  ========  ===================
+``kd_reg_handshake.m``      --      --        not run
+``kd_token.m``              --      --        not run
+==========================  ======  ========  ===================
+
+Mutants
+-------
+
+``scripts/mutant_draw`` draws 30 lines once with ``shuf`` from a fixed random
+source across the units, half in control logic and half in the datapath, and
+picks each fault from a fixed list of operators. The rows go into
+``dv/mutants.tsv`` as old text, new text and the test that must catch the
+fault, and the table is committed before any run. A row leaves only if it
+does not build or its line is gone, and later draws only add rows.
+
+``make mutants`` applies each selected row to a copy of ``rtl/`` and runs its
+test. A failing test kills the mutant, while a build error or a time-out is
+reported as such and is not a kill. A survivor gets a new test or is shown
+equivalent with eqy or mcy, and at most two rows may be waived, each with a
+reason. A unit's rows join CI in the landing where its own tests first pass.
+
+What has run
+------------
+
+Nothing in this plan has been run yet. The status columns above and the
+result tables are updated as tests, proofs and models land.
