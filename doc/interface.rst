@@ -28,7 +28,9 @@ While ``rst_n`` is low, and in the first clock after it rises, no port
 accepts a transfer: ``s_rpt_tready``, ``s_burst_tready``,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and
 ``m_gate_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
-From the second clock after reset every port works.
+From the second clock after reset every port works. In other words, no
+transfer takes place at the first rising edge of ``clk`` at which ``rst_n`` is
+sampled high, and ``now`` stays 0 until that edge.
 
 After reset:
 
@@ -338,9 +340,10 @@ things:
 * *awaiting*: the window ``[S, E)`` with serial ``n`` has been placed and its
   REPORT has not been accepted.
 
-Each link has an 8-bit window serial. Placing a window gives it the serial
-carried by its request, which is the link's current serial plus one, and the
-link's serial becomes that value.
+Each link has an 8-bit window serial. Placing a GATE window gives it the
+serial carried by its request, which is the link's current serial plus one,
+and the link's serial becomes that value. Ranging and discovery windows leave
+the serial alone, so the first GATE of a new link carries serial 1.
 
 The token closes when the intake accepts the REPORT that ends the window, or
 when it accepts a re-poll for the window (retirement or cancellation), and in
@@ -375,7 +378,8 @@ Internal requests reach the intake through a per-link pending re-poll entry
 
 A new re-poll for a link replaces the link's pending entry. ONU unblock, time
 load and setting ``CTRL.ENABLE`` set a START entry for every link at once, and
-the acceptance rule drops those that do not apply.
+the acceptance rule drops those that do not apply. A dropped START is not
+counted.
 
 Intake
 ------
@@ -409,11 +413,12 @@ increments the named counter:
    to 16 bits), the demand becomes the converted queue length, the link
    becomes busy, and a request goes to allocation.
 
-A re-poll is checked the same way with the table of the previous section. A
-RETIRE or CANCEL for a link that is not ACTIVE or DRAINING, and a START for a
-link that is not active, is dropped as ``DROP_STATE``. A re-poll whose token
-rule fails is dropped as ``DROP_STALE``. A RETIRE or CANCEL for a DRAINING
-link closes its token without a grant.
+A re-poll is checked the same way with the table of the previous section.
+A RETIRE or CANCEL for a link that is not ACTIVE or DRAINING is dropped as
+``DROP_STATE``, and one whose token rule fails as ``DROP_STALE``. A RETIRE or
+CANCEL for a DRAINING link closes its token without a grant. A START for a
+link that is not active, or whose token rule fails, is dropped without being
+counted.
 
 The queue length in bytes converts to quanta as
 ``R = ceil(bytes * QUANTA_SCALE / 2^16)``. A result above ``2^24 - 1`` is
@@ -514,7 +519,8 @@ bundle has either been presented on ``m_gate`` already or has a transmit
 deadline at least ``KD_TL_OUT_LAT_TQ`` after ``now``. A follower starts at
 ``S = E_tail`` and pays no laser-on and no sync time:
 ``E = S + G + report``, and ``SEI = E + laser_off + guard``. Otherwise the
-grant is placed as a leader.
+grant is placed as a leader. Only a GATE window can be a bundle tail: after a
+ranging or discovery window the next grant is always a leader.
 
 Transmit deadline. A leader's deadline is ``S - RTT_i - MAC_MARGIN``. A
 follower takes the deadline of its bundle's leader while that leader has not
@@ -732,7 +738,8 @@ present, ``s_burst`` accepts and discards every record and counts it as
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned byte offsets. Reads and writes of
+Registers are 32 bits wide at word-aligned byte offsets. A write-only
+register reads 0 with ``OKAY``. Reads and writes of
 an address not listed return ``SLVERR``, with read data 0 and the write
 ignored. A write to a read-only register is ignored with ``OKAY``. Write
 strobes are honoured on read-write registers and ignored by command
@@ -779,7 +786,7 @@ and the read returns the value from before the write.
      - 0
      - bit 0 pending, bit 1 busy (commit in progress), bit 2 error (last
        commit failed), bits 7:4 cause, bits 15:8 epoch; error and cause
-       clear when the next commit starts
+       clear when the next commit starts, so a landed commit reads cause 0
    * - 0x018
      - CNT_CLEAR
      - WO
