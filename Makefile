@@ -1,0 +1,149 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+# TOOLS
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+RUMUR     ?= rumur
+NPROC     := $(shell nproc 2>/dev/null || echo 2)
+BUILD     ?= build
+
+# SELECTION
+LINT_BUILDS  := poll          # one rtl/kd_<build>.f and top kd_top_<build> each
+UNIT_BENCHES := tl gq         # dv/unit/<unit>/ with top kd_<unit>_tb
+MUTANT_UNITS :=               # units whose rows of dv/mutants.tsv run in CI
+
+TEST_TIMEOUT   ?= 900
+MUTANT_TIMEOUT ?= 600
+export TEST_TIMEOUT MUTANT_TIMEOUT
+
+# FILE LISTS
+POLL_F   := rtl/kd_poll.f
+POLL_RTL := $(shell cat $(POLL_F) 2>/dev/null)
+COMMON_RTL := $(wildcard rtl/kd_ram_sp.v rtl/kd_ram_1r1w.v rtl/kd_fifo.v)
+unit_rtl = $(COMMON_RTL) $(wildcard rtl/kd_$(1).v rtl/kd_$(1)_*.v)
+checkers = $(wildcard $(patsubst rtl/%.v,dv/checkers/%_chk.sv,$(1)))
+
+VLT := rtl/kd_lint.vlt
+
+# LINT FLAGS
+SLANG_FLAGS := -Irtl -Wextra -Werror -q
+
+# SIMULATION FLAGS
+VFLAGS := --binary --timing -Wall -Wno-fatal --assert \
+          --x-assign unique --x-initial unique \
+          -Irtl -Idv/checkers -Idv/tb -y rtl -j $(NPROC)
+
+.PHONY: ci lint test elab model mutants benches clean check-poll-files
+
+# FILE CHECK
+# Make would otherwise skip a missing source and reuse an old binary.
+check-poll-files:
+	@test -f $(POLL_F) || { echo "missing $(POLL_F)"; exit 1; }
+	@missing=0; for f in $(POLL_RTL) rtl/kd_defs.vh $(VLT); do \
+	  [ -f $$f ] || { echo "missing $$f"; missing=1; }; done; exit $$missing
+
+# LINT
+lint: check-poll-files
+	@status=0; for b in $(LINT_BUILDS); do \
+	  echo "lint: verilator kd_top_$$b"; \
+	  $(VERILATOR) --lint-only --quiet -Wall -Irtl $(VLT) -f rtl/kd_$$b.f --top-module kd_top_$$b || status=1; \
+	  echo "lint: slang kd_top_$$b"; \
+	  $(SLANG) $(SLANG_FLAGS) -f rtl/kd_$$b.f --top kd_top_$$b || status=1; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "lint passed"; else echo "lint failed"; fi; exit $$status
+
+# ELABORATION
+elab: check-poll-files
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys kd_top_poll"
+	@$(YOSYS) -l $(BUILD)/elab/elab.log -s syn/elab.ys > /dev/null || { \
+	  grep -E -A12 "ERROR|error:|Warning:|^Latches:" $(BUILD)/elab/elab.log | head -60; exit 1; }
+	@echo "elab passed"
+
+# TEST BENCHES
+# Every .sv of a bench folder is compiled, packages first, and .svh files are left to `include.
+# A kd_<bench>.f in the folder replaces that list.
+bench_src = $(if $(wildcard $(1)/$(2).f),-f $(1)/$(2).f,$(wildcard $(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard $(1)/*.sv)))
+TB_DEPS    := $(wildcard rtl/*.v rtl/*.vh dv/checkers/*.sv dv/tb/*)
+
+$(BUILD)/test/kd_tb/Vkd_tb: $(TB_DEPS) $(POLL_F)
+	@rm -f $@
+	@test -f dv/tb/kd_tb.sv -o -f dv/tb/kd_tb.f || { echo "missing dv/tb/kd_tb.sv"; exit 1; }
+	@$(MAKE) --no-print-directory check-poll-files
+	@echo "build: kd_tb"
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(VFLAGS) $(VLT) -Mdir $(@D) -o Vkd_tb --top-module kd_tb \
+	  -f $(POLL_F) $(call checkers,$(POLL_RTL)) $(call bench_src,dv/tb,kd_tb) > $(@D)/build.log 2>&1 || { \
+	  grep -E "%Error" $(@D)/build.log | head -20; echo "build of kd_tb failed, see $(@D)/build.log"; exit 1; }
+
+define unit_bench
+$(BUILD)/test/kd_$(1)_tb/Vkd_$(1)_tb: $(TB_DEPS) $(wildcard dv/unit/$(1)/*)
+	@rm -f $$@
+	@test -f dv/unit/$(1)/kd_$(1)_tb.sv -o -f dv/unit/$(1)/kd_$(1)_tb.f || { \
+	  echo "missing dv/unit/$(1)/kd_$(1)_tb.sv"; exit 1; }
+	@test -f rtl/kd_$(1).v || { echo "missing rtl/kd_$(1).v"; exit 1; }
+	@echo "build: kd_$(1)_tb"
+	@mkdir -p $$(@D)
+	@$(VERILATOR) $(VFLAGS) -Idv/unit/$(1) $(VLT) -Mdir $$(@D) -o Vkd_$(1)_tb --top-module kd_$(1)_tb \
+	  $(call unit_rtl,$(1)) $(call checkers,$(call unit_rtl,$(1))) \
+	  $(call bench_src,dv/unit/$(1),kd_$(1)_tb) \
+	  > $$(@D)/build.log 2>&1 || { \
+	  grep -E "%Error" $$(@D)/build.log | head -20; echo "build of kd_$(1)_tb failed, see $$(@D)/build.log"; exit 1; }
+endef
+$(foreach u,$(UNIT_BENCHES),$(eval $(call unit_bench,$(u))))
+
+BENCH_BINS := $(BUILD)/test/kd_tb/Vkd_tb $(foreach u,$(UNIT_BENCHES),$(BUILD)/test/kd_$(u)_tb/Vkd_$(u)_tb)
+
+benches: $(BENCH_BINS)
+
+# REGRESSION
+# Benches that fail to build are left without a binary, and the runner counts their tests as failed.
+test:
+	@rm -f $(BUILD)/test/summary.txt
+	@-$(MAKE) -k --no-print-directory benches
+	@scripts/run_tests $(BUILD)/test $(UNIT_BENCHES)
+
+# MURPHI MODELS
+MODELS := $(wildcard model/*.m)
+
+model:
+	@command -v $(RUMUR) > /dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
+	@test -n "$(MODELS)" || { echo "no Murphi models in model/"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@status=0; for m in $(MODELS); do \
+	  n=$$(basename $$m .m); echo "model: $$n"; \
+	  if $(RUMUR) --output $(BUILD)/model/$$n.c $$m && \
+	     cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread && \
+	     $(BUILD)/model/$$n > $(BUILD)/model/$$n.log 2>&1; then \
+	    grep -A3 "State Space Explored" $(BUILD)/model/$$n.log | grep states || true; \
+	  else \
+	    grep -E "error|Assertion|Invariant|Deadlock" $(BUILD)/model/$$n.log | head -5 || true; \
+	    echo "model $$n failed, trace in $(BUILD)/model/$$n.log"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "model passed"; fi; exit $$status
+
+# MUTANTS
+mutants:
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
+	  echo "mutants: no unit selected in MUTANT_UNITS, nothing run"; \
+	else \
+	  scripts/mutant_run $(BUILD) $(MUTANT_UNITS); \
+	fi
+
+# CI
+# Every stage runs even after a failure, and the regression summary is repeated last.
+ci:
+	@status=0; \
+	for t in lint test elab mutants; do \
+	  echo "== make $$t"; \
+	  $(MAKE) --no-print-directory $$t || { echo "make $$t failed"; status=1; }; \
+	done; \
+	tail -n 1 $(BUILD)/test/summary.txt 2>/dev/null || true; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)
