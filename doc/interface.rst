@@ -379,7 +379,8 @@ Internal requests reach the intake through a per-link pending re-poll entry
 A new re-poll for a link replaces the link's pending entry. ONU unblock, time
 load and setting ``CTRL.ENABLE`` set a START entry for every link at once, and
 the acceptance rule drops those that do not apply. A dropped START is not
-counted.
+counted. Of several re-polls set for one link in the same clock, START wins,
+then CANCEL, then RETIRE. A re-poll never changes the stored RTT or demand.
 
 Intake
 ------
@@ -416,7 +417,9 @@ increments the named counter:
 A re-poll is checked the same way with the table of the previous section.
 A RETIRE or CANCEL for a link that is not ACTIVE or DRAINING is dropped as
 ``DROP_STATE``, and one whose token rule fails as ``DROP_STALE``. A RETIRE or
-CANCEL for a DRAINING link closes its token without a grant. A START for a
+CANCEL for a DRAINING link, or for an ACTIVE link whose ONU is blocked,
+closes its token without a grant, so the link restarts cleanly with the
+START that follows its unblock. A START for a
 link that is not active, or whose token rule fails, is dropped without being
 counted.
 

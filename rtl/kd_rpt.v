@@ -1,0 +1,747 @@
+// REPORT and re-poll intake: token, state, window and drift checks, polling cycle and commit point.
+`include "kd_defs.vh"
+
+module kd_rpt #(
+    parameter NLINK = `KD_NLINK
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // The intake judges receive times against stored windows only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ `KD_TIME_W-1:0] now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`KD_EPOCH_W-1:0] epoch,
+    input wire                   ctrl_enable,
+    // Only the intake parameters are used out of the two banks.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  `KD_GP_VW-1:0] gp_bank0,
+    input wire [  `KD_GP_VW-1:0] gp_bank1,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // RECORDS IN
+    input  wire                 s_rpt_tvalid,
+    output wire                 s_rpt_tready,
+    input  wire [`KD_REC_W-1:0] s_rpt_tdata,
+
+    // REGISTRATION RECORDS OUT
+    output wire                 m_drec_valid,
+    input  wire                 m_drec_ready,
+    output wire [`KD_REC_W-1:0] m_drec_data,
+
+    // REQUESTS OUT
+    output wire                m_req_valid,
+    input  wire                m_req_ready,
+    output wire [`KD_RQ_W-1:0] m_req_data,
+
+    // RE-POLL SOURCES
+    input  wire                    cx_valid,
+    // Serial, type and link are all a re-poll needs from a cancellation.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `KD_CX_W-1:0] cx_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    rp_start_valid,
+    input  wire [  `KD_LINK_W-1:0] rp_start_link,
+    input  wire                    rp_retire_valid,
+    input  wire [  `KD_LINK_W-1:0] rp_retire_link,
+    input  wire [`KD_SERIAL_W-1:0] rp_retire_serial,
+    input  wire                    rp_start_all,
+    input  wire                    tl_restart,
+    output wire [       NLINK-1:0] pending_vec,
+
+    // LINK STATE
+    input wire [    NLINK*`KD_ST_W-1:0] st_vec,
+    input wire [             NLINK-1:0] active_vec,
+    input wire [             NLINK-1:0] await_vec,
+    input wire [             NLINK-1:0] busy_vec,
+    input wire [NLINK*`KD_SERIAL_W-1:0] serial_vec,
+
+    // CONTEXT PORTS
+    output wire                  rd_lc_valid,
+    output wire [`KD_LINK_W-1:0] rd_lc_link,
+    output wire                  rd_lc_old,
+    input  wire [  `KD_LC_W-1:0] rd_lc_data,
+    output wire                  rd_op_valid,
+    output wire [ `KD_ONU_W-1:0] rd_op_onu,
+    output wire                  rd_op_old,
+    input  wire [  `KD_OP_W-1:0] rd_op_data,
+    output wire                  rd_ld_valid,
+    output wire [`KD_LINK_W-1:0] rd_ld_link,
+    // The demand field above bit 40 is spare.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  `KD_LD_W-1:0] rd_ld_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                  wr_ld_valid,
+    output wire [`KD_LINK_W-1:0] wr_ld_link,
+    output wire [  `KD_LD_W-1:0] wr_ld_data,
+    output wire                  rd_lw_valid,
+    output wire [`KD_LINK_W-1:0] rd_lw_link,
+    input  wire [  `KD_LW_W-1:0] rd_lw_data,
+
+    // TOKEN AND STATE WRITES
+    output wire                  tk_accept_valid,
+    output wire [`KD_LINK_W-1:0] tk_accept_link,
+    output wire                  tk_accept_drain,
+    output wire                  st_wr_valid,
+    output wire [`KD_LINK_W-1:0] st_wr_link,
+    output wire [  `KD_ST_W-1:0] st_wr_from,
+    output wire [  `KD_ST_W-1:0] st_wr_to,
+
+    // COMMIT POINT
+    input  wire                   commit_req,
+    output wire                   commit_hold,
+    input  wire                   commit_release,
+    output wire                   rq_start_valid,
+    output wire [`KD_EPOCH_W-1:0] rq_start_epoch,
+
+    // EVENTS AND COUNTERS
+    output wire                evt_valid,
+    input  wire                evt_ready,
+    output wire [        31:0] evt_data,
+    output wire [`KD_NCNT-1:0] cnt_inc
+);
+
+  localparam DQ_DEPTH = 4;
+  localparam NSLOT = 3 + DQ_DEPTH + 4;
+
+  // Decision outcomes
+  localparam OUT_W = 3;
+  localparam OUT_GRANT = 3'd0;
+  localparam OUT_CLOSE = 3'd1;
+  localparam OUT_QUARANTINE = 3'd2;
+  localparam OUT_DROP_STATE = 3'd3;
+  localparam OUT_DROP_LLID = 3'd4;
+  localparam OUT_DROP_TOKEN = 3'd5;
+  localparam OUT_DROP_WINDOW = 3'd6;
+  localparam OUT_DROP_STALE = 3'd7;
+
+  // PARAMETERS OF THE CURRENT EPOCH
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`KD_GP_VW-1:0] gp_current = epoch[0] ? gp_bank1 : gp_bank0;
+  wire [         15:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, 16);
+  wire [         15:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, 16);
+  wire [         16:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, 17);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // INPUT REGISTER
+  reg                  ready_en_reg;
+  reg                  in_valid_reg;
+  reg  [`KD_REC_W-1:0] in_data_reg;
+  wire                 in_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_en_reg <= 1'b0;
+      in_valid_reg <= 1'b0;
+    end else begin
+      ready_en_reg <= 1'b1;
+      if (s_rpt_tvalid & s_rpt_tready) begin
+        in_valid_reg <= 1'b1;
+      end else if (in_take) begin
+        in_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_rpt_tvalid & s_rpt_tready) begin
+      in_data_reg <= s_rpt_tdata;
+    end
+  end
+
+  // Gated by the reset itself so that no record is taken in the clock reset
+  // is first seen.
+  assign s_rpt_tready = rst_n & ready_en_reg & ~in_valid_reg;
+
+  // RECORD DECODE
+  wire [  `KD_RT_W-1:0] in_type = in_data_reg[`KD_R_TYPE];
+  wire [`KD_LINK_W-1:0] in_link = in_data_reg[`KD_R_LINK];
+  wire                  in_is_report = (in_type == `KD_RT_REPORT);
+  wire                  in_is_reg = (in_type == `KD_RT_REG_REQ) | (in_type == `KD_RT_REG_ACK);
+  wire                  in_link_ok = ({1'b0, in_link} < NLINK);
+  wire                  in_malformed = ~in_is_reg & ~(in_is_report & in_link_ok);
+  wire                  in_disabled = in_is_report & in_link_ok & ~ctrl_enable;
+  wire                  in_to_pipe = in_is_report & in_link_ok & ctrl_enable;
+
+  // REGISTRATION PASS-THROUGH
+  reg                   drec_valid_reg;
+  reg  [ `KD_REC_W-1:0] drec_data_reg;
+  wire                  drec_load = in_valid_reg & in_is_reg & (~drec_valid_reg | m_drec_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drec_valid_reg <= 1'b0;
+    end else if (drec_load) begin
+      drec_valid_reg <= 1'b1;
+    end else if (m_drec_ready) begin
+      drec_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drec_load) begin
+      drec_data_reg <= in_data_reg;
+    end
+  end
+
+  assign m_drec_valid = drec_valid_reg;
+  assign m_drec_data  = drec_data_reg;
+
+  // PENDING RE-POLLS
+  reg                     enable_prev_reg;
+  wire                    rp_take;
+  wire                    rp_cand_valid;
+  wire [  `KD_LINK_W-1:0] rp_cand_link;
+  wire [  `KD_KIND_W-1:0] rp_cand_kind;
+  wire [`KD_SERIAL_W-1:0] rp_cand_serial;
+  wire                    cx_gate = cx_valid & (cx_data[`KD_CX_TYPE] == `KD_GT_GATE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_prev_reg <= 1'b0;
+    end else begin
+      enable_prev_reg <= ctrl_enable;
+    end
+  end
+
+  kd_rpt_pend #(
+      .NLINK(NLINK)
+  ) u_pend (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .set_all      (rp_start_all | tl_restart | (ctrl_enable & ~enable_prev_reg)),
+      .start_valid  (rp_start_valid),
+      .start_link   (rp_start_link),
+      .cancel_valid (cx_gate),
+      .cancel_link  (cx_data[`KD_CX_LINK]),
+      .cancel_serial(cx_data[`KD_CX_SERIAL]),
+      .retire_valid (rp_retire_valid),
+      .retire_link  (rp_retire_link),
+      .retire_serial(rp_retire_serial),
+      .take         (rp_take),
+      .cand_valid   (rp_cand_valid),
+      .cand_link    (rp_cand_link),
+      .cand_kind    (rp_cand_kind),
+      .cand_serial  (rp_cand_serial),
+      .pending_vec  (pending_vec)
+  );
+
+  // INTERLOCK
+  // A request may enter only when no request for its link is between the
+  // table reads and the dynamic word write, so it reads the updated token,
+  // RTT and demand.
+  wire [              NSLOT-1:0] slot_valid;
+  wire [   NSLOT*`KD_LINK_W-1:0] slot_link;
+  wire [                    3:0] out_stage_valid;
+  wire [       4*`KD_LINK_W-1:0] out_stage_link;
+  wire                           out_port_next;
+  wire                           out_empty;
+  wire                           out_credit;
+
+  reg                            f1_valid_reg;
+  reg                            f2_valid_reg;
+  reg                            f3_valid_reg;
+  reg  [         `KD_LINK_W-1:0] f1_link_reg;
+  reg  [         `KD_LINK_W-1:0] f2_link_reg;
+  reg  [         `KD_LINK_W-1:0] f3_link_reg;
+  wire [           DQ_DEPTH-1:0] dq_occupied;
+  wire [DQ_DEPTH*`KD_LINK_W-1:0] dq_links;
+  wire [                    2:0] dq_count;
+
+  assign slot_valid = {out_stage_valid, dq_occupied, f3_valid_reg, f2_valid_reg, f1_valid_reg};
+  assign slot_link  = {out_stage_link, dq_links, f3_link_reg, f2_link_reg, f1_link_reg};
+
+  function conflict;
+    input [NSLOT-1:0] valid;
+    input [NSLOT*`KD_LINK_W-1:0] links;
+    input [`KD_LINK_W-1:0] link;
+    integer i;
+    begin
+      conflict = 1'b0;
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (valid[i] && links[i*`KD_LINK_W+:`KD_LINK_W] == link) begin
+          conflict = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // ISSUE
+  reg prefer_repoll_reg;
+  reg commit_idle_reg;
+
+  wire front_room = ({1'b0, dq_count} + {3'd0, f1_valid_reg} + {3'd0, f2_valid_reg} +
+      {3'd0, f3_valid_reg}) < DQ_DEPTH;
+  wire issue_ok = front_room & ~out_port_next & ~commit_idle_reg;
+  wire rpt_ready = in_valid_reg & in_to_pipe & issue_ok & ~conflict(slot_valid, slot_link, in_link);
+  wire rp_ready = rp_cand_valid & ctrl_enable & issue_ok & ~conflict(
+      slot_valid, slot_link, rp_cand_link
+  );
+  wire issue_repoll = rp_ready & (~rpt_ready | prefer_repoll_reg);
+  wire issue_report = rpt_ready & ~issue_repoll;
+  wire issue = issue_repoll | issue_report;
+
+  assign rp_take = issue_repoll;
+  assign in_take = issue_report | (in_valid_reg & (in_malformed | in_disabled)) | drec_load;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_repoll_reg <= 1'b0;
+    end else if (issue_report) begin
+      prefer_repoll_reg <= 1'b1;
+    end else if (issue_repoll) begin
+      prefer_repoll_reg <= 1'b0;
+    end
+  end
+
+  // FRONT STAGES
+  // The stages carry the request without stalling, because the table data
+  // arrives a fixed two clocks after the read.
+  reg                    f1_repoll_reg;
+  reg [  `KD_KIND_W-1:0] f1_kind_reg;
+  reg [  `KD_LLID_W-1:0] f1_llid_reg;
+  reg [`KD_SERIAL_W-1:0] f1_rp_serial_reg;
+  reg [            31:0] f1_qbytes_reg;
+  reg [            31:0] f1_rxtime_reg;
+  reg [            31:0] f1_measured_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f1_valid_reg <= 1'b0;
+    end else begin
+      f1_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      f1_repoll_reg    <= issue_repoll;
+      f1_kind_reg      <= issue_repoll ? rp_cand_kind : `KD_KIND_REPORT;
+      f1_link_reg      <= issue_repoll ? rp_cand_link : in_link;
+      f1_llid_reg      <= in_data_reg[`KD_R_LLID];
+      f1_rp_serial_reg <= rp_cand_serial;
+      f1_qbytes_reg    <= in_data_reg[`KD_R_QBYTES];
+      f1_rxtime_reg    <= in_data_reg[`KD_R_RXTIME];
+      f1_measured_reg  <= in_data_reg[`KD_R_RXTIME] - in_data_reg[`KD_R_TSTAMP];
+    end
+  end
+
+  // Table reads leave from stage 1 and the serial is sampled in the same
+  // clock. A window placed in that clock changes the serial, so the request
+  // then fails the token check instead of using a stale window.
+  wire                  back_lc_valid;
+  wire [`KD_LINK_W-1:0] back_lc_link;
+  wire                  back_lc_old;
+
+  assign rd_lc_valid = f1_valid_reg | back_lc_valid;
+  assign rd_lc_link  = back_lc_valid ? back_lc_link : f1_link_reg;
+  assign rd_lc_old   = back_lc_valid & back_lc_old;
+  assign rd_ld_valid = f1_valid_reg;
+  assign rd_ld_link  = f1_link_reg;
+  assign rd_lw_valid = f1_valid_reg;
+  assign rd_lw_link  = f1_link_reg;
+
+  reg                    f2_repoll_reg;
+  reg [  `KD_KIND_W-1:0] f2_kind_reg;
+  reg [  `KD_LLID_W-1:0] f2_llid_reg;
+  reg [`KD_SERIAL_W-1:0] f2_rp_serial_reg;
+  reg [`KD_SERIAL_W-1:0] f2_snap_serial_reg;
+  reg [            31:0] f2_qbytes_reg;
+  reg [            31:0] f2_rxtime_reg;
+  reg [            31:0] f2_measured_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f2_valid_reg <= 1'b0;
+    end else begin
+      f2_valid_reg <= f1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f1_valid_reg) begin
+      f2_repoll_reg      <= f1_repoll_reg;
+      f2_kind_reg        <= f1_kind_reg;
+      f2_link_reg        <= f1_link_reg;
+      f2_llid_reg        <= f1_llid_reg;
+      f2_rp_serial_reg   <= f1_rp_serial_reg;
+      f2_snap_serial_reg <= serial_vec[f1_link_reg*`KD_SERIAL_W+:`KD_SERIAL_W];
+      f2_qbytes_reg      <= f1_qbytes_reg;
+      f2_rxtime_reg      <= f1_rxtime_reg;
+      f2_measured_reg    <= f1_measured_reg;
+    end
+  end
+
+  reg                    f3_repoll_reg;
+  reg [  `KD_KIND_W-1:0] f3_kind_reg;
+  reg [  `KD_LLID_W-1:0] f3_llid_reg;
+  reg [`KD_SERIAL_W-1:0] f3_rp_serial_reg;
+  reg [`KD_SERIAL_W-1:0] f3_snap_serial_reg;
+  reg [            31:0] f3_qbytes_reg;
+  reg [            31:0] f3_rxtime_reg;
+  reg [            31:0] f3_measured_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f3_valid_reg <= 1'b0;
+    end else begin
+      f3_valid_reg <= f2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2_valid_reg) begin
+      f3_repoll_reg      <= f2_repoll_reg;
+      f3_kind_reg        <= f2_kind_reg;
+      f3_link_reg        <= f2_link_reg;
+      f3_llid_reg        <= f2_llid_reg;
+      f3_rp_serial_reg   <= f2_rp_serial_reg;
+      f3_snap_serial_reg <= f2_snap_serial_reg;
+      f3_qbytes_reg      <= f2_qbytes_reg;
+      f3_rxtime_reg      <= f2_rxtime_reg;
+      f3_measured_reg    <= f2_measured_reg;
+    end
+  end
+
+  // Differences that do not depend on the epoch are taken here, so that a
+  // request held across a commit is judged with the new parameters.
+  wire [`KD_RTT_W-1:0] ld_rtt = rd_ld_data[`KD_LD_RTT];
+  wire [31:0] after_start = f3_rxtime_reg - rd_lw_data[`KD_LW_START];
+  wire [31:0] before_end = rd_lw_data[`KD_LW_END] - f3_rxtime_reg;
+  wire [32:0] rtt_change = {1'b0, f3_measured_reg} - {17'd0, ld_rtt};
+  wire [  `KD_RTT_W-1:0] measured_sat = (|f3_measured_reg[31:`KD_RTT_W]) ?
+      {`KD_RTT_W{1'b1}} : f3_measured_reg[`KD_RTT_W-1:0];
+
+  // DECISION QUEUE
+  localparam DQ_W = 1 + `KD_KIND_W + `KD_LINK_W + `KD_LLID_W + `KD_LLID_W + `KD_ONU_W +
+      `KD_SERIAL_W + `KD_SERIAL_W + 32 + `KD_RTT_W + `KD_RTT_W + `KD_Q_W + 1 + `KD_RTT_W + 32 + 32 +
+      33;
+
+  reg  [DQ_W-1:0] dq_mem        [0:DQ_DEPTH-1];
+  reg  [     1:0] dq_wr_ptr_reg;
+  reg  [     1:0] dq_rd_ptr_reg;
+  reg  [     2:0] dq_count_reg;
+  wire            dq_pop;
+
+  always @(posedge clk) begin
+    if (f3_valid_reg) begin
+      dq_mem[dq_wr_ptr_reg] <= {
+        f3_repoll_reg,
+        f3_kind_reg,
+        f3_link_reg,
+        f3_llid_reg,
+        rd_lc_data[`KD_LC_LLID],
+        rd_lc_data[`KD_LC_ONU],
+        f3_rp_serial_reg,
+        f3_snap_serial_reg,
+        f3_qbytes_reg,
+        measured_sat,
+        f3_measured_reg[`KD_RTT_W-1:0],
+        rd_ld_data[`KD_LD_DEMAND],
+        rd_ld_data[`KD_LD_RTTVALID],
+        ld_rtt,
+        after_start,
+        before_end,
+        rtt_change
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dq_wr_ptr_reg <= 2'd0;
+      dq_rd_ptr_reg <= 2'd0;
+      dq_count_reg  <= 3'd0;
+    end else begin
+      if (f3_valid_reg) begin
+        dq_wr_ptr_reg <= dq_wr_ptr_reg + 2'd1;
+      end
+      if (dq_pop) begin
+        dq_rd_ptr_reg <= dq_rd_ptr_reg + 2'd1;
+      end
+      dq_count_reg <= dq_count_reg + {2'd0, f3_valid_reg} - {2'd0, dq_pop};
+    end
+  end
+
+  assign dq_count = dq_count_reg;
+
+  genvar q;
+  generate
+    for (q = 0; q < DQ_DEPTH; q = q + 1) begin : g_dq_slot
+      wire [1:0] offset = q[1:0] - dq_rd_ptr_reg;
+      assign dq_occupied[q] = ({1'b0, offset} < dq_count_reg);
+      assign dq_links[q*`KD_LINK_W+:`KD_LINK_W] = dq_mem[q][DQ_W-4-:`KD_LINK_W];
+    end
+  endgenerate
+
+  // Head of the queue
+  wire                    hd_valid = (dq_count_reg != 3'd0);
+  wire                    hd_repoll;
+  wire [  `KD_KIND_W-1:0] hd_kind;
+  wire [  `KD_LINK_W-1:0] hd_link;
+  wire [  `KD_LLID_W-1:0] hd_llid;
+  wire [  `KD_LLID_W-1:0] hd_lc_llid;
+  wire [   `KD_ONU_W-1:0] hd_onu;
+  wire [`KD_SERIAL_W-1:0] hd_rp_serial;
+  wire [`KD_SERIAL_W-1:0] hd_snap_serial;
+  wire [            31:0] hd_qbytes;
+  wire [   `KD_RTT_W-1:0] hd_measured;
+  wire [   `KD_RTT_W-1:0] hd_measured_low;
+  wire [     `KD_Q_W-1:0] hd_ld_demand;
+  wire                    hd_rtt_valid;
+  wire [   `KD_RTT_W-1:0] hd_ld_rtt;
+  wire [            31:0] hd_after_start;
+  wire [            31:0] hd_before_end;
+  wire [            32:0] hd_rtt_change;
+
+  assign {hd_repoll, hd_kind, hd_link, hd_llid, hd_lc_llid, hd_onu, hd_rp_serial, hd_snap_serial,
+          hd_qbytes, hd_measured, hd_measured_low, hd_ld_demand, hd_rtt_valid, hd_ld_rtt, hd_after_start,
+          hd_before_end, hd_rtt_change} = dq_mem[dq_rd_ptr_reg];
+
+  // CHECKS
+  wire [`KD_ST_W-1:0] hd_state = st_vec[hd_link*`KD_ST_W+:`KD_ST_W];
+  wire hd_active = active_vec[hd_link];
+  wire hd_await = await_vec[hd_link];
+  wire hd_busy = busy_vec[hd_link];
+  wire [`KD_SERIAL_W-1:0] hd_serial = serial_vec[hd_link*`KD_SERIAL_W+:`KD_SERIAL_W];
+  wire hd_draining = (hd_state == `KD_ST_DRAINING);
+  wire hd_is_active = (hd_state == `KD_ST_ACTIVE);
+
+  // Only the sign of each margin is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [33:0] early_margin = {{2{hd_after_start[31]}}, hd_after_start} + {18'd0, rx_tolerance};
+  wire [33:0] late_margin = {{2{hd_before_end[31]}}, hd_before_end} + {18'd0, rx_tolerance};
+  wire in_window = ~early_margin[33] & ~late_margin[33];
+  wire [33:0] drift_up = {hd_rtt_change[32], hd_rtt_change} - {18'd0, drift_limit};
+  wire [33:0] drift_down = {hd_rtt_change[32], hd_rtt_change} + {18'd0, drift_limit};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire drift_over = hd_rtt_valid & ((~drift_up[33] & (|drift_up)) | drift_down[33]);
+
+  reg [OUT_W-1:0] outcome;
+
+  always @(*) begin
+    if (!hd_repoll) begin
+      if (!(hd_active | hd_draining)) begin
+        outcome = OUT_DROP_STATE;
+      end else if (hd_llid != hd_lc_llid) begin
+        outcome = OUT_DROP_LLID;
+      end else if (!hd_await || hd_serial != hd_snap_serial) begin
+        outcome = OUT_DROP_TOKEN;
+      end else if (!in_window) begin
+        outcome = OUT_DROP_WINDOW;
+      end else if (hd_draining) begin
+        outcome = OUT_CLOSE;
+      end else if (drift_over) begin
+        outcome = OUT_QUARANTINE;
+      end else begin
+        outcome = OUT_GRANT;
+      end
+    end else if (hd_kind == `KD_KIND_START) begin
+      if (!hd_active) begin
+        outcome = OUT_DROP_STATE;
+      end else if (hd_busy || hd_await) begin
+        outcome = OUT_DROP_STALE;
+      end else begin
+        outcome = OUT_GRANT;
+      end
+    end else begin
+      if (!(hd_is_active | hd_draining)) begin
+        outcome = OUT_DROP_STATE;
+      end else if (!hd_await || hd_serial != hd_rp_serial) begin
+        outcome = OUT_DROP_STALE;
+      end else if (!hd_active) begin
+        // A blocked ONU's window closes without a grant, so the START that
+        // follows the unblock finds the link idle.
+        outcome = OUT_CLOSE;
+      end else begin
+        outcome = OUT_GRANT;
+      end
+    end
+  end
+
+  // COMMIT POINT
+  reg [NLINK-1:0] served_reg;
+  reg [`KD_CYCLE_W-1:0] cycle_reg;
+  reg held_reg;
+  reg rechecked_reg;  // held request was released, do not hold it again
+  reg evt_valid_reg;
+
+  wire hd_served = served_reg[hd_link];
+  wire hd_grant = (outcome == OUT_GRANT);
+  wire hold_now = hd_valid & hd_grant & hd_served & commit_req & ~commit_release & ~rechecked_reg;
+  wire                   decide = hd_valid & ~held_reg & ~hold_now &
+      (~hd_grant | out_credit) & ((outcome != OUT_QUARANTINE) | ~evt_valid_reg);
+  wire granted = decide & hd_grant;
+  wire pipe_empty = ~f1_valid_reg & ~f2_valid_reg & ~f3_valid_reg & ~hd_valid & out_empty;
+
+  assign dq_pop = decide;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg        <= 1'b0;
+      rechecked_reg   <= 1'b0;
+      commit_idle_reg <= 1'b0;
+    end else begin
+      // The hold lasts until the release, because commit_req falls at the swap
+      // while the parameters may still be re-derived.
+      if (commit_release) begin
+        held_reg <= 1'b0;
+      end else if (hold_now) begin
+        held_reg <= 1'b1;
+      end
+
+      if (decide) begin
+        rechecked_reg <= 1'b0;
+      end else if (held_reg & commit_release) begin
+        rechecked_reg <= 1'b1;
+      end
+
+      if (commit_release) begin
+        commit_idle_reg <= 1'b0;
+      end else if (~(|active_vec) & pipe_empty & ~issue) begin
+        commit_idle_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign commit_hold = held_reg | commit_idle_reg;
+
+  // POLLING CYCLE
+  // The unserved vector is taken in the decision clock and counted in the back
+  // half, so the count is exact for the state the request was decided against.
+  wire [NLINK-1:0] hd_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << hd_link;
+  wire [NLINK-1:0] unserved = active_vec & ~hd_onehot & (hd_served ? {NLINK{1'b1}} : ~served_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      served_reg <= {NLINK{1'b0}};
+      cycle_reg  <= {`KD_CYCLE_W{1'b0}};
+    end else if (granted) begin
+      if (hd_served) begin
+        served_reg <= hd_onehot;
+        cycle_reg  <= cycle_reg + 1'b1;
+      end else begin
+        served_reg <= served_reg | hd_onehot;
+      end
+    end
+  end
+
+  // BACK HALF
+  wire                hd_report = ~hd_repoll;
+  wire [ `KD_Q_W-1:0] repoll_demand = (hd_kind == `KD_KIND_CANCEL) ? hd_ld_demand : {`KD_Q_W{1'b0}};
+  wire                queue_sat;
+  wire [`KD_NCNT-1:0] sat_inc = {{(`KD_NCNT - 1) {1'b0}}, queue_sat} << `KD_C_QUEUE_SAT;
+
+  kd_rpt_out #(
+      .NLINK(NLINK),
+      .DEPTH(4)
+  ) u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .epoch        (epoch),
+      .push         (granted),
+      .push_report  (hd_report),
+      .push_link    (hd_link),
+      .push_onu     (hd_onu),
+      .push_llid    (hd_lc_llid),
+      .push_kind    (hd_kind),
+      .push_serial  (hd_serial + 1'b1),
+      .push_epoch   (epoch),
+      .push_cycle   (hd_served ? cycle_reg + 1'b1 : cycle_reg),
+      .push_newcyc  (hd_served),
+      .push_demand  (repoll_demand),
+      .push_qbytes  (hd_qbytes),
+      .push_scale   (quanta_scale),
+      .push_rtt     (hd_report ? hd_measured : hd_ld_rtt),
+      .push_unserved(unserved),
+      .credit       (out_credit),
+      .rd_lc_valid  (back_lc_valid),
+      .rd_lc_link   (back_lc_link),
+      .rd_lc_old    (back_lc_old),
+      .rd_lc_data   (rd_lc_data),
+      .rd_op_valid  (rd_op_valid),
+      .rd_op_onu    (rd_op_onu),
+      .rd_op_old    (rd_op_old),
+      .rd_op_data   (rd_op_data),
+      .wr_ld_valid  (wr_ld_valid),
+      .wr_ld_link   (wr_ld_link),
+      .wr_ld_data   (wr_ld_data),
+      .stage_valid  (out_stage_valid),
+      .stage_link   (out_stage_link),
+      .port_next    (out_port_next),
+      .empty        (out_empty),
+      .queue_sat    (queue_sat),
+      .m_req_valid  (m_req_valid),
+      .m_req_ready  (m_req_ready),
+      .m_req_data   (m_req_data)
+  );
+
+  // DECISION OUTPUTS
+  reg                    tk_valid_reg;
+  reg                    tk_drain_reg;
+  reg                    st_valid_reg;
+  reg  [ `KD_LINK_W-1:0] out_link_reg;
+  reg  [           31:0] evt_data_reg;
+  reg                    rq_valid_reg;
+  reg  [`KD_EPOCH_W-1:0] rq_epoch_reg;
+  reg  [   `KD_NCNT-1:0] cnt_reg;
+
+  wire                   closes = (outcome == OUT_CLOSE) | (outcome == OUT_QUARANTINE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tk_valid_reg  <= 1'b0;
+      tk_drain_reg  <= 1'b0;
+      st_valid_reg  <= 1'b0;
+      evt_valid_reg <= 1'b0;
+      rq_valid_reg  <= 1'b0;
+      cnt_reg       <= {`KD_NCNT{1'b0}};
+    end else begin
+      tk_valid_reg <= decide & (hd_grant | closes);
+      tk_drain_reg <= closes;
+      st_valid_reg <= decide & (outcome == OUT_QUARANTINE);
+      if (decide & (outcome == OUT_QUARANTINE)) begin
+        evt_valid_reg <= 1'b1;
+      end else if (evt_ready) begin
+        evt_valid_reg <= 1'b0;
+      end
+      rq_valid_reg <= granted;
+
+      cnt_reg <= {`KD_NCNT{1'b0}};
+      cnt_reg[`KD_C_DROP_MALF] <= in_valid_reg & in_malformed;
+      cnt_reg[`KD_C_DROP_DISABLE] <= in_valid_reg & in_disabled;
+      cnt_reg[`KD_C_RPT_ACCEPT] <= decide & hd_report & (hd_grant | (outcome == OUT_CLOSE));
+      cnt_reg[`KD_C_REPOLL] <= decide & hd_repoll & (hd_grant | (outcome == OUT_CLOSE));
+      cnt_reg[`KD_C_DROP_STATE] <= decide & (outcome == OUT_DROP_STATE);
+      cnt_reg[`KD_C_DROP_LLID] <= decide & (outcome == OUT_DROP_LLID);
+      cnt_reg[`KD_C_DROP_TOKEN] <= decide & (outcome == OUT_DROP_TOKEN);
+      cnt_reg[`KD_C_DROP_WINDOW] <= decide & (outcome == OUT_DROP_WINDOW);
+      cnt_reg[`KD_C_DROP_STALE] <= decide & (outcome == OUT_DROP_STALE);
+      cnt_reg[`KD_C_DROP_DRIFT] <= decide & (outcome == OUT_QUARANTINE);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (decide) begin
+      out_link_reg <= hd_link;
+      rq_epoch_reg <= epoch;
+    end
+    if (decide & (outcome == OUT_QUARANTINE)) begin
+      evt_data_reg <= {`KD_EVC_QUARANTINE, 4'd0, hd_measured_low, hd_link};
+    end
+  end
+
+  assign tk_accept_valid = tk_valid_reg;
+  assign tk_accept_link  = out_link_reg;
+  assign tk_accept_drain = tk_drain_reg;
+  assign st_wr_valid     = st_valid_reg;
+  assign st_wr_link      = out_link_reg;
+  assign st_wr_from      = `KD_ST_ACTIVE;
+  assign st_wr_to        = `KD_ST_QUARANTINED;
+  assign rq_start_valid  = rq_valid_reg;
+  assign rq_start_epoch  = rq_epoch_reg;
+  assign evt_valid       = evt_valid_reg;
+  assign evt_data        = evt_data_reg;
+  assign cnt_inc         = cnt_reg | sat_inc;
+
+endmodule
