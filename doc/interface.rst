@@ -376,11 +376,18 @@ Internal requests reach the intake through a per-link pending re-poll entry
      - link active, neither busy nor awaiting
      - zero
 
-A new re-poll for a link replaces the link's pending entry. ONU unblock, time
-load and setting ``CTRL.ENABLE`` set a START entry for every link at once, and
-the acceptance rule drops those that do not apply. A dropped START is not
-counted. Of several re-polls set for one link in the same clock, START wins,
-then CANCEL, then RETIRE. A re-poll never changes the stored RTT or demand.
+Each link has two pending entries: a window entry (RETIRE or CANCEL, with a
+serial) and a START bit. A RETIRE or CANCEL is stored only while the link is
+awaiting the window it names, and then replaces the window entry. When both
+are set in one clock, CANCEL wins. ONU unblock, time load and setting
+``CTRL.ENABLE`` set the START bit of every link at once, and the acceptance
+rule drops those that do not apply. When a link has both entries pending,
+the window entry is served first. A dropped START is not counted. A re-poll
+never changes the stored RTT or demand.
+
+The window serial must not wrap within the life of one window, so a link
+must not be given 128 windows within ``MISS_TIMEOUT`` plus its longest
+window.
 
 Intake
 ------
@@ -608,7 +615,19 @@ FIFO with its MAC address, the measured ``receive time - timestamp``
 saturated to 16 bits, and its receive time. When the FIFO is full the entry
 is lost, ``REGF_OVF`` increments and ``IRQ_STATUS.OVERFLOW`` is set.
 
-When a drain completes, a DEREGISTER record is sent for the link.
+When a drain completes, a DEREGISTER record is sent for the link. When
+ranging gives up, a DEREGISTER record is sent for the link before it becomes
+FREE, so an ONU that did register but whose REGISTER_ACK was lost releases
+the LLID. A waiting DEREGISTER is sent before any new ranging attempt starts,
+so a link's DEREGISTER always leaves before its next REGISTER.
+
+A REGISTER_ACK that arrives before the ranging window has been placed is
+ignored. A change of ``now`` other than a single tick (a time load) fails the
+current attempt, which is then retried, and ends a backoff. While
+``CTRL.ENABLE`` is 0 no attempt, retry or DEREGISTER starts, and records
+already on their way finish. Software must not give an LLID to another ONU
+within the MPCP registration timeout of the ONU that last held it, because a
+lost DEREGISTER leaves that ONU holding the LLID until it times out.
 
 Discovery windows, collision handling and reranging after quarantine are
 specified with the burst monitor below.

@@ -1,0 +1,655 @@
+// Registration, ranging and deregistration handshakes with the ONUs.
+`include "kd_defs.vh"
+
+module kd_disc #(
+    parameter NLINK = `KD_NLINK
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [ `KD_TIME_W-1:0] now,
+    input wire [`KD_EPOCH_W-1:0] epoch,
+    input wire                   ctrl_enable,
+    input wire [  `KD_GP_VW-1:0] gp_bank0,
+    input wire [  `KD_GP_VW-1:0] gp_bank1,
+
+    input wire [NLINK*`KD_ST_W-1:0] st_vec,
+
+    // REGISTRATION RECORDS
+    input  wire                 s_drec_valid,
+    output wire                 s_drec_ready,
+    input  wire [`KD_REC_W-1:0] s_drec_data,
+
+    // GRANT REQUESTS TO THE TIMELINE
+    output wire                m_grant_valid,
+    input  wire                m_grant_ready,
+    output wire [`KD_GR_W-1:0] m_grant_data,
+
+    // PLACED WINDOWS
+    input wire pw_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // ONU and bundle fields of placed windows are not needed here
+    input wire [`KD_PW_W-1:0] pw_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // STATE WRITE
+    output wire                  st_wr_valid,
+    output wire [`KD_LINK_W-1:0] st_wr_link,
+    output wire [  `KD_ST_W-1:0] st_wr_from,
+    output wire [  `KD_ST_W-1:0] st_wr_to,
+
+    output wire                  rp_start_valid,
+    output wire [`KD_LINK_W-1:0] rp_start_link,
+
+    // DRAIN DONE
+    input  wire                  drain_valid,
+    output wire                  drain_ready,
+    input  wire [`KD_LINK_W-1:0] drain_link,
+
+    // CONTEXT ACCESS
+    output wire                  aux_valid,
+    input  wire                  aux_ready,
+    output wire [ `KD_TGT_W-1:0] aux_tgt,
+    output wire                  aux_write,
+    output wire                  aux_active,
+    output wire [`KD_LINK_W-1:0] aux_index,
+    output wire [`KD_AUX_DW-1:0] aux_wdata,
+    input  wire                  aux_rvalid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the LLID, ONU and parameter fields are read back
+    input  wire [`KD_AUX_DW-1:0] aux_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output wire        regf_valid,
+    output wire [95:0] regf_data,
+
+    output wire        evt_valid,
+    input  wire        evt_ready,
+    output wire [31:0] evt_data,
+
+    output wire [`KD_NCNT-1:0] cnt_inc
+);
+
+  // RANGING STATES
+  localparam RS_W = 4;
+  localparam [RS_W-1:0] RS_IDLE = 4'd0;
+  localparam [RS_W-1:0] RS_START = 4'd1;
+  localparam [RS_W-1:0] RS_RD_LC = 4'd2;
+  localparam [RS_W-1:0] RS_LC_WAIT = 4'd3;
+  localparam [RS_W-1:0] RS_RD_OP = 4'd4;
+  localparam [RS_W-1:0] RS_OP_WAIT = 4'd5;
+  localparam [RS_W-1:0] RS_SEND_REG = 4'd6;
+  localparam [RS_W-1:0] RS_SEND_RANGE = 4'd7;
+  localparam [RS_W-1:0] RS_WAIT = 4'd8;
+  localparam [RS_W-1:0] RS_WR_DYN = 4'd9;
+  localparam [RS_W-1:0] RS_RANGED = 4'd10;
+  localparam [RS_W-1:0] RS_OK_EVT = 4'd11;
+  localparam [RS_W-1:0] RS_FAILED = 4'd12;
+  localparam [RS_W-1:0] RS_BACKOFF = 4'd13;
+  localparam [RS_W-1:0] RS_GIVE_UP = 4'd14;
+  localparam [RS_W-1:0] RS_FAIL_EVT = 4'd15;
+
+  // DEREGISTRATION STATES
+  localparam DS_W = 2;
+  localparam [DS_W-1:0] DS_IDLE = 2'd0;
+  localparam [DS_W-1:0] DS_RD_LC = 2'd1;
+  localparam [DS_W-1:0] DS_LC_WAIT = 2'd2;
+  localparam [DS_W-1:0] DS_SEND = 2'd3;
+
+  localparam ATTEMPT_W = 5;
+  localparam LFSR_SEED = 16'hace1;
+  localparam LFSR_TAPS = 16'hb400;
+
+  // GLOBALS OF THE CURRENT EPOCH
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Most global parameters belong to other units
+  wire [`KD_GP_VW-1:0] gp = epoch[0] ? gp_bank1 : gp_bank0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`KD_RTT_W-1:0] rtt_min = `KD_GP(gp, `KD_GP_RTT_MIN, `KD_RTT_W);
+  wire [`KD_RTT_W-1:0] rtt_max = `KD_GP(gp, `KD_GP_RTT_MAX, `KD_RTT_W);
+  wire [15:0] rx_tolerance = `KD_GP(gp, `KD_GP_RX_TOL, 16);
+  wire [15:0] miss_timeout = `KD_GP(gp, `KD_GP_MISS_TMO, 16);
+  wire [3:0] range_retries = `KD_GP(gp, `KD_GP_RETRIES, 4);
+  wire [4:0] backoff_log2 = `KD_GP(gp, `KD_GP_BACKOFF, 5);
+
+  reg [RS_W-1:0] rng_state_reg;
+  reg [RS_W-1:0] rng_state_next;
+  reg [DS_W-1:0] drg_state_reg;
+  reg [DS_W-1:0] drg_state_next;
+
+  // RANGING CONTEXT
+  reg [`KD_LINK_W-1:0] link_reg;
+  reg [`KD_LLID_W-1:0] llid_reg;
+  reg [`KD_ONU_W-1:0] onu_reg;
+  reg [`KD_OP_W-1:0] onu_param_reg;
+  reg [`KD_SERIAL_W-1:0] serial_reg;
+  reg [ATTEMPT_W-1:0] attempts_reg;
+  reg [`KD_TIME_W-1:0] win_start_reg;
+  reg [`KD_TIME_W-1:0] win_end_tol_reg;  // E + RX_TOLERANCE
+  reg [`KD_TIME_W-1:0] win_expire_reg;  // E + MISS_TIMEOUT
+  reg placed_reg;
+  reg expired_reg;
+  reg [`KD_TIME_W-1:0] backoff_end_reg;
+  reg backoff_done_reg;
+  reg ack_good_reg;
+  reg ack_bad_reg;
+  reg [`KD_RTT_W-1:0] ack_rtt_reg;
+  reg [15:0] lfsr_reg;
+
+  // DEREGISTRATION CONTEXT
+  reg [`KD_LINK_W-1:0] drain_link_reg;
+  reg [`KD_LLID_W-1:0] drain_llid_reg;
+  reg [`KD_ONU_W-1:0] drain_onu_reg;
+
+  // LINK STATE VIEW
+  reg [NLINK-1:0] ranging_vec_reg;
+  reg [`KD_TIME_W-1:0] now_prev_reg;
+  reg time_jump_reg;
+
+  genvar g;
+
+  generate
+    for (g = 0; g < NLINK; g = g + 1) begin : g_ranging
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ranging_vec_reg[g] <= 1'b0;
+        end else begin
+          ranging_vec_reg[g] <= st_vec[g*`KD_ST_W+:`KD_ST_W] == `KD_ST_RANGING;
+        end
+      end
+    end
+  endgenerate
+
+  wire [`KD_ST_W-1:0] link_state = st_vec[link_reg*`KD_ST_W+:`KD_ST_W];
+  wire link_ranging = link_state == `KD_ST_RANGING;
+
+  // Lowest waiting link first
+  reg [`KD_LINK_W-1:0] first_ranging;
+  integer i;
+
+  always @(*) begin
+    first_ranging = {`KD_LINK_W{1'b0}};
+    for (i = NLINK - 1; i >= 0; i = i - 1) begin
+      if (ranging_vec_reg[i]) begin
+        first_ranging = i[`KD_LINK_W-1:0];
+      end
+    end
+  end
+
+  // A jump of now other than one tick is a time load, which discards the
+  // ranging GATE if it has not left yet. The attempt is failed at once so that
+  // it does not wait on a deadline from the old timeline.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_prev_reg  <= {`KD_TIME_W{1'b0}};
+      time_jump_reg <= 1'b0;
+    end else begin
+      now_prev_reg  <= now;
+      time_jump_reg <= (now != now_prev_reg) && (now != now_prev_reg + 1'b1);
+    end
+  end
+
+  // BACKOFF LFSR
+  wire [15:0] lfsr_next = {1'b0, lfsr_reg[15:1]} ^ (lfsr_reg[0] ? LFSR_TAPS : 16'h0000);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_reg <= LFSR_SEED;
+    end else begin
+      lfsr_reg <= lfsr_next;
+    end
+  end
+
+  // The LFSR gives at most 16 random bits, so BACKOFF above 16 draws from 0 to 2^16 - 1.
+  reg [15:0] backoff_mask;
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < 16; b = b + 1) begin
+      backoff_mask[b] = backoff_log2 > b[4:0];
+    end
+  end
+
+  wire [`KD_TIME_W-1:0] backoff_end = now + {16'd0, lfsr_reg & backoff_mask};
+
+  // RECORD INTAKE
+  reg                   drec_ready_reg;
+  reg                   drec_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Flag bits other than NACK are reserved
+  reg  [ `KD_REC_W-1:0] drec_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                  drec_take = s_drec_valid & s_drec_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drec_ready_reg <= 1'b0;
+      drec_valid_reg <= 1'b0;
+    end else begin
+      drec_ready_reg <= 1'b1;
+      drec_valid_reg <= drec_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drec_take) begin
+      drec_reg <= s_drec_data;
+    end
+  end
+
+  assign s_drec_ready = drec_ready_reg & rst_n;
+
+  wire [  `KD_RT_W-1:0] drec_type = drec_reg[`KD_R_TYPE];
+  wire [`KD_TIME_W-1:0] drec_rx = drec_reg[`KD_R_RXTIME];
+  wire [`KD_TIME_W-1:0] drec_meas = drec_rx - drec_reg[`KD_R_TSTAMP];
+  wire                  drec_is_req = drec_valid_reg && drec_type == `KD_RT_REG_REQ;
+  wire                  drec_is_ack = drec_valid_reg && drec_type == `KD_RT_REG_ACK;
+
+  // REGISTRATION FIFO PUSH
+  reg                   regf_valid_reg;
+  reg  [          95:0] regf_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      regf_valid_reg <= 1'b0;
+    end else begin
+      regf_valid_reg <= drec_is_req;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drec_is_req) begin
+      regf_data_reg[47:0]  <= drec_reg[`KD_R_MAC];
+      regf_data_reg[63:48] <= |drec_meas[31:16] ? 16'hffff : drec_meas[15:0];
+      regf_data_reg[95:64] <= drec_rx;
+    end
+  end
+
+  assign regf_valid = regf_valid_reg;
+  assign regf_data  = regf_data_reg;
+
+  // ACK CHECK, FIRST STAGE
+  reg                   ack_valid_reg;
+  reg                   ack_fields_ok_reg;
+  reg                   ack_after_start_reg;
+  reg                   ack_before_end_reg;
+  reg  [`KD_TIME_W-1:0] ack_meas_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Wrap-safe compares use only the sign of the difference
+  wire [`KD_TIME_W-1:0] rx_from_start = drec_rx - win_start_reg;
+  wire [`KD_TIME_W-1:0] rx_to_end = win_end_tol_reg - drec_rx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_valid_reg <= 1'b0;
+    end else begin
+      ack_valid_reg <= drec_is_ack && drec_reg[`KD_R_LINK] == link_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    ack_fields_ok_reg   <= drec_reg[`KD_R_LLID] == llid_reg && !drec_reg[`KD_R_FLAG_NACK];
+    ack_after_start_reg <= !rx_from_start[`KD_TIME_W-1];
+    ack_before_end_reg  <= !rx_to_end[`KD_TIME_W-1];
+    ack_meas_reg        <= drec_meas;
+  end
+
+  // ACK CHECK, SECOND STAGE
+  wire meas_in_range = ~|ack_meas_reg[31:`KD_RTT_W] &&
+                       ack_meas_reg[`KD_RTT_W-1:0] >= rtt_min &&
+                       ack_meas_reg[`KD_RTT_W-1:0] <= rtt_max;
+  wire ack_good = ack_fields_ok_reg && ack_after_start_reg && ack_before_end_reg && meas_in_range;
+
+  // Only an ACK that arrives after the window is placed belongs to the attempt
+  wire ack_counts = ack_valid_reg && placed_reg && rng_state_reg == RS_WAIT;
+
+  // PORT OWNERSHIP
+  wire rng_uses_port = rng_state_reg == RS_RD_LC || rng_state_reg == RS_LC_WAIT ||
+                       rng_state_reg == RS_RD_OP || rng_state_reg == RS_OP_WAIT ||
+                       rng_state_reg == RS_SEND_REG || rng_state_reg == RS_SEND_RANGE ||
+                       rng_state_reg == RS_WR_DYN;
+  wire drg_idle = drg_state_reg == DS_IDLE;
+
+  assign drain_ready = drg_idle && ctrl_enable && !rng_uses_port;
+
+  wire drain_take = drain_valid && drain_ready;
+
+  // Ranging may start a port access only when no deregistration owns the ports
+  wire rng_port_free = drg_idle && !drain_take;
+
+  // RANGING STATE MACHINE
+  wire attempts_left = attempts_reg + 1'b1 < {1'b0, range_retries} + 1'b1;
+
+  always @(*) begin
+    rng_state_next = rng_state_reg;
+    case (rng_state_reg)
+      RS_IDLE: begin
+        // Discovery windows and reranging after quarantine join here when they are built
+        if (ctrl_enable && |ranging_vec_reg) begin
+          rng_state_next = RS_START;
+        end
+      end
+      RS_START: begin
+        if (!link_ranging) begin
+          rng_state_next = RS_IDLE;
+        end else if (rng_port_free) begin
+          rng_state_next = RS_RD_LC;
+        end
+      end
+      RS_RD_LC: begin
+        if (aux_ready) begin
+          rng_state_next = RS_LC_WAIT;
+        end
+      end
+      RS_LC_WAIT: begin
+        if (aux_rvalid) begin
+          rng_state_next = RS_RD_OP;
+        end
+      end
+      RS_RD_OP: begin
+        if (aux_ready) begin
+          rng_state_next = RS_OP_WAIT;
+        end
+      end
+      RS_OP_WAIT: begin
+        if (aux_rvalid) begin
+          rng_state_next = link_ranging ? RS_SEND_REG : RS_IDLE;
+        end
+      end
+      RS_SEND_REG: begin
+        if (m_grant_ready) begin
+          rng_state_next = RS_SEND_RANGE;
+        end
+      end
+      RS_SEND_RANGE: begin
+        if (m_grant_ready) begin
+          rng_state_next = RS_WAIT;
+        end
+      end
+      RS_WAIT: begin
+        if (!link_ranging) begin
+          rng_state_next = RS_IDLE;
+        end else if (ack_good_reg) begin
+          if (ctrl_enable && rng_port_free) begin
+            rng_state_next = RS_WR_DYN;
+          end
+        end else if (ack_bad_reg || expired_reg || time_jump_reg) begin
+          rng_state_next = RS_FAILED;
+        end
+      end
+      RS_WR_DYN: begin
+        if (aux_ready) begin
+          rng_state_next = RS_RANGED;
+        end
+      end
+      RS_RANGED: begin
+        rng_state_next = link_ranging ? RS_OK_EVT : RS_IDLE;
+      end
+      RS_OK_EVT: begin
+        if (evt_ready) begin
+          rng_state_next = RS_IDLE;
+        end
+      end
+      RS_FAILED: begin
+        rng_state_next = attempts_left ? RS_BACKOFF : RS_GIVE_UP;
+      end
+      RS_BACKOFF: begin
+        if (!link_ranging) begin
+          rng_state_next = RS_IDLE;
+        end else if ((backoff_done_reg || time_jump_reg) && ctrl_enable && rng_port_free) begin
+          rng_state_next = RS_RD_LC;
+        end
+      end
+      RS_GIVE_UP: begin
+        rng_state_next = link_ranging ? RS_FAIL_EVT : RS_IDLE;
+      end
+      RS_FAIL_EVT: begin
+        if (evt_ready) begin
+          rng_state_next = RS_IDLE;
+        end
+      end
+      default: rng_state_next = RS_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rng_state_reg <= RS_IDLE;
+    end else begin
+      rng_state_reg <= rng_state_next;
+    end
+  end
+
+  // ATTEMPT BOOKKEEPING
+  wire pw_match = pw_valid && pw_data[`KD_PW_TYPE] == `KD_GT_RANGE &&
+                  pw_data[`KD_PW_LINK] == link_reg && pw_data[`KD_PW_SERIAL] == serial_reg &&
+                  (rng_state_reg == RS_SEND_RANGE || rng_state_reg == RS_WAIT);
+  wire [`KD_TIME_W-1:0] pw_end = pw_data[`KD_PW_END];
+  wire [`KD_TIME_W-1:0] expire_left = now - win_expire_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`KD_TIME_W-1:0] backoff_left = now - backoff_end_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_reg         <= {`KD_LINK_W{1'b0}};
+      serial_reg       <= {`KD_SERIAL_W{1'b0}};
+      attempts_reg     <= {ATTEMPT_W{1'b0}};
+      placed_reg       <= 1'b0;
+      expired_reg      <= 1'b0;
+      backoff_done_reg <= 1'b0;
+      ack_good_reg     <= 1'b0;
+      ack_bad_reg      <= 1'b0;
+    end else begin
+      if (rng_state_reg == RS_IDLE && rng_state_next == RS_START) begin
+        link_reg     <= first_ranging;
+        attempts_reg <= {ATTEMPT_W{1'b0}};
+      end
+
+      if (rng_state_reg == RS_SEND_REG && m_grant_ready) begin
+        serial_reg <= serial_reg + 1'b1;
+      end
+
+      // New attempt
+      if (rng_state_reg == RS_SEND_RANGE) begin
+        placed_reg   <= 1'b0;
+        expired_reg  <= 1'b0;
+        ack_good_reg <= 1'b0;
+        ack_bad_reg  <= 1'b0;
+      end
+
+      if (pw_match) begin
+        placed_reg <= 1'b1;
+      end
+
+      if (rng_state_reg == RS_WAIT && placed_reg) begin
+        expired_reg <= !expire_left[`KD_TIME_W-1] && |expire_left;
+      end
+
+      if (ack_counts && !ack_good_reg && !ack_bad_reg) begin
+        ack_good_reg <= ack_good;
+        ack_bad_reg  <= !ack_good;
+      end
+
+      if (rng_state_reg == RS_FAILED) begin
+        attempts_reg     <= attempts_reg + 1'b1;
+        backoff_done_reg <= 1'b0;
+      end
+
+      if (rng_state_reg == RS_BACKOFF) begin
+        backoff_done_reg <= !backoff_left[`KD_TIME_W-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pw_match) begin
+      win_start_reg   <= pw_data[`KD_PW_START];
+      win_end_tol_reg <= pw_end + {16'd0, rx_tolerance};
+      win_expire_reg  <= pw_end + {16'd0, miss_timeout};
+    end
+
+    if (ack_counts && ack_good && !ack_good_reg && !ack_bad_reg) begin
+      ack_rtt_reg <= ack_meas_reg[`KD_RTT_W-1:0];
+    end
+
+    if (rng_state_reg == RS_FAILED) begin
+      backoff_end_reg <= backoff_end;
+    end
+
+    if (rng_state_reg == RS_LC_WAIT && aux_rvalid) begin
+      llid_reg <= aux_rdata[`KD_LC_LLID];
+      onu_reg  <= aux_rdata[`KD_LC_ONU];
+    end
+
+    if (rng_state_reg == RS_OP_WAIT && aux_rvalid) begin
+      onu_param_reg <= aux_rdata[`KD_OP_W-1:0];
+    end
+  end
+
+  // DEREGISTRATION STATE MACHINE
+  always @(*) begin
+    drg_state_next = drg_state_reg;
+    case (drg_state_reg)
+      DS_IDLE: begin
+        if (drain_take) begin
+          drg_state_next = DS_RD_LC;
+        end
+      end
+      DS_RD_LC: begin
+        if (aux_ready) begin
+          drg_state_next = DS_LC_WAIT;
+        end
+      end
+      DS_LC_WAIT: begin
+        if (aux_rvalid) begin
+          drg_state_next = DS_SEND;
+        end
+      end
+      DS_SEND: begin
+        if (m_grant_ready) begin
+          drg_state_next = DS_IDLE;
+        end
+      end
+      default: drg_state_next = DS_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drg_state_reg <= DS_IDLE;
+    end else begin
+      drg_state_reg <= drg_state_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drain_take) begin
+      drain_link_reg <= drain_link;
+    end
+
+    if (drg_state_reg == DS_LC_WAIT && aux_rvalid) begin
+      drain_llid_reg <= aux_rdata[`KD_LC_LLID];
+      drain_onu_reg  <= aux_rdata[`KD_LC_ONU];
+    end
+  end
+
+  // CONTEXT ACCESS
+  reg [`KD_TGT_W-1:0] rng_aux_tgt;
+
+  always @(*) begin
+    case (rng_state_reg)
+      RS_RD_OP:  rng_aux_tgt = `KD_TGT_ONU;
+      RS_WR_DYN: rng_aux_tgt = `KD_TGT_DYN;
+      default:   rng_aux_tgt = `KD_TGT_LINKCFG;
+    endcase
+  end
+
+  wire [`KD_LD_W-1:0] dyn_word;
+
+  assign dyn_word[`KD_LD_RTT] = ack_rtt_reg;
+  assign dyn_word[`KD_LD_DEMAND] = {`KD_Q_W{1'b0}};
+  assign dyn_word[`KD_LD_RTTVALID] = 1'b1;
+  assign dyn_word[`KD_LD_W-1:`KD_LD_RTTVALID+1] = {(`KD_LD_W - `KD_LD_RTTVALID - 1) {1'b0}};
+
+  wire drg_aux_valid = drg_state_reg == DS_RD_LC;
+  wire rng_aux_valid = rng_state_reg == RS_RD_LC || rng_state_reg == RS_RD_OP ||
+                       rng_state_reg == RS_WR_DYN;
+
+  assign aux_valid = drg_aux_valid || rng_aux_valid;
+  assign aux_tgt = drg_aux_valid ? `KD_TGT_LINKCFG : rng_aux_tgt;
+  assign aux_write = !drg_aux_valid && rng_state_reg == RS_WR_DYN;
+  assign aux_active = drg_aux_valid || rng_state_reg != RS_WR_DYN;
+  assign aux_index = drg_aux_valid ? drain_link_reg :
+                     rng_state_reg == RS_RD_OP ? {1'b0, onu_reg} : link_reg;
+  assign aux_wdata = {{(`KD_AUX_DW - `KD_LD_W) {1'b0}}, dyn_word};
+
+  // GRANT REQUESTS
+  reg [`KD_GR_W-1:0] grant_word;
+
+  always @(*) begin
+    grant_word = {`KD_GR_W{1'b0}};
+    grant_word[`KD_GR_EPOCH] = epoch;
+    if (drg_state_reg == DS_SEND) begin
+      grant_word[`KD_GR_TYPE] = `KD_GT_DEREGISTER;
+      grant_word[`KD_GR_LINK] = drain_link_reg;
+      grant_word[`KD_GR_ONU]  = drain_onu_reg;
+      grant_word[`KD_GR_LLID] = drain_llid_reg;
+    end else begin
+      grant_word[`KD_GR_LINK]   = link_reg;
+      grant_word[`KD_GR_ONU]    = onu_reg;
+      grant_word[`KD_GR_LLID]   = llid_reg;
+      grant_word[`KD_GR_SERIAL] = serial_reg;
+      if (rng_state_reg == RS_SEND_RANGE) begin
+        grant_word[`KD_GR_TYPE]  = `KD_GT_RANGE;
+        grant_word[`KD_GR_GRANT] = {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, rtt_max - rtt_min};
+        grant_word[`KD_GR_RTT]   = rtt_min;
+        grant_word[`KD_GR_OP]    = onu_param_reg;
+      end else begin
+        grant_word[`KD_GR_TYPE] = `KD_GT_REGISTER;
+      end
+    end
+  end
+
+  assign m_grant_valid = drg_state_reg == DS_SEND || rng_state_reg == RS_SEND_REG ||
+                         rng_state_reg == RS_SEND_RANGE;
+  assign m_grant_data = grant_word;
+
+  // STATE WRITE AND RE-POLL
+  wire ranged_now = rng_state_reg == RS_RANGED && link_ranging;
+  wire give_up_now = rng_state_reg == RS_GIVE_UP && link_ranging;
+
+  assign st_wr_valid = ranged_now || give_up_now;
+  assign st_wr_link = link_reg;
+  assign st_wr_from = `KD_ST_RANGING;
+  assign st_wr_to = ranged_now ? `KD_ST_ACTIVE : `KD_ST_FREE;
+
+  assign rp_start_valid = ranged_now;
+  assign rp_start_link = link_reg;
+
+  // EVENTS AND COUNTERS
+  wire [ 3:0] evt_code = rng_state_reg == RS_OK_EVT ? `KD_EVC_RANGED : `KD_EVC_RANGE_FAIL;
+  wire [15:0] evt_info = rng_state_reg == RS_OK_EVT ? ack_rtt_reg : 16'd0;
+
+  assign evt_valid = rng_state_reg == RS_OK_EVT || rng_state_reg == RS_FAIL_EVT;
+  assign evt_data  = {evt_code, 4'd0, evt_info, link_reg};
+
+  reg [`KD_NCNT-1:0] cnt_inc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_inc_reg <= {`KD_NCNT{1'b0}};
+    end else begin
+      cnt_inc_reg                   <= {`KD_NCNT{1'b0}};
+      cnt_inc_reg[`KD_C_RANGE_OK]   <= ranged_now;
+      cnt_inc_reg[`KD_C_RANGE_FAIL] <= give_up_now;
+      cnt_inc_reg[`KD_C_REG_REQ]    <= drec_is_req;
+    end
+  end
+
+  assign cnt_inc = cnt_inc_reg;
+
+endmodule
