@@ -235,7 +235,10 @@ module kd_top_poll #(
   assign evt_data[32*`KD_EVS_BMON+:32] = 32'd0;
 
   // REGISTER FILE
-  kd_reg u_reg (
+  kd_reg #(
+      .NLINK(NLINK),
+      .NONU (NONU)
+  ) u_reg (
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axil_awvalid(s_axil_awvalid),

@@ -1,0 +1,148 @@
+// Bound checker of the configuration unit.
+`include "kd_defs.vh"
+
+module kd_cfg_chk #(
+    parameter COUNT_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // COMMIT
+    input wire                   commit_hold,
+    input wire                   commit_swap,
+    input wire                   commit_release,
+    input wire                   old_inflight,
+    input wire [`KD_EPOCH_W-1:0] epoch,
+    input wire                   cfg_busy,
+    input wire                   cfg_done,
+    input wire                   cfg_fail,
+
+    // IN-FLIGHT COUNTS
+    input wire                   rq_start_valid,
+    input wire [`KD_EPOCH_W-1:0] rq_start_epoch,
+    input wire                   rq_end_valid,
+    input wire [`KD_EPOCH_W-1:0] rq_end_epoch,
+    input wire [    COUNT_W-1:0] current_count,
+    input wire [    COUNT_W-1:0] previous_count,
+
+    // HANDSHAKES
+    input wire                  aux_valid,
+    input wire                  aux_ready,
+    input wire [ `KD_TGT_W-1:0] aux_tgt,
+    input wire                  aux_active,
+    input wire [`KD_LINK_W-1:0] aux_index,
+    input wire                  st_wr_valid,
+    input wire                  drain_valid,
+    input wire                  drain_ready,
+    input wire [`KD_LINK_W-1:0] drain_link,
+    input wire                  evt_valid,
+    input wire                  evt_ready,
+    input wire [          31:0] evt_data
+);
+
+  // verilog_format: off
+  wire [`KD_EPOCH_W-1:0] previous_epoch = epoch - 1'b1;
+
+  // SWAP CONDITIONS
+  a_swap_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_swap |-> commit_hold && !old_inflight);
+
+  a_swap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_swap |=> !commit_swap);
+
+  a_epoch_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_swap |=> epoch == $past(epoch) + 1'b1);
+
+  a_epoch_still :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_swap |=> $stable(epoch));
+
+  a_release_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_release |-> $past(commit_swap, 2));
+
+  a_done_or_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_done && cfg_fail));
+
+  a_busy_on_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_swap |-> cfg_busy);
+
+  // IN-FLIGHT COUNTS
+  a_start_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_start_valid |-> rq_start_epoch == epoch || rq_start_epoch == previous_epoch);
+
+  a_end_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_end_valid |-> rq_end_epoch == epoch || rq_end_epoch == previous_epoch);
+
+  a_current_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_end_valid && rq_end_epoch == epoch && current_count == '0 |->
+      rq_start_valid && rq_start_epoch == epoch);
+
+  a_previous_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_end_valid && rq_end_epoch == previous_epoch && previous_count == '0 |->
+      rq_start_valid && rq_start_epoch == previous_epoch);
+
+  a_swap_no_old_traffic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_swap |-> !(rq_start_valid && rq_start_epoch == previous_epoch) &&
+      !(rq_end_valid && rq_end_epoch == previous_epoch));
+
+  a_old_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) old_inflight == (previous_count != '0));
+
+  // HANDSHAKES
+  a_aux_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aux_valid && !aux_ready |=>
+      aux_valid && $stable(aux_tgt) && $stable(aux_active) && $stable(aux_index));
+
+  a_drain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid && !drain_ready |=> drain_valid && $stable(drain_link));
+
+  a_evt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && !evt_ready |=> evt_valid && $stable(evt_data));
+
+  a_no_drain_in_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) !(st_wr_valid && commit_swap));
+  // verilog_format: on
+
+endmodule
+
+bind kd_cfg kd_cfg_chk #(
+    .COUNT_W(COUNT_W)
+) u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .commit_hold   (commit_hold),
+    .commit_swap   (commit_swap),
+    .commit_release(commit_release),
+    .old_inflight  (old_inflight),
+    .epoch         (epoch),
+    .cfg_busy      (cfg_busy),
+    .cfg_done      (cfg_done),
+    .cfg_fail      (cfg_fail),
+    .rq_start_valid(rq_start_valid),
+    .rq_start_epoch(rq_start_epoch),
+    .rq_end_valid  (rq_end_valid),
+    .rq_end_epoch  (rq_end_epoch),
+    .current_count (current_count_reg),
+    .previous_count(previous_count_reg),
+    .aux_valid     (aux_valid),
+    .aux_ready     (aux_ready),
+    .aux_tgt       (aux_tgt),
+    .aux_active    (aux_active),
+    .aux_index     (aux_index),
+    .st_wr_valid   (st_wr_valid),
+    .drain_valid   (drain_valid),
+    .drain_ready   (drain_ready),
+    .drain_link    (drain_link),
+    .evt_valid     (evt_valid),
+    .evt_ready     (evt_ready),
+    .evt_data      (evt_data)
+);

@@ -1,0 +1,163 @@
+// Bound checker of the register file.
+`include "kd_defs.vh"
+
+module kd_reg_chk (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-LITE
+    input wire                   s_axil_awvalid,
+    input wire                   s_axil_awready,
+    input wire [`KD_AXIL_AW-1:0] s_axil_awaddr,
+    input wire                   s_axil_wvalid,
+    input wire                   s_axil_wready,
+    input wire [`KD_AXIL_DW-1:0] s_axil_wdata,
+    input wire [            3:0] s_axil_wstrb,
+    input wire                   s_axil_bvalid,
+    input wire                   s_axil_bready,
+    input wire [            1:0] s_axil_bresp,
+    input wire                   s_axil_arvalid,
+    input wire                   s_axil_arready,
+    input wire [`KD_AXIL_AW-1:0] s_axil_araddr,
+    input wire                   s_axil_rvalid,
+    input wire                   s_axil_rready,
+    input wire [`KD_AXIL_DW-1:0] s_axil_rdata,
+    input wire [            1:0] s_axil_rresp,
+    input wire                   irq,
+
+    // CONTEXT ACCESS
+    input wire                  aux_valid,
+    input wire                  aux_ready,
+    input wire [ `KD_TGT_W-1:0] aux_tgt,
+    input wire                  aux_write,
+    input wire                  aux_active,
+    input wire [`KD_LINK_W-1:0] aux_index,
+    input wire [`KD_AUX_DW-1:0] aux_wdata,
+
+    // EVENTS AND INTERNAL STATE
+    input wire [`KD_EV_NSRC-1:0] evt_valid,
+    input wire [`KD_EV_NSRC-1:0] evt_ready,
+    input wire                   write_held,
+    input wire                   read_pend,
+    input wire [  `KD_IRQ_W-1:0] irq_status,
+    input wire [  `KD_IRQ_W-1:0] irq_enable
+);
+
+  // verilog_format: off
+  // CLOSED IN AND JUST AFTER RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=>
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
+      !irq && (evt_ready == '0));
+
+  // SLAVE RESPONSES HELD
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
+
+  // MASTER REQUESTS HELD
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=>
+      s_axil_wvalid && $stable(s_axil_wdata) && $stable(s_axil_wstrb));
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+
+  // ONE TRANSFER IN FLIGHT PER DIRECTION
+  reg [1:0] writes_open;
+  reg [1:0] reads_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open <= 2'd0;
+      reads_open  <= 2'd0;
+    end else begin
+      writes_open <= writes_open + (s_axil_awvalid && s_axil_awready) -
+          (s_axil_bvalid && s_axil_bready);
+      reads_open <= reads_open + (s_axil_arvalid && s_axil_arready) -
+          (s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 2'd1);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 2'd1);
+
+  a_read_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_rvalid || read_pend) |-> !s_axil_arready);
+
+  a_write_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_bvalid || write_held) |-> !s_axil_awready && !s_axil_wready);
+
+  // AUXILIARY REQUEST HELD
+  a_aux_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aux_valid && !aux_ready |=>
+      aux_valid && $stable(aux_tgt) && $stable(aux_write) && $stable(aux_active) &&
+      $stable(aux_index) && $stable(aux_wdata));
+
+  // EVENT PICK
+  a_evt_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(evt_ready));
+
+  a_evt_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_ready & ~evt_valid) == '0);
+
+  // INTERRUPT LINE
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> irq == $past(|(irq_status & irq_enable)));
+  // verilog_format: on
+
+endmodule
+
+bind kd_reg kd_reg_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .irq           (irq),
+    .aux_valid     (aux_valid),
+    .aux_ready     (aux_ready),
+    .aux_tgt       (aux_tgt),
+    .aux_write     (aux_write),
+    .aux_active    (aux_active),
+    .aux_index     (aux_index),
+    .aux_wdata     (aux_wdata),
+    .evt_valid     (evt_valid),
+    .evt_ready     (evt_ready),
+    .write_held    (write_held),
+    .read_pend     (read_pend_reg),
+    .irq_status    (irq_status_reg),
+    .irq_enable    (irq_enable_reg)
+);
