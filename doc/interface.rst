@@ -761,7 +761,14 @@ Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte offsets. A write-only
-register reads 0 with ``OKAY``. Reads and writes of
+register reads 0 with ``OKAY``, and an address that is not word aligned
+returns ``SLVERR``. The slave takes one write and one read at a time: a new
+write address or data is accepted only after the previous write response,
+and read data follows the read address by two clocks. A write to ``COMMIT``
+while a table command is still running completes, with its response, only
+after that command, so validation never sees a half-written entry.
+``LINK_CMD`` and ``ONU_CMD`` keep separate BUSY bits and share one engine,
+which serves a waiting link command first. Reads and writes of
 an address not listed return ``SLVERR``, with read data 0 and the write
 ignored. A write to a read-only register is ignored with ``OKAY``. Write
 strobes are honoured on read-write registers and ignored by command
