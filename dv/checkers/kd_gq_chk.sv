@@ -1,0 +1,127 @@
+// Bound checker of the GATE queue: stream rules, order and occupancy.
+`include "kd_defs.vh"
+
+module kd_gq_chk #(
+    parameter DEPTH   = 32,
+    parameter COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 flush,
+    input logic                 s_gq_valid,
+    input logic                 s_gq_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ `KD_QG_W-1:0] s_gq_data,            // deadline only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 m_gate_tvalid,
+    input logic                 m_gate_tready,
+    input logic [`KD_REC_W-1:0] m_gate_tdata,
+    input logic                 cx_valid,
+    input logic                 pr_valid,
+    input logic [    DEPTH-1:0] valid_reg,
+    input logic [  COUNT_W-1:0] count_reg,
+    input logic [ `KD_QG_W-1:0] entry_reg    [DEPTH]
+);
+
+  localparam TW = `KD_TIME_W;
+
+  logic past_valid;
+  always_ff @(posedge clk) past_valid <= rst_n;
+
+  // STREAM RULES
+  a_gate_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_gate_tvalid && !m_gate_tready |=> m_gate_tvalid && $stable(
+      m_gate_tdata
+  ));
+
+  a_gate_quiet_after_reset :
+  assert property (@(posedge clk) rst_n && !past_valid |-> !m_gate_tvalid && !s_gq_ready);
+
+  a_full_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_reg == DEPTH && !flush |-> !s_gq_ready);
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cx_valid && pr_valid));
+
+  a_presented_is_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) pr_valid |-> m_gate_tvalid);
+
+  // A free output always takes the head, so nothing waits behind an empty register.
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_reg[0] && (!m_gate_tvalid || m_gate_tready) && !flush |=> cx_valid || pr_valid);
+
+  // OCCUPANCY
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= DEPTH);
+
+  a_valid_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_reg == DEPTH'((64'd1 << count_reg) - 64'd1));
+
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> count_reg == 0);
+
+  // DEADLINE ORDER
+  // The queue stays sorted, so the head that moves out is never later than a record left behind.
+  genvar g;
+  generate
+    for (g = 0; g + 1 < DEPTH; g = g + 1) begin : order
+      wire [TW-1:0] step = entry_reg[g+1][`KD_QG_DEADLINE] - entry_reg[g][`KD_QG_DEADLINE];
+      a_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n) valid_reg[g+1] |-> !step[TW-1]);
+    end
+  endgenerate
+
+  // A record that leaves earlier than the one before it must have arrived after that one left.
+  logic [TW-1:0] last_sent;
+  logic last_sent_valid;
+  logic early_arrival;
+  wire pop = valid_reg[0] && (!m_gate_tvalid || m_gate_tready) && !flush;
+  wire push = s_gq_valid && s_gq_ready && !flush;
+  wire [TW-1:0] head_deadline = entry_reg[0][`KD_QG_DEADLINE];
+  wire [TW-1:0] new_deadline = s_gq_data[`KD_QG_DEADLINE];
+  wire [TW-1:0] head_step = head_deadline - last_sent;
+  wire [TW-1:0] new_vs_last = new_deadline - last_sent;
+  wire [TW-1:0] new_vs_head = new_deadline - head_deadline;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      last_sent_valid <= 1'b0;
+      early_arrival   <= 1'b0;
+    end else if (pop) begin
+      last_sent_valid <= 1'b1;
+      last_sent <= head_deadline;
+      early_arrival <= push && new_vs_head[TW-1];
+    end else if (push && last_sent_valid && new_vs_last[TW-1]) begin
+      early_arrival <= 1'b1;
+    end
+  end
+
+  a_leave_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && last_sent_valid && head_step[TW-1] |-> early_arrival);
+
+endmodule
+
+bind kd_gq kd_gq_chk #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .s_gq_valid   (s_gq_valid),
+    .s_gq_ready   (s_gq_ready),
+    .s_gq_data    (s_gq_data),
+    .m_gate_tvalid(m_gate_tvalid),
+    .m_gate_tready(m_gate_tready),
+    .m_gate_tdata (m_gate_tdata),
+    .cx_valid     (cx_valid),
+    .pr_valid     (pr_valid),
+    .valid_reg    (valid_reg),
+    .count_reg    (count_reg),
+    .entry_reg    (entry_reg)
+);

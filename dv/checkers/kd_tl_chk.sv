@@ -1,0 +1,175 @@
+// Bound checker of the grant timeline: stream rules and window overlap.
+`include "kd_defs.vh"
+
+module kd_tl_chk (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                mpcp_load,
+    input logic                s_grant_valid,
+    input logic                s_grant_ready,
+    input logic [`KD_GR_W-1:0] s_grant_data,
+    input logic                s_disc_valid,
+    input logic                s_disc_ready,
+    input logic [`KD_GR_W-1:0] s_disc_data,
+    input logic                m_gq_valid,
+    input logic                m_gq_ready,
+    input logic [`KD_QG_W-1:0] m_gq_data,
+    input logic                pw_valid,
+    input logic                pw_ready,
+    input logic [`KD_PW_W-1:0] pw_data,
+    input logic                cx_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`KD_CX_W-1:0] cx_data,        // link and serial only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                tl_restart,
+    input logic                rq_end_valid,
+    input logic                evt_valid,
+    input logic                evt_ready,
+    input logic [        31:0] evt_data
+);
+
+  localparam TW = `KD_TIME_W;
+
+  // STREAM RULES
+  a_gq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_gq_valid && !m_gq_ready |=> m_gq_valid && $stable(
+      m_gq_data
+  ));
+
+  // A window not yet announced is dropped at a time load and placed again.
+  a_pw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_valid && !pw_ready |=> (pw_valid && $stable(
+      pw_data
+  )) || tl_restart);
+
+  a_evt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && !evt_ready |=> evt_valid && $stable(
+      evt_data
+  ));
+
+  a_disc_first :
+  assert property (@(posedge clk) disable iff (!rst_n) s_disc_valid |-> !s_grant_ready);
+
+  // REQUEST TRACKING
+  logic busy;
+  logic window;
+  logic announced;
+  logic from_grant;
+  logic [`KD_OH_W:0] clear_ovh;
+  // Only the type and the laser-off and guard fields of a request are tracked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`KD_GR_W-1:0] taken = s_disc_valid ? s_disc_data : s_grant_data;
+  wire [`KD_OP_W-1:0] taken_op = taken[`KD_GR_OP];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`KD_GT_W-1:0] taken_type = taken[`KD_GR_TYPE];
+  wire take = (s_disc_valid && s_disc_ready) || (s_grant_valid && s_grant_ready);
+  wire pw_fire = pw_valid && pw_ready;
+  wire gq_fire = m_gq_valid && m_gq_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      announced <= 1'b0;
+    end else begin
+      if (take) begin
+        busy <= 1'b1;
+        window <= taken_type != `KD_GT_REGISTER && taken_type != `KD_GT_DEREGISTER;
+        from_grant <= !s_disc_valid;
+        clear_ovh <= {1'b0, taken_op[`KD_OP_LOFF]} + {1'b0, taken_op[`KD_OP_GUARD]};
+        announced <= 1'b0;
+      end else if (gq_fire) begin
+        busy <= 1'b0;
+      end
+      if (pw_fire) announced <= 1'b1;
+    end
+  end
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> !take);
+
+  a_gq_after_pw :
+  assert property (@(posedge clk) disable iff (!rst_n) gq_fire && window |-> announced || pw_fire);
+
+  a_message_no_window :
+  assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> busy && window);
+
+  a_rq_end_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_end_valid |-> gq_fire && from_grant);
+
+  // NO OVERLAP
+  // The last two windows are kept so that a reclaimed tail can be rolled back.
+  logic prev_valid;
+  logic [TW-1:0] prev_end;
+  logic [TW-1:0] prev_clear;
+  logic [`KD_LINK_W-1:0] prev_link;
+  logic [`KD_SERIAL_W-1:0] prev_serial;
+  logic older_valid;
+  logic [TW-1:0] older_end;
+  logic [TW-1:0] older_clear;
+
+  wire [TW-1:0] new_start = pw_data[`KD_PW_START];
+  wire [TW-1:0] new_end = pw_data[`KD_PW_END];
+  wire [TW-1:0] gap_clear = new_start - prev_clear;
+  wire [TW-1:0] gap_end = new_start - prev_end;
+  wire [TW-1:0] span = new_end - new_start;
+  wire rollback = cx_valid && prev_valid && cx_data[`KD_CX_LINK] == prev_link &&
+      cx_data[`KD_CX_SERIAL] == prev_serial;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart || mpcp_load) begin
+      prev_valid  <= 1'b0;
+      older_valid <= 1'b0;
+    end else if (pw_fire) begin
+      prev_valid <= 1'b1;
+      prev_end <= new_end;
+      prev_clear <= new_end + TW'(clear_ovh);
+      prev_link <= pw_data[`KD_PW_LINK];
+      prev_serial <= pw_data[`KD_PW_SERIAL];
+      older_valid <= prev_valid;
+      older_end <= prev_end;
+      older_clear <= prev_clear;
+    end else if (rollback) begin
+      prev_valid <= older_valid;
+      prev_end <= older_end;
+      prev_clear <= older_clear;
+      older_valid <= 1'b0;
+    end
+  end
+
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire && prev_valid |->
+      !gap_clear[TW-1] || (pw_data[`KD_PW_BUNDLE] && !gap_end[TW-1]));
+
+  a_window_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) pw_fire |-> !span[TW-1]);
+
+endmodule
+
+bind kd_tl kd_tl_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .mpcp_load    (mpcp_load),
+    .s_grant_valid(s_grant_valid),
+    .s_grant_ready(s_grant_ready),
+    .s_grant_data (s_grant_data),
+    .s_disc_valid (s_disc_valid),
+    .s_disc_ready (s_disc_ready),
+    .s_disc_data  (s_disc_data),
+    .m_gq_valid   (m_gq_valid),
+    .m_gq_ready   (m_gq_ready),
+    .m_gq_data    (m_gq_data),
+    .pw_valid     (pw_valid),
+    .pw_ready     (pw_ready),
+    .pw_data      (pw_data),
+    .cx_valid     (cx_valid),
+    .cx_data      (cx_data),
+    .tl_restart   (tl_restart),
+    .rq_end_valid (rq_end_valid),
+    .evt_valid    (evt_valid),
+    .evt_ready    (evt_ready),
+    .evt_data     (evt_data)
+);

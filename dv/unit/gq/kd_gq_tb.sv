@@ -1,0 +1,415 @@
+// Unit testbench of kd_gq against a model queue.
+`include "kd_defs.vh"
+
+// The model and stimulus classes live in the bench file, and lint does not follow
+// class members through handles or the record fields a bench leaves unread.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+
+typedef bit [31:0] tq_t;
+typedef bit [`KD_QG_W-1:0] qg_t;
+
+// MODEL QUEUE
+class kd_gq_model;
+  int depth;
+  qg_t entries[$];
+  bit out_valid;
+  bit [`KD_REC_W-1:0] out_data;
+
+  // outcomes of the previous clock
+  bit cx_due;
+  bit [`KD_CX_W-1:0] cx_expect;
+  bit pr_due;
+  bit [`KD_PR_W-1:0] pr_expect;
+  bit sent_due;
+
+  int n_sent;
+  int n_cancel;
+  int n_full;
+  int n_flush_kept;
+  int n_late_message;
+  int n_tie;
+  int n_stall_cancel;
+
+  function new(int d);
+    depth = d;
+  endfunction
+
+  function void reset();
+    entries.delete();
+    out_valid = 0;
+    cx_due = 0;
+    pr_due = 0;
+    sent_due = 0;
+  endfunction
+
+  static function bit is_message(qg_t q);
+    return q[`KD_QG_TYPE] == `KD_GT_REGISTER || q[`KD_QG_TYPE] == `KD_GT_DEREGISTER;
+  endfunction
+
+  // Earliest deadline, first arrival among equals.
+  function int head_index();
+    int best = 0;
+    for (int i = 1; i < entries.size(); i++) begin
+      tq_t a = entries[i][`KD_QG_DEADLINE];
+      tq_t b = entries[best][`KD_QG_DEADLINE];
+      if ($signed(a - b) < 0) best = i;
+    end
+    return best;
+  endfunction
+
+  static function bit [`KD_REC_W-1:0] gate_of(qg_t q);
+    bit [`KD_REC_W-1:0] g = '0;
+    g[`KD_G_TYPE] = q[`KD_QG_TYPE];
+    g[`KD_G_BUNDLE] = q[`KD_QG_BUNDLE] && q[`KD_QG_TYPE] == `KD_GT_GATE;
+    g[`KD_G_LINK] = q[`KD_QG_LINK];
+    g[`KD_G_LLID] = q[`KD_QG_LLID];
+    g[`KD_G_ONU] = q[`KD_QG_ONU];
+    g[`KD_G_SERIAL] = q[`KD_QG_SERIAL];
+    g[`KD_G_START] = q[`KD_QG_START];
+    g[`KD_G_LENGTH] = q[`KD_QG_LENGTH];
+    return g;
+  endfunction
+
+  // One clock of the rule, given the inputs seen at the clock edge.
+  function void step(tq_t now, bit flush, bit push, qg_t push_data, bit tready, bit stalled);
+    bit out_fire = out_valid && tready;
+    cx_due   = 0;
+    pr_due   = 0;
+    sent_due = out_fire;
+    if (out_fire) n_sent++;
+    if (flush) begin
+      if (out_valid && !out_fire) n_flush_kept++;
+      entries.delete();
+      if (out_fire) out_valid = 0;
+      return;
+    end
+    if (entries.size() == depth) n_full++;
+    if (entries.size() > 0 && (!out_valid || tready)) begin
+      int  h = head_index();
+      qg_t q = entries[h];
+      tq_t slack = q[`KD_QG_DEADLINE] - now;
+      for (int i = 0; i < entries.size(); i++)
+      if (i != h && entries[i][`KD_QG_DEADLINE] == q[`KD_QG_DEADLINE]) n_tie++;
+      entries.delete(h);
+      if (!is_message(q) && slack[31]) begin
+        cx_due = 1;
+        cx_expect = '0;
+        cx_expect[`KD_CX_TYPE] = q[`KD_QG_TYPE];
+        cx_expect[`KD_CX_LINK] = q[`KD_QG_LINK];
+        cx_expect[`KD_CX_SERIAL] = q[`KD_QG_SERIAL];
+        cx_expect[`KD_CX_CYCLE] = q[`KD_QG_CYCLE];
+        cx_expect[`KD_CX_GRANT] = q[`KD_QG_GRANT];
+        n_cancel++;
+        if (stalled) n_stall_cancel++;
+        if (out_fire) out_valid = 0;
+      end else begin
+        if (is_message(q) && slack[31]) n_late_message++;
+        out_valid = 1;
+        out_data = gate_of(q);
+        pr_due = 1;
+        pr_expect = {q[`KD_QG_SERIAL], q[`KD_QG_LINK]};
+      end
+    end else if (out_fire) begin
+      out_valid = 0;
+    end
+    if (push) entries.push_back(push_data);
+  endfunction
+endclass
+
+// STIMULUS
+class kd_gq_stim;
+  int push_pct = 50;
+  int ready_pct = 70;
+  int stall_pct = 0;
+  int flush_pct = 0;
+  int reset_pct = 0;
+  int tie_pct = 20;
+  int message_pct = 10;
+  int late_min = -40;
+  int late_max = 400;
+  int tick_num = 3;
+  tq_t last_deadline;
+  bit [7:0] serial;
+
+  function qg_t record(tq_t now);
+    qg_t q = '0;
+    int  kind = $urandom_range(99, 0);
+    serial++;
+    if (kind < message_pct) q[`KD_QG_TYPE] = kind[0] ? `KD_GT_REGISTER : `KD_GT_DEREGISTER;
+    else if (kind < message_pct + 5) q[`KD_QG_TYPE] = `KD_GT_DISC;
+    else if (kind < message_pct + 10) q[`KD_QG_TYPE] = `KD_GT_RANGE;
+    else q[`KD_QG_TYPE] = `KD_GT_GATE;
+    q[`KD_QG_LINK] = 8'($urandom_range(255, 0));
+    q[`KD_QG_ONU] = 7'($urandom);
+    q[`KD_QG_LLID] = 15'($urandom);
+    q[`KD_QG_SERIAL] = serial;
+    q[`KD_QG_CYCLE] = 16'($urandom);
+    q[`KD_QG_GRANT] = 24'($urandom);
+    q[`KD_QG_BUNDLE] = 1'($urandom_range(1, 0));
+    q[`KD_QG_START] = $urandom;
+    q[`KD_QG_LENGTH] = $urandom;
+    if (kind < message_pct) q[`KD_QG_DEADLINE] = now;
+    else if ($urandom_range(99, 0) < tie_pct) q[`KD_QG_DEADLINE] = last_deadline;
+    else q[`KD_QG_DEADLINE] = now + tq_t'($urandom_range(late_max - late_min, 0) + late_min);
+    last_deadline = q[`KD_QG_DEADLINE];
+    return q;
+  endfunction
+endclass
+
+module kd_gq_tb;
+
+  localparam int DEPTH = 32;
+  localparam longint WATCHDOG = 200000;
+
+  logic clk;
+  logic rst_n = 0;
+  logic [31:0] now = 0;
+  logic flush = 0;
+  logic s_gq_valid = 0;
+  wire s_gq_ready;
+  logic [`KD_QG_W-1:0] s_gq_data = '0;
+  wire m_gate_tvalid;
+  logic m_gate_tready = 0;
+  wire [`KD_REC_W-1:0] m_gate_tdata;
+  wire cx_valid;
+  wire [`KD_CX_W-1:0] cx_data;
+  wire pr_valid;
+  wire [`KD_PR_W-1:0] pr_data;
+  wire irq_deadline;
+  wire [`KD_NCNT-1:0] cnt_inc;
+
+  kd_gq #(
+      .DEPTH(DEPTH)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .flush        (flush),
+      .s_gq_valid   (s_gq_valid),
+      .s_gq_ready   (s_gq_ready),
+      .s_gq_data    (s_gq_data),
+      .m_gate_tvalid(m_gate_tvalid),
+      .m_gate_tready(m_gate_tready),
+      .m_gate_tdata (m_gate_tdata),
+      .cx_valid     (cx_valid),
+      .cx_data      (cx_data),
+      .pr_valid     (pr_valid),
+      .pr_data      (pr_data),
+      .irq_deadline (irq_deadline),
+      .cnt_inc      (cnt_inc)
+  );
+
+  initial clk = 0;
+  always #5 clk = ~clk;
+
+  kd_gq_model model = new(DEPTH);
+  kd_gq_stim stim = new;
+  longint cycle = 0;
+  int errors = 0;
+  string first_error = "";
+  bit first_after_reset = 1;
+  int stall_run = 0;
+  int pushes_left = 0;
+  int tick_phase = 0;
+  int latency_max = 0;
+  longint push_clock;
+  bit timing_latency = 0;
+
+  task automatic fail(string why);
+    errors++;
+    if (first_error == "") first_error = why;
+    $display("%0t ERROR %s", $time, why);
+  endtask
+
+  // MONITOR AND MODEL STEP
+  task automatic monitor_step();
+    bit push;
+    bit ready_expect;
+    cycle++;
+    if (!rst_n) begin
+      model.reset();
+      first_after_reset = 1;
+      return;
+    end
+
+    if (m_gate_tvalid !== model.out_valid) fail("m_gate_tvalid differs from the model");
+    else if (m_gate_tvalid && m_gate_tdata !== model.out_data)
+      fail($sformatf("m_gate_tdata %h expected %h", m_gate_tdata, model.out_data));
+    if (cx_valid !== model.cx_due) fail("cx_valid differs from the model");
+    else if (cx_valid && cx_data !== model.cx_expect)
+      fail($sformatf("cx_data %h expected %h", cx_data, model.cx_expect));
+    if (irq_deadline !== model.cx_due) fail("irq_deadline differs from the model");
+    if (cnt_inc[`KD_C_GATE_CANCEL] !== model.cx_due) fail("GATE_CANCEL count wrong");
+    if (cnt_inc[`KD_C_GATE_SENT] !== model.sent_due) fail("GATE_SENT count wrong");
+    if (pr_valid !== model.pr_due) fail("pr_valid differs from the model");
+    else if (pr_valid && pr_data !== model.pr_expect) fail("pr_data wrong");
+
+    ready_expect = !first_after_reset && (model.entries.size() < DEPTH || flush);
+    if (s_gq_ready !== ready_expect) fail("s_gq_ready differs from the model");
+    push = s_gq_valid && s_gq_ready && !flush;
+
+    if (timing_latency && m_gate_tvalid && cycle - push_clock > longint'(latency_max))
+      latency_max = int'(cycle - push_clock);
+    if (push && model.entries.size() == 0 && !model.out_valid) begin
+      push_clock = cycle;
+      timing_latency = 1;
+    end else if (m_gate_tvalid) begin
+      timing_latency = 0;
+    end
+
+    model.step(now, flush, push, s_gq_data, m_gate_tready, stall_run > 0);
+    first_after_reset = 0;
+  endtask
+
+  initial
+    forever begin
+      @(posedge clk);
+      monitor_step();
+    end
+
+  // DRIVERS
+  task automatic drive_step();
+    if (!rst_n) begin
+      s_gq_valid <= 0;
+      flush <= 0;
+      return;
+    end
+
+    if (s_gq_valid && s_gq_ready && !flush) s_gq_valid <= 0;
+    if (!(s_gq_valid && !(s_gq_ready && !flush)) && pushes_left > 0 && $urandom_range(
+            99, 0
+        ) < stim.push_pct) begin
+      s_gq_valid <= 1;
+      s_gq_data  <= stim.record(now);
+      pushes_left--;
+    end
+
+    // Long stalls stay within the MAC's limit.
+    if (stall_run > 0) begin
+      stall_run--;
+      m_gate_tready <= 0;
+    end else if ($urandom_range(999, 0) < stim.stall_pct) begin
+      stall_run = $urandom_range(`KD_GATE_STALL_MAX, 1);
+      m_gate_tready <= 0;
+    end else begin
+      m_gate_tready <= $urandom_range(99, 0) < stim.ready_pct;
+    end
+
+    flush <= $urandom_range(999, 0) < stim.flush_pct;
+
+    tick_phase = (tick_phase + 1) % 16;
+    if (tick_phase < stim.tick_num) now <= now + 1;
+  endtask
+
+  initial
+    forever begin
+      @(negedge clk);
+      drive_step();
+    end
+
+  // PHASES
+  task automatic run_phase(string name, int count);
+    longint start = cycle;
+    pushes_left = count;
+    while (pushes_left > 0 || s_gq_valid || model.entries.size() > 0 || model.out_valid) begin
+      @(posedge clk);
+      if (stim.reset_pct > 0 && $urandom_range(9999, 0) < stim.reset_pct) begin
+        @(negedge clk);
+        rst_n <= 0;
+        repeat ($urandom_range(4, 1)) @(negedge clk);
+        rst_n <= 1;
+      end
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("watchdog in phase %s", name));
+        return;
+      end
+    end
+    repeat (10) @(posedge clk);
+    $display("phase %s done after %0d cycles, sent %0d cancelled %0d", name, cycle - start,
+             model.n_sent, model.n_cancel);
+  endtask
+
+  initial begin
+    string only;
+    if (!$value$plusargs("test=%s", only)) only = "";
+    repeat (4) @(negedge clk);
+    rst_n <= 1;
+    repeat (2) @(negedge clk);
+
+    if (only == "" || only == "basic") run_phase("basic", 2000);
+
+    if (only == "" || only == "full") begin
+      stim.push_pct  = 100;
+      stim.ready_pct = 10;
+      stim.late_min  = 200;
+      stim.late_max  = 3000;
+      run_phase("full", 1500);
+      stim.push_pct  = 50;
+      stim.ready_pct = 70;
+      stim.late_min  = -40;
+      stim.late_max  = 400;
+    end
+
+    // Records wait behind a stalled head until their deadline passes.
+    if (only == "" || only == "stall") begin
+      stim.stall_pct = 30;
+      stim.tick_num  = 16;
+      stim.late_min  = 0;
+      stim.late_max  = 150;
+      run_phase("stall", 2000);
+      stim.stall_pct = 0;
+      stim.tick_num  = 3;
+      stim.late_min  = -40;
+      stim.late_max  = 400;
+    end
+
+    if (only == "" || only == "flush") begin
+      stim.flush_pct = 20;
+      stim.ready_pct = 30;
+      run_phase("flush", 2000);
+      stim.flush_pct = 0;
+      stim.ready_pct = 70;
+    end
+
+    if (only == "" || only == "wrap") begin
+      @(negedge clk);
+      now <= 32'hffff_ff00;
+      stim.tick_num = 16;
+      run_phase("wrap", 1500);
+      stim.tick_num = 3;
+    end
+
+    if (only == "" || only == "reset") begin
+      stim.reset_pct = 20;
+      run_phase("reset", 2000);
+      stim.reset_pct = 0;
+    end
+
+    $display("sent %0d cancelled %0d (under stall %0d) full %0d flushed while presented %0d",
+             model.n_sent, model.n_cancel, model.n_stall_cancel, model.n_full, model.n_flush_kept);
+    $display("late messages sent %0d equal deadlines %0d latency from empty %0d",
+             model.n_late_message, model.n_tie, latency_max);
+    if (latency_max > 6) fail("latency from an empty queue above 6 clocks");
+    if (only == "") begin
+      if (model.n_cancel == 0 || model.n_stall_cancel == 0) fail("no cancellation under stall");
+      if (model.n_full == 0) fail("queue never full");
+      if (model.n_flush_kept == 0) fail("no flush with a presented record");
+      if (model.n_late_message == 0) fail("no late message");
+      if (model.n_tie == 0) fail("no equal deadlines");
+    end
+
+    if (errors == 0) $display("TEST PASSED kd_gq_unit");
+    else $display("TEST FAILED kd_gq_unit: %s", first_error);
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+  initial begin
+    #(64'd10 * WATCHDOG * 10);
+    $display("TEST FAILED kd_gq_unit: watchdog");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,874 @@
+// Unit testbench of kd_tl against a scalar model of the placement rule.
+`include "kd_defs.vh"
+
+// The model and stimulus classes live in the bench file, and lint does not follow
+// class members through handles or the record fields a bench leaves unread.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+
+typedef bit [31:0] tq_t;
+
+typedef struct {
+  bit valid;
+  bit gate;
+  bit [6:0] onu;
+  tq_t end_time;
+  tq_t clear;
+  bit [7:0] lead_link;
+  bit [7:0] lead_serial;
+  tq_t lead_deadline;
+  bit lead_pres;
+  longint pres_clock;
+} tail_t;
+
+typedef struct {
+  tq_t start;
+  tq_t end_time;
+  tq_t deadline;
+  bit  follower;
+  bit  hold;
+  bit  overlap;
+  bit  timeline_set;
+} place_t;
+
+function automatic bit later(tq_t a, tq_t b);  // a strictly after b
+  return $signed(a - b) > 0;
+endfunction
+
+// SCALAR MODEL
+class kd_tl_model;
+  tq_t now;
+  tq_t sei;
+  tail_t tail;
+  tq_t saved_sei;
+  tail_t saved;
+  bit last_valid;
+  bit [7:0] last_link;
+  bit [7:0] last_serial;
+
+  // request in flight
+  bit flight;
+  bit [`KD_GR_W-1:0] req;
+  bit from_grant;
+  bit message;
+  bit [15:0] lead;
+  bit [15:0] margin;
+  tq_t lookahead;
+  bit exact;
+  longint accept_clock;
+  longint first_snap;
+  place_t expect_place;
+  bit announced;
+  bit [`KD_QG_W-1:0] expect_qg;
+  int release_wait;
+
+  // coverage
+  int n_windows;
+  int n_followers;
+  int n_follow_presented;
+  int n_holds;
+  int n_reclaims;
+  int n_loads_in_flight;
+  int n_wraps;
+  int n_reach_start;
+  int n_sei_start;
+  int n_messages;
+
+  function void reset();
+    now = 0;
+    sei = 0;
+    tail = '{default: 0};
+    saved = '{default: 0};
+    saved_sei = 0;
+    last_valid = 0;
+    flight = 0;
+    announced = 0;
+  endfunction
+
+  function place_t compute(tq_t snap_now, bit pres);
+    place_t p;
+    bit [`KD_OP_W-1:0] op = req[`KD_GR_OP];
+    tq_t t = snap_now + tq_t'(lead);
+    tq_t reach = t + tq_t'(req[`KD_GR_RTT]);
+    bit lead_ok = pres || $signed(tail.lead_deadline - snap_now) >= `KD_TL_OUT_LAT_TQ;
+    tq_t data_len = tq_t'(req[`KD_GR_GRANT]) + tq_t'(op[`KD_OP_RPT]);
+    tq_t ahead;
+    p.follower = req[`KD_GR_BUNDLE] && req[`KD_GR_TYPE] == `KD_GT_GATE && tail.valid &&
+        tail.gate && tail.onu == req[`KD_GR_ONU] && $signed(tail.end_time - reach) >= 0 && lead_ok;
+    if (p.follower) begin
+      p.start = tail.end_time;
+      p.timeline_set = later(tail.end_time, reach);
+    end else if (later(sei, reach)) begin
+      p.start = sei;
+      p.timeline_set = 1;
+    end else begin
+      p.start = reach;
+      p.timeline_set = 0;
+    end
+    p.overlap = tail.valid &&
+        (p.follower ? later(tail.end_time, p.start) : later(tail.clear, p.start));
+    if (p.overlap) begin
+      p.start = tail.clear;
+      p.follower = 0;
+      p.timeline_set = 1;
+    end
+    p.end_time = p.start + data_len;
+    if (!p.follower) p.end_time += tq_t'(op[`KD_OP_LON]) + tq_t'(op[`KD_OP_SYNC]);
+    ahead  = p.start - snap_now;
+    p.hold = p.timeline_set && !ahead[31] && ahead > lookahead;
+    if (p.follower && !pres) p.deadline = tail.lead_deadline;
+    else p.deadline = p.start - tq_t'(req[`KD_GR_RTT]) - tq_t'(margin);
+    return p;
+  endfunction
+
+  function bit [`KD_QG_W-1:0] record(place_t p);
+    bit [`KD_QG_W-1:0] q = '0;
+    q[`KD_QG_TYPE] = req[`KD_GR_TYPE];
+    q[`KD_QG_LINK] = req[`KD_GR_LINK];
+    q[`KD_QG_ONU] = req[`KD_GR_ONU];
+    q[`KD_QG_LLID] = req[`KD_GR_LLID];
+    q[`KD_QG_SERIAL] = req[`KD_GR_SERIAL];
+    q[`KD_QG_CYCLE] = req[`KD_GR_CYCLE];
+    q[`KD_QG_GRANT] = req[`KD_GR_GRANT];
+    if (!message) begin
+      q[`KD_QG_BUNDLE] = p.follower;
+      q[`KD_QG_START] = p.start - tq_t'(req[`KD_GR_RTT]);
+      q[`KD_QG_LENGTH] = p.end_time - p.start;
+      q[`KD_QG_DEADLINE] = p.deadline;
+    end
+    return q;
+  endfunction
+
+  function void commit(place_t p);
+    bit [`KD_OP_W-1:0] op = req[`KD_GR_OP];
+    tq_t own = p.start - tq_t'(req[`KD_GR_RTT]) - tq_t'(margin);
+    saved = tail;
+    saved_sei = sei;
+    last_valid = 1;
+    last_link = req[`KD_GR_LINK];
+    last_serial = req[`KD_GR_SERIAL];
+    sei = p.end_time + tq_t'(op[`KD_OP_LOFF]) + tq_t'(op[`KD_OP_GUARD]);
+    tail.valid = 1;
+    tail.gate = req[`KD_GR_TYPE] == `KD_GT_GATE;
+    tail.onu = req[`KD_GR_ONU];
+    tail.end_time = p.end_time;
+    tail.clear = sei;
+    if (!p.follower) begin
+      tail.lead_link = req[`KD_GR_LINK];
+      tail.lead_serial = req[`KD_GR_SERIAL];
+      tail.lead_deadline = own;
+      tail.lead_pres = 0;
+    end
+    n_windows++;
+    if (p.follower) n_followers++;
+    if (p.end_time < p.start) n_wraps++;
+    if (!p.follower && p.timeline_set) n_sei_start++;
+    if (!p.follower && !p.timeline_set) n_reach_start++;
+  endfunction
+
+  function void age(bit [15:0] cur_lead);
+    if ($signed(sei - now) < 0) sei = now;
+    if ($signed(saved_sei - now) < 0) saved_sei = now;
+    if ($signed(tail.end_time - now) < $signed({16'd0, cur_lead})) tail.valid = 0;
+    if ($signed(saved.end_time - now) < $signed({16'd0, cur_lead})) saved.valid = 0;
+  endfunction
+endclass
+
+// STIMULUS
+class kd_tl_stim;
+  int gap_max = 8;
+  int grant_max = 400;
+  int rtt_max = 1500;
+  int bundle_pct = 50;
+  int disc_pct = 10;
+  int tick_num = 3;
+  int tick_den = 16;
+  int load_pct = 0;
+  int reset_pct = 0;
+  int cx_pct = 20;
+  int pr_pct = 60;
+  int stall_pct = 20;
+  bit near_wrap = 0;
+  bit [15:0] rtt_of[8];
+  bit [`KD_OP_W-1:0] op_of[4];
+  bit [7:0] serial_of[8];
+  bit [6:0] last_onu;
+
+  function void shuffle();
+    foreach (rtt_of[i]) rtt_of[i] = 16'($urandom_range(rtt_max, 0));
+    foreach (op_of[i]) begin
+      op_of[i] = '0;
+      op_of[i][`KD_OP_GUARD] = 16'($urandom_range(40, 0));
+      op_of[i][`KD_OP_RPT] = 16'($urandom_range(20, 0));
+      op_of[i][`KD_OP_LON] = 16'($urandom_range(20, 0));
+      op_of[i][`KD_OP_LOFF] = 16'($urandom_range(20, 0));
+      op_of[i][`KD_OP_SYNC] = 16'($urandom_range(20, 0));
+    end
+  endfunction
+
+  function bit [`KD_GR_W-1:0] grant();
+    bit [`KD_GR_W-1:0] g = '0;
+    bit [7:0] link = 8'($urandom_range(7, 0));
+    bit [6:0] onu = 7'(link >> 1);
+    g[`KD_GR_TYPE] = `KD_GT_GATE;
+    g[`KD_GR_LINK] = link;
+    g[`KD_GR_ONU]  = onu;
+    g[`KD_GR_LLID] = 15'(link + 100);
+    serial_of[link[2:0]]++;
+    g[`KD_GR_SERIAL] = serial_of[link[2:0]];
+    g[`KD_GR_EPOCH] = 8'($urandom);
+    g[`KD_GR_CYCLE] = 16'($urandom);
+    g[`KD_GR_GRANT] = 24'($urandom_range(grant_max, 0));
+    g[`KD_GR_RTT] = rtt_of[link[2:0]];
+    g[`KD_GR_BUNDLE] = (onu == last_onu) && ($urandom_range(99, 0) < bundle_pct);
+    g[`KD_GR_OP] = op_of[onu[1:0]];
+    last_onu = onu;
+    return g;
+  endfunction
+
+  function bit [`KD_GR_W-1:0] disc();
+    bit [`KD_GR_W-1:0] g = '0;
+    int kind = $urandom_range(3, 0);
+    bit [7:0] link = 8'($urandom_range(7, 0));
+    g[`KD_GR_LINK] = link;
+    g[`KD_GR_ONU] = 7'(link >> 1);
+    g[`KD_GR_SERIAL] = serial_of[link[2:0]];
+    g[`KD_GR_EPOCH] = 8'($urandom);
+    g[`KD_GR_BUNDLE] = 1'($urandom_range(1, 0));
+    case (kind)
+      0: g[`KD_GR_TYPE] = `KD_GT_REGISTER;
+      1: g[`KD_GR_TYPE] = `KD_GT_DEREGISTER;
+      2: begin
+        serial_of[link[2:0]]++;
+        g[`KD_GR_SERIAL] = serial_of[link[2:0]];
+        g[`KD_GR_TYPE] = `KD_GT_RANGE;
+        g[`KD_GR_RTT] = 16'($urandom_range(50, 0));
+        g[`KD_GR_GRANT] = 24'($urandom_range(rtt_max, 0));
+        g[`KD_GR_OP] = op_of[link[2:1]];
+      end
+      default: begin
+        g[`KD_GR_TYPE]  = `KD_GT_DISC;
+        g[`KD_GR_LINK]  = 0;
+        g[`KD_GR_ONU]   = 0;
+        g[`KD_GR_LLID]  = `KD_LLID_BCAST;
+        g[`KD_GR_RTT]   = 16'($urandom_range(50, 0));
+        g[`KD_GR_GRANT] = 24'($urandom_range(rtt_max, 64));
+      end
+    endcase
+    return g;
+  endfunction
+endclass
+
+module kd_tl_tb;
+
+  localparam longint WATCHDOG = 400000;
+
+  logic clk;
+  logic rst_n = 0;
+  logic mpcp_tick = 0;
+  logic mpcp_load = 0;
+  logic [31:0] mpcp_load_time = 0;
+  wire [31:0] now;
+  logic [7:0] epoch = 0;
+  logic [`KD_GP_VW-1:0] gp_bank0 = '0;
+  logic [`KD_GP_VW-1:0] gp_bank1 = '0;
+  logic s_grant_valid = 0;
+  wire s_grant_ready;
+  logic [`KD_GR_W-1:0] s_grant_data = '0;
+  logic s_disc_valid = 0;
+  wire s_disc_ready;
+  logic [`KD_GR_W-1:0] s_disc_data = '0;
+  wire m_gq_valid;
+  logic m_gq_ready = 0;
+  wire [`KD_QG_W-1:0] m_gq_data;
+  wire pw_valid;
+  logic pw_ready = 0;
+  wire [`KD_PW_W-1:0] pw_data;
+  logic cx_valid = 0;
+  logic [`KD_CX_W-1:0] cx_data = '0;
+  logic pr_valid = 0;
+  logic [`KD_PR_W-1:0] pr_data = '0;
+  wire tl_restart;
+  wire rq_end_valid;
+  wire [7:0] rq_end_epoch;
+  wire evt_valid;
+  logic evt_ready = 1;
+  wire [31:0] evt_data;
+  wire irq_overlap;
+  wire [`KD_NCNT-1:0] cnt_inc;
+
+  kd_tl dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mpcp_tick     (mpcp_tick),
+      .mpcp_load     (mpcp_load),
+      .mpcp_load_time(mpcp_load_time),
+      .now           (now),
+      .epoch         (epoch),
+      .gp_bank0      (gp_bank0),
+      .gp_bank1      (gp_bank1),
+      .s_grant_valid (s_grant_valid),
+      .s_grant_ready (s_grant_ready),
+      .s_grant_data  (s_grant_data),
+      .s_disc_valid  (s_disc_valid),
+      .s_disc_ready  (s_disc_ready),
+      .s_disc_data   (s_disc_data),
+      .m_gq_valid    (m_gq_valid),
+      .m_gq_ready    (m_gq_ready),
+      .m_gq_data     (m_gq_data),
+      .pw_valid      (pw_valid),
+      .pw_ready      (pw_ready),
+      .pw_data       (pw_data),
+      .cx_valid      (cx_valid),
+      .cx_data       (cx_data),
+      .pr_valid      (pr_valid),
+      .pr_data       (pr_data),
+      .tl_restart    (tl_restart),
+      .rq_end_valid  (rq_end_valid),
+      .rq_end_epoch  (rq_end_epoch),
+      .evt_valid     (evt_valid),
+      .evt_ready     (evt_ready),
+      .evt_data      (evt_data),
+      .irq_overlap   (irq_overlap),
+      .cnt_inc       (cnt_inc)
+  );
+
+  initial clk = 0;
+  always #5 clk = ~clk;
+
+  kd_tl_model model = new;
+  kd_tl_stim stim = new;
+  longint cycle = 0;
+  tq_t now_hist[longint];
+  int errors = 0;
+  string first_error = "";
+  bit load_prev = 0;
+  bit overlap_allowed = 0;
+  bit load_request = 0;
+  tq_t load_value;
+  int n_overlap = 0;
+  int n_overlap_evt = 0;
+  bit [7:0] overlap_link;
+
+  task automatic fail(string why);
+    errors++;
+    if (first_error == "") first_error = why;
+    $display("%0t ERROR %s", $time, why);
+  endtask
+
+  function automatic bit [15:0] bank_lead(bit bank);
+    return bank ? gp_bank1[32*`KD_GP_GATE_LEAD+:16] : gp_bank0[32*`KD_GP_GATE_LEAD+:16];
+  endfunction
+
+  function automatic void set_bank(bit bank, int lead, int margin, int lookahead);
+    logic [`KD_GP_VW-1:0] v = bank ? gp_bank1 : gp_bank0;
+    v[32*`KD_GP_GATE_LEAD+:32]  = lead;
+    v[32*`KD_GP_MAC_MARGIN+:32] = margin;
+    v[32*`KD_GP_LOOKAHEAD+:32]  = lookahead;
+    if (bank) gp_bank1 = v;
+    else gp_bank0 = v;
+  endfunction
+
+  // Finds a snapshot clock that explains a window placed after a hold or a time load.
+  function automatic bit search(bit [`KD_PW_W-1:0] seen, output place_t found);
+    for (longint s = model.first_snap; s < cycle; s++) begin
+      bit pres = model.tail.lead_pres && model.tail.pres_clock <= s;
+      place_t p;
+      if (!now_hist.exists(s)) continue;
+      p = model.compute(now_hist[s], pres);
+      if (!p.hold && p.start == seen[`KD_PW_START] && p.end_time == seen[`KD_PW_END] &&
+          p.follower == seen[`KD_PW_BUNDLE]) begin
+        found = p;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  typedef struct {
+    longint at;
+    bit cancel;
+    bit [7:0] link;
+    bit [7:0] serial;
+  } down_t;
+  down_t down_q[$];
+
+  // MONITOR AND MODEL STEP
+  task automatic monitor_step();
+    int roll;
+    down_t d;
+    bit pw_fire;
+    bit gq_fire;
+    bit grant_fire;
+    bit disc_fire;
+    bit reclaimed;
+    bit idle;
+    place_t p;
+    place_t none;
+    bit ok;
+    bit [`KD_GR_W-1:0] r;
+    bit bank;
+    logic [`KD_GP_VW-1:0] v;
+
+    pw_fire = pw_valid && pw_ready;
+    gq_fire = m_gq_valid && m_gq_ready;
+    grant_fire = s_grant_valid && s_grant_ready;
+    disc_fire = s_disc_valid && s_disc_ready;
+    reclaimed = 0;
+    idle = !model.flight;
+    cycle++;
+    if (!rst_n) begin
+      model.reset();
+      load_prev = 0;
+    end else begin
+      now_hist[cycle] = model.now;
+      if (now_hist.exists(cycle - 70000)) now_hist.delete(cycle - 70000);
+
+      if (now !== model.now) fail($sformatf("now %h expected %h", now, model.now));
+      if (tl_restart !== load_prev) fail("tl_restart does not follow the time load");
+      if (cnt_inc[`KD_C_TIME_LOAD] !== load_prev) fail("TIME_LOAD count does not follow the load");
+      if (grant_fire && disc_fire) fail("both request inputs taken in one clock");
+      if (!idle && (grant_fire || disc_fire)) fail("request taken while busy");
+
+      // overlap guard
+      if (cnt_inc[`KD_C_OVERLAP] !== irq_overlap)
+        fail("OVERLAP count does not follow the interrupt");
+      if (irq_overlap) begin
+        n_overlap++;
+        overlap_link = model.req[`KD_GR_LINK];
+        if (!overlap_allowed) fail("overlap guard fired on a sound timeline");
+      end
+      if (evt_valid && evt_ready) begin
+        n_overlap_evt++;
+        if (evt_data !== {`KD_EVC_OVERLAP, 20'd0, overlap_link}) fail("overlap event wrong");
+      end
+
+      // presentation
+      if (pr_valid) begin
+        if (pr_data[`KD_PR_LINK] == model.tail.lead_link &&
+            pr_data[`KD_PR_SERIAL] == model.tail.lead_serial && !model.tail.lead_pres) begin
+          model.tail.lead_pres  = 1;
+          model.tail.pres_clock = cycle;
+        end
+        if (pr_data[`KD_PR_LINK] == model.saved.lead_link &&
+            pr_data[`KD_PR_SERIAL] == model.saved.lead_serial)
+          model.saved.lead_pres = 1;
+      end
+
+      // placed window
+      if (pw_fire) begin
+        if (!model.flight || model.message) fail("window announced without a request");
+        else if (model.announced) fail("window announced twice");
+        else begin
+          if (model.exact) begin
+            p = model.expect_place;
+            ok = (pw_data[`KD_PW_START] == p.start) && (pw_data[`KD_PW_END] == p.end_time) &&
+                (pw_data[`KD_PW_BUNDLE] == p.follower);
+          end else begin
+            ok = search(pw_data, p);
+          end
+          if (!ok)
+            fail($sformatf(
+                 "link %0d window [%h,%h) b%0d not the rule's [%h,%h) b%0d",
+                 pw_data[`KD_PW_LINK],
+                 pw_data[`KD_PW_START],
+                 pw_data[`KD_PW_END],
+                 pw_data[`KD_PW_BUNDLE],
+                 p.start,
+                 p.end_time,
+                 p.follower
+                 ));
+          if (pw_data[`KD_PW_TYPE] != model.req[`KD_GR_TYPE] ||
+              pw_data[`KD_PW_LINK] != model.req[`KD_GR_LINK] ||
+              pw_data[`KD_PW_ONU] != model.req[`KD_GR_ONU] ||
+              pw_data[`KD_PW_SERIAL] != model.req[`KD_GR_SERIAL])
+            fail("window identity does not match its request");
+          if (p.follower && model.tail.lead_pres) model.n_follow_presented++;
+          model.expect_qg = model.record(p);
+          model.commit(p);
+          model.announced = 1;
+        end
+      end
+
+      // queued record
+      if (gq_fire) begin
+        if (!model.flight) fail("record queued without a request");
+        else if (!model.message && !model.announced) fail("record queued before its window");
+        else if (m_gq_data !== model.expect_qg)
+          fail($sformatf("queued record %h expected %h", m_gq_data, model.expect_qg));
+      end
+      // Discovery windows share link 0 and its serials, so they get no feedback here.
+      if (gq_fire && (m_gq_data[`KD_QG_TYPE] == `KD_GT_GATE ||
+                      m_gq_data[`KD_QG_TYPE] == `KD_GT_RANGE)) begin
+        roll = $urandom_range(99, 0);
+        d.link = m_gq_data[`KD_QG_LINK];
+        d.serial = m_gq_data[`KD_QG_SERIAL];
+        d.at = cycle + longint'($urandom_range(20, 0));
+        d.cancel = roll < stim.cx_pct;
+        if (roll < stim.cx_pct + stim.pr_pct) down_q.push_back(d);
+      end
+
+      if (rq_end_valid !== (gq_fire && model.flight && model.from_grant))
+        fail("rq_end_valid wrong");
+      else if (rq_end_valid && rq_end_epoch !== model.req[`KD_GR_EPOCH]) fail("rq_end_epoch wrong");
+
+      // time load
+      if (mpcp_load) begin
+        model.sei = mpcp_load_time;
+        model.tail.valid = 0;
+        model.saved.valid = 0;
+        model.last_valid = 0;
+        if (model.flight && !model.message && !model.announced) begin
+          model.exact = 0;
+          model.first_snap = cycle + 1;
+          model.n_loads_in_flight++;
+        end
+      end
+
+      // reclaim
+      if (idle && cx_valid && !mpcp_load && model.last_valid &&
+          cx_data[`KD_CX_LINK] == model.last_link && cx_data[`KD_CX_SERIAL] == model.last_serial) begin
+        model.sei = model.saved_sei;
+        model.tail = model.saved;
+        model.tail.pres_clock = cycle;
+        model.saved.valid = 0;
+        model.last_valid = 0;
+        model.n_reclaims++;
+        reclaimed = 1;
+      end
+
+      if (idle && !reclaimed && !mpcp_load) model.age(bank_lead(epoch[0]));
+
+      // accepted request
+      if (grant_fire || disc_fire) begin
+        r = disc_fire ? s_disc_data : s_grant_data;
+        bank = disc_fire ? epoch[0] : r[42];
+        v = bank ? gp_bank1 : gp_bank0;
+        model.flight = 1;
+        model.req = r;
+        model.from_grant = grant_fire;
+        model.message = r[`KD_GR_TYPE] == `KD_GT_REGISTER || r[`KD_GR_TYPE] == `KD_GT_DEREGISTER;
+        model.lead = v[32*`KD_GP_GATE_LEAD+:16];
+        model.margin = v[32*`KD_GP_MAC_MARGIN+:16];
+        model.lookahead = v[32*`KD_GP_LOOKAHEAD+:32];
+        model.accept_clock = cycle;
+        model.announced = 0;
+        model.release_wait = 0;
+        if (model.message) begin
+          none = '{default: 0};
+          model.expect_qg = model.record(none);
+          model.expect_qg[`KD_QG_DEADLINE] = model.now;
+          model.n_messages++;
+        end else if (mpcp_load) begin
+          model.exact = 0;
+          model.first_snap = cycle + 1;
+        end else begin
+          model.expect_place = model.compute(model.now, model.tail.lead_pres);
+          model.exact = !model.expect_place.hold;
+          model.first_snap = cycle + 1;
+          if (model.expect_place.hold) model.n_holds++;
+        end
+      end else if (gq_fire) begin
+        model.flight = 0;
+      end
+
+      // release bound for a held request
+      if (model.flight && !model.message && !model.announced && !model.exact) begin
+        p = model.compute(model.now, model.tail.lead_pres);
+        if (!p.hold) model.release_wait++;
+        if (model.release_wait > 200) fail("held request not released");
+      end
+      if (model.flight && cycle - model.accept_clock > 300 && model.exact)
+        fail("request not placed in time");
+
+      if (mpcp_load) model.now = mpcp_load_time;
+      else if (mpcp_tick) model.now++;
+      load_prev = mpcp_load;
+    end
+  endtask
+
+  initial
+    forever begin
+      @(posedge clk);
+      monitor_step();
+    end
+
+  // DRIVERS
+  int reqs_left = 0;
+  int gap = 0;
+  int tick_phase = 0;
+
+  task automatic drive_step();
+    if (!rst_n) begin
+      s_grant_valid <= 0;
+      s_disc_valid <= 0;
+      cx_valid <= 0;
+      pr_valid <= 0;
+      mpcp_load <= 0;
+      mpcp_tick <= 0;
+      down_q.delete();
+      return;
+    end
+
+    // requests, each held until taken
+    if (s_grant_valid && s_grant_ready) s_grant_valid <= 0;
+    if (s_disc_valid && s_disc_ready) s_disc_valid <= 0;
+    if (gap > 0) gap--;
+    else if (reqs_left > 0 && !(s_grant_valid && !s_grant_ready) &&
+             !(s_disc_valid && !s_disc_ready)) begin
+      if ($urandom_range(99, 0) < stim.disc_pct) begin
+        s_disc_valid <= 1;
+        s_disc_data  <= stim.disc();
+      end else begin
+        s_grant_valid <= 1;
+        s_grant_data  <= stim.grant();
+      end
+      reqs_left--;
+      gap = $urandom_range(stim.gap_max, 0);
+    end
+
+    // downstream queue model
+    m_gq_ready <= $urandom_range(99, 0) >= stim.stall_pct;
+    pw_ready   <= $urandom_range(99, 0) >= stim.stall_pct / 2;
+    evt_ready  <= 1'($urandom_range(1, 0));
+    cx_valid   <= 0;
+    pr_valid   <= 0;
+    foreach (down_q[i]) begin
+      if (down_q[i].at <= cycle) begin
+        if (down_q[i].cancel) begin
+          cx_valid <= 1;
+          cx_data <= '0;
+          cx_data[`KD_CX_TYPE] <= `KD_GT_GATE;
+          cx_data[`KD_CX_LINK] <= down_q[i].link;
+          cx_data[`KD_CX_SERIAL] <= down_q[i].serial;
+        end else begin
+          pr_valid <= 1;
+          pr_data  <= {down_q[i].serial, down_q[i].link};
+        end
+        down_q.delete(i);
+        break;
+      end
+    end
+
+    // timebase
+    tick_phase = (tick_phase + 1) % stim.tick_den;
+    mpcp_tick <= tick_phase < stim.tick_num;
+    mpcp_load <= 0;
+    if (load_request) begin
+      mpcp_load <= 1;
+      mpcp_load_time <= load_value;
+      load_request = 0;
+    end else if ($urandom_range(9999, 0) < stim.load_pct) begin
+      mpcp_load <= 1;
+      mpcp_load_time <= stim.near_wrap ? 32'hffff_ff00 + 32'($urandom_range(200, 0)) : $urandom;
+    end
+    if ($urandom_range(3, 0) == 0) epoch <= 8'($urandom);
+  endtask
+
+  initial
+    forever begin
+      @(negedge clk);
+      drive_step();
+    end
+
+  // PHASES
+  task automatic run_phase(string name, int count);
+    longint start = cycle;
+    reqs_left = count;
+    while (reqs_left > 0 || model.flight || s_grant_valid || s_disc_valid) begin
+      @(posedge clk);
+      if (stim.reset_pct > 0 && $urandom_range(9999, 0) < stim.reset_pct) begin
+        @(negedge clk);
+        rst_n <= 0;
+        repeat ($urandom_range(4, 1)) @(negedge clk);
+        rst_n <= 1;
+      end
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("watchdog in phase %s", name));
+        return;
+      end
+    end
+    repeat (40) @(posedge clk);
+    $display("phase %s done at cycle %0d after %0d cycles, %0d windows", name, cycle,
+             cycle - start, model.n_windows);
+  endtask
+
+  task automatic restart_at(tq_t time_value);
+    load_value   = time_value;
+    load_request = 1;
+    wait (!load_request);
+    @(negedge clk);
+  endtask
+
+  initial begin
+    string only;
+    if (!$value$plusargs("test=%s", only)) only = "";
+    stim.shuffle();
+    set_bank(0, 256, 64, 262144);
+    set_bank(1, 256, 64, 262144);
+    repeat (4) @(negedge clk);
+    rst_n <= 1;
+    repeat (2) @(negedge clk);
+
+    if (only == "" || only == "basic") run_phase("basic", 400);
+
+    if (only == "" || only == "idle_gap") begin
+      stim.gap_max  = 3000;
+      stim.tick_num = 8;
+      run_phase("idle_gap", 60);
+      stim.gap_max  = 8;
+      stim.tick_num = 3;
+    end
+
+    if (only == "" || only == "followers") begin
+      stim.bundle_pct = 95;
+      stim.rtt_max = 40;
+      stim.shuffle();
+      stim.disc_pct = 0;
+      stim.pr_pct   = 90;
+      stim.cx_pct   = 5;
+      run_phase("followers", 400);
+      stim.gap_max = 200;
+      run_phase("followers_slow", 150);
+      stim.gap_max = 8;
+      stim.bundle_pct = 50;
+      stim.rtt_max = 1500;
+      stim.disc_pct = 10;
+      stim.pr_pct = 60;
+      stim.cx_pct = 20;
+      stim.shuffle();
+    end
+
+    if (only == "" || only == "banks") begin
+      set_bank(1, 40, 16, 262144);
+      run_phase("banks", 300);
+      set_bank(1, 256, 64, 262144);
+    end
+
+    if (only == "" || only == "hold") begin
+      set_bank(0, 256, 64, 256 + 1500 + 400);
+      set_bank(1, 200, 64, 200 + 1500 + 500);
+      stim.grant_max = 300;
+      stim.gap_max   = 2;
+      stim.tick_num  = 16;
+      run_phase("hold", 300);
+      stim.tick_num = 3;
+      set_bank(0, 256, 64, 262144);
+      set_bank(1, 256, 64, 262144);
+      stim.grant_max = 400;
+      stim.gap_max   = 8;
+    end
+
+    // A start set by now + GATE_LEAD + RTT never waits, even past the lookahead.
+    if (only == "" || only == "short_lookahead") begin
+      set_bank(0, 256, 64, 100);
+      set_bank(1, 256, 64, 100);
+      stim.tick_num = 16;
+      run_phase("short_lookahead", 200);
+      set_bank(0, 256, 64, 262144);
+      set_bank(1, 256, 64, 262144);
+      stim.tick_num = 3;
+    end
+
+    if (only == "" || only == "long_rtt") begin
+      stim.rtt_max = 12500;
+      stim.shuffle();
+      set_bank(0, 256, 64, 256 + 12500 + 1200);
+      set_bank(1, 256, 64, 256 + 12500 + 1200);
+      stim.tick_num = 16;
+      run_phase("long_rtt", 200);
+      set_bank(0, 256, 64, 262144);
+      set_bank(1, 256, 64, 262144);
+      stim.rtt_max = 1500;
+      stim.shuffle();
+      stim.tick_num = 3;
+    end
+
+    // A corrupted SEI must be caught by the overlap guard and the window moved behind the tail.
+    if (only == "" || only == "overlap") begin
+      stim.disc_pct = 0;
+      stim.gap_max  = 0;
+      run_phase("overlap_fill", 30);
+      wait (!model.flight && model.tail.valid && later(model.tail.clear, model.now + 2000));
+      @(negedge clk);
+      overlap_allowed = 1;
+      force dut.sei_reg = model.now;
+      @(negedge clk);
+      release dut.sei_reg;
+      stim.bundle_pct = 0;
+      run_phase("overlap", 1);
+      repeat (20) @(negedge clk);
+
+      // The corrupted SEI is still held as saved state, so a time load clears it.
+      restart_at(model.now);
+      repeat (4) @(negedge clk);
+      overlap_allowed = 0;
+      if (n_overlap != 1 || n_overlap_evt != 1) fail("overlap guard did not report once");
+      stim.disc_pct = 10;
+      stim.gap_max = 8;
+      stim.bundle_pct = 50;
+    end
+
+    if (only == "" || only == "reclaim") begin
+      stim.cx_pct  = 70;
+      stim.pr_pct  = 20;
+      stim.gap_max = 30;
+      run_phase("reclaim", 300);
+      stim.cx_pct  = 20;
+      stim.pr_pct  = 60;
+      stim.gap_max = 8;
+    end
+
+    if (only == "" || only == "wrap") begin
+      restart_at(32'hffff_f000);
+      stim.tick_num = 16;
+      run_phase("wrap", 300);
+      stim.tick_num = 3;
+    end
+
+    if (only == "" || only == "load") begin
+      stim.load_pct  = 40;
+      stim.near_wrap = 1;
+      run_phase("load", 300);
+      stim.near_wrap = 0;
+      run_phase("load_any", 200);
+      stim.load_pct = 0;
+    end
+
+    if (only == "" || only == "reset") begin
+      stim.reset_pct = 30;
+      run_phase("reset", 300);
+      stim.reset_pct = 0;
+    end
+
+    $display("windows %0d followers %0d (leader presented %0d) holds %0d reclaims %0d",
+             model.n_windows, model.n_followers, model.n_follow_presented, model.n_holds,
+             model.n_reclaims);
+    $display("loads in flight %0d wraps %0d reach starts %0d sei starts %0d messages %0d",
+             model.n_loads_in_flight, model.n_wraps, model.n_reach_start, model.n_sei_start,
+             model.n_messages);
+    if (only == "") begin
+      if (model.n_followers == 0) fail("no follower placed");
+      if (model.n_follow_presented == 0) fail("no follower after a presented leader");
+      if (model.n_holds == 0) fail("no lookahead hold");
+      if (model.n_reclaims == 0) fail("no reclaim");
+      if (model.n_loads_in_flight == 0) fail("no time load with a request in flight");
+      if (model.n_wraps == 0) fail("no window across the wrap of now");
+      if (model.n_reach_start == 0 || model.n_sei_start == 0) fail("a start source never used");
+      if (model.n_messages == 0) fail("no message");
+    end
+
+    if (errors == 0) $display("TEST PASSED kd_tl_unit");
+    else $display("TEST FAILED kd_tl_unit: %s", first_error);
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+  initial begin
+    #(64'd10 * WATCHDOG * 20);
+    $display("TEST FAILED kd_tl_unit: watchdog");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,481 @@
+// Grant timeline: local MPCP time, SEI and RTT-compensated window placement.
+`include "kd_defs.vh"
+
+module kd_tl (
+    input wire clk,
+    input wire rst_n,
+
+    // MPCP TIMEBASE
+    input  wire                  mpcp_tick,
+    input  wire                  mpcp_load,
+    input  wire [`KD_TIME_W-1:0] mpcp_load_time,
+    output wire [`KD_TIME_W-1:0] now,
+
+    // PARAMETERS
+    // Only the bank bit of the epoch and three parameters are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`KD_EPOCH_W-1:0] epoch,
+    input wire [  `KD_GP_VW-1:0] gp_bank0,
+    input wire [  `KD_GP_VW-1:0] gp_bank1,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // GRANT REQUESTS
+    input  wire                s_grant_valid,
+    output wire                s_grant_ready,
+    input  wire [`KD_GR_W-1:0] s_grant_data,
+    input  wire                s_disc_valid,
+    output wire                s_disc_ready,
+    input  wire [`KD_GR_W-1:0] s_disc_data,
+
+    // QUEUED GATES
+    output wire                m_gq_valid,
+    input  wire                m_gq_ready,
+    output wire [`KD_QG_W-1:0] m_gq_data,
+
+    // PLACED WINDOWS
+    output wire                pw_valid,
+    input  wire                pw_ready,
+    output wire [`KD_PW_W-1:0] pw_data,
+
+    // FROM THE GATE QUEUE
+    input wire                cx_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`KD_CX_W-1:0] cx_data,   // link and serial only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                pr_valid,
+    input wire [`KD_PR_W-1:0] pr_data,
+
+    // STATUS
+    output wire                   tl_restart,
+    output wire                   rq_end_valid,
+    output wire [`KD_EPOCH_W-1:0] rq_end_epoch,
+    output wire                   evt_valid,
+    input  wire                   evt_ready,
+    output wire [           31:0] evt_data,
+    output wire                   irq_overlap,
+    output wire [   `KD_NCNT-1:0] cnt_inc
+);
+
+  localparam TW = `KD_TIME_W;
+  localparam LEN_W = `KD_Q_W + 2;
+
+  // SEQUENCER STATES
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SNAP = 3'd1;
+  localparam [2:0] ST_SUM = 3'd2;
+  localparam [2:0] ST_REACH = 3'd3;
+  localparam [2:0] ST_START = 3'd4;
+  localparam [2:0] ST_END = 3'd5;
+  localparam [2:0] ST_COMMIT = 3'd6;
+  localparam [2:0] ST_EMIT = 3'd7;
+
+  localparam [TW-1:0] OUT_LAT = `KD_TL_OUT_LAT_TQ;
+
+  // LOCAL TIME
+  reg [TW-1:0] now_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) now_reg <= {TW{1'b0}};
+    else if (mpcp_load) now_reg <= mpcp_load_time;
+    else if (mpcp_tick) now_reg <= now_reg + 1'b1;
+  end
+
+  assign now = now_reg;
+
+  // TIMELINE STATE
+  reg [2:0] state_reg;
+  reg [TW-1:0] sei_reg;
+  reg tail_valid_reg;
+  reg tail_gate_reg;  // tail window is a GATE and can lead a bundle
+  reg [`KD_ONU_W-1:0] tail_onu_reg;
+  reg [TW-1:0] tail_end_reg;
+  reg [TW-1:0] tail_clear_reg;  // tail end plus its laser-off and guard
+  reg [`KD_LINK_W-1:0] tail_lead_link_reg;
+  reg [`KD_SERIAL_W-1:0] tail_lead_serial_reg;
+  reg [TW-1:0] tail_lead_deadline_reg;
+  reg tail_lead_presented_reg;
+
+  // SAVED BEFORE THE LAST WINDOW
+  reg last_valid_reg;
+  reg [`KD_LINK_W-1:0] last_link_reg;
+  reg [`KD_SERIAL_W-1:0] last_serial_reg;
+  reg [TW-1:0] saved_sei_reg;
+  reg saved_valid_reg;
+  reg saved_gate_reg;
+  reg [`KD_ONU_W-1:0] saved_onu_reg;
+  reg [TW-1:0] saved_end_reg;
+  reg [TW-1:0] saved_clear_reg;
+  reg [`KD_LINK_W-1:0] saved_lead_link_reg;
+  reg [`KD_SERIAL_W-1:0] saved_lead_serial_reg;
+  reg [TW-1:0] saved_lead_deadline_reg;
+  reg saved_lead_presented_reg;
+
+  // REQUEST
+  reg req_message_reg;
+  reg req_from_grant_reg;
+  reg [`KD_GT_W-1:0] req_type_reg;
+  reg [`KD_LINK_W-1:0] req_link_reg;
+  reg [`KD_ONU_W-1:0] req_onu_reg;
+  reg [`KD_LLID_W-1:0] req_llid_reg;
+  reg [`KD_SERIAL_W-1:0] req_serial_reg;
+  reg [`KD_EPOCH_W-1:0] req_epoch_reg;
+  reg [`KD_CYCLE_W-1:0] req_cycle_reg;
+  reg [`KD_Q_W-1:0] req_grant_reg;
+  reg [`KD_RTT_W-1:0] req_rtt_reg;
+  reg req_bundle_reg;
+  reg [`KD_OH_W-1:0] laser_on_reg;
+  reg [`KD_OH_W-1:0] sync_reg;
+  reg [`KD_OH_W-1:0] report_reg;
+  reg [`KD_OH_W-1:0] laser_off_reg;
+  reg [`KD_OH_W-1:0] guard_reg;
+  reg [15:0] gate_lead_reg;
+  reg [15:0] mac_margin_reg;
+  reg [TW-1:0] lookahead_reg;
+
+  // PLACEMENT PIPELINE
+  reg [TW-1:0] now_snap_reg;
+  reg [TW-1:0] t_reg;
+  reg presented_reg;
+  reg lead_ok_reg;
+  reg [`KD_OH_W:0] start_ovh_reg;
+  reg [LEN_W-1:0] data_len_reg;
+  reg [`KD_OH_W:0] clear_ovh_reg;
+  reg [TW-1:0] reach_reg;
+  reg [LEN_W-1:0] len_lead_reg;
+  reg [TW-1:0] start_reg;
+  reg follower_reg;
+  reg timeline_set_reg;
+  reg [TW-1:0] end_reg;
+  reg [TW-1:0] xmit_reg;
+  reg hold_reg;
+  reg overlap_reg;
+
+  // OUTPUTS
+  reg [`KD_QG_W-1:0] qg_reg;
+  reg [`KD_PW_W-1:0] pw_reg;
+  reg pw_pending_reg;
+  reg restart_reg;
+  reg overlap_pulse_reg;
+  reg evt_valid_reg;
+  reg [`KD_LINK_W-1:0] evt_link_reg;
+
+  // PARAMETER BANKS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire grant_pick = s_grant_valid & ~s_disc_valid;
+  wire [`KD_GR_W-1:0] in_data = s_disc_valid ? s_disc_data : s_grant_data;
+  wire [`KD_EPOCH_W-1:0] grant_epoch = s_grant_data[`KD_GR_EPOCH];
+  wire in_bank = s_disc_valid ? epoch[0] : grant_epoch[0];
+  wire [`KD_GP_VW-1:0] in_params = in_bank ? gp_bank1 : gp_bank0;
+  wire [`KD_GP_VW-1:0] cur_params = epoch[0] ? gp_bank1 : gp_bank0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] cur_gate_lead = `KD_GP(cur_params, `KD_GP_GATE_LEAD, 16);
+  wire [`KD_GT_W-1:0] in_type = in_data[`KD_GR_TYPE];
+  wire [`KD_OP_W-1:0] in_op = in_data[`KD_GR_OP];
+
+  // HANDSHAKES
+  wire idle = (state_reg == ST_IDLE);
+  wire accept = idle & (s_disc_valid | s_grant_valid);
+  wire in_message = (in_type == `KD_GT_REGISTER) | (in_type == `KD_GT_DEREGISTER);
+
+  assign s_disc_ready  = idle;
+  assign s_grant_ready = idle & ~s_disc_valid;
+
+  wire emit = (state_reg == ST_EMIT);
+  wire pw_fire = pw_valid & pw_ready;
+  wire gq_fire = m_gq_valid & m_gq_ready;
+
+  // A GATE record never reaches the queue before its window is announced.
+  assign pw_valid   = emit & pw_pending_reg;
+  assign m_gq_valid = emit & (~pw_pending_reg | pw_ready);
+
+  // RECLAIM AND PRESENTATION
+  wire reclaim = idle & cx_valid & last_valid_reg &
+      (cx_data[`KD_CX_LINK] == last_link_reg) & (cx_data[`KD_CX_SERIAL] == last_serial_reg);
+  wire tail_pr_hit = pr_valid & (pr_data[`KD_PR_LINK] == tail_lead_link_reg) &
+      (pr_data[`KD_PR_SERIAL] == tail_lead_serial_reg);
+  wire saved_pr_hit = pr_valid & (pr_data[`KD_PR_LINK] == saved_lead_link_reg) &
+      (pr_data[`KD_PR_SERIAL] == saved_lead_serial_reg);
+
+  // BACKGROUND AGEING
+  wire [TW-1:0] sei_behind = sei_reg - now_reg;
+  wire [TW-1:0] saved_sei_behind = saved_sei_reg - now_reg;
+  wire [TW-1:0] tail_ahead = tail_end_reg - now_reg;
+  wire [TW-1:0] saved_ahead = saved_end_reg - now_reg;
+  wire sei_stale = sei_behind[TW-1];
+  wire saved_sei_stale = saved_sei_behind[TW-1];
+  wire tail_lost = $signed(tail_ahead) < $signed({16'd0, cur_gate_lead});
+  wire saved_lost = $signed(saved_ahead) < $signed({16'd0, cur_gate_lead});
+
+  // SUM STEP
+  wire [TW-1:0] lead_slack = tail_lead_deadline_reg - now_snap_reg;
+
+  // START STEP
+  wire [TW-1:0] sei_diff = sei_reg - reach_reg;
+  wire [TW-1:0] tail_diff = tail_end_reg - reach_reg;
+  wire sei_later = ~sei_diff[TW-1] & (sei_diff != {TW{1'b0}});
+  wire tail_reachable = ~tail_diff[TW-1];
+  wire tail_later = tail_reachable & (tail_diff != {TW{1'b0}});
+  wire can_follow = req_bundle_reg & (req_type_reg == `KD_GT_GATE) & tail_valid_reg &
+      tail_gate_reg & (tail_onu_reg == req_onu_reg) & tail_reachable & lead_ok_reg;
+
+  // END STEP
+  wire [LEN_W-1:0] window_len = follower_reg ? data_len_reg : len_lead_reg;
+  wire [TW-1:0] ahead = start_reg - now_snap_reg;
+  wire [TW-1:0] gap_clear = start_reg - tail_clear_reg;
+  wire [TW-1:0] gap_end = start_reg - tail_end_reg;
+  wire too_far = $signed({ahead[TW-1], ahead}) > $signed({1'b0, lookahead_reg});
+  wire gap_short = follower_reg ? gap_end[TW-1] : gap_clear[TW-1];
+
+  // COMMIT STEP
+  wire [TW-1:0] sei_new = end_reg + {15'd0, clear_ovh_reg};
+  wire [TW-1:0] own_deadline = xmit_reg - {16'd0, mac_margin_reg};
+  wire [TW-1:0] deadline = (follower_reg & ~presented_reg) ? tail_lead_deadline_reg : own_deadline;
+  wire place = (state_reg == ST_COMMIT) & ~hold_reg & ~overlap_reg & ~mpcp_load;
+  wire guard_fire = (state_reg == ST_COMMIT) & ~hold_reg & overlap_reg & ~mpcp_load;
+
+  // SEQUENCER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (accept) begin
+            if (in_message) state_reg <= ST_EMIT;
+            else if (mpcp_load) state_reg <= ST_SNAP;
+            else state_reg <= ST_SUM;
+          end
+        end
+        ST_SNAP:  state_reg <= mpcp_load ? ST_SNAP : ST_SUM;
+        ST_SUM:   state_reg <= mpcp_load ? ST_SNAP : ST_REACH;
+        ST_REACH: state_reg <= mpcp_load ? ST_SNAP : ST_START;
+        ST_START: state_reg <= mpcp_load ? ST_SNAP : ST_END;
+        ST_END:   state_reg <= mpcp_load ? ST_SNAP : ST_COMMIT;
+        ST_COMMIT: begin
+          if (mpcp_load | hold_reg) state_reg <= ST_SNAP;
+          else if (overlap_reg) state_reg <= ST_END;
+          else state_reg <= ST_EMIT;
+        end
+        default: begin
+          // A window not yet announced is placed again after a time load.
+          if (mpcp_load & pw_pending_reg & ~pw_fire & ~req_message_reg) state_reg <= ST_SNAP;
+          else if (gq_fire) state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // REQUEST CAPTURE
+  always @(posedge clk) begin
+    if (accept) begin
+      req_message_reg <= in_message;
+      req_from_grant_reg <= grant_pick;
+      req_type_reg <= in_type;
+      req_link_reg <= in_data[`KD_GR_LINK];
+      req_onu_reg <= in_data[`KD_GR_ONU];
+      req_llid_reg <= in_data[`KD_GR_LLID];
+      req_serial_reg <= in_data[`KD_GR_SERIAL];
+      req_epoch_reg <= in_data[`KD_GR_EPOCH];
+      req_cycle_reg <= in_data[`KD_GR_CYCLE];
+      req_grant_reg <= in_data[`KD_GR_GRANT];
+      req_rtt_reg <= in_data[`KD_GR_RTT];
+      req_bundle_reg <= in_data[`KD_GR_BUNDLE];
+      laser_on_reg <= in_op[`KD_OP_LON];
+      sync_reg <= in_op[`KD_OP_SYNC];
+      report_reg <= in_op[`KD_OP_RPT];
+      laser_off_reg <= in_op[`KD_OP_LOFF];
+      guard_reg <= in_op[`KD_OP_GUARD];
+      gate_lead_reg <= `KD_GP(in_params, `KD_GP_GATE_LEAD, 16);
+      mac_margin_reg <= `KD_GP(in_params, `KD_GP_MAC_MARGIN, 16);
+      lookahead_reg <= `KD_GP(in_params, `KD_GP_LOOKAHEAD, 32);
+    end
+  end
+
+  // PLACEMENT DATAPATH
+  always @(posedge clk) begin
+    if (accept | (state_reg == ST_SNAP)) now_snap_reg <= now_reg;
+
+    if (state_reg == ST_SUM) begin
+      t_reg <= now_snap_reg + {16'd0, gate_lead_reg};
+      presented_reg <= tail_lead_presented_reg;
+      lead_ok_reg <= tail_lead_presented_reg | ($signed(lead_slack) >= $signed(OUT_LAT));
+      start_ovh_reg <= {1'b0, laser_on_reg} + {1'b0, sync_reg};
+      data_len_reg <= {2'd0, req_grant_reg} + {10'd0, report_reg};
+      clear_ovh_reg <= {1'b0, laser_off_reg} + {1'b0, guard_reg};
+    end
+
+    if (state_reg == ST_REACH) begin
+      reach_reg <= t_reg + {16'd0, req_rtt_reg};
+      len_lead_reg <= data_len_reg + {{(LEN_W - `KD_OH_W - 1) {1'b0}}, start_ovh_reg};
+    end
+
+    if (state_reg == ST_START) begin
+      follower_reg <= can_follow;
+      if (can_follow) begin
+        start_reg <= tail_end_reg;
+        timeline_set_reg <= tail_later;
+      end else begin
+        start_reg <= sei_later ? sei_reg : reach_reg;
+        timeline_set_reg <= sei_later;
+      end
+    end else if (guard_fire) begin
+      start_reg <= tail_clear_reg;
+      follower_reg <= 1'b0;
+      timeline_set_reg <= 1'b1;
+    end
+
+    if (state_reg == ST_END) begin
+      end_reg <= start_reg + {{(TW - LEN_W) {1'b0}}, window_len};
+      xmit_reg <= start_reg - {16'd0, req_rtt_reg};
+      hold_reg <= timeline_set_reg & too_far;
+      overlap_reg <= tail_valid_reg & gap_short;
+    end
+  end
+
+  // TIMELINE UPDATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sei_reg <= {TW{1'b0}};
+      tail_valid_reg <= 1'b0;
+      tail_lead_presented_reg <= 1'b0;
+      last_valid_reg <= 1'b0;
+      saved_valid_reg <= 1'b0;
+      saved_lead_presented_reg <= 1'b0;
+    end else if (mpcp_load) begin
+      sei_reg <= mpcp_load_time;
+      tail_valid_reg <= 1'b0;
+      last_valid_reg <= 1'b0;
+      saved_valid_reg <= 1'b0;
+    end else if (place) begin
+      saved_sei_reg <= sei_reg;
+      saved_valid_reg <= tail_valid_reg;
+      saved_gate_reg <= tail_gate_reg;
+      saved_onu_reg <= tail_onu_reg;
+      saved_end_reg <= tail_end_reg;
+      saved_clear_reg <= tail_clear_reg;
+      saved_lead_link_reg <= tail_lead_link_reg;
+      saved_lead_serial_reg <= tail_lead_serial_reg;
+      saved_lead_deadline_reg <= tail_lead_deadline_reg;
+      saved_lead_presented_reg <= tail_lead_presented_reg | tail_pr_hit;
+      last_valid_reg <= 1'b1;
+      last_link_reg <= req_link_reg;
+      last_serial_reg <= req_serial_reg;
+
+      sei_reg <= sei_new;
+      tail_valid_reg <= 1'b1;
+      tail_gate_reg <= (req_type_reg == `KD_GT_GATE);
+      tail_onu_reg <= req_onu_reg;
+      tail_end_reg <= end_reg;
+      tail_clear_reg <= sei_new;
+      if (follower_reg) begin
+        tail_lead_presented_reg <= tail_lead_presented_reg | tail_pr_hit;
+      end else begin
+        tail_lead_link_reg <= req_link_reg;
+        tail_lead_serial_reg <= req_serial_reg;
+        tail_lead_deadline_reg <= own_deadline;
+        tail_lead_presented_reg <= 1'b0;
+      end
+    end else if (reclaim) begin
+      sei_reg <= saved_sei_reg;
+      tail_valid_reg <= saved_valid_reg;
+      tail_gate_reg <= saved_gate_reg;
+      tail_onu_reg <= saved_onu_reg;
+      tail_end_reg <= saved_end_reg;
+      tail_clear_reg <= saved_clear_reg;
+      tail_lead_link_reg <= saved_lead_link_reg;
+      tail_lead_serial_reg <= saved_lead_serial_reg;
+      tail_lead_deadline_reg <= saved_lead_deadline_reg;
+      tail_lead_presented_reg <= saved_lead_presented_reg | saved_pr_hit;
+      last_valid_reg <= 1'b0;
+      saved_valid_reg <= 1'b0;
+    end else begin
+      if (tail_pr_hit) tail_lead_presented_reg <= 1'b1;
+      if (saved_pr_hit) saved_lead_presented_reg <= 1'b1;
+      if (idle) begin
+        if (sei_stale) sei_reg <= now_reg;
+        if (saved_sei_stale) saved_sei_reg <= now_reg;
+        if (tail_lost) tail_valid_reg <= 1'b0;
+        if (saved_lost) saved_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // OUTPUT RECORDS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pw_pending_reg <= 1'b0;
+    end else if (accept & in_message) begin
+      pw_pending_reg <= 1'b0;
+    end else if (place) begin
+      pw_pending_reg <= 1'b1;
+    end else if (pw_fire) begin
+      pw_pending_reg <= 1'b0;
+    end
+
+    if (accept & in_message) begin
+      qg_reg <= {`KD_QG_W{1'b0}};
+      qg_reg[`KD_QG_TYPE] <= in_type;
+      qg_reg[`KD_QG_LINK] <= in_data[`KD_GR_LINK];
+      qg_reg[`KD_QG_ONU] <= in_data[`KD_GR_ONU];
+      qg_reg[`KD_QG_LLID] <= in_data[`KD_GR_LLID];
+      qg_reg[`KD_QG_SERIAL] <= in_data[`KD_GR_SERIAL];
+      qg_reg[`KD_QG_CYCLE] <= in_data[`KD_GR_CYCLE];
+      qg_reg[`KD_QG_GRANT] <= in_data[`KD_GR_GRANT];
+      qg_reg[`KD_QG_DEADLINE] <= now_reg;
+    end else if (place) begin
+      qg_reg[`KD_QG_TYPE] <= req_type_reg;
+      qg_reg[`KD_QG_LINK] <= req_link_reg;
+      qg_reg[`KD_QG_ONU] <= req_onu_reg;
+      qg_reg[`KD_QG_LLID] <= req_llid_reg;
+      qg_reg[`KD_QG_SERIAL] <= req_serial_reg;
+      qg_reg[`KD_QG_CYCLE] <= req_cycle_reg;
+      qg_reg[`KD_QG_GRANT] <= req_grant_reg;
+      qg_reg[`KD_QG_BUNDLE] <= follower_reg;
+      qg_reg[`KD_QG_START] <= xmit_reg;
+      qg_reg[`KD_QG_LENGTH] <= end_reg - start_reg;
+      qg_reg[`KD_QG_DEADLINE] <= deadline;
+
+      pw_reg[`KD_PW_TYPE] <= req_type_reg;
+      pw_reg[`KD_PW_LINK] <= req_link_reg;
+      pw_reg[`KD_PW_ONU] <= req_onu_reg;
+      pw_reg[`KD_PW_SERIAL] <= req_serial_reg;
+      pw_reg[`KD_PW_BUNDLE] <= follower_reg;
+      pw_reg[`KD_PW_START] <= start_reg;
+      pw_reg[`KD_PW_END] <= end_reg;
+    end
+  end
+
+  assign m_gq_data = qg_reg;
+  assign pw_data   = pw_reg;
+
+  // STATUS PULSES
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_reg <= 1'b0;
+      overlap_pulse_reg <= 1'b0;
+      evt_valid_reg <= 1'b0;
+    end else begin
+      restart_reg <= mpcp_load;
+      overlap_pulse_reg <= guard_fire;
+      if (guard_fire & ~evt_valid_reg) evt_valid_reg <= 1'b1;
+      else if (evt_ready) evt_valid_reg <= 1'b0;
+    end
+    if (guard_fire & ~evt_valid_reg) evt_link_reg <= req_link_reg;
+  end
+
+  assign tl_restart = restart_reg;
+  assign irq_overlap = overlap_pulse_reg;
+  assign evt_valid = evt_valid_reg;
+  assign evt_data = {`KD_EVC_OVERLAP, 20'd0, evt_link_reg};
+  assign rq_end_valid = emit & gq_fire & req_from_grant_reg;
+  assign rq_end_epoch = req_epoch_reg;
+
+  reg [`KD_NCNT-1:0] cnt_inc_w;
+  always @(*) begin
+    cnt_inc_w = {`KD_NCNT{1'b0}};
+    cnt_inc_w[`KD_C_OVERLAP] = overlap_pulse_reg;
+    cnt_inc_w[`KD_C_TIME_LOAD] = restart_reg;
+  end
+  assign cnt_inc = cnt_inc_w;
+
+endmodule
