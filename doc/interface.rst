@@ -520,7 +520,10 @@ registers ``laser_on``, ``sync``, ``report`` (r), ``laser_off`` and ``guard``
 
 ``GATE_LEAD`` turns the rule of Table I of the reference paper into
 hardware: ``now`` in the paper's rule is the earliest time the GATE can leave
-the OLT.
+the OLT. The placement clock is the clock in which the timeline takes the
+request, or the clock in which it takes it up again after a lookahead wait or
+a time load. A leader counts as presented if its GATE entered the output
+register in or before that clock.
 
 Shared guard. A bundle candidate is placed as a follower when all of the
 following hold: the last window placed belongs to ONU o, its end ``E_tail``
@@ -551,12 +554,15 @@ Overlap guard. Before a window is emitted it is checked against the previous
 window: a leader must start no earlier than the previous end plus its ONU's
 laser-off and guard, and a follower no earlier than the previous end. A
 violation is a design fault. It increments ``OVERLAP``, raises
-``IRQ_STATUS.OVERLAP``, queues an OVERLAP event and moves the window to SEI
-as a leader.
+``IRQ_STATUS.OVERLAP``, queues an OVERLAP event and moves the window, as a
+leader, to the previous end plus its laser-off and guard.
 
 Reclaim. The timeline saves SEI and the tail as they were before the last
 window it placed. When the GATE queue cancels that window while it is still
 the last one placed, they are restored. Any other cancelled window stays idle
+time. A cancellation that arrives in the clock in which the timeline takes a
+new request is applied first. From the next clock on, that request counts as
+the last window, so a later cancellation of the window before it leaves idle
 time.
 
 Time load. A clock with ``mpcp_load`` high sets ``now`` to
@@ -565,7 +571,8 @@ and the saved state are forgotten, every GATE record not yet presented is
 discarded without a cancellation, every link's awaiting token is cleared, the
 burst monitor forgets its expected windows without counting misses, and every
 link gets a START re-poll. Requests already accepted (busy links) are placed
-on the new timeline. ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is
+on the new timeline, including a window that the timeline had placed but not
+yet queued at the load, which is dropped and placed again. ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is
 set. A record already presented on ``m_gate`` still leaves.
 
 Ranging and discovery windows are placed by the same rule as leaders, with
@@ -583,7 +590,11 @@ sent, ``GATE_CANCEL`` increments, ``IRQ_STATUS.DEADLINE`` is set, the timeline
 is told to reclaim it, the ledger is credited with its grant if its cycle is
 current, the burst monitor marks its window cancelled, and the link gets a
 CANCEL re-poll with the window's serial. REGISTER and DEREGISTER records have
-a deadline of the ``now`` at which they were queued and are never cancelled.
+a deadline of the ``now`` at which the timeline took them and are never
+cancelled. Deadlines of records that have left need not rise, because a
+record placed later with a longer RTT can have an earlier deadline than one
+already sent. A record leaves before an earlier-queued one only if its
+deadline is earlier.
 A full queue stops the timeline. ``GATE_SENT`` counts records that leave.
 
 Registration and ranging
