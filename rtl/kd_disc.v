@@ -71,23 +71,25 @@ module kd_disc #(
 );
 
   // RANGING STATES
-  localparam RS_W = 4;
-  localparam [RS_W-1:0] RS_IDLE = 4'd0;
-  localparam [RS_W-1:0] RS_START = 4'd1;
-  localparam [RS_W-1:0] RS_RD_LC = 4'd2;
-  localparam [RS_W-1:0] RS_LC_WAIT = 4'd3;
-  localparam [RS_W-1:0] RS_RD_OP = 4'd4;
-  localparam [RS_W-1:0] RS_OP_WAIT = 4'd5;
-  localparam [RS_W-1:0] RS_SEND_REG = 4'd6;
-  localparam [RS_W-1:0] RS_SEND_RANGE = 4'd7;
-  localparam [RS_W-1:0] RS_WAIT = 4'd8;
-  localparam [RS_W-1:0] RS_WR_DYN = 4'd9;
-  localparam [RS_W-1:0] RS_RANGED = 4'd10;
-  localparam [RS_W-1:0] RS_OK_EVT = 4'd11;
-  localparam [RS_W-1:0] RS_FAILED = 4'd12;
-  localparam [RS_W-1:0] RS_BACKOFF = 4'd13;
-  localparam [RS_W-1:0] RS_GIVE_UP = 4'd14;
-  localparam [RS_W-1:0] RS_FAIL_EVT = 4'd15;
+  localparam RS_W = 5;
+  localparam [RS_W-1:0] RS_IDLE = 5'd0;
+  localparam [RS_W-1:0] RS_START = 5'd1;
+  localparam [RS_W-1:0] RS_RD_LC = 5'd2;
+  localparam [RS_W-1:0] RS_LC_WAIT = 5'd3;
+  localparam [RS_W-1:0] RS_RD_OP = 5'd4;
+  localparam [RS_W-1:0] RS_OP_WAIT = 5'd5;
+  localparam [RS_W-1:0] RS_SEND_REG = 5'd6;
+  localparam [RS_W-1:0] RS_SEND_RANGE = 5'd7;
+  localparam [RS_W-1:0] RS_WAIT = 5'd8;
+  localparam [RS_W-1:0] RS_WR_DYN = 5'd9;
+  localparam [RS_W-1:0] RS_RANGED = 5'd10;
+  localparam [RS_W-1:0] RS_OK_EVT = 5'd11;
+  localparam [RS_W-1:0] RS_FAILED = 5'd12;
+  localparam [RS_W-1:0] RS_BACKOFF = 5'd13;
+  localparam [RS_W-1:0] RS_GIVE_UP = 5'd14;
+  localparam [RS_W-1:0] RS_FAIL_EVT = 5'd15;
+  localparam [RS_W-1:0] RS_DEREG_WAIT = 5'd16;
+  localparam [RS_W-1:0] RS_SEND_DEREG = 5'd17;
 
   // DEREGISTRATION STATES
   localparam DS_W = 2;
@@ -310,7 +312,7 @@ module kd_disc #(
   wire rng_uses_port = rng_state_reg == RS_RD_LC || rng_state_reg == RS_LC_WAIT ||
                        rng_state_reg == RS_RD_OP || rng_state_reg == RS_OP_WAIT ||
                        rng_state_reg == RS_SEND_REG || rng_state_reg == RS_SEND_RANGE ||
-                       rng_state_reg == RS_WR_DYN;
+                       rng_state_reg == RS_SEND_DEREG || rng_state_reg == RS_WR_DYN;
   wire drg_idle = drg_state_reg == DS_IDLE;
 
   assign drain_ready = drg_idle && ctrl_enable && !rng_uses_port;
@@ -394,13 +396,27 @@ module kd_disc #(
         end
       end
       RS_FAILED: begin
-        rng_state_next = attempts_left ? RS_BACKOFF : RS_GIVE_UP;
+        rng_state_next = attempts_left ? RS_BACKOFF : RS_DEREG_WAIT;
       end
       RS_BACKOFF: begin
         if (!link_ranging) begin
           rng_state_next = RS_IDLE;
         end else if ((backoff_done_reg || time_jump_reg) && ctrl_enable && rng_port_free) begin
           rng_state_next = RS_RD_LC;
+        end
+      end
+      // The ONU may have registered with every REGISTER_ACK lost, so it is
+      // told to release the LLID before the link can be given to another ONU.
+      RS_DEREG_WAIT: begin
+        if (!link_ranging) begin
+          rng_state_next = RS_IDLE;
+        end else if (ctrl_enable && rng_port_free) begin
+          rng_state_next = RS_SEND_DEREG;
+        end
+      end
+      RS_SEND_DEREG: begin
+        if (m_grant_ready) begin
+          rng_state_next = RS_GIVE_UP;
         end
       end
       RS_GIVE_UP: begin
@@ -608,6 +624,9 @@ module kd_disc #(
         grant_word[`KD_GR_GRANT] = {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, rtt_max - rtt_min};
         grant_word[`KD_GR_RTT]   = rtt_min;
         grant_word[`KD_GR_OP]    = onu_param_reg;
+      end else if (rng_state_reg == RS_SEND_DEREG) begin
+        grant_word[`KD_GR_TYPE]   = `KD_GT_DEREGISTER;
+        grant_word[`KD_GR_SERIAL] = {`KD_SERIAL_W{1'b0}};
       end else begin
         grant_word[`KD_GR_TYPE] = `KD_GT_REGISTER;
       end
@@ -615,7 +634,7 @@ module kd_disc #(
   end
 
   assign m_grant_valid = drg_state_reg == DS_SEND || rng_state_reg == RS_SEND_REG ||
-                         rng_state_reg == RS_SEND_RANGE;
+                         rng_state_reg == RS_SEND_RANGE || rng_state_reg == RS_SEND_DEREG;
   assign m_grant_data = grant_word;
 
   // STATE WRITE AND RE-POLL

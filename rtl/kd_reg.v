@@ -47,12 +47,13 @@ module kd_reg #(
     input  wire [`KD_CE_W-1:0] cfg_cause,
 
     // LINK STATE
-    input wire [NLINK*`KD_ST_W-1:0] st_vec,
-    input wire [         NLINK-1:0] await_vec,
-    input wire [         NLINK-1:0] busy_vec,
-    input wire [         NLINK-1:0] lc_dirty_vec,
-    input wire [         NLINK-1:0] lc_bank_vec,
-    input wire [          NONU-1:0] blocked_vec,
+    input wire [    NLINK*`KD_ST_W-1:0] st_vec,
+    input wire [             NLINK-1:0] await_vec,
+    input wire [             NLINK-1:0] busy_vec,
+    input wire [NLINK*`KD_SERIAL_W-1:0] serial_vec,
+    input wire [             NLINK-1:0] lc_dirty_vec,
+    input wire [             NLINK-1:0] lc_bank_vec,
+    input wire [              NONU-1:0] blocked_vec,
 
     // UNBLOCK
     output wire                 unblock_valid,
@@ -376,6 +377,7 @@ module kd_reg #(
       .st_vec        (st_vec),
       .await_vec     (await_vec),
       .busy_vec      (busy_vec),
+      .serial_vec    (serial_vec),
       .lc_dirty_vec  (lc_dirty_vec),
       .lc_bank_vec   (lc_bank_vec),
       .blocked_vec   (blocked_vec),

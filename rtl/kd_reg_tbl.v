@@ -30,12 +30,13 @@ module kd_reg_tbl #(
     output wire [`KD_AXIL_DW-1:0] link_dyn,
 
     // LINK STATE SNAPSHOT
-    input wire [NLINK*`KD_ST_W-1:0] st_vec,
-    input wire [         NLINK-1:0] await_vec,
-    input wire [         NLINK-1:0] busy_vec,
-    input wire [         NLINK-1:0] lc_dirty_vec,
-    input wire [         NLINK-1:0] lc_bank_vec,
-    input wire [          NONU-1:0] blocked_vec,
+    input wire [    NLINK*`KD_ST_W-1:0] st_vec,
+    input wire [             NLINK-1:0] await_vec,
+    input wire [             NLINK-1:0] busy_vec,
+    input wire [NLINK*`KD_SERIAL_W-1:0] serial_vec,
+    input wire [             NLINK-1:0] lc_dirty_vec,
+    input wire [             NLINK-1:0] lc_bank_vec,
+    input wire [              NONU-1:0] blocked_vec,
 
     // CONTEXT ACCESS
     output reg                   aux_valid,
@@ -206,7 +207,6 @@ module kd_reg_tbl #(
   end
 
   // STATUS SNAPSHOT
-  // The window serial is not visible to the register file, so LINK_STATUS bits 15:8 read 0.
   always @(posedge clk) begin
     if (!rst_n) begin
       status_low_reg <= 16'd0;
@@ -215,7 +215,7 @@ module kd_reg_tbl #(
     end else begin
       if (link_load) begin
         status_low_reg <= {
-          8'd0,
+          serial_vec[link_index_reg*`KD_SERIAL_W+:`KD_SERIAL_W],
           lc_bank_vec[link_index_reg],
           lc_dirty_vec[link_index_reg],
           busy_vec[link_index_reg],

@@ -105,15 +105,16 @@ module kd_rpt #(
   localparam NSLOT = 3 + DQ_DEPTH + 4;
 
   // Decision outcomes
-  localparam OUT_W = 3;
-  localparam OUT_GRANT = 3'd0;
-  localparam OUT_CLOSE = 3'd1;
-  localparam OUT_QUARANTINE = 3'd2;
-  localparam OUT_DROP_STATE = 3'd3;
-  localparam OUT_DROP_LLID = 3'd4;
-  localparam OUT_DROP_TOKEN = 3'd5;
-  localparam OUT_DROP_WINDOW = 3'd6;
-  localparam OUT_DROP_STALE = 3'd7;
+  localparam OUT_W = 4;
+  localparam OUT_GRANT = 4'd0;
+  localparam OUT_CLOSE = 4'd1;
+  localparam OUT_QUARANTINE = 4'd2;
+  localparam OUT_DROP_STATE = 4'd3;
+  localparam OUT_DROP_LLID = 4'd4;
+  localparam OUT_DROP_TOKEN = 4'd5;
+  localparam OUT_DROP_WINDOW = 4'd6;
+  localparam OUT_DROP_STALE = 4'd7;
+  localparam OUT_IGNORE = 4'd8;  // dropped without a count
 
   // PARAMETERS OF THE CURRENT EPOCH
   /* verilator lint_off UNUSEDSIGNAL */
@@ -218,6 +219,8 @@ module kd_rpt #(
       .retire_valid (rp_retire_valid),
       .retire_link  (rp_retire_link),
       .retire_serial(rp_retire_serial),
+      .await_vec    (await_vec),
+      .serial_vec   (serial_vec),
       .take         (rp_take),
       .cand_valid   (rp_cand_valid),
       .cand_link    (rp_cand_link),
@@ -537,10 +540,10 @@ module kd_rpt #(
         outcome = OUT_GRANT;
       end
     end else if (hd_kind == `KD_KIND_START) begin
-      if (!hd_active) begin
-        outcome = OUT_DROP_STATE;
-      end else if (hd_busy || hd_await) begin
-        outcome = OUT_DROP_STALE;
+      // Unblock, time load and enable set START on every link, so most of
+      // them are dropped here and must not move the drop counters.
+      if (!hd_active || hd_busy || hd_await) begin
+        outcome = OUT_IGNORE;
       end else begin
         outcome = OUT_GRANT;
       end
@@ -596,9 +599,11 @@ module kd_rpt #(
         rechecked_reg <= 1'b1;
       end
 
+      // The idle hold is taken only for a pending commit. Nothing else ends it,
+      // so a link ranged while the intake sat idle would wait for a commit.
       if (commit_release) begin
         commit_idle_reg <= 1'b0;
-      end else if (~(|active_vec) & pipe_empty & ~issue) begin
+      end else if (commit_req & ~(|active_vec) & pipe_empty & ~issue) begin
         commit_idle_reg <= 1'b1;
       end
     end

@@ -18,6 +18,10 @@ module kd_rpt_pend #(
     input wire [  `KD_LINK_W-1:0] retire_link,
     input wire [`KD_SERIAL_W-1:0] retire_serial,
 
+    // TOKEN STATE
+    input wire [             NLINK-1:0] await_vec,
+    input wire [NLINK*`KD_SERIAL_W-1:0] serial_vec,
+
     // CANDIDATE
     input  wire                    take,
     output wire                    cand_valid,
@@ -32,44 +36,60 @@ module kd_rpt_pend #(
   localparam GROUP = 16;
   localparam NGROUP = NPAD / GROUP;
 
-  reg [             NLINK-1:0] pend_reg;
-  reg [  NLINK*`KD_KIND_W-1:0] kind_reg;
+  reg [NLINK-1:0] window_reg;  // RETIRE or CANCEL pending
+  reg [NLINK-1:0] cancel_reg;  // pending window entry is a CANCEL
   reg [NLINK*`KD_SERIAL_W-1:0] serial_reg;
+  reg [NLINK-1:0] start_reg;
+  wire [NLINK-1:0] pending = window_reg | start_reg;
 
-  reg                          cand_valid_reg;
-  reg [        `KD_LINK_W-1:0] cand_link_reg;
-  reg [        `KD_LINK_W-1:0] last_reg;  // last link taken
+  reg cand_valid_reg;
+  reg [`KD_LINK_W-1:0] cand_link_reg;
+  reg [`KD_LINK_W-1:0] last_reg;  // last link taken
+
+  // WINDOW MATCH
+  // A RETIRE or CANCEL is kept only while its link awaits the window it names.
+  // A stale one would otherwise overwrite a live entry of a later window.
+  wire cancel_match = cancel_valid & await_vec[cancel_link] &
+      (serial_vec[cancel_link*`KD_SERIAL_W+:`KD_SERIAL_W] == cancel_serial);
+  wire retire_match = retire_valid & await_vec[retire_link] &
+      (serial_vec[retire_link*`KD_SERIAL_W+:`KD_SERIAL_W] == retire_serial);
 
   // ENTRY UPDATE
-  // A START of the same clock wins over a CANCEL or RETIRE because a time
-  // load clears every token, so only the START can still be accepted.
+  // The window entry is served ahead of the START bit, and a take clears only
+  // the entry that was presented.
   genvar l;
   generate
     for (l = 0; l < NLINK; l = l + 1) begin : g_entry
       wire start_hit = set_all | (start_valid & (start_link == l));
-      wire cancel_hit = cancel_valid & (cancel_link == l);
-      wire retire_hit = retire_valid & (retire_link == l);
+      wire cancel_hit = cancel_match & (cancel_link == l);
+      wire retire_hit = retire_match & (retire_link == l);
       wire take_hit = take & (cand_link_reg == l);
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          pend_reg[l] <= 1'b0;
-        end else if (start_hit | cancel_hit | retire_hit) begin
-          pend_reg[l] <= 1'b1;
-        end else if (take_hit) begin
-          pend_reg[l] <= 1'b0;
+          window_reg[l] <= 1'b0;
+          start_reg[l]  <= 1'b0;
+        end else begin
+          if (cancel_hit | retire_hit) begin
+            window_reg[l] <= 1'b1;
+          end else if (take_hit & window_reg[l]) begin
+            window_reg[l] <= 1'b0;
+          end
+
+          if (start_hit) begin
+            start_reg[l] <= 1'b1;
+          end else if (take_hit & ~window_reg[l]) begin
+            start_reg[l] <= 1'b0;
+          end
         end
       end
 
       always @(posedge clk) begin
-        if (start_hit) begin
-          kind_reg[l*`KD_KIND_W+:`KD_KIND_W] <= `KD_KIND_START;
-          serial_reg[l*`KD_SERIAL_W+:`KD_SERIAL_W] <= {`KD_SERIAL_W{1'b0}};
-        end else if (cancel_hit) begin
-          kind_reg[l*`KD_KIND_W+:`KD_KIND_W] <= `KD_KIND_CANCEL;
+        if (cancel_hit) begin
+          cancel_reg[l] <= 1'b1;
           serial_reg[l*`KD_SERIAL_W+:`KD_SERIAL_W] <= cancel_serial;
         end else if (retire_hit) begin
-          kind_reg[l*`KD_KIND_W+:`KD_KIND_W] <= `KD_KIND_RETIRE;
+          cancel_reg[l] <= 1'b0;
           serial_reg[l*`KD_SERIAL_W+:`KD_SERIAL_W] <= retire_serial;
         end
       end
@@ -101,9 +121,9 @@ module kd_rpt_pend #(
 
   generate
     if (NLINK < NPAD) begin : g_pad
-      assign pend_pad = {{(NPAD - NLINK) {1'b0}}, pend_reg};
+      assign pend_pad = {{(NPAD - NLINK) {1'b0}}, pending};
     end else begin : g_nopad
-      assign pend_pad = pend_reg;
+      assign pend_pad = pending;
     end
   endgenerate
 
@@ -140,10 +160,11 @@ module kd_rpt_pend #(
     end
   end
 
-  assign cand_valid  = cand_valid_reg;
-  assign cand_link   = cand_link_reg;
-  assign cand_kind   = kind_reg[cand_link_reg*`KD_KIND_W+:`KD_KIND_W];
+  assign cand_valid = cand_valid_reg;
+  assign cand_link = cand_link_reg;
+  assign cand_kind   = ~window_reg[cand_link_reg] ? `KD_KIND_START :
+      cancel_reg[cand_link_reg] ? `KD_KIND_CANCEL : `KD_KIND_RETIRE;
   assign cand_serial = serial_reg[cand_link_reg*`KD_SERIAL_W+:`KD_SERIAL_W];
-  assign pending_vec = pend_reg;
+  assign pending_vec = pending;
 
 endmodule

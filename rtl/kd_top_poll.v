@@ -276,6 +276,7 @@ module kd_top_poll #(
       .st_vec        (st_vec),
       .await_vec     (await_vec),
       .busy_vec      (busy_vec),
+      .serial_vec    (serial_vec),
       .lc_dirty_vec  (lc_dirty_vec),
       .lc_bank_vec   (lc_bank_vec),
       .blocked_vec   (blocked_vec),

@@ -53,7 +53,10 @@ module kd_disc_chk (
   reg reads_open_reg;
   reg register_sent_reg;
   reg [`KD_LINK_W-1:0] register_link_reg;
+  reg release_owed_reg;  // REGISTER sent, neither ranged nor deregistered since
   reg rst_past_reg;
+
+  wire grant_take = m_grant_valid && m_grant_ready;
 
   always @(posedge clk) begin
     rst_past_reg <= rst_n;
@@ -61,6 +64,7 @@ module kd_disc_chk (
       reads_open_reg    <= 1'b0;
       register_sent_reg <= 1'b0;
       register_link_reg <= {`KD_LINK_W{1'b0}};
+      release_owed_reg  <= 1'b0;
     end else begin
       if (aux_valid && aux_ready && !aux_write) begin
         reads_open_reg <= 1'b1;
@@ -73,6 +77,15 @@ module kd_disc_chk (
         register_link_reg <= m_grant_data[`KD_GR_LINK];
       end else if (m_grant_valid && m_grant_ready && grant_type == `KD_GT_RANGE) begin
         register_sent_reg <= 1'b0;
+      end
+
+      if (grant_take && grant_type == `KD_GT_REGISTER) begin
+        release_owed_reg <= 1'b1;
+      end else if (grant_take && grant_type == `KD_GT_DEREGISTER &&
+                   m_grant_data[`KD_GR_LINK] == register_link_reg) begin
+        release_owed_reg <= 1'b0;
+      end else if (st_wr_valid && st_wr_to == `KD_ST_ACTIVE && st_wr_link == register_link_reg) begin
+        release_owed_reg <= 1'b0;
       end
     end
   end
@@ -132,6 +145,10 @@ module kd_disc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       st_wr_valid |-> st_wr_from == `KD_ST_RANGING &&
       (st_wr_to == `KD_ST_ACTIVE || st_wr_to == `KD_ST_FREE));
+  a_deregister_before_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_wr_valid && st_wr_to == `KD_ST_FREE |->
+      !(release_owed_reg && register_link_reg == st_wr_link));
   a_start_with_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_start_valid |-> st_wr_valid && st_wr_to == `KD_ST_ACTIVE && st_wr_link == rp_start_link);
@@ -149,6 +166,9 @@ module kd_disc_chk (
   cover property (@(posedge clk) disable iff (!rst_n) st_wr_valid && st_wr_to == `KD_ST_ACTIVE);
   c_gave_up :
   cover property (@(posedge clk) disable iff (!rst_n) st_wr_valid && st_wr_to == `KD_ST_FREE);
+  c_give_up_deregister :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_take && grant_type == `KD_GT_DEREGISTER && release_owed_reg);
   c_drec_stalled_by_reset :
   cover property (@(posedge clk) s_drec_valid && !s_drec_ready);
   c_drain :

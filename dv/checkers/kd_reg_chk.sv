@@ -1,7 +1,9 @@
 // Bound checker of the register file.
 `include "kd_defs.vh"
 
-module kd_reg_chk (
+module kd_reg_chk #(
+    parameter NLINK = `KD_NLINK
+) (
     input wire clk,
     input wire rst_n,
 
@@ -40,7 +42,13 @@ module kd_reg_chk (
     input wire                   write_held,
     input wire                   read_pend,
     input wire [  `KD_IRQ_W-1:0] irq_status,
-    input wire [  `KD_IRQ_W-1:0] irq_enable
+    input wire [  `KD_IRQ_W-1:0] irq_enable,
+
+    // LINK STATUS SNAPSHOT
+    input wire                          link_load,
+    input wire [        `KD_LINK_W-1:0] link_index,
+    input wire [NLINK*`KD_SERIAL_W-1:0] serial_vec,
+    input wire [      `KD_SERIAL_W-1:0] status_serial
 );
 
   // verilog_format: off
@@ -122,11 +130,20 @@ module kd_reg_chk (
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) |-> irq == $past(|(irq_status & irq_enable)));
+
+  // LINK STATUS
+  wire [`KD_SERIAL_W-1:0] link_serial = serial_vec[link_index*`KD_SERIAL_W+:`KD_SERIAL_W];
+
+  a_status_serial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_load |=> status_serial == $past(link_serial));
   // verilog_format: on
 
 endmodule
 
-bind kd_reg kd_reg_chk u_chk (
+bind kd_reg kd_reg_chk #(
+    .NLINK(NLINK)
+) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axil_awvalid(s_axil_awvalid),
@@ -159,5 +176,9 @@ bind kd_reg kd_reg_chk u_chk (
     .write_held    (write_held),
     .read_pend     (read_pend_reg),
     .irq_status    (irq_status_reg),
-    .irq_enable    (irq_enable_reg)
+    .irq_enable    (irq_enable_reg),
+    .link_load     (u_tbl.link_load),
+    .link_index    (u_tbl.link_index_reg),
+    .serial_vec    (serial_vec),
+    .status_serial (link_status[15:8])
 );

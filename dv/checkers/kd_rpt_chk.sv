@@ -1,6 +1,7 @@
 `include "kd_defs.vh"
 
 module kd_rpt_chk #(
+    parameter NLINK = `KD_NLINK,
     parameter NSLOT = 11
 ) (
     input wire clk,
@@ -23,7 +24,33 @@ module kd_rpt_chk #(
     input wire wr_ld_valid,
 
     input wire [           NSLOT-1:0] slot_valid,
-    input wire [NSLOT*`KD_LINK_W-1:0] slot_link
+    input wire [NSLOT*`KD_LINK_W-1:0] slot_link,
+
+    // RE-POLLS
+    input wire                          cancel_valid,
+    input wire [        `KD_LINK_W-1:0] cancel_link,
+    input wire [      `KD_SERIAL_W-1:0] cancel_serial,
+    input wire                          retire_valid,
+    input wire [        `KD_LINK_W-1:0] retire_link,
+    input wire [      `KD_SERIAL_W-1:0] retire_serial,
+    input wire                          take,
+    input wire [        `KD_LINK_W-1:0] take_link,
+    input wire [             NLINK-1:0] window_pend,
+    input wire [             NLINK-1:0] window_cancel,
+    input wire [NLINK*`KD_SERIAL_W-1:0] window_serial,
+    input wire [             NLINK-1:0] start_pend,
+    input wire [             NLINK-1:0] await_vec,
+    input wire [NLINK*`KD_SERIAL_W-1:0] serial_vec,
+
+    // DECISION
+    input wire                  decide,
+    input wire                  hd_repoll,
+    input wire [`KD_KIND_W-1:0] hd_kind,
+    input wire                  hd_active,
+    input wire                  hd_busy,
+    input wire                  hd_await,
+    input wire                  drop_state_inc,
+    input wire                  drop_stale_inc
 );
 
   // RESET
@@ -76,27 +103,118 @@ module kd_rpt_chk #(
   a_one_request_per_link :
   assert property (@(posedge clk) disable iff (!rst_n) !repeated(slot_valid, slot_link));
 
+  // PENDING WINDOW ENTRIES
+  function automatic bit [`KD_SERIAL_W+1:0] entry(
+      input bit [NLINK-1:0] pend, input bit [NLINK-1:0] cancel,
+      input bit [NLINK*`KD_SERIAL_W-1:0] serials, input bit [`KD_LINK_W-1:0] link);
+    entry = {pend[link], cancel[link], serials[link*`KD_SERIAL_W+:`KD_SERIAL_W]};
+  endfunction
+
+  wire [NLINK-1:0] taken = take ? NLINK'(1) << take_link : '0;
+  wire cancel_live = await_vec[cancel_link] &&
+      serial_vec[cancel_link*`KD_SERIAL_W+:`KD_SERIAL_W] == cancel_serial;
+  wire retire_live = await_vec[retire_link] &&
+      serial_vec[retire_link*`KD_SERIAL_W+:`KD_SERIAL_W] == retire_serial;
+  wire same_link = retire_valid && cancel_valid && retire_link == cancel_link;
+
+  // The simulator rejects $past of a variable part-select, so the previous
+  // clock is kept in plain registers.
+  reg [`KD_LINK_W-1:0] cancel_link_prev;
+  reg [`KD_LINK_W-1:0] retire_link_prev;
+  reg [`KD_SERIAL_W+1:0] cancel_entry_prev;
+  reg [`KD_SERIAL_W+1:0] retire_entry_prev;
+  reg [NLINK-1:0] window_kept_prev;
+
+  always @(posedge clk) begin
+    cancel_link_prev  <= cancel_link;
+    retire_link_prev  <= retire_link;
+    cancel_entry_prev <= entry(window_pend, window_cancel, window_serial, cancel_link);
+    retire_entry_prev <= entry(window_pend, window_cancel, window_serial, retire_link);
+    window_kept_prev  <= window_pend & ~taken;
+  end
+
+  wire [`KD_SERIAL_W+1:0] cancel_entry_after = entry(
+      window_pend, window_cancel, window_serial, cancel_link_prev
+  );
+  wire [`KD_SERIAL_W+1:0] retire_entry_after = entry(
+      window_pend, window_cancel, window_serial, retire_link_prev
+  );
+
+  a_window_cleared_by_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> (~window_pend & window_kept_prev) == '0);
+
+  a_stale_cancel_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_valid && !cancel_live && !taken[cancel_link] && !same_link |=>
+      cancel_entry_after == cancel_entry_prev);
+
+  a_stale_retire_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid && !retire_live && !taken[retire_link] && !same_link |=>
+      retire_entry_after == retire_entry_prev);
+
+  a_cancel_over_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      same_link && cancel_live |=> cancel_entry_after[`KD_SERIAL_W+:2] == 2'b11);
+
+  // DROPPED STARTS
+  wire start_dropped = hd_repoll && hd_kind == `KD_KIND_START && !(hd_active && !hd_busy && !hd_await);
+
+  a_start_drop_uncounted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide && start_dropped |=> !drop_state_inc && !drop_stale_inc);
+
+  c_start_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) decide && start_dropped);
+  c_window_before_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take && window_pend[take_link] && start_pend[take_link]);
+
 endmodule
 
 bind kd_rpt kd_rpt_chk #(
+    .NLINK(NLINK),
     .NSLOT(NSLOT)
 ) u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_rpt_tready(s_rpt_tready),
-    .m_drec_valid(m_drec_valid),
-    .m_drec_ready(m_drec_ready),
-    .m_drec_data (m_drec_data),
-    .m_req_valid (m_req_valid),
-    .m_req_ready (m_req_ready),
-    .m_req_data  (m_req_data),
-    .evt_valid   (evt_valid),
-    .evt_ready   (evt_ready),
-    .evt_data    (evt_data),
-    .front_read  (f1_valid_reg),
-    .back_read   (back_lc_valid),
-    .rd_ld_valid (rd_ld_valid),
-    .wr_ld_valid (wr_ld_valid),
-    .slot_valid  (slot_valid),
-    .slot_link   (slot_link)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_rpt_tready  (s_rpt_tready),
+    .m_drec_valid  (m_drec_valid),
+    .m_drec_ready  (m_drec_ready),
+    .m_drec_data   (m_drec_data),
+    .m_req_valid   (m_req_valid),
+    .m_req_ready   (m_req_ready),
+    .m_req_data    (m_req_data),
+    .evt_valid     (evt_valid),
+    .evt_ready     (evt_ready),
+    .evt_data      (evt_data),
+    .front_read    (f1_valid_reg),
+    .back_read     (back_lc_valid),
+    .rd_ld_valid   (rd_ld_valid),
+    .wr_ld_valid   (wr_ld_valid),
+    .slot_valid    (slot_valid),
+    .slot_link     (slot_link),
+    .cancel_valid  (cx_gate),
+    .cancel_link   (cx_data[`KD_CX_LINK]),
+    .cancel_serial (cx_data[`KD_CX_SERIAL]),
+    .retire_valid  (rp_retire_valid),
+    .retire_link   (rp_retire_link),
+    .retire_serial (rp_retire_serial),
+    .take          (rp_take),
+    .take_link     (rp_cand_link),
+    .window_pend   (u_pend.window_reg),
+    .window_cancel (u_pend.cancel_reg),
+    .window_serial (u_pend.serial_reg),
+    .start_pend    (u_pend.start_reg),
+    .await_vec     (await_vec),
+    .serial_vec    (serial_vec),
+    .decide        (decide),
+    .hd_repoll     (hd_repoll),
+    .hd_kind       (hd_kind),
+    .hd_active     (hd_active),
+    .hd_busy       (hd_busy),
+    .hd_await      (hd_await),
+    .drop_state_inc(cnt_inc[`KD_C_DROP_STATE]),
+    .drop_stale_inc(cnt_inc[`KD_C_DROP_STALE])
 );
