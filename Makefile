@@ -34,7 +34,7 @@ SLANG_FLAGS := -Irtl -Wextra -Werror -q
 # SIMULATION FLAGS
 VFLAGS := --binary --timing -Wall -Wno-fatal --assert \
           --x-assign unique --x-initial unique \
-          -Irtl -Idv/checkers -Idv/tb -y rtl -j $(NPROC)
+          -CFLAGS -O1 -Irtl -Idv/checkers -Idv/tb -y rtl -j $(NPROC)
 
 .PHONY: ci lint test elab model mutants benches clean check-poll-files
 

@@ -3,217 +3,217 @@
 
 module kd_top_poll #(
     parameter NLINK = `KD_NLINK,
-    parameter NONU  = `KD_NONU,
+    parameter NONU = `KD_NONU,
     parameter GQ_DEPTH = 32
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // MPCP TIMEBASE
-    input  wire                      mpcp_tick,
-    input  wire                      mpcp_load,
-    input  wire [   `KD_TIME_W-1:0]  mpcp_load_time,
+    input wire                  mpcp_tick,
+    input wire                  mpcp_load,
+    input wire [`KD_TIME_W-1:0] mpcp_load_time,
 
     // AXI4-LITE
-    input  wire                      s_axil_awvalid,
-    output wire                      s_axil_awready,
-    input  wire [  `KD_AXIL_AW-1:0]  s_axil_awaddr,
-    input  wire [               2:0] s_axil_awprot,
-    input  wire                      s_axil_wvalid,
-    output wire                      s_axil_wready,
-    input  wire [  `KD_AXIL_DW-1:0]  s_axil_wdata,
-    input  wire [               3:0] s_axil_wstrb,
-    output wire                      s_axil_bvalid,
-    input  wire                      s_axil_bready,
-    output wire [               1:0] s_axil_bresp,
-    input  wire                      s_axil_arvalid,
-    output wire                      s_axil_arready,
-    input  wire [  `KD_AXIL_AW-1:0]  s_axil_araddr,
-    input  wire [               2:0] s_axil_arprot,
-    output wire                      s_axil_rvalid,
-    input  wire                      s_axil_rready,
-    output wire [  `KD_AXIL_DW-1:0]  s_axil_rdata,
-    output wire [               1:0] s_axil_rresp,
+    input  wire                   s_axil_awvalid,
+    output wire                   s_axil_awready,
+    input  wire [`KD_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire [            2:0] s_axil_awprot,
+    input  wire                   s_axil_wvalid,
+    output wire                   s_axil_wready,
+    input  wire [`KD_AXIL_DW-1:0] s_axil_wdata,
+    input  wire [            3:0] s_axil_wstrb,
+    output wire                   s_axil_bvalid,
+    input  wire                   s_axil_bready,
+    output wire [            1:0] s_axil_bresp,
+    input  wire                   s_axil_arvalid,
+    output wire                   s_axil_arready,
+    input  wire [`KD_AXIL_AW-1:0] s_axil_araddr,
+    input  wire [            2:0] s_axil_arprot,
+    output wire                   s_axil_rvalid,
+    input  wire                   s_axil_rready,
+    output wire [`KD_AXIL_DW-1:0] s_axil_rdata,
+    output wire [            1:0] s_axil_rresp,
 
     // REPORT RECORDS
-    input  wire                      s_rpt_tvalid,
-    output wire                      s_rpt_tready,
-    input  wire [    `KD_REC_W-1:0]  s_rpt_tdata,
+    input  wire                 s_rpt_tvalid,
+    output wire                 s_rpt_tready,
+    input  wire [`KD_REC_W-1:0] s_rpt_tdata,
 
     // BURST EVENTS
-    input  wire                      s_burst_tvalid,
-    output wire                      s_burst_tready,
-    input  wire [    `KD_REC_W-1:0]  s_burst_tdata,
+    input  wire                 s_burst_tvalid,
+    output wire                 s_burst_tready,
+    input  wire [`KD_REC_W-1:0] s_burst_tdata,
 
     // GATE RECORDS
-    output wire                      m_gate_tvalid,
-    input  wire                      m_gate_tready,
-    output wire [    `KD_REC_W-1:0]  m_gate_tdata,
+    output wire                 m_gate_tvalid,
+    input  wire                 m_gate_tready,
+    output wire [`KD_REC_W-1:0] m_gate_tdata,
 
-    output wire                      irq
+    output wire irq
 );
 
   // SHARED STATE
-  wire [    `KD_TIME_W-1:0] now;
-  wire [   `KD_EPOCH_W-1:0] epoch;
-  wire                      ctrl_enable;
-  wire [     `KD_GP_VW-1:0] gp_shadow;
-  wire [     `KD_GP_VW-1:0] gp_bank0;
-  wire [     `KD_GP_VW-1:0] gp_bank1;
+  wire [        `KD_TIME_W-1:0] now;
+  wire [       `KD_EPOCH_W-1:0] epoch;
+  wire                          ctrl_enable;
+  wire [         `KD_GP_VW-1:0] gp_shadow;
+  wire [         `KD_GP_VW-1:0] gp_bank0;
+  wire [         `KD_GP_VW-1:0] gp_bank1;
 
-  wire [NLINK*`KD_ST_W-1:0] st_vec;
-  wire [         NLINK-1:0] active_vec;
-  wire [         NLINK-1:0] await_vec;
-  wire [         NLINK-1:0] busy_vec;
+  wire [    NLINK*`KD_ST_W-1:0] st_vec;
+  wire [             NLINK-1:0] active_vec;
+  wire [             NLINK-1:0] await_vec;
+  wire [             NLINK-1:0] busy_vec;
   wire [NLINK*`KD_SERIAL_W-1:0] serial_vec;
-  wire [          NONU-1:0] blocked_vec;
-  wire [         NLINK-1:0] lc_dirty_vec;
-  wire [         NLINK-1:0] lc_bank_vec;
-  wire [         NLINK-1:0] en_shadow_vec;
-  wire [         NLINK-1:0] pending_vec;
+  wire [              NONU-1:0] blocked_vec;
+  wire [             NLINK-1:0] lc_dirty_vec;
+  wire [             NLINK-1:0] lc_bank_vec;
+  wire [             NLINK-1:0] en_shadow_vec;
+  wire [             NLINK-1:0] pending_vec;
 
-  wire [     `KD_NCNT-1:0]  cnt_inc_rpt;
-  wire [     `KD_NCNT-1:0]  cnt_inc_tl;
-  wire [     `KD_NCNT-1:0]  cnt_inc_gq;
-  wire [     `KD_NCNT-1:0]  cnt_inc_cfg;
-  wire [     `KD_NCNT-1:0]  cnt_inc_disc;
-  wire [     `KD_NCNT-1:0]  cnt_inc_top;
-  wire [     `KD_NCNT-1:0]  cnt_inc;
-  wire [     `KD_IRQ_W-1:0] irq_set;
+  wire [          `KD_NCNT-1:0] cnt_inc_rpt;
+  wire [          `KD_NCNT-1:0] cnt_inc_tl;
+  wire [          `KD_NCNT-1:0] cnt_inc_gq;
+  wire [          `KD_NCNT-1:0] cnt_inc_cfg;
+  wire [          `KD_NCNT-1:0] cnt_inc_disc;
+  wire [          `KD_NCNT-1:0] cnt_inc_top;
+  wire [          `KD_NCNT-1:0] cnt_inc;
+  wire [         `KD_IRQ_W-1:0] irq_set;
 
   // EVENTS
-  wire [   `KD_EV_NSRC-1:0] evt_valid;
-  wire [   `KD_EV_NSRC-1:0] evt_ready;
-  wire [`KD_EV_NSRC*32-1:0] evt_data;
+  wire [       `KD_EV_NSRC-1:0] evt_valid;
+  wire [       `KD_EV_NSRC-1:0] evt_ready;
+  wire [    `KD_EV_NSRC*32-1:0] evt_data;
 
   // COMMIT
-  wire                      commit_sw;
-  wire                      commit_req;
-  wire                      commit_hold;
-  wire                      commit_release;
-  wire                      commit_swap;
-  wire                      cfg_pending;
-  wire                      cfg_busy;
-  wire                      cfg_error;
-  wire [     `KD_CE_W-1:0]  cfg_cause;
-  wire                      cfg_done;
-  wire                      cfg_fail;
-  wire                      old_inflight;
-  wire                      rq_start_valid;
-  wire [   `KD_EPOCH_W-1:0] rq_start_epoch;
-  wire                      rq_end_valid;
-  wire [   `KD_EPOCH_W-1:0] rq_end_epoch;
+  wire                          commit_sw;
+  wire                          commit_req;
+  wire                          commit_hold;
+  wire                          commit_release;
+  wire                          commit_swap;
+  wire                          cfg_pending;
+  wire                          cfg_busy;
+  wire                          cfg_error;
+  wire [          `KD_CE_W-1:0] cfg_cause;
+  wire                          cfg_done;
+  wire                          cfg_fail;
+  wire                          old_inflight;
+  wire                          rq_start_valid;
+  wire [       `KD_EPOCH_W-1:0] rq_start_epoch;
+  wire                          rq_end_valid;
+  wire [       `KD_EPOCH_W-1:0] rq_end_epoch;
 
   // MAIN PATH
-  wire                      req_valid;
-  wire                      req_ready;
-  wire [      `KD_RQ_W-1:0] req_data;
-  wire                      grant_valid;
-  wire                      grant_ready;
-  wire [      `KD_GR_W-1:0] grant_data;
-  wire                      dgrant_valid;
-  wire                      dgrant_ready;
-  wire [      `KD_GR_W-1:0] dgrant_data;
-  wire                      qg_valid;
-  wire                      qg_ready;
-  wire [      `KD_QG_W-1:0] qg_data;
-  wire                      pw_valid;
-  wire [      `KD_PW_W-1:0] pw_data;
-  wire                      cx_valid;
-  wire [      `KD_CX_W-1:0] cx_data;
-  wire                      pr_valid;
-  wire [      `KD_PR_W-1:0] pr_data;
-  wire                      tl_restart;
+  wire                          req_valid;
+  wire                          req_ready;
+  wire [          `KD_RQ_W-1:0] req_data;
+  wire                          grant_valid;
+  wire                          grant_ready;
+  wire [          `KD_GR_W-1:0] grant_data;
+  wire                          dgrant_valid;
+  wire                          dgrant_ready;
+  wire [          `KD_GR_W-1:0] dgrant_data;
+  wire                          qg_valid;
+  wire                          qg_ready;
+  wire [          `KD_QG_W-1:0] qg_data;
+  wire                          pw_valid;
+  wire [          `KD_PW_W-1:0] pw_data;
+  wire                          cx_valid;
+  wire [          `KD_CX_W-1:0] cx_data;
+  wire                          pr_valid;
+  wire [          `KD_PR_W-1:0] pr_data;
+  wire                          tl_restart;
 
   // RE-POLLS
-  wire                      rp_start_valid;
-  wire [   `KD_LINK_W-1:0]  rp_start_link;
-  wire                      rp_start_all;
+  wire                          rp_start_valid;
+  wire [        `KD_LINK_W-1:0] rp_start_link;
+  wire                          rp_start_all;
 
   // REGISTRATION RECORDS
-  wire                      drec_valid;
-  wire                      drec_ready;
-  wire [     `KD_REC_W-1:0] drec_data;
-  wire                      regf_valid;
-  wire [               95:0] regf_data;
+  wire                          drec_valid;
+  wire                          drec_ready;
+  wire [         `KD_REC_W-1:0] drec_data;
+  wire                          regf_valid;
+  wire [                  95:0] regf_data;
 
   // DRAIN AND UNBLOCK
-  wire                      drain_valid;
-  wire                      drain_ready;
-  wire [    `KD_LINK_W-1:0] drain_link;
-  wire                      unblock_valid;
-  wire [     `KD_ONU_W-1:0] unblock_onu;
-  wire                      ctx_unblock_valid;
-  wire [     `KD_ONU_W-1:0] ctx_unblock_onu;
+  wire                          drain_valid;
+  wire                          drain_ready;
+  wire [        `KD_LINK_W-1:0] drain_link;
+  wire                          unblock_valid;
+  wire [         `KD_ONU_W-1:0] unblock_onu;
+  wire                          ctx_unblock_valid;
+  wire [         `KD_ONU_W-1:0] ctx_unblock_onu;
 
   // CONTEXT PORTS, kd_rpt
-  wire                      rd_lc_valid;
-  wire [    `KD_LINK_W-1:0] rd_lc_link;
-  wire                      rd_lc_old;
-  wire [      `KD_LC_W-1:0] rd_lc_data;
-  wire                      rd_op_valid;
-  wire [     `KD_ONU_W-1:0] rd_op_onu;
-  wire                      rd_op_old;
-  wire [      `KD_OP_W-1:0] rd_op_data;
-  wire                      rd_ld_valid;
-  wire [    `KD_LINK_W-1:0] rd_ld_link;
-  wire [      `KD_LD_W-1:0] rd_ld_data;
-  wire                      wr_ld_valid;
-  wire [    `KD_LINK_W-1:0] wr_ld_link;
-  wire [      `KD_LD_W-1:0] wr_ld_data;
-  wire                      rd_lw_valid;
-  wire [    `KD_LINK_W-1:0] rd_lw_link;
-  wire [      `KD_LW_W-1:0] rd_lw_data;
-  wire                      tk_accept_valid;
-  wire [    `KD_LINK_W-1:0] tk_accept_link;
-  wire                      tk_accept_drain;
+  wire                          rd_lc_valid;
+  wire [        `KD_LINK_W-1:0] rd_lc_link;
+  wire                          rd_lc_old;
+  wire [          `KD_LC_W-1:0] rd_lc_data;
+  wire                          rd_op_valid;
+  wire [         `KD_ONU_W-1:0] rd_op_onu;
+  wire                          rd_op_old;
+  wire [          `KD_OP_W-1:0] rd_op_data;
+  wire                          rd_ld_valid;
+  wire [        `KD_LINK_W-1:0] rd_ld_link;
+  wire [          `KD_LD_W-1:0] rd_ld_data;
+  wire                          wr_ld_valid;
+  wire [        `KD_LINK_W-1:0] wr_ld_link;
+  wire [          `KD_LD_W-1:0] wr_ld_data;
+  wire                          rd_lw_valid;
+  wire [        `KD_LINK_W-1:0] rd_lw_link;
+  wire [          `KD_LW_W-1:0] rd_lw_data;
+  wire                          tk_accept_valid;
+  wire [        `KD_LINK_W-1:0] tk_accept_link;
+  wire                          tk_accept_drain;
 
   // STATE WRITES
-  wire                      rpt_st_valid;
-  wire [    `KD_LINK_W-1:0] rpt_st_link;
-  wire [      `KD_ST_W-1:0] rpt_st_from;
-  wire [      `KD_ST_W-1:0] rpt_st_to;
-  wire                      dsc_st_valid;
-  wire [    `KD_LINK_W-1:0] dsc_st_link;
-  wire [      `KD_ST_W-1:0] dsc_st_from;
-  wire [      `KD_ST_W-1:0] dsc_st_to;
-  wire                      cfg_st_valid;
-  wire [    `KD_LINK_W-1:0] cfg_st_link;
-  wire [      `KD_ST_W-1:0] cfg_st_from;
-  wire [      `KD_ST_W-1:0] cfg_st_to;
+  wire                          rpt_st_valid;
+  wire [        `KD_LINK_W-1:0] rpt_st_link;
+  wire [          `KD_ST_W-1:0] rpt_st_from;
+  wire [          `KD_ST_W-1:0] rpt_st_to;
+  wire                          dsc_st_valid;
+  wire [        `KD_LINK_W-1:0] dsc_st_link;
+  wire [          `KD_ST_W-1:0] dsc_st_from;
+  wire [          `KD_ST_W-1:0] dsc_st_to;
+  wire                          cfg_st_valid;
+  wire [        `KD_LINK_W-1:0] cfg_st_link;
+  wire [          `KD_ST_W-1:0] cfg_st_from;
+  wire [          `KD_ST_W-1:0] cfg_st_to;
 
   // AUXILIARY CONTEXT ACCESS
-  wire                      reg_aux_valid;
-  wire                      reg_aux_ready;
-  wire [     `KD_TGT_W-1:0] reg_aux_tgt;
-  wire                      reg_aux_write;
-  wire                      reg_aux_active;
-  wire [    `KD_LINK_W-1:0] reg_aux_index;
-  wire [    `KD_AUX_DW-1:0] reg_aux_wdata;
-  wire                      reg_aux_rvalid;
-  wire [    `KD_AUX_DW-1:0] reg_aux_rdata;
-  wire                      cfg_aux_valid;
-  wire                      cfg_aux_ready;
-  wire [     `KD_TGT_W-1:0] cfg_aux_tgt;
-  wire                      cfg_aux_write;
-  wire                      cfg_aux_active;
-  wire [    `KD_LINK_W-1:0] cfg_aux_index;
-  wire [    `KD_AUX_DW-1:0] cfg_aux_wdata;
-  wire                      cfg_aux_rvalid;
-  wire [    `KD_AUX_DW-1:0] cfg_aux_rdata;
-  wire                      dsc_aux_valid;
-  wire                      dsc_aux_ready;
-  wire [     `KD_TGT_W-1:0] dsc_aux_tgt;
-  wire                      dsc_aux_write;
-  wire                      dsc_aux_active;
-  wire [    `KD_LINK_W-1:0] dsc_aux_index;
-  wire [    `KD_AUX_DW-1:0] dsc_aux_wdata;
-  wire                      dsc_aux_rvalid;
-  wire [    `KD_AUX_DW-1:0] dsc_aux_rdata;
+  wire                          reg_aux_valid;
+  wire                          reg_aux_ready;
+  wire [         `KD_TGT_W-1:0] reg_aux_tgt;
+  wire                          reg_aux_write;
+  wire                          reg_aux_active;
+  wire [        `KD_LINK_W-1:0] reg_aux_index;
+  wire [        `KD_AUX_DW-1:0] reg_aux_wdata;
+  wire                          reg_aux_rvalid;
+  wire [        `KD_AUX_DW-1:0] reg_aux_rdata;
+  wire                          cfg_aux_valid;
+  wire                          cfg_aux_ready;
+  wire [         `KD_TGT_W-1:0] cfg_aux_tgt;
+  wire                          cfg_aux_write;
+  wire                          cfg_aux_active;
+  wire [        `KD_LINK_W-1:0] cfg_aux_index;
+  wire [        `KD_AUX_DW-1:0] cfg_aux_wdata;
+  wire                          cfg_aux_rvalid;
+  wire [        `KD_AUX_DW-1:0] cfg_aux_rdata;
+  wire                          dsc_aux_valid;
+  wire                          dsc_aux_ready;
+  wire [         `KD_TGT_W-1:0] dsc_aux_tgt;
+  wire                          dsc_aux_write;
+  wire                          dsc_aux_active;
+  wire [        `KD_LINK_W-1:0] dsc_aux_index;
+  wire [        `KD_AUX_DW-1:0] dsc_aux_wdata;
+  wire                          dsc_aux_rvalid;
+  wire [        `KD_AUX_DW-1:0] dsc_aux_rdata;
 
   // BURST SINK
   // Bursts are consumed and counted until the burst monitor is in place.
-  reg                       burst_ready_reg;
+  reg                           burst_ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -225,9 +225,11 @@ module kd_top_poll #(
 
   assign s_burst_tready = burst_ready_reg;
 
-  assign cnt_inc_top = {{(`KD_NCNT - `KD_C_BURST_DROP - 1) {1'b0}},
-                        s_burst_tvalid & burst_ready_reg,
-                        {`KD_C_BURST_DROP{1'b0}}};
+  assign cnt_inc_top = {
+    {(`KD_NCNT - `KD_C_BURST_DROP - 1) {1'b0}},
+    s_burst_tvalid & burst_ready_reg,
+    {`KD_C_BURST_DROP{1'b0}}
+  };
   assign cnt_inc = cnt_inc_rpt | cnt_inc_tl | cnt_inc_gq | cnt_inc_cfg | cnt_inc_disc | cnt_inc_top;
 
   // Kinds of event source that this build does not have yet
@@ -305,121 +307,20 @@ module kd_top_poll #(
       .NLINK(NLINK),
       .NONU (NONU)
   ) u_ctx (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .epoch            (epoch),
-      .old_inflight     (old_inflight),
-      .commit_swap      (commit_swap),
-      .st_vec           (st_vec),
-      .active_vec       (active_vec),
-      .await_vec        (await_vec),
-      .busy_vec         (busy_vec),
-      .serial_vec       (serial_vec),
-      .blocked_vec      (blocked_vec),
-      .lc_dirty_vec     (lc_dirty_vec),
-      .lc_bank_vec      (lc_bank_vec),
-      .en_shadow_vec    (en_shadow_vec),
-      .rd_lc_valid      (rd_lc_valid),
-      .rd_lc_link       (rd_lc_link),
-      .rd_lc_old        (rd_lc_old),
-      .rd_lc_data       (rd_lc_data),
-      .rd_op_valid      (rd_op_valid),
-      .rd_op_onu        (rd_op_onu),
-      .rd_op_old        (rd_op_old),
-      .rd_op_data       (rd_op_data),
-      .rd_ld_valid      (rd_ld_valid),
-      .rd_ld_link       (rd_ld_link),
-      .rd_ld_data       (rd_ld_data),
-      .wr_ld_valid      (wr_ld_valid),
-      .wr_ld_link       (wr_ld_link),
-      .wr_ld_data       (wr_ld_data),
-      .rd_lw_valid      (rd_lw_valid),
-      .rd_lw_link       (rd_lw_link),
-      .rd_lw_data       (rd_lw_data),
-      .tk_accept_valid  (tk_accept_valid),
-      .tk_accept_link   (tk_accept_link),
-      .tk_accept_drain  (tk_accept_drain),
-      .pw_valid         (pw_valid),
-      .pw_data          (pw_data),
-      .tl_restart       (tl_restart),
-      .rpt_st_valid     (rpt_st_valid),
-      .rpt_st_link      (rpt_st_link),
-      .rpt_st_from      (rpt_st_from),
-      .rpt_st_to        (rpt_st_to),
-      .dsc_st_valid     (dsc_st_valid),
-      .dsc_st_link      (dsc_st_link),
-      .dsc_st_from      (dsc_st_from),
-      .dsc_st_to        (dsc_st_to),
-      .cfg_st_valid     (cfg_st_valid),
-      .cfg_st_link      (cfg_st_link),
-      .cfg_st_from      (cfg_st_from),
-      .cfg_st_to        (cfg_st_to),
-      .unblock_valid    (ctx_unblock_valid),
-      .unblock_onu      (ctx_unblock_onu),
-      .reg_aux_valid    (reg_aux_valid),
-      .reg_aux_ready    (reg_aux_ready),
-      .reg_aux_tgt      (reg_aux_tgt),
-      .reg_aux_write    (reg_aux_write),
-      .reg_aux_active   (reg_aux_active),
-      .reg_aux_index    (reg_aux_index),
-      .reg_aux_wdata    (reg_aux_wdata),
-      .reg_aux_rvalid   (reg_aux_rvalid),
-      .reg_aux_rdata    (reg_aux_rdata),
-      .cfg_aux_valid    (cfg_aux_valid),
-      .cfg_aux_ready    (cfg_aux_ready),
-      .cfg_aux_tgt      (cfg_aux_tgt),
-      .cfg_aux_write    (cfg_aux_write),
-      .cfg_aux_active   (cfg_aux_active),
-      .cfg_aux_index    (cfg_aux_index),
-      .cfg_aux_wdata    (cfg_aux_wdata),
-      .cfg_aux_rvalid   (cfg_aux_rvalid),
-      .cfg_aux_rdata    (cfg_aux_rdata),
-      .dsc_aux_valid    (dsc_aux_valid),
-      .dsc_aux_ready    (dsc_aux_ready),
-      .dsc_aux_tgt      (dsc_aux_tgt),
-      .dsc_aux_write    (dsc_aux_write),
-      .dsc_aux_active   (dsc_aux_active),
-      .dsc_aux_index    (dsc_aux_index),
-      .dsc_aux_wdata    (dsc_aux_wdata),
-      .dsc_aux_rvalid   (dsc_aux_rvalid),
-      .dsc_aux_rdata    (dsc_aux_rdata)
-  );
-
-  // REPORT INTAKE
-  kd_rpt #(
-      .NLINK(NLINK)
-  ) u_rpt (
       .clk            (clk),
       .rst_n          (rst_n),
-      .now            (now),
       .epoch          (epoch),
-      .ctrl_enable    (ctrl_enable),
-      .gp_bank0       (gp_bank0),
-      .gp_bank1       (gp_bank1),
-      .s_rpt_tvalid   (s_rpt_tvalid),
-      .s_rpt_tready   (s_rpt_tready),
-      .s_rpt_tdata    (s_rpt_tdata),
-      .m_drec_valid   (drec_valid),
-      .m_drec_ready   (drec_ready),
-      .m_drec_data    (drec_data),
-      .m_req_valid    (req_valid),
-      .m_req_ready    (req_ready),
-      .m_req_data     (req_data),
-      .cx_valid       (cx_valid),
-      .cx_data        (cx_data),
-      .rp_start_valid (rp_start_valid),
-      .rp_start_link  (rp_start_link),
-      .rp_retire_valid(1'b0),
-      .rp_retire_link ({`KD_LINK_W{1'b0}}),
-      .rp_retire_serial({`KD_SERIAL_W{1'b0}}),
-      .rp_start_all   (rp_start_all),
-      .tl_restart     (tl_restart),
-      .pending_vec    (pending_vec),
+      .old_inflight   (old_inflight),
+      .commit_swap    (commit_swap),
       .st_vec         (st_vec),
       .active_vec     (active_vec),
       .await_vec      (await_vec),
       .busy_vec       (busy_vec),
       .serial_vec     (serial_vec),
+      .blocked_vec    (blocked_vec),
+      .lc_dirty_vec   (lc_dirty_vec),
+      .lc_bank_vec    (lc_bank_vec),
+      .en_shadow_vec  (en_shadow_vec),
       .rd_lc_valid    (rd_lc_valid),
       .rd_lc_link     (rd_lc_link),
       .rd_lc_old      (rd_lc_old),
@@ -440,19 +341,120 @@ module kd_top_poll #(
       .tk_accept_valid(tk_accept_valid),
       .tk_accept_link (tk_accept_link),
       .tk_accept_drain(tk_accept_drain),
-      .st_wr_valid    (rpt_st_valid),
-      .st_wr_link     (rpt_st_link),
-      .st_wr_from     (rpt_st_from),
-      .st_wr_to       (rpt_st_to),
-      .commit_req     (commit_req),
-      .commit_hold    (commit_hold),
-      .commit_release (commit_release),
-      .rq_start_valid (rq_start_valid),
-      .rq_start_epoch (rq_start_epoch),
-      .evt_valid      (evt_valid[`KD_EVS_RPT]),
-      .evt_ready      (evt_ready[`KD_EVS_RPT]),
-      .evt_data       (evt_data[32*`KD_EVS_RPT+:32]),
-      .cnt_inc        (cnt_inc_rpt)
+      .pw_valid       (pw_valid),
+      .pw_data        (pw_data),
+      .tl_restart     (tl_restart),
+      .rpt_st_valid   (rpt_st_valid),
+      .rpt_st_link    (rpt_st_link),
+      .rpt_st_from    (rpt_st_from),
+      .rpt_st_to      (rpt_st_to),
+      .dsc_st_valid   (dsc_st_valid),
+      .dsc_st_link    (dsc_st_link),
+      .dsc_st_from    (dsc_st_from),
+      .dsc_st_to      (dsc_st_to),
+      .cfg_st_valid   (cfg_st_valid),
+      .cfg_st_link    (cfg_st_link),
+      .cfg_st_from    (cfg_st_from),
+      .cfg_st_to      (cfg_st_to),
+      .unblock_valid  (ctx_unblock_valid),
+      .unblock_onu    (ctx_unblock_onu),
+      .reg_aux_valid  (reg_aux_valid),
+      .reg_aux_ready  (reg_aux_ready),
+      .reg_aux_tgt    (reg_aux_tgt),
+      .reg_aux_write  (reg_aux_write),
+      .reg_aux_active (reg_aux_active),
+      .reg_aux_index  (reg_aux_index),
+      .reg_aux_wdata  (reg_aux_wdata),
+      .reg_aux_rvalid (reg_aux_rvalid),
+      .reg_aux_rdata  (reg_aux_rdata),
+      .cfg_aux_valid  (cfg_aux_valid),
+      .cfg_aux_ready  (cfg_aux_ready),
+      .cfg_aux_tgt    (cfg_aux_tgt),
+      .cfg_aux_write  (cfg_aux_write),
+      .cfg_aux_active (cfg_aux_active),
+      .cfg_aux_index  (cfg_aux_index),
+      .cfg_aux_wdata  (cfg_aux_wdata),
+      .cfg_aux_rvalid (cfg_aux_rvalid),
+      .cfg_aux_rdata  (cfg_aux_rdata),
+      .dsc_aux_valid  (dsc_aux_valid),
+      .dsc_aux_ready  (dsc_aux_ready),
+      .dsc_aux_tgt    (dsc_aux_tgt),
+      .dsc_aux_write  (dsc_aux_write),
+      .dsc_aux_active (dsc_aux_active),
+      .dsc_aux_index  (dsc_aux_index),
+      .dsc_aux_wdata  (dsc_aux_wdata),
+      .dsc_aux_rvalid (dsc_aux_rvalid),
+      .dsc_aux_rdata  (dsc_aux_rdata)
+  );
+
+  // REPORT INTAKE
+  kd_rpt #(
+      .NLINK(NLINK)
+  ) u_rpt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now),
+      .epoch           (epoch),
+      .ctrl_enable     (ctrl_enable),
+      .gp_bank0        (gp_bank0),
+      .gp_bank1        (gp_bank1),
+      .s_rpt_tvalid    (s_rpt_tvalid),
+      .s_rpt_tready    (s_rpt_tready),
+      .s_rpt_tdata     (s_rpt_tdata),
+      .m_drec_valid    (drec_valid),
+      .m_drec_ready    (drec_ready),
+      .m_drec_data     (drec_data),
+      .m_req_valid     (req_valid),
+      .m_req_ready     (req_ready),
+      .m_req_data      (req_data),
+      .cx_valid        (cx_valid),
+      .cx_data         (cx_data),
+      .rp_start_valid  (rp_start_valid),
+      .rp_start_link   (rp_start_link),
+      .rp_retire_valid (1'b0),
+      .rp_retire_link  ({`KD_LINK_W{1'b0}}),
+      .rp_retire_serial({`KD_SERIAL_W{1'b0}}),
+      .rp_start_all    (rp_start_all),
+      .tl_restart      (tl_restart),
+      .pending_vec     (pending_vec),
+      .st_vec          (st_vec),
+      .active_vec      (active_vec),
+      .await_vec       (await_vec),
+      .busy_vec        (busy_vec),
+      .serial_vec      (serial_vec),
+      .rd_lc_valid     (rd_lc_valid),
+      .rd_lc_link      (rd_lc_link),
+      .rd_lc_old       (rd_lc_old),
+      .rd_lc_data      (rd_lc_data),
+      .rd_op_valid     (rd_op_valid),
+      .rd_op_onu       (rd_op_onu),
+      .rd_op_old       (rd_op_old),
+      .rd_op_data      (rd_op_data),
+      .rd_ld_valid     (rd_ld_valid),
+      .rd_ld_link      (rd_ld_link),
+      .rd_ld_data      (rd_ld_data),
+      .wr_ld_valid     (wr_ld_valid),
+      .wr_ld_link      (wr_ld_link),
+      .wr_ld_data      (wr_ld_data),
+      .rd_lw_valid     (rd_lw_valid),
+      .rd_lw_link      (rd_lw_link),
+      .rd_lw_data      (rd_lw_data),
+      .tk_accept_valid (tk_accept_valid),
+      .tk_accept_link  (tk_accept_link),
+      .tk_accept_drain (tk_accept_drain),
+      .st_wr_valid     (rpt_st_valid),
+      .st_wr_link      (rpt_st_link),
+      .st_wr_from      (rpt_st_from),
+      .st_wr_to        (rpt_st_to),
+      .commit_req      (commit_req),
+      .commit_hold     (commit_hold),
+      .commit_release  (commit_release),
+      .rq_start_valid  (rq_start_valid),
+      .rq_start_epoch  (rq_start_epoch),
+      .evt_valid       (evt_valid[`KD_EVS_RPT]),
+      .evt_ready       (evt_ready[`KD_EVS_RPT]),
+      .evt_data        (evt_data[32*`KD_EVS_RPT+:32]),
+      .cnt_inc         (cnt_inc_rpt)
   );
 
   // ALLOCATION

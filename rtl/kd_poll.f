@@ -1,0 +1,17 @@
+rtl/kd_ram_sp.v
+rtl/kd_ram_1r1w.v
+rtl/kd_fifo.v
+rtl/kd_reg_evt.v
+rtl/kd_reg_tbl.v
+rtl/kd_reg.v
+rtl/kd_ctx.v
+rtl/kd_rpt_pend.v
+rtl/kd_rpt_out.v
+rtl/kd_rpt.v
+rtl/kd_alloc.v
+rtl/kd_tl.v
+rtl/kd_gq.v
+rtl/kd_cfg_check.v
+rtl/kd_cfg.v
+rtl/kd_disc.v
+rtl/kd_top_poll.v
