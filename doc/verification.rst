@@ -440,14 +440,60 @@ model that does not is cut down, with what it leaves out written here.
   than one outstanding grant, that an active link is always granted again,
   that DRAINING reaches FREE, and that there is no deadlock.
 
-Each counterexample becomes a top-level test.
+Both models pass under ``make model``. The sizes are the smallest at which
+requests collide.
 
-==========================  ======  ========  ===================
-model                       states  run time  result
-==========================  ======  ========  ===================
-``kd_reg_handshake.m``      --      --        not run
-``kd_token.m``              --      --        not run
-==========================  ======  ========  ===================
+==========================  =========  ========  ==========================
+model                       states     run time  result
+==========================  =========  ========  ==========================
+``kd_reg_handshake.m``      47,944     2 s       no error, 3 invariants,
+                                                 3 liveness properties
+``kd_token.m``              1,655,262  138 s     no error, 4 invariants,
+                                                 1 liveness property
+==========================  =========  ========  ==========================
+
+What the models leave out:
+
+* The handshake model has one link, two ONUs, one retry, three downstream and
+  two upstream messages in flight. Time is replaced by guards: an attempt
+  times out only after its GATE has left and its ACK has arrived or been
+  lost, and a commit drops the attempt at once. Quarantine, reranging, an ONU
+  leaving while ACTIVE, FIFO overflow and the ONU's MPCP timeout are not in
+  it.
+* The token model keeps serials modulo 3, lets one outside event happen per
+  clock, folds allocation and the timeline into one stage, holds two records
+  in the GATE queue and one sent window per link. Quarantine, drift,
+  blocking, disabled periods, the ledger and cycle numbers beyond the served
+  bits are not in it. That a drain ends and that a token is never lost are
+  checked as safety invariants, because their liveness proofs took about
+  three minutes more.
+
+What they found, each now a rule of the specification. Each comes back as a
+counterexample when one named constant at the top of its model is flipped.
+
+* Ranging that gives up after its REGISTER_ACKs were lost left the ONU
+  holding the LLID, so a re-add to another ONU gave one LLID to two ONUs.
+  Ranging now sends a DEREGISTER before the link becomes FREE.
+* A DEREGISTER must leave before the link's next REGISTER, so a waiting
+  DEREGISTER is served before a new ranging attempt.
+* A lost DEREGISTER leaves the ONU holding the LLID until its MPCP timeout,
+  so software must not reuse the LLID for another ONU within that time.
+* Without the same-link stall, a REPORT and a RETIRE of one window pass the
+  intake in one clock and both are granted.
+* A START set for every link (ONU unblock, ``CTRL.ENABLE``) replaced a
+  pending CANCEL, was then dropped because the link was awaiting, and the
+  link was never granted again. START now has its own pending bit.
+* A stale RETIRE of an older window replaced a pending CANCEL of the newer
+  one. A RETIRE or CANCEL is now stored only while the link awaits the window
+  it names.
+
+A top-level test of the START case (a CANCEL pending when software writes
+``ONU_UNBLOCK`` or sets ``CTRL.ENABLE``) is planned and not built yet. The
+RETIRE cases need the burst monitor and are planned with it. The fixes were
+checked in throwaway benches and by checker assertions in ``kd_rpt_chk``
+(``a_stale_cancel_ignored``, ``a_cancel_over_retire``,
+``a_window_cleared_by_take``) and ``kd_disc_chk``
+(``a_deregister_before_free``).
 
 Mutants
 -------
