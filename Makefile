@@ -147,3 +147,4 @@ ci:
 
 clean:
 	rm -rf $(BUILD)
+include syn/synth.mk

@@ -1,0 +1,50 @@
+KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# DESIGN
+export PLATFORM     = asap7
+export DESIGN_NAME ?= kd_top_poll
+
+export VERILOG_FILES        = $(addprefix $(KD_ROOT)/,$(filter %.v %.sv,$(shell cat $(KD_ROOT)/rtl/kd_poll.f)))
+export VERILOG_INCLUDE_DIRS = $(KD_ROOT)/rtl
+export VERILOG_DEFINES      = -DKD_ASAP7
+export SDC_FILE             = $(KD_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# kd_gq keeps its 32-entry sorted queue in flops (5,728 bits) because every entry is compared
+# in parallel. The limit sits just above it to catch any array that misses the RAM wrappers.
+export SYNTH_MEMORY_MAX_BITS = 6144
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# Every tile that kd_ram_sp and kd_ram_1r1w can pick is listed, because the tile shape follows
+# the top parameters.
+KD_MACROS = fakeram7_2048x39 \
+            fakeram7_256x256 \
+            fakeram7_256x32 \
+            fakeram7_128x64 \
+            fakeram7_64x256 \
+            fakeregfile_128x64 \
+            fakeregfile_64x64 \
+            fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(KD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(KD_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55
+
+# The reset net has no buffer tree until placement, so floorplan repair leaves its paths out.
+export PRE_FLOORPLAN_TCL  = $(KD_ROOT)/syn/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(KD_ROOT)/syn/reset_timed.tcl
