@@ -98,7 +98,9 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+     - level interrupt, registered: high in the clock after
+       ``IRQ_STATUS & IRQ_ENABLE`` becomes nonzero and low in the clock after
+       it becomes zero
 
 The streams follow AXI4-Stream. A record whose ``tvalid`` is high keeps its
 data until ``tready`` is seen high, and ``tvalid`` never falls without a
@@ -343,7 +345,8 @@ things:
 Each link has an 8-bit window serial. Placing a GATE window gives it the
 serial carried by its request, which is the link's current serial plus one,
 and the link's serial becomes that value. Ranging and discovery windows leave
-the serial alone, so the first GATE of a new link carries serial 1.
+the serial alone, and a link keeps its serial when it is removed and added
+again. The first GATE after reset therefore carries serial 1.
 
 The token closes when the intake accepts the REPORT that ends the window, or
 when it accepts a re-poll for the window (retirement or cancellation), and in
@@ -626,7 +629,9 @@ FIFO with its MAC address, the measured ``receive time - timestamp``
 saturated to 16 bits, and its receive time. When the FIFO is full the entry
 is lost, ``REGF_OVF`` increments and ``IRQ_STATUS.OVERFLOW`` is set.
 
-When a drain completes, a DEREGISTER record is sent for the link. When
+When a drain completes, a DEREGISTER record is sent for the link. While
+``CTRL.ENABLE`` is 0, a link whose drain has finished stays DRAINING until
+its DEREGISTER can be sent. When
 ranging gives up, a DEREGISTER record is sent for the link before it becomes
 FREE, so an ONU that did register but whose REGISTER_ACK was lost releases
 the LLID. A waiting DEREGISTER is sent before any new ranging attempt starts,
@@ -708,7 +713,7 @@ in which case it is ignored. The commit proceeds as follows.
 
 #. The commit is pending until the intake reaches a cycle boundary. The
    intake holds the next request that would open a new cycle, or it is idle
-   while no link is active. The commit also waits until no request of an
+   while no link is active or while ``CTRL.ENABLE`` is 0. The commit also waits until no request of an
    older epoch than the current one remains between the intake and the
    timeline, so it lands at the first boundary after both.
 #. In one clock every global shadow value becomes active, every dirty table
@@ -1272,6 +1277,9 @@ Requests that meet
      - the bit stays set
    * - counter increment and ``CNT_CLEAR`` in the same clock
      - the counter reads 0 afterwards
+   * - staging-word write and the result of a table read command in the
+       same clock
+     - the read result is kept and the software write is lost
 
 Latency and throughput
 ----------------------
