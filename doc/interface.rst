@@ -102,6 +102,11 @@ Ports
        ``IRQ_STATUS & IRQ_ENABLE`` becomes nonzero and low in the clock after
        it becomes zero
 
+The polling-build top ``kd_top_poll`` has the parameters ``NLINK`` (256),
+``NONU`` (128) and ``GQ_DEPTH`` (32). The shipped values are the ones
+specified here. Smaller values serve the layout runs only, and ``NLINK`` must
+then be a multiple of 16.
+
 The streams follow AXI4-Stream. A record whose ``tvalid`` is high keeps its
 data until ``tready`` is seen high, and ``tvalid`` never falls without a
 transfer.
