@@ -223,7 +223,8 @@ module kd_top_poll #(
     end
   end
 
-  assign s_burst_tready = burst_ready_reg;
+  // Gated so that the port is closed from the first clock of a reset.
+  assign s_burst_tready = burst_ready_reg & rst_n;
 
   assign cnt_inc_top = {
     {(`KD_NCNT - `KD_C_BURST_DROP - 1) {1'b0}},

@@ -1,0 +1,229 @@
+// TRAFFIC SOURCES
+typedef enum int {
+  KD_SRC_SILENT,
+  KD_SRC_ON_OFF,
+  KD_SRC_BACKLOG
+} kd_source_mode_e;
+
+// One link's upstream queue, fed by an on-off source. Frames are generated
+// lazily up to the time the ONU looks at the queue.
+class kd_source;
+  kd_rand          rng;
+  kd_source_mode_e mode;
+  int unsigned     frame_gap = 40;     // TQ between frames while on
+  int unsigned     on_mean = 2000;     // TQ
+  int unsigned     off_mean = 6000;    // TQ
+  longint unsigned limit_bytes = 400_000;
+  int unsigned     overhead = 20;      // preamble and gap per frame, bytes
+
+  bit              on;
+  bit              started;
+  bit [31:0]       next_toggle;
+  bit [31:0]       next_frame;
+  int unsigned     frames[$];
+  longint unsigned queued;             // bytes, overhead included
+  longint unsigned offered;
+  longint unsigned dropped;
+
+  function new(kd_rand rng, kd_source_mode_e mode);
+    this.rng = rng;
+    this.mode = mode;
+  endfunction
+
+  function void flush();
+    frames.delete();
+    queued = 0;
+    started = 0;
+  endfunction
+
+  function void add_frame();
+    int unsigned bytes = rng.range(64, 1518);
+    offered += bytes;
+    if (queued + bytes + overhead > limit_bytes) begin
+      dropped += bytes;
+      return;
+    end
+    frames.push_back(bytes);
+    queued += bytes + overhead;
+  endfunction
+
+  function void advance(bit [31:0] t);
+    if (mode == KD_SRC_SILENT) return;
+    if (mode == KD_SRC_BACKLOG) begin
+      while (queued + 1538 + overhead <= limit_bytes) add_frame();
+      return;
+    end
+    if (!started) begin
+      started = 1;
+      on = rng.chance(500);
+      next_toggle = t + rng.range(1, on ? on_mean : off_mean);
+      next_frame = t;
+    end
+    forever begin
+      if (on && tdiff(next_frame, next_toggle) < 0 && tdiff(t, next_frame) >= 0) begin
+        add_frame();
+        next_frame += rng.range(frame_gap / 2, frame_gap * 3 / 2);
+      end else if (tdiff(t, next_toggle) >= 0) begin
+        on = !on;
+        next_frame = next_toggle;
+        next_toggle += rng.range(1, 2 * (on ? on_mean : off_mean));
+      end else begin
+        break;
+      end
+    end
+  endfunction
+
+  // Sends whole frames that fit; returns the frame bytes sent.
+  function longint unsigned fill(longint unsigned capacity);
+    longint unsigned sent = 0;
+    while (frames.size() > 0 && frames[0] + overhead <= capacity) begin
+      capacity -= frames[0] + overhead;
+      queued -= frames[0] + overhead;
+      sent += frames[0];
+      void'(frames.pop_front());
+    end
+    return sent;
+  endfunction
+endclass
+
+// UPSTREAM ITEM
+// A record that reaches the OLT at time arrival: a REPORT or REGISTER_ACK for
+// s_rpt, or a burst segment for s_burst.
+class kd_upstream;
+  bit [31:0]  arrival;
+  bit [31:0]  burst_end;
+  bit [127:0] record;
+endclass
+
+// ONU MODEL
+// The ONU clock runs one downstream delay behind the OLT, so a GATE record
+// that leaves at OLT time T finds the ONU at local time T, and a transmission
+// at ONU time x arrives at OLT time x + RTT.
+class kd_onu;
+  int              index;
+  int unsigned     rtt;              // true round-trip time, TQ
+  int unsigned     rtt_nominal;
+  int unsigned     drift_permille;   // chance of a one-TQ step per window
+  int unsigned     drift_span = 4;   // largest offset from the nominal RTT
+  kd_onu_entry_t   params;
+  kd_rand          rng;
+  kd_source        sources[int];
+  int              llids[int];
+  bit              registered[int];
+  longint unsigned used_bytes;
+  int              late_gates;
+  bit              late_ok;
+
+  function new(int index, kd_rand rng);
+    this.index = index;
+    this.rng = rng;
+  endfunction
+
+  function void add_link(int link, int llid, kd_source source);
+    sources[link] = source;
+    llids[link] = llid;
+    registered[link] = 0;
+  endfunction
+
+  function void reset();
+    foreach (sources[i]) sources[i].flush();
+    foreach (registered[i]) registered[i] = 0;
+    rtt = rtt_nominal;
+  endfunction
+
+  function void step_drift();
+    if (drift_permille == 0 || !rng.chance(drift_permille)) return;
+    if (rng.chance(500) && rtt < rtt_nominal + drift_span) rtt++;
+    else if (rtt > rtt_nominal - drift_span) rtt--;
+  endfunction
+
+  // Reacts to one downstream record; returns what it sends upstream.
+  function void gate(bit [127:0] record, bit [31:0] now, int unsigned quanta_scale,
+                     ref kd_upstream reports[$], ref kd_upstream bursts[$],
+                     output longint unsigned used);
+    int kind = record[`KD_G_TYPE];
+    int link = record[`KD_G_LINK];
+    bit bundle = record[`KD_G_BUNDLE];
+    bit [31:0] start = record[`KD_G_START];
+    bit [31:0] length = record[`KD_G_LENGTH];
+    kd_upstream item;
+    used = 0;
+
+    if (kind == `KD_GT_REGISTER) begin
+      registered[link] = 1;
+      return;
+    end
+    if (kind != `KD_GT_GATE && kind != `KD_GT_RANGE) return;
+    if (tdiff(start, now) < 0) begin
+      late_gates++;
+      // A test that stalls m_gate past MAC_MARGIN lets the ONU answer as if on time.
+      if (!late_ok) begin
+        tb_error($sformatf("GATE for link %0d reached ONU %0d at %0d, after its start %0d", link, index,
+                           now, start));
+        return;
+      end
+    end
+    // A follower continues the leader's burst, which cannot drift within itself.
+    if (!bundle) step_drift();
+
+    if (kind == `KD_GT_RANGE) begin
+      if (!registered[link]) begin
+        tb_error($sformatf("ranging GATE for link %0d without a REGISTER", link));
+        return;
+      end
+      item = new();
+      item.arrival = start + rtt;
+      item.record = 0;
+      item.record[`KD_R_TYPE] = `KD_RT_REG_ACK;
+      item.record[`KD_R_LINK] = 8'(link);
+      item.record[`KD_R_LLID] = 15'(llids[link]);
+      item.record[`KD_R_TSTAMP] = start;
+      item.record[`KD_R_RXTIME] = start + rtt;
+      reports.push_back(item);
+      item = new();
+      item.arrival = start + rtt;
+      item.burst_end = item.arrival + params.laser_on + params.sync + params.report;
+      item.record = 0;
+      item.record[`KD_B_TYPE] = `KD_BT_BURST;
+      item.record[`KD_B_LINK] = 8'(link);
+      item.record[`KD_B_START] = item.arrival;
+      item.record[`KD_B_END] = item.burst_end;
+      bursts.push_back(item);
+      return;
+    end
+
+    begin
+      bit [31:0] overhead = bundle ? 0 : 32'(params.laser_on) + params.sync;
+      bit [31:0] data = length - overhead - params.report;
+      bit [31:0] stamp = start + length - params.report;
+      kd_source source = sources[link];
+      source.advance(start + overhead);
+      used = source.fill((longint'(data) << 16) / quanta_scale);
+      used_bytes += used;
+      source.advance(stamp);
+
+      item = new();
+      item.arrival = stamp + rtt;
+      item.record = 0;
+      item.record[`KD_R_TYPE] = `KD_RT_REPORT;
+      item.record[`KD_R_LINK] = 8'(link);
+      item.record[`KD_R_LLID] = 15'(llids[link]);
+      item.record[`KD_R_QBYTES] = 32'(source.queued);
+      item.record[`KD_R_TSTAMP] = stamp;
+      item.record[`KD_R_RXTIME] = stamp + rtt;
+      reports.push_back(item);
+
+      item = new();
+      item.arrival = start + rtt;
+      item.burst_end = start + rtt + length;
+      item.record = 0;
+      item.record[`KD_B_TYPE] = `KD_BT_BURST;
+      item.record[`KD_B_CONT] = bundle;
+      item.record[`KD_B_LINK] = 8'(link);
+      item.record[`KD_B_USED] = 24'((used * quanta_scale) >> 16);
+      item.record[`KD_B_START] = item.arrival;
+      item.record[`KD_B_END] = item.burst_end;
+      bursts.push_back(item);
+    end
+  endfunction
+endclass

@@ -1,0 +1,823 @@
+// TABLE ENTRIES
+typedef struct packed {
+  bit [14:0] llid;
+  bit [6:0]  onu;
+  bit [7:0]  weight;
+  bit [23:0] f;
+  bit [23:0] a;
+  bit [23:0] p;
+  bit        enable;
+} kd_link_entry_t;
+
+typedef struct packed {
+  bit [15:0] guard;
+  bit [15:0] report;
+  bit [15:0] laser_on;
+  bit [15:0] laser_off;
+  bit [15:0] sync;
+} kd_onu_entry_t;
+
+function automatic bit [31:0] gp_mask(int index);
+  case (index)
+    `KD_GP_MODE:        return 32'h3;
+    `KD_GP_GMAX:        return 32'hff_ffff;
+    `KD_GP_BUDGET:      return 32'hff_ffff;
+    `KD_GP_MIN_GRANT:   return 32'hff_ffff;
+    `KD_GP_QSCALE:      return 32'h1_ffff;
+    `KD_GP_LOOKAHEAD:   return 32'hffff_ffff;
+    `KD_GP_MISS_LIMIT:  return 32'hff;
+    `KD_GP_RETRIES:     return 32'hf;
+    `KD_GP_DISC_PERIOD: return 32'hffff_ffff;
+    `KD_GP_BACKOFF:     return 32'h1f;
+    `KD_GP_FRAME_LEN:   return 32'hffff_ffff;
+    default:            return 32'hffff;
+  endcase
+endfunction
+
+function automatic bit [31:0] gp_reset(int index);
+  case (index)
+    `KD_GP_GMAX:        return 7812;
+    `KD_GP_BUDGET:      return 125000;
+    `KD_GP_QSCALE:      return 3277;
+    `KD_GP_GATE_LEAD:   return 256;
+    `KD_GP_MAC_MARGIN:  return 64;
+    `KD_GP_LOOKAHEAD:   return 262144;
+    `KD_GP_RTT_MAX:     return 12500;
+    `KD_GP_RX_TOL:      return 8;
+    `KD_GP_DRIFT_LIMIT: return 16;
+    `KD_GP_MISS_TMO:    return 1000;
+    `KD_GP_MISS_LIMIT:  return 3;
+    `KD_GP_RETRIES:     return 3;
+    `KD_GP_DISC_OH:     return 64;
+    `KD_GP_BACKOFF:     return 6;
+    `KD_GP_FRAME_LEN:   return 7812;
+    `KD_GP_MAP_LEAD:    return 1000;
+    default:            return 0;
+  endcase
+endfunction
+
+// One accepted request between the intake and its GATE record
+class kd_request;
+  int                link;
+  int                kind;
+  int unsigned       demand;
+  int unsigned       grant;
+  int unsigned       rtt;
+  int                serial;
+  int                cycle;
+  bit                new_cycle;
+  int                epoch;
+  bit [31:0]         now_low;       // earliest possible intake clock, in TQ
+  longint unsigned   intake_clock;  // s_rpt handshake clock, 0 for re-polls
+  int                unserved;
+  int unsigned       wanted;        // grant before the ledger
+  bit                ledger_bound;
+  kd_onu_entry_t     onu;           // ONU overheads of the request's epoch
+  bit                after_load;    // accepted before a time load, not yet seen
+endclass
+
+// One placed window as seen on m_gate
+class kd_window;
+  int              kind;
+  int              link;
+  int              onu;
+  int              llid;
+  int              serial;
+  bit              bundle;
+  bit [31:0]       start;
+  bit [31:0]       length;
+  bit [31:0]       s;
+  bit [31:0]       e;
+  int unsigned     grant;
+  int unsigned     rtt;
+  bit [31:0]       now_low;
+  bit [31:0]       now_high;
+  bit [31:0]       presented;
+  int              cycle;
+  int unsigned     used_bytes;
+  bit              start_by_sei;
+  kd_request       request;
+endclass
+
+class kd_ref_model;
+  // PARAMETERS, SHADOW AND ACTIVE
+  bit [31:0]       gp_shadow[`KD_NGP];
+  bit [31:0]       gp_active[`KD_NGP];
+  kd_link_entry_t  link_shadow[`KD_NLINK];
+  kd_link_entry_t  link_active[`KD_NLINK];
+  bit              link_dirty[`KD_NLINK];
+  kd_onu_entry_t   onu_shadow[`KD_NONU];
+  kd_onu_entry_t   onu_active[`KD_NONU];
+  bit              enable;
+  int              epoch;
+
+  // LINK STATE
+  int              state[`KD_NLINK];
+  bit              blocked[`KD_NONU];
+  bit              busy[`KD_NLINK];
+  bit              awaiting[`KD_NLINK];
+  int              serial[`KD_NLINK];
+  int unsigned     rtt[`KD_NLINK];
+  int unsigned     demand[`KD_NLINK];
+  bit [31:0]       window_s[`KD_NLINK];
+  bit [31:0]       window_e[`KD_NLINK];
+  longint unsigned carry[`KD_NLINK];
+  kd_request       inflight[`KD_NLINK];
+  int              last_request_cycle[`KD_NLINK];
+
+  // POLLING CYCLE AND LEDGER
+  bit              served[`KD_NLINK];
+  int              cycle;
+  int unsigned     ledger;
+  int unsigned     cycle_sum[int];
+
+  // TIMELINE
+  bit [31:0]       sei;
+  bit              tail_valid;
+  int              tail_onu;
+  bit [31:0]       tail_end;
+  bit [31:0]       leader_deadline;
+  bit [31:0]       leader_presented;
+  bit              last_grant_valid;
+  int              last_grant_onu;
+
+  // RANGING
+  int              range_link;
+  int              range_attempts;
+  bit              range_register_seen;
+  bit              range_window_valid;
+  bit [31:0]       range_s;
+  bit [31:0]       range_e;
+  bit [31:0]       range_low;
+
+  // COMMIT IN FLIGHT
+  bit              commit_open;
+  int              commit_cycle;
+  kd_request       commit_log[$];
+  int              commit_cycles_max;
+
+  // CANCELS, TIME LOAD, DRAIN
+  int              unseen_windows;   // cancelled windows that may still hold timeline space
+  kd_request       stale[int];       // presented at a time load, leaves on the old timeline
+  int              place_slack = 2;
+  int              ledger_binds;
+  int              ledger_bind_cycle;
+  int              deregisters_due;
+  int              early_deregister[$];
+
+  // COUNTERS AND EVENTS
+  int unsigned     count[`KD_NCNT];
+  bit [31:0]       events[$];
+  int              two_cycle_misses;
+  bit              reports_held;     // the MAC holds REPORTs back
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (gp_shadow[i]) begin
+      gp_shadow[i] = gp_reset(i);
+      gp_active[i] = gp_reset(i);
+    end
+    foreach (link_dirty[i]) begin
+      link_dirty[i] = 0;
+      state[i] = `KD_ST_FREE;
+      busy[i] = 0;
+      awaiting[i] = 0;
+      serial[i] = 0;
+      rtt[i] = 0;
+      demand[i] = 0;
+      carry[i] = 0;
+      inflight[i] = null;
+      served[i] = 0;
+      last_request_cycle[i] = 0;
+    end
+    foreach (blocked[i]) blocked[i] = 0;
+    enable = 0;
+    epoch = 0;
+    cycle = 0;
+    ledger = 0;
+    cycle_sum.delete();
+    sei = 0;
+    tail_valid = 0;
+    last_grant_valid = 0;
+    range_link = -1;
+    range_register_seen = 0;
+    range_window_valid = 0;
+    foreach (count[i]) count[i] = 0;
+    events.delete();
+    two_cycle_misses = 0;
+    commit_open = 0;
+    commit_log.delete();
+    unseen_windows = 0;
+    stale.delete();
+    ledger_binds = 0;
+    ledger_bind_cycle = -1;
+    deregisters_due = 0;
+    early_deregister.delete();
+  endfunction
+
+  function bit [31:0] gp(int index);
+    return gp_active[index];
+  endfunction
+
+  function bit link_is_active(int link);
+    return state[link] == `KD_ST_ACTIVE && !blocked[link_active[link].onu];
+  endfunction
+
+  function int active_links();
+    int n = 0;
+    foreach (state[i]) if (link_is_active(i)) n++;
+    return n;
+  endfunction
+
+  function void bump(int index);
+    if (count[index] != 32'hffff_ffff) count[index]++;
+  endfunction
+
+  function void push_event(int code, int info, int id);
+    bit [31:0] word = 0;
+    word[`KD_EV_CODE] = 4'(code);
+    word[`KD_EV_INFO] = 16'(info);
+    word[`KD_EV_ID] = 8'(id);
+    events.push_back(word);
+  endfunction
+
+  // COMMIT VALIDATION
+  function int validate();
+    longint unsigned base_sum = 0;
+    longint unsigned limited_sum = 0;
+    longint unsigned span;
+    bit [31:0] p[`KD_NGP] = gp_shadow;
+    bit tiered = p[`KD_GP_MODE] == `KD_MODE_TIERED;
+
+    if (p[`KD_GP_MODE] == 3) return `KD_CE_MODE;
+    if (p[`KD_GP_RTT_MIN] > p[`KD_GP_RTT_MAX]) return `KD_CE_RTT_RANGE;
+    if (p[`KD_GP_GMAX] > p[`KD_GP_BUDGET]) return `KD_CE_GMAX;
+    if (p[`KD_GP_MAC_MARGIN] + `KD_TL_OUT_LAT_TQ > p[`KD_GP_GATE_LEAD]) return `KD_CE_MARGIN;
+    foreach (link_shadow[i])
+      if (link_shadow[i].enable && link_shadow[i].weight == 0) return `KD_CE_WEIGHT;
+    if (tiered)
+      foreach (link_shadow[i])
+        if (link_shadow[i].enable && link_shadow[i].p != 0 &&
+            longint'(link_shadow[i].f) + link_shadow[i].a > link_shadow[i].p)
+          return `KD_CE_FA_PEAK;
+    foreach (link_shadow[i])
+      if (state[i] != `KD_ST_FREE &&
+          (link_shadow[i].onu != link_active[i].onu || link_shadow[i].llid != link_active[i].llid))
+        return `KD_CE_REBIND;
+
+    span = p[`KD_GP_BUDGET];
+    foreach (link_shadow[i]) begin
+      kd_onu_entry_t o;
+      longint unsigned fa;
+      if (!link_shadow[i].enable) continue;
+      fa = tiered ? longint'(link_shadow[i].f) + link_shadow[i].a : 0;
+      base_sum += umax(fa, p[`KD_GP_MIN_GRANT]);
+      limited_sum += umax(p[`KD_GP_GMAX], p[`KD_GP_MIN_GRANT]);
+      o = onu_shadow[link_shadow[i].onu];
+      span += longint'(o.laser_on) + o.sync + o.report + o.laser_off + o.guard;
+    end
+    if (base_sum > p[`KD_GP_BUDGET]) return `KD_CE_BASE_SUM;
+    if (p[`KD_GP_MODE] == `KD_MODE_LIMITED && limited_sum > p[`KD_GP_BUDGET])
+      return `KD_CE_LIMITED_SUM;
+    if (p[`KD_GP_DISC_PERIOD] != 0)
+      span += longint'(p[`KD_GP_RTT_MAX]) - p[`KD_GP_RTT_MIN] + p[`KD_GP_DISC_OH] + p[`KD_GP_DISC_SPREAD];
+    if (longint'(p[`KD_GP_LOOKAHEAD]) < longint'(p[`KD_GP_GATE_LEAD]) + p[`KD_GP_RTT_MAX] + span)
+      return `KD_CE_LOOKAHEAD;
+    return `KD_CE_NONE;
+  endfunction
+
+  // COMMIT LANDING
+  function void apply_commit(bit [31:0] now);
+    gp_active = gp_shadow;
+    foreach (link_shadow[i]) begin
+      link_active[i] = link_shadow[i];
+      link_dirty[i] = 0;
+    end
+    onu_active = onu_shadow;
+    epoch = (epoch + 1) % 256;
+    bump(`KD_C_COMMIT);
+    foreach (state[i]) begin
+      if (link_active[i].enable && state[i] == `KD_ST_FREE) begin
+        state[i] = `KD_ST_RANGING;
+        carry[i] = 0;
+      end else if (!link_active[i].enable && state[i] != `KD_ST_FREE) begin
+        state[i] = `KD_ST_DRAINING;
+        drain_check(i);
+      end
+    end
+    range_next(now);
+  endfunction
+
+  function void drain_check(int link);
+    if (state[link] == `KD_ST_DRAINING && !busy[link] && !awaiting[link]) begin
+      state[link] = `KD_ST_FREE;
+      push_event(`KD_EVC_DRAIN_DONE, 0, link);
+      bump(`KD_C_DRAIN_DONE);
+      deregisters_due++;
+    end
+  endfunction
+
+  // COMMIT WITH TRAFFIC
+  // The commit lands at the first request that opens a cycle after it is
+  // written, and software sees the landing a few clocks later. The model
+  // keeps the requests accepted in between and, at the landing, moves the
+  // ones from the opening request on to the new epoch.
+  function void commit_begin();
+    commit_open = 1;
+    commit_cycle = cycle;
+    commit_log.delete();
+  endfunction
+
+  function void deregister(int link, bit [31:0] now);
+    if (state[link] == `KD_ST_DRAINING && inflight[link] != null) void'(vanish(link, now));
+    if (state[link] != `KD_ST_FREE)
+      tb_error($sformatf("DEREGISTER for link %0d in state %0d", link, state[link]));
+  endfunction
+
+  function void commit_land(bit [31:0] now);
+    int first = commit_log.size();
+    int unsigned run = 0;
+    bit [31:0] old_gp[`KD_NGP] = gp_active;
+    commit_open = 0;
+    for (int i = commit_log.size() - 1; i >= 0; i--)
+      if (commit_log[i].new_cycle) begin
+        first = i;
+        break;
+      end
+    if (cycle - commit_cycle > commit_cycles_max) commit_cycles_max = cycle - commit_cycle;
+    apply_commit(now);
+    for (int i = first; i < commit_log.size(); i++) begin
+      kd_request r = commit_log[i];
+      r.epoch = epoch;
+      r.onu = onu_active[link_active[r.link].onu];
+      if (state[r.link] == `KD_ST_DRAINING && inflight[r.link] == r) begin
+        // the held request is checked again and closes the token instead
+        cycle_sum[r.cycle] -= r.grant;
+        r.grant = 0;
+        busy[r.link] = 0;
+        inflight[r.link] = null;
+        drain_check(r.link);
+        continue;
+      end
+      cycle_sum[r.cycle] -= r.grant;
+      r.wanted = pre_ledger(r.link, r.demand);
+      ledger_cap(r, run, r.new_cycle || i == first);
+      run = ledger;
+      cycle_sum[r.cycle] += r.grant;
+    end
+    commit_log.delete();
+    foreach (early_deregister[i]) deregister(early_deregister[i], now);
+    early_deregister.delete();
+    if (old_gp[`KD_GP_MODE] != gp_active[`KD_GP_MODE]) tb_info("commit changed the mode");
+  endfunction
+
+  // CANCEL AND TIME LOAD
+  // A cancelled GATE or one discarded by a time load never shows on m_gate.
+  // The model learns of it when the link's next GATE carries a later serial,
+  // or when the link drains, and then replays the re-poll.
+  function kd_request vanish(int link, bit [31:0] now);
+    kd_request r = inflight[link];
+    kd_request next;
+    if (r == null) return null;
+    serial[link] = r.serial;
+    busy[link] = 0;
+    inflight[link] = null;
+    if (r.after_load) begin
+      if (!link_is_active(link)) return null;
+      demand[link] = 0;
+      bump(`KD_C_REPOLL);
+      next = accept(link, `KD_KIND_START, r.now_low, 0);
+      return next;
+    end
+    tb_info($sformatf("GATE of link %0d serial %0d was cancelled, seen at %0d", link, r.serial, now));
+    bump(`KD_C_GATE_CANCEL);
+    unseen_windows++;
+    if (r.cycle == cycle) begin
+      ledger = (ledger > r.grant) ? ledger - r.grant : 0;
+      cycle_sum[r.cycle] -= r.grant;
+    end
+    if (state[link] == `KD_ST_DRAINING) begin
+      bump(`KD_C_REPOLL);
+      drain_check(link);
+      return null;
+    end
+    if (!link_is_active(link)) return null;
+    bump(`KD_C_REPOLL);
+    next = accept(link, `KD_KIND_CANCEL, r.now_low, 0);
+    return next;
+  endfunction
+
+  // Returns the request whose serial the GATE carries, replaying vanished ones.
+  function kd_request match_gate(int link, int gate_serial, bit [31:0] now);
+    kd_request r = inflight[link];
+    repeat (4) begin
+      if (r == null || r.serial == gate_serial) return r;
+      r = vanish(link, now);
+    end
+    return r;
+  endfunction
+
+  function void time_load(bit [31:0] now, int presented_link);
+    sei = now;
+    tail_valid = 0;
+    unseen_windows = 0;
+    bump(`KD_C_TIME_LOAD);
+    foreach (state[i]) begin
+      awaiting[i] = 0;
+      if (inflight[i] != null) begin
+        if (i == presented_link) begin
+          // the presented window took its serial when it was placed
+          stale[i] = inflight[i];
+          serial[i] = inflight[i].serial;
+          inflight[i] = null;
+          busy[i] = 0;
+        end else begin
+          inflight[i].after_load = 1;
+          inflight[i].now_low = now;
+          continue;
+        end
+      end
+      if (link_is_active(i)) begin
+        demand[i] = 0;
+        bump(`KD_C_REPOLL);
+        void'(accept(i, `KD_KIND_START, now, 0));
+      end
+    end
+  endfunction
+
+  // INTAKE
+  // Returns the counter index that the record moves, or -1 for a record
+  // handed to ranging.
+  function int report(bit [127:0] record, bit [31:0] now, longint unsigned clock,
+                      output kd_request request);
+    int kind = record[`KD_R_TYPE];
+    int link = record[`KD_R_LINK];
+    bit [31:0] stamp = record[`KD_R_TSTAMP];
+    bit [31:0] receive = record[`KD_R_RXTIME];
+    bit [31:0] measured = receive - stamp;
+    int tolerance = gp(`KD_GP_RX_TOL);
+    longint unsigned quanta;
+
+    request = null;
+    if (kind == `KD_RT_REG_REQ) begin
+      bump(`KD_C_REG_REQ);
+      return -1;
+    end
+    if (kind == `KD_RT_REG_ACK) begin
+      register_ack(record, now);
+      return -1;
+    end
+    if (kind != `KD_RT_REPORT || link >= `KD_NLINK) begin
+      bump(`KD_C_DROP_MALF);
+      return `KD_C_DROP_MALF;
+    end
+    if (!enable) begin
+      bump(`KD_C_DROP_DISABLE);
+      return `KD_C_DROP_DISABLE;
+    end
+    if (!(link_is_active(link) || state[link] == `KD_ST_DRAINING)) begin
+      bump(`KD_C_DROP_STATE);
+      return `KD_C_DROP_STATE;
+    end
+    if (record[`KD_R_LLID] != link_active[link].llid) begin
+      bump(`KD_C_DROP_LLID);
+      return `KD_C_DROP_LLID;
+    end
+    if (!awaiting[link]) begin
+      bump(`KD_C_DROP_TOKEN);
+      return `KD_C_DROP_TOKEN;
+    end
+    if (tdiff(receive, window_s[link] - tolerance) < 0 || tdiff(receive, window_e[link] + tolerance) > 0) begin
+      bump(`KD_C_DROP_WINDOW);
+      return `KD_C_DROP_WINDOW;
+    end
+    if (state[link] == `KD_ST_DRAINING) begin
+      awaiting[link] = 0;
+      bump(`KD_C_RPT_ACCEPT);
+      drain_check(link);
+      return `KD_C_RPT_ACCEPT;
+    end
+    if (((measured > rtt[link]) ? measured - rtt[link] : rtt[link] - measured) > gp(`KD_GP_DRIFT_LIMIT)) begin
+      state[link] = `KD_ST_QUARANTINED;
+      awaiting[link] = 0;
+      push_event(`KD_EVC_QUARANTINE, measured[15:0], link);
+      bump(`KD_C_DROP_DRIFT);
+      return `KD_C_DROP_DRIFT;
+    end
+
+    rtt[link] = (measured > 32'hffff) ? 32'hffff : measured;
+    quanta = (longint'(record[`KD_R_QBYTES]) * gp(`KD_GP_QSCALE) + 65535) >> 16;
+    if (quanta > 24'hff_ffff) begin
+      quanta = 24'hff_ffff;
+      bump(`KD_C_QUEUE_SAT);
+    end
+    demand[link] = quanta;
+    awaiting[link] = 0;
+    bump(`KD_C_RPT_ACCEPT);
+    request = accept(link, `KD_KIND_REPORT, now, clock);
+    return `KD_C_RPT_ACCEPT;
+  endfunction
+
+  // Re-polls take effect at the clock the model learns of them. The intake
+  // order against s_rpt is not visible, which only matters to the ledger and
+  // cycle count, and both have slack in limited mode.
+  function kd_request repoll(int link, int kind, bit [31:0] now);
+    if (kind == `KD_KIND_START) begin
+      if (!link_is_active(link) || busy[link] || awaiting[link]) return null;
+      demand[link] = 0;
+    end
+    bump(`KD_C_REPOLL);
+    return accept(link, kind, now, 0);
+  endfunction
+
+  function kd_request accept(int link, int kind, bit [31:0] now, longint unsigned clock);
+    kd_request request = new();
+    int unserved = 0;
+
+    request.new_cycle = served[link];
+    if (served[link]) begin
+      cycle++;
+      foreach (served[i]) served[i] = 0;
+      check_two_cycles();
+    end
+    served[link] = 1;
+    foreach (served[i]) if (i != link && !served[i] && link_is_active(i)) unserved++;
+
+    request.link = link;
+    request.kind = kind;
+    request.demand = demand[link];
+    request.rtt = rtt[link];
+    request.serial = (serial[link] + 1) % 256;
+    request.cycle = cycle;
+    request.epoch = epoch;
+    request.now_low = now;
+    request.intake_clock = clock;
+    request.unserved = unserved;
+    request.onu = onu_active[link_active[link].onu];
+    request.wanted = pre_ledger(link, request.demand);
+    ledger_cap(request, ledger, request.new_cycle);
+    if (commit_open) commit_log.push_back(request);
+    busy[link] = 1;
+    inflight[link] = request;
+    last_request_cycle[link] = cycle;
+    cycle_sum[cycle] += request.grant;
+    return request;
+  endfunction
+
+  // A link whose REPORT the MAC holds back cannot be polled, so it is not
+  // counted as skipped while the hold lasts.
+  function void check_two_cycles();
+    foreach (state[i])
+      if (reports_held && awaiting[i]) last_request_cycle[i] = cycle;
+      else if (link_is_active(i) && cycle - last_request_cycle[i] > 2) begin
+        two_cycle_misses++;
+        tb_error($sformatf("link %0d not granted since cycle %0d, now cycle %0d", i,
+                           last_request_cycle[i], cycle));
+      end
+  endfunction
+
+  // ALLOCATION
+  function longint unsigned base_of(int link, longint unsigned r);
+    longint unsigned fixed = 0;
+    longint unsigned assured = 0;
+    if (gp(`KD_GP_MODE) == `KD_MODE_TIERED) begin
+      fixed = link_active[link].f;
+      assured = umin((r > fixed) ? r - fixed : 0, link_active[link].a);
+    end
+    return umax(fixed + assured, gp(`KD_GP_MIN_GRANT));
+  endfunction
+
+  function longint unsigned excess_of(int link, longint unsigned r);
+    longint unsigned capped = r;
+    longint unsigned base = base_of(link, r);
+    if (gp(`KD_GP_MODE) == `KD_MODE_TIERED && link_active[link].p != 0)
+      capped = umin(r, link_active[link].p);
+    return (capped > base) ? capped - base : 0;
+  endfunction
+
+  // Largest level with 16 fraction bits such that sum(min(D, w * L)) <= X.
+  // Returns all ones when every excess demand fits.
+  function longint unsigned water_level(longint unsigned excess_budget);
+    longint unsigned total = 0;
+    longint unsigned low = 0;
+    longint unsigned high = 64'd1 << 42;
+    foreach (state[i]) if (link_is_active(i)) total += excess_of(i, demand[i]);
+    if (total <= excess_budget) return 64'hffff_ffff_ffff_ffff;
+    while (low < high) begin
+      longint unsigned middle = (low + high + 1) >> 1;
+      longint unsigned used = 0;
+      foreach (state[i])
+        if (link_is_active(i)) begin
+          longint unsigned d = excess_of(i, demand[i]) << 16;
+          used += umin(d, longint'(link_active[i].weight) * middle);
+        end
+      if (used <= (excess_budget << 16)) low = middle;
+      else high = middle - 1;
+    end
+    return low;
+  endfunction
+
+  function int unsigned pre_ledger(int link, int unsigned r);
+    longint unsigned budget = gp(`KD_GP_BUDGET);
+    longint unsigned min_grant = gp(`KD_GP_MIN_GRANT);
+    longint unsigned grant;
+
+    if (gp(`KD_GP_MODE) == `KD_MODE_LIMITED) begin
+      grant = umax(umin(r, gp(`KD_GP_GMAX)), min_grant);
+    end else begin
+      longint unsigned base_sum = 0;
+      longint unsigned excess;
+      longint unsigned level;
+      longint unsigned d = excess_of(link, r);
+      foreach (state[i]) if (link_is_active(i)) base_sum += base_of(i, demand[i]);
+      excess = (budget > base_sum) ? budget - base_sum : 0;
+      level = water_level(excess);
+      if (level == 64'hffff_ffff_ffff_ffff) begin
+        grant = base_of(link, r) + d;
+        carry[link] = 0;
+      end else begin
+        longint unsigned product = longint'(link_active[link].weight) * level + carry[link];
+        if ((product >> 16) < d) begin
+          grant = base_of(link, r) + (product >> 16);
+          carry[link] = product & 16'hffff;
+        end else begin
+          grant = base_of(link, r) + d;
+          carry[link] = 0;
+        end
+      end
+    end
+
+    return grant;
+  endfunction
+
+  // LEDGER
+  // The reserve uses the unserved count taken at the intake, so a request
+  // moved to a new epoch keeps it.
+  function void ledger_cap(kd_request r, int unsigned used, bit new_cycle);
+    longint unsigned budget = gp(`KD_GP_BUDGET);
+    longint unsigned reserve = 0;
+    longint unsigned cap;
+    if (new_cycle) used = 0;
+    if (gp(`KD_GP_MODE) == `KD_MODE_TIERED) begin
+      foreach (served[i])
+        if (i != r.link && !served[i] && link_is_active(i)) reserve += base_of(i, demand[i]);
+    end else begin
+      reserve = longint'(r.unserved) * gp(`KD_GP_MIN_GRANT);
+    end
+    cap = (budget > used + reserve) ? budget - used - reserve : 0;
+    r.grant = r.wanted;
+    r.ledger_bound = r.wanted > cap;
+    if (r.ledger_bound) begin
+      r.grant = cap;
+      ledger_binds++;
+      ledger_bind_cycle = r.cycle;
+    end
+    ledger = used + r.grant;
+  endfunction
+
+  // PLACEMENT
+  // Called when a GATE record leaves. Opens the token that the next REPORT closes.
+  function void gate_sent(kd_window window);
+    int link = window.link;
+    busy[link] = 0;
+    awaiting[link] = 1;
+    serial[link] = window.serial;
+    window_s[link] = window.s;
+    window_e[link] = window.e;
+    inflight[link] = null;
+  endfunction
+
+  // Checks one window against the timeline rule, in placement order.
+  // The placement clock t = now + GATE_LEAD is not visible. It lies between
+  // the request's intake and the GATE's handshake, so a start that SEI or the
+  // bundle tail sets is predicted exactly, and a start set by t + RTT is only
+  // checked to have S - RTT - GATE_LEAD inside that interval. The model then
+  // continues from the observed S. Follower decisions are judged the same way.
+  function string place(kd_window w);
+    kd_onu_entry_t o = (w.request != null) ? w.request.onu : onu_active[w.onu];
+    int slack = place_slack;
+    bit [31:0] lead = gp(`KD_GP_GATE_LEAD);
+    bit [31:0] earliest = w.now_low + lead + w.rtt;
+    bit [31:0] latest = w.now_high + lead + w.rtt;
+    bit candidate = w.kind == `KD_GT_GATE && last_grant_valid && last_grant_onu == w.onu;
+    bit tail_ok = tail_valid && tail_onu == w.onu;
+    bit leader_any = tdiff(w.now_high, leader_presented) >= 0 ||
+                     tdiff(leader_deadline, w.now_low + `KD_TL_OUT_LAT_TQ) >= 0;
+    bit leader_all = tdiff(w.now_low, leader_presented) >= 0 ||
+                     tdiff(leader_deadline, w.now_high + `KD_TL_OUT_LAT_TQ) >= 0;
+    bit possible = candidate && tail_ok && tdiff(tail_end, earliest) >= 0 && leader_any;
+    bit forced = candidate && tail_ok && tdiff(tail_end, latest) >= 0 && leader_all;
+    bit [31:0] expected_length;
+    bit timeline_set;
+    string error = "";
+
+    if (w.request != null) w.grant = w.request.grant;
+    if (w.bundle) begin
+      if (!possible)
+        error = "bundle follower flag where the follower conditions cannot hold";
+      else if (w.s != tail_end)
+        error = $sformatf("follower starts at %0d, tail ends at %0d", w.s, tail_end);
+      expected_length = w.grant + o.report;
+      timeline_set = 1;
+    end else begin
+      if (forced)
+        error = $sformatf("leader where a follower was due (tail end %0d)", tail_end);
+      else if (tdiff(w.s, sei) < 0)
+        error = $sformatf("start %0d before SEI %0d", w.s, sei);
+      else if (unseen_windows > 0 && tdiff(w.s, sei) > 0 && tdiff(w.s - w.rtt - lead, w.now_high) > slack) begin
+        // space left by a cancelled window that was not reclaimed
+        unseen_windows--;
+        sei = w.s;
+      end
+      else if (w.s == sei && tdiff(sei, earliest) < 0)
+        error = $sformatf("start %0d at SEI, but now + GATE_LEAD + RTT was at least %0d", w.s, earliest);
+      else if (w.s != sei) begin
+        bit [31:0] placed = w.s - w.rtt - lead;
+        if (tdiff(placed, w.now_low) < -slack || tdiff(placed, w.now_high) > slack)
+          error = $sformatf("start %0d needs placement at %0d, outside [%0d, %0d] (SEI %0d)",
+                            w.s, placed, w.now_low, w.now_high, sei);
+      end
+      expected_length = 32'(o.laser_on) + o.sync + w.grant + o.report;
+      timeline_set = w.s == sei;
+    end
+    w.start_by_sei = timeline_set;
+    if (error == "" && w.length != expected_length)
+      error = $sformatf("length %0d, expected %0d (grant %0d)", w.length, expected_length, w.grant);
+    if (error == "" && timeline_set && tdiff(w.s - gp(`KD_GP_LOOKAHEAD), w.now_high) > slack)
+      error = $sformatf("start %0d placed more than LOOKAHEAD ahead of %0d", w.s, w.now_high);
+
+    sei = w.e + o.laser_off + o.guard;
+    tail_valid = w.kind == `KD_GT_GATE;
+    tail_onu = w.onu;
+    tail_end = w.e;
+    if (!w.bundle) begin
+      leader_deadline = w.s - w.rtt - gp(`KD_GP_MAC_MARGIN);
+      leader_presented = w.presented;
+    end
+    if (w.kind == `KD_GT_GATE) begin
+      last_grant_valid = 1;
+      last_grant_onu = w.onu;
+    end
+    return error;
+  endfunction
+
+  // RANGING
+  function void range_next(bit [31:0] now);
+    if (range_link >= 0) return;
+    foreach (state[i])
+      if (state[i] == `KD_ST_RANGING) begin
+        range_link = i;
+        range_attempts = 0;
+        range_register_seen = 0;
+        range_window_valid = 0;
+        range_low = now;
+        return;
+      end
+  endfunction
+
+  function void range_failed(bit [31:0] now);
+    range_attempts++;
+    range_register_seen = 0;
+    range_window_valid = 0;
+    range_low = now;
+    if (range_attempts > gp(`KD_GP_RETRIES)) begin
+      state[range_link] = `KD_ST_FREE;
+      push_event(`KD_EVC_RANGE_FAIL, 0, range_link);
+      bump(`KD_C_RANGE_FAIL);
+      range_link = -1;
+      range_next(now);
+    end
+  endfunction
+
+  function void register_ack(bit [127:0] record, bit [31:0] now);
+    int link = record[`KD_R_LINK];
+    bit [31:0] receive = record[`KD_R_RXTIME];
+    bit [31:0] measured = receive - record[`KD_R_TSTAMP];
+    if (link != range_link || !range_window_valid) return;
+    if (record[`KD_R_LLID] != link_active[link].llid || record[`KD_R_FLAG_NACK] ||
+        tdiff(receive, range_s) < 0 || tdiff(receive, range_e + gp(`KD_GP_RX_TOL)) > 0 ||
+        measured < gp(`KD_GP_RTT_MIN) || measured > gp(`KD_GP_RTT_MAX)) begin
+      range_failed(now);
+      return;
+    end
+    state[link] = `KD_ST_ACTIVE;
+    rtt[link] = measured;
+    demand[link] = 0;
+    last_request_cycle[link] = cycle;
+    push_event(`KD_EVC_RANGED, measured, link);
+    bump(`KD_C_RANGE_OK);
+    range_link = -1;
+    void'(repoll(link, `KD_KIND_START, now));
+    range_next(now);
+  endfunction
+
+  // Time-driven rules: ranging timeout.
+  function void advance(bit [31:0] now);
+    if (range_link >= 0 && range_window_valid &&
+        tdiff(now, range_e + gp(`KD_GP_MISS_TMO)) > 0)
+      range_failed(now);
+  endfunction
+endclass

@@ -1,0 +1,278 @@
+// SCOREBOARD
+// Feeds the reference model from both record streams, compares every m_gate
+// record with it and keeps the invariants and the measured figures.
+class kd_scoreboard;
+  kd_ref_model       model;
+  kd_mac             mac;
+  kd_onu             onus[`KD_NONU];
+  virtual kd_time_if tb;
+
+  kd_window          waiting[$];       // in start order, not yet checked against the timeline
+  int unsigned       slack_tq = 64;    // an output stall plus margin, TQ
+  int unsigned       reports_seen;
+  int unsigned       gates_seen;
+  int unsigned       windows_checked;
+  int unsigned       followers;
+  int unsigned       sei_starts;
+  int unsigned       deregisters;
+  int unsigned       gates_per_link[`KD_NLINK];
+  longint unsigned   last_gate_clock[`KD_NLINK];
+  longint unsigned   presented_clock;  // set by the sink before each gate() call
+  longint unsigned   load_clock;
+  bit                load_seen;
+  int unsigned       stale_sent;
+  int unsigned       wrapped_windows;
+  int unsigned       bad_gates;        // GATEs without a matching request
+
+  // LATENCY
+  int unsigned       latency_max;
+  longint unsigned   latency_sum;
+  int unsigned       latency_count;
+
+  // UTILIZATION
+  int                util_link = -1;   // link whose windows delimit the cycles
+  bit                util_enable;
+  bit                util_started;
+  bit [31:0]         util_from;
+  longint unsigned   util_grant_run;
+  longint unsigned   util_used_run;
+  longint unsigned   util_grant;
+  longint unsigned   util_used;
+  longint unsigned   util_time;
+  int unsigned       util_cycles;
+
+  // COVERAGE
+  int                cov_kind;
+  int                cov_grant;
+  bit                cov_bundle;
+  bit                cov_sei;
+  covergroup cg_window;
+    kind: coverpoint cov_kind {
+      bins gate = {`KD_GT_GATE};
+      bins range = {`KD_GT_RANGE};
+    }
+    grant: coverpoint cov_grant {
+      bins zero = {0};
+      bins partial = {1};
+      bins capped = {2};
+    }
+    bundle: coverpoint cov_bundle;
+    start_by_sei: coverpoint cov_sei;
+    bundle_x_start: cross bundle, start_by_sei;
+  endgroup
+
+  function new(kd_ref_model model, kd_mac mac, virtual kd_time_if tb);
+    this.model = model;
+    this.mac = mac;
+    this.tb = tb;
+    cg_window = new();
+  endfunction
+
+  function void reset();
+    waiting.delete();
+    util_started = 0;
+  endfunction
+
+  // s_rpt HANDSHAKE
+  function void report(bit [127:0] record, bit [31:0] now, longint unsigned clock);
+    kd_request request;
+    reports_seen++;
+    void'(model.report(record, now, clock, request));
+  endfunction
+
+  // m_gate HANDSHAKE
+  function void gate(bit [127:0] record, bit [31:0] presented, bit [31:0] now, longint unsigned clock);
+    int kind = record[`KD_G_TYPE];
+    int link = record[`KD_G_LINK];
+    int onu = record[`KD_G_ONU];
+    kd_link_entry_t entry = model.link_active[link];
+    kd_window window;
+    kd_request request;
+    longint unsigned used;
+    string where = $sformatf("m_gate type %0d link %0d", kind, link);
+
+    gates_seen++;
+    model.bump(`KD_C_GATE_SENT);
+    if (kind == `KD_GT_DISC) begin
+      tb_error("discovery GATE with discovery windows off");
+      return;
+    end
+    if (kind == `KD_GT_DEREGISTER) begin
+      // a cancelled GATE of a removed link closes its token without a new grant
+      deregisters++;
+      if (model.commit_open) begin
+        // the landing is seen by software a few clocks after the drain
+        model.early_deregister.push_back(link);
+        return;
+      end
+      model.deregister(link, now);
+      return;
+    end
+    if (kind != `KD_GT_GATE && kind != `KD_GT_RANGE && kind != `KD_GT_REGISTER) begin
+      tb_error($sformatf("%s: unknown record type", where));
+      return;
+    end
+    if (record[`KD_G_LLID] != entry.llid || onu != entry.onu)
+      tb_error($sformatf("%s: LLID 0x%0x ONU %0d, expected 0x%0x ONU %0d", where,
+                         record[`KD_G_LLID], onu, entry.llid, entry.onu));
+
+    if (kind == `KD_GT_REGISTER) begin
+      if (link != model.range_link || model.range_register_seen || model.range_window_valid)
+        tb_error($sformatf("%s: REGISTER not expected (ranging link %0d)", where, model.range_link));
+      if (record[63:0] != 0) tb_error($sformatf("%s: REGISTER with start or length", where));
+      model.range_register_seen = 1;
+      deliver(record, now, used);
+      return;
+    end
+
+    window = new();
+    window.kind = kind;
+    window.link = link;
+    window.onu = onu;
+    window.llid = record[`KD_G_LLID];
+    window.serial = record[`KD_G_SERIAL];
+    window.bundle = record[`KD_G_BUNDLE];
+    window.start = record[`KD_G_START];
+    window.length = record[`KD_G_LENGTH];
+    window.presented = presented;
+    window.now_high = now;
+
+    if (kind == `KD_GT_RANGE) begin
+      if (link != model.range_link || !model.range_register_seen || model.range_window_valid) begin
+        tb_error($sformatf("%s: ranging GATE not expected (ranging link %0d)", where, model.range_link));
+        return;
+      end
+      if (window.bundle) tb_error($sformatf("%s: ranging window marked as follower", where));
+      window.rtt = model.gp(`KD_GP_RTT_MIN);
+      window.grant = model.gp(`KD_GP_RTT_MAX) - model.gp(`KD_GP_RTT_MIN);
+      window.now_low = model.range_low;
+      window.cycle = -1;
+      window.s = window.start + window.rtt;
+      window.e = window.s + window.length;
+      model.range_window_valid = 1;
+      model.range_s = window.s;
+      model.range_e = window.e;
+    end else begin
+      if (load_seen && presented_clock < load_clock && model.stale.exists(link)) begin
+        // presented before the time load, so it leaves on the old timeline
+        if (model.stale[link].serial != window.serial)
+          tb_error($sformatf("%s: presented GATE serial %0d, expected %0d", where, window.serial, model.stale[link].serial));
+        model.stale.delete(link);
+        stale_sent++;
+        return;
+      end
+      request = model.match_gate(link, window.serial, now);
+      if (request == null) begin
+        bad_gates++;
+        tb_error($sformatf("%s: grant without an accepted request (state %0d, awaiting %0d)", where,
+                           model.state[link], model.awaiting[link]));
+        return;
+      end
+      if (window.serial != request.serial)
+        tb_error($sformatf("%s: serial %0d, expected %0d", where, window.serial, request.serial));
+      window.rtt = request.rtt;
+      window.grant = request.grant;
+      window.now_low = request.now_low;
+      window.cycle = request.cycle;
+      window.request = request;
+      window.s = window.start + window.rtt;
+      window.e = window.s + window.length;
+      if (request.intake_clock != 0) begin
+        int unsigned latency = clock - request.intake_clock;
+        if (latency > latency_max) latency_max = latency;
+        latency_sum += latency;
+        latency_count++;
+      end
+      model.gate_sent(window);
+      gates_per_link[link]++;
+      last_gate_clock[link] = clock;
+    end
+    if (tdiff(window.e, window.s) > 0 && window.e < window.s) wrapped_windows++;
+
+    deliver(record, now, used);
+    window.used_bytes = used;
+    insert(window);
+  endfunction
+
+  function void deliver(bit [127:0] record, bit [31:0] now, output longint unsigned used);
+    kd_upstream replies[$];
+    kd_upstream segments[$];
+    int onu = record[`KD_G_ONU];
+    used = 0;
+    if (onus[onu] == null) begin
+      tb_error($sformatf("record for ONU %0d, which has no model", onu));
+      return;
+    end
+    onus[onu].gate(record, now, model.gp(`KD_GP_QSCALE), replies, segments, used);
+    foreach (replies[i]) mac.push_report(replies[i]);
+    foreach (segments[i]) mac.push_burst(segments[i]);
+  endfunction
+
+  // TIME LOAD
+  // Windows of the old timeline are checked before the model restarts, and
+  // upstream traffic still on the fibre is lost with the old time base.
+  function void load(bit [31:0] now, int presented_link, longint unsigned clock);
+    step(now, 1);
+    model.time_load(now, presented_link);
+    load_seen = 1;
+    load_clock = clock;
+    mac.reports.delete();
+    mac.bursts.delete();
+    mac.burst_seen = 0;
+    foreach (onus[i])
+      if (onus[i] != null) foreach (onus[i].sources[l]) onus[i].sources[l].started = 0;
+  endfunction
+
+  function void insert(kd_window window);
+    int i = waiting.size();
+    while (i > 0 && tdiff(waiting[i-1].s, window.s) > 0) i--;
+    waiting.insert(i, window);
+  endfunction
+
+  // TIMELINE CHECK
+  // A window placed before window w starts before w, and its GATE leaves by its
+  // deadline, which is before S_w - MAC_MARGIN. Once now passes that, plus the
+  // longest output stall, every predecessor of w has been seen.
+  function void step(bit [31:0] now, bit flush = 0);
+    model.reports_held = mac.hold;
+    model.advance(now);
+    while (waiting.size() > 0 &&
+           (flush || tdiff(now, waiting[0].s - model.gp(`KD_GP_MAC_MARGIN) + slack_tq) > 0))
+      check_window(waiting.pop_front());
+  endfunction
+
+  function void check_window(kd_window w);
+    string error = model.place(w);
+    int unsigned gmax = model.gp(`KD_GP_GMAX);
+    windows_checked++;
+    if (error != "")
+      tb_error($sformatf("window link %0d serial %0d S %0d: %s", w.link, w.serial, w.s, error));
+    if (w.bundle) followers++;
+    if (w.start_by_sei) sei_starts++;
+    if (w.cycle >= 0 && model.cycle_sum.exists(w.cycle) && model.cycle_sum[w.cycle] > model.gp(`KD_GP_BUDGET))
+      tb_error($sformatf("cycle %0d grants sum to %0d, above the budget", w.cycle, model.cycle_sum[w.cycle]));
+
+    cov_kind = w.kind;
+    cov_grant = (w.grant == 0) ? 0 : (w.grant < gmax) ? 1 : 2;
+    cov_bundle = w.bundle;
+    cov_sei = w.start_by_sei;
+    cg_window.sample();
+
+    if (util_enable && w.kind == `KD_GT_GATE && w.link == util_link) begin
+      if (util_started) begin
+        util_grant += util_grant_run;
+        util_used += util_used_run;
+        util_time += tdiff(w.s, util_from);
+        util_cycles++;
+      end
+      util_started = 1;
+      util_from = w.s;
+      util_grant_run = 0;
+      util_used_run = 0;
+    end
+    if (util_started && w.kind == `KD_GT_GATE) begin
+      util_grant_run += w.grant;
+      util_used_run += w.used_bytes;
+    end
+  endfunction
+endclass

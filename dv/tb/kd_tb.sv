@@ -1,0 +1,119 @@
+`timescale 1ns / 1ps
+`include "kd_defs.vh"
+
+module kd_tb;
+  import kd_tb_pkg::*;
+
+  // CLOCK AND TIME BASE
+  logic clk;
+  // The first edge comes after every initial block has driven reset low.
+  initial begin
+    clk = 0;
+    #10;
+    forever #1.5 clk = ~clk;
+  end
+
+  kd_time_if   tb (.clk(clk));
+  kd_axil_if   axil (.clk(clk));
+  kd_stream_if rpt (.clk(clk));
+  kd_stream_if burst (.clk(clk));
+  kd_stream_if gate (.clk(clk));
+
+  // Three ticks every 16 clocks give one 16 ns quantum per 5.33 clocks of 3 ns.
+  logic [3:0] phase;
+  initial phase = 0;
+  always @(posedge clk) phase <= phase + 1;
+  assign tb.tick = (phase == 0) || (phase == 5) || (phase == 10);
+
+  initial begin
+    tb.now = 0;
+    tb.cycle = 0;
+    tb.post_reset = 0;
+  end
+
+  always @(posedge clk) begin
+    tb.cycle <= tb.cycle + 1;
+    if (!tb.rst_n) tb.now <= 0;
+    else if (tb.load) tb.now <= tb.load_time;
+    else if (tb.tick) tb.now <= tb.now + 1;
+    tb.post_reset <= !tb.rst_n ? 0 : tb.post_reset + 1;
+  end
+
+  // DUT
+  kd_top_poll u_dut (
+      .clk            (clk),
+      .rst_n          (tb.rst_n),
+      .mpcp_tick      (tb.tick),
+      .mpcp_load      (tb.load),
+      .mpcp_load_time (tb.load_time),
+      .s_axil_awvalid (axil.awvalid),
+      .s_axil_awready (axil.awready),
+      .s_axil_awaddr  (axil.awaddr),
+      .s_axil_awprot  (axil.awprot),
+      .s_axil_wvalid  (axil.wvalid),
+      .s_axil_wready  (axil.wready),
+      .s_axil_wdata   (axil.wdata),
+      .s_axil_wstrb   (axil.wstrb),
+      .s_axil_bvalid  (axil.bvalid),
+      .s_axil_bready  (axil.bready),
+      .s_axil_bresp   (axil.bresp),
+      .s_axil_arvalid (axil.arvalid),
+      .s_axil_arready (axil.arready),
+      .s_axil_araddr  (axil.araddr),
+      .s_axil_arprot  (axil.arprot),
+      .s_axil_rvalid  (axil.rvalid),
+      .s_axil_rready  (axil.rready),
+      .s_axil_rdata   (axil.rdata),
+      .s_axil_rresp   (axil.rresp),
+      .s_rpt_tvalid   (rpt.tvalid),
+      .s_rpt_tready   (rpt.tready),
+      .s_rpt_tdata    (rpt.tdata),
+      .s_burst_tvalid (burst.tvalid),
+      .s_burst_tready (burst.tready),
+      .s_burst_tdata  (burst.tdata),
+      .m_gate_tvalid  (gate.tvalid),
+      .m_gate_tready  (gate.tready),
+      .m_gate_tdata   (gate.tdata),
+      .irq            (tb.irq)
+  );
+
+  // RESET BEHAVIOUR
+  // In reset and in the first clock after it, no port may take or offer a
+  // transfer at the coming rising edge.
+  always @(negedge clk) begin
+    #0.25;
+    if (tb.rst_n !== 1'b1 || tb.post_reset == 0) begin
+      string when;
+      when = (tb.rst_n !== 1'b1) ? "in reset" : "in the first clock after reset";
+      if (axil.awready || axil.wready || axil.arready || rpt.tready || burst.tready)
+        tb_error($sformatf("a port is ready %s (awready %0b wready %0b arready %0b s_rpt %0b s_burst %0b)",
+                           when, axil.awready, axil.wready, axil.arready, rpt.tready, burst.tready));
+      if (gate.tvalid || axil.bvalid || axil.rvalid || tb.irq)
+        tb_error($sformatf("an output is valid %s (m_gate %0b bvalid %0b rvalid %0b irq %0b)",
+                           when, gate.tvalid, axil.bvalid, axil.rvalid, tb.irq));
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk)
+    if (tb.cycle > watchdog_cycles) tb_finish($sformatf("watchdog after %0d clocks", tb.cycle));
+
+  // TEST SELECTION
+  initial begin
+    kd_env env;
+    kd_test_base test;
+    longint unsigned limit;
+    tb.rst_n = 0;
+    tb.load = 0;
+    tb.load_time = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "none";
+    if (!$value$plusargs("SEED=%d", test_seed)) test_seed = 1;
+    if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_cycles = limit;
+    trace = $test$plusargs("TRACE");
+    env = new(tb, axil, rpt, burst, gate, test_seed);
+    test = create_test(test_name, env);
+    if (test == null) tb_finish($sformatf("no test named %s", test_name));
+    tb_info($sformatf("test %s seed %0d", test_name, test_seed));
+    test.run();
+  end
+endmodule

@@ -1,0 +1,25 @@
+`timescale 1ns / 1ps
+`include "kd_defs.vh"
+
+// Constructor arguments carry the names of the members they set, and several
+// small classes share one file.
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
+// Model arithmetic mixes 32-bit and 64-bit integers with field slices on purpose.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+// Class members are set and read through handles and virtual interfaces,
+// which the unused and undriven checks do not follow.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+package kd_tb_pkg;
+  `include "kd_util.svh"
+  `include "kd_ref_model.svh"
+  `include "kd_axil_sw.svh"
+  `include "kd_onu.svh"
+  `include "kd_mac.svh"
+  `include "kd_scoreboard.svh"
+  `include "kd_env.svh"
+  `include "kd_test_base.svh"
+  `include "kd_tests.svh"
+endpackage

@@ -1,0 +1,1318 @@
+// LINK ADD THROUGH RANGING
+class kd_test_link_add extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    bit [31:0] words[4];
+    bit [31:0] status;
+    bit [31:0] dynamic;
+    int gates_before;
+    kd_onu onu;
+    kd_source source = new(rand_stream(test_seed, 7), KD_SRC_ON_OFF);
+
+    sw.set_param(`KD_GP_RTT_MIN, 500);
+    sw.set_param(`KD_GP_RTT_MAX, 1500);
+    onu = env.onu(3, env.rng.range(600, 1400), onu_params);
+    onu.add_link(5, 15'h105, source);
+    sw.write_onu(3, onu_params);
+    sw.write_link(5, link_entry(5, 3));
+    enable();
+    commit_ok();
+    if (model.state[5] != `KD_ST_RANGING) tb_error("link 5 not ranging after the commit");
+    wait_active(1, 200_000);
+    gates_before = env.scoreboard.gates_seen;
+    env.clocks(60_000);
+    if (env.scoreboard.gates_seen - gates_before < 5) begin
+      bit [31:0] repolls;
+      bit [31:0] sent;
+      bit [31:0] cancels;
+      tb_error($sformatf("only %0d GATEs after ranging", env.scoreboard.gates_seen - gates_before));
+      sw.read_link(5, 1, words, status, dynamic);
+      sw.read(`KD_A_COUNTER + 4 * `KD_C_REPOLL, repolls);
+      sw.read(`KD_A_COUNTER + 4 * `KD_C_GATE_SENT, sent);
+      sw.read(`KD_A_COUNTER + 4 * `KD_C_GATE_CANCEL, cancels);
+      tb_info($sformatf("LINK_STATUS 0x%08x, REPOLL %0d, GATE_SENT %0d, GATE_CANCEL %0d", status, repolls, sent, cancels));
+    end
+
+    sw.read_link(5, 1, words, status, dynamic);
+    if (status[2:0] != `KD_ST_ACTIVE) tb_error($sformatf("LINK_STATUS state %0d", status[2:0]));
+    if (words[0][14:0] != 15'h105 || words[0][22:16] != 3) tb_error("active link entry differs");
+    if (model.count[`KD_C_RANGE_OK] != 1) tb_error("ranging did not complete once");
+  endtask
+endclass
+
+// STEADY LIMITED-MODE TRAFFIC
+class kd_test_steady extends kd_test_base;
+  int              links = 16;
+  int              per_onu = 1;
+  int unsigned     rtt_low = 9000;
+  int unsigned     rtt_high = 12500;
+  int unsigned     rtt_margin = 100;
+  int unsigned     gmax = 7812;
+  longint unsigned duration = 400_000;
+
+  function new(kd_env env);
+    super.new(env);
+    watchdog_cycles = 3_000_000;
+  endfunction
+
+  task automatic body();
+    sw.set_param(`KD_GP_RTT_MIN, rtt_low - rtt_margin);
+    sw.set_param(`KD_GP_RTT_MAX, rtt_high + rtt_margin);
+    sw.set_param(`KD_GP_GATE_LEAD, 128);
+    sw.set_param(`KD_GP_MAC_MARGIN, 64);
+    sw.set_param(`KD_GP_GMAX, gmax);
+    setup_links(links, per_onu, rtt_low, rtt_high, KD_SRC_SILENT);
+    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].drift_permille = 100;
+    env.sink.stall_permille = 4;
+    enable();
+    commit_ok();
+
+    // Traffic starts once every link is ranged. Earlier traffic only fills
+    // the timeline ahead of each ranging window and slows ranging down.
+    wait_active(links, 4_000_000);
+    foreach (env.onus[o])
+      if (env.onus[o] != null) foreach (env.onus[o].sources[l]) env.onus[o].sources[l].mode = KD_SRC_ON_OFF;
+    env.clocks(duration);
+    tb_info($sformatf("%0d windows checked, %0d followers, %0d SEI starts, longest stall %0d clocks",
+                      env.scoreboard.windows_checked, env.scoreboard.followers,
+                      env.scoreboard.sei_starts, env.sink.longest_stall));
+    report_latency("steady");
+  endtask
+endclass
+
+class kd_test_steady_256 extends kd_test_steady;
+  function new(kd_env env);
+    super.new(env);
+    links = 256;
+    per_onu = 2;
+    rtt_low = 100;
+    rtt_high = 300;
+    rtt_margin = 20;
+    gmax = 125000 / 256;
+    duration = 300_000;
+    // Short overheads keep the 256 zero grants of a cycle short, which is
+    // what each ranging window waits behind. The guard still covers two ONUs
+    // drifting apart by two steps each.
+    onu_params = '{guard: 8, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+  endfunction
+endclass
+
+// LATENCY AT ONE REPORT EVERY 32 CLOCKS
+// Every window is 3 TQ long with 3 TQ of guard, so back-to-back windows bring
+// one REPORT every 6 TQ, which is 32 clocks at 3 ticks per 16 clocks.
+class kd_test_latency extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 3, report: 3, laser_on: 0, laser_off: 0, sync: 0};
+  endfunction
+
+  task automatic body();
+    longint unsigned clock_from;
+    int unsigned reports_from;
+    sw.set_param(`KD_GP_RTT_MIN, 80);
+    sw.set_param(`KD_GP_RTT_MAX, 320);
+    sw.set_param(`KD_GP_GATE_LEAD, 128);
+    sw.set_param(`KD_GP_GMAX, 125000 / 256);
+    setup_links(256, 2, 100, 300, KD_SRC_SILENT);
+    enable();
+    commit_ok();
+    wait_active(256, 4_000_000);
+    env.clocks(20_000);
+    env.scoreboard.latency_max = 0;
+    env.scoreboard.latency_sum = 0;
+    env.scoreboard.latency_count = 0;
+    clock_from = env.tb.cycle;
+    reports_from = env.scoreboard.reports_seen;
+    env.clocks(160_000);
+    report_latency("latency");
+    tb_info($sformatf("REPORT rate: one every %0d clocks",
+                      (env.tb.cycle - clock_from) / umax(1, env.scoreboard.reports_seen - reports_from)));
+    if (env.scoreboard.latency_count < 1000) tb_error("too few GATEs measured");
+    if (env.scoreboard.latency_max > 96)
+      tb_error($sformatf("s_rpt to m_gate latency %0d clocks, above 96", env.scoreboard.latency_max));
+  endtask
+endclass
+
+// LIMITED-MODE UTILIZATION
+// Gmax 125 us, g 5 us and r 0.512 us are rounded to whole 16 ns quanta and the
+// target is recomputed from them. The pipeline delay, GATE_LEAD and
+// MAC_MARGIN only move a start when now + GATE_LEAD + RTT exceeds SEI. With
+// every RTT well below the 5175 TQ that the other 15 links take, SEI sets
+// every start, so they cannot change the figure.
+class kd_test_util_limited extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 313, report: 32, laser_on: 0, laser_off: 0, sync: 0};
+  endfunction
+
+  task automatic body();
+    int unsigned gmax = 7813;
+    int unsigned links = 16;
+    real target = 100.0 * gmax / (gmax + links * (onu_params.report + onu_params.guard));
+    real granted;
+    real used;
+    kd_scoreboard sb = env.scoreboard;
+
+    sw.set_param(`KD_GP_GMAX, gmax);
+    sw.set_param(`KD_GP_BUDGET, 131072);
+    sw.set_param(`KD_GP_RTT_MIN, 400);
+    sw.set_param(`KD_GP_RTT_MAX, 2100);
+    setup_links(links, 1, 500, 2000, KD_SRC_SILENT);
+    env.onus[0].sources[0].mode = KD_SRC_BACKLOG;
+    enable();
+    commit_ok();
+    wait_active(links, 2_000_000);
+    env.clocks(3 * 72_000);
+
+    sb.util_link = 0;
+    sb.util_enable = 1;
+    env.clocks(5 * 72_000);
+    sb.util_enable = 0;
+    if (sb.util_cycles < 3) begin
+      tb_error($sformatf("only %0d cycles measured", sb.util_cycles));
+      return;
+    end
+    granted = 100.0 * sb.util_grant / sb.util_time;
+    used = 100.0 * (real'(sb.util_used) * model.gp(`KD_GP_QSCALE) / 65536.0) / sb.util_time;
+    tb_info($sformatf("limited utilization over %0d cycles: granted %0.2f%%, used %0.2f%%, target %0.2f%%",
+                      sb.util_cycles, granted, used, target));
+    if (granted < target - 0.5 || granted > target + 0.5)
+      tb_error($sformatf("utilization %0.2f%% outside %0.2f%% +- 0.5", granted, target));
+  endtask
+endclass
+
+// RESET IN MID-TRAFFIC
+class kd_test_reset_traffic extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic bring_up(int links);
+    sw.set_param(`KD_GP_RTT_MIN, 200);
+    sw.set_param(`KD_GP_RTT_MAX, 900);
+    setup_links(links, 1, 300, 800, KD_SRC_ON_OFF);
+    enable();
+    commit_ok();
+    wait_active(links, 500_000);
+  endtask
+
+  task automatic body();
+    virtual kd_axil_if bus = env.axil;
+    virtual kd_stream_if rpt = env.rpt_bus;
+    bit [127:0] record = 0;
+    bit [31:0] value;
+    int unsigned waited;
+    bit write_done = 0;
+    bit rpt_done = 0;
+    bit address_seen;
+    bit data_seen;
+
+    bring_up(4);
+    env.clocks(30_000);
+
+    // reset while GATEs and REPORTs are in flight
+    sw.stop_isr();
+    env.clocks(4);
+    env.reset_assert();
+    env.clocks(5);
+
+    // The first clock after reset offers a register write and a REPORT.
+    // Neither may be taken at the first rising edge with rst_n high.
+    record[`KD_R_TYPE] = `KD_RT_REPORT;
+    record[`KD_R_LINK] = 1;
+    record[`KD_R_LLID] = 15'h101;
+    @(negedge bus.clk);
+    env.tb.rst_n = 1;
+    bus.awvalid = 1;
+    bus.awaddr = `KD_A_IRQ_ENABLE;
+    bus.wvalid = 1;
+    bus.wdata = 32'h55;
+    bus.wstrb = 4'hf;
+    bus.bready = 1;
+    rpt.tvalid = 1;
+    rpt.tdata = record;
+    #0.2;
+    if (bus.awready || bus.wready || rpt.tready)
+      tb_error("a port accepts a transfer in the first clock after reset");
+
+    // A valid seen with its ready just after a falling edge transfers at the
+    // next rising edge, so it is dropped only at the falling edge after that.
+    address_seen = bus.awready;
+    data_seen = bus.wready;
+    waited = 0;
+    while (!(write_done && rpt_done) && waited < 32) begin
+      @(negedge bus.clk);
+      if (address_seen) bus.awvalid = 0;
+      if (data_seen) bus.wvalid = 0;
+      if (!bus.awvalid && !bus.wvalid) write_done = 1;
+      #0.2;
+      if (bus.awvalid && bus.awready) address_seen = 1;
+      if (bus.wvalid && bus.wready) data_seen = 1;
+      if (rpt.tvalid === 0) rpt_done = 1;
+      waited++;
+    end
+    if (!write_done) tb_error("register write after reset not accepted within 32 clocks");
+    if (!rpt_done) tb_error("s_rpt record after reset not accepted within 32 clocks");
+    waited = 0;
+    while (!bus.bvalid && waited < 64) begin
+      @(negedge bus.clk);
+      #0.2;
+      waited++;
+    end
+    @(negedge bus.clk);
+    bus.bready = 0;
+    sw.read(`KD_A_IRQ_ENABLE, value);
+    if (value != 32'h55) tb_error($sformatf("IRQ_ENABLE reads 0x%0x after the write", value));
+    sw.read(`KD_A_COUNTER + 4 * `KD_C_DROP_DISABLE, value);
+    if (value != 1) tb_error($sformatf("DROP_DISABLE reads %0d, the REPORT after reset was not taken once", value));
+    sw.read(`KD_A_COMMIT_STAT, value);
+    if (value != 0) tb_error($sformatf("COMMIT_STATUS 0x%0x after reset", value));
+    sw.read(`KD_A_ACTIVE + 4 * `KD_GP_RTT_MAX, value);
+    if (value != 12500) tb_error("active RTT_MAX not back to its reset value");
+
+    // traffic again
+    sw.write(`KD_A_IRQ_ENABLE, 32'hff & ~32'h3);
+    fork
+      sw.run_isr();
+    join_none
+    bring_up(4);
+    env.clocks(30_000);
+  endtask
+endclass
+
+// REGISTER MAP
+class kd_test_regmap extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    use_isr = 0;
+    check_counters_at_end = 0;
+  endfunction
+
+  task automatic expect_read(bit [11:0] addr, bit [31:0] expected, string name);
+    bit [31:0] value;
+    sw.read(addr, value);
+    if (value != expected) tb_error($sformatf("%s (0x%03x) reads 0x%08x, expected 0x%08x", name, addr, value, expected));
+  endtask
+
+  task automatic expect_slverr(bit [11:0] addr);
+    bit [31:0] value;
+    bit [1:0] resp;
+    sw.raw_read(addr, value, resp);
+    if (resp != 2 || value != 0) tb_error($sformatf("read 0x%03x: response %0d data 0x%0x, expected SLVERR", addr, resp, value));
+    sw.raw_write(addr, 32'hffff_ffff, 4'hf, resp);
+    if (resp != 2) tb_error($sformatf("write 0x%03x: response %0d, expected SLVERR", addr, resp));
+  endtask
+
+  task automatic expect_cause(int expected, string label);
+    int cause;
+    bit [31:0] value;
+    sw.commit(cause);
+    if (cause != expected) tb_error($sformatf("%s: cause %0d, expected %0d", label, cause, expected));
+    expect_read(`KD_A_COUNTER + 4 * `KD_C_COMMIT_ERR, model.count[`KD_C_COMMIT_ERR], "COMMIT_ERR counter");
+    sw.read(`KD_A_IRQ_STATUS, value);
+    if (expected != `KD_CE_NONE && !value[`KD_IRQ_COMMIT_ERR]) tb_error($sformatf("%s: IRQ_STATUS.COMMIT_ERR not set", label));
+    sw.write(`KD_A_IRQ_STATUS, value);
+  endtask
+
+  task automatic body();
+    bit [31:0] value;
+    bit [1:0] resp;
+    kd_link_entry_t entry;
+    bit [11:0] undefined[$] = '{12'h01c, 12'h028, 12'h02c, 12'h04c, 12'h074, 12'h07c, 12'h098, 12'h0fc,
+                                `KD_A_SHADOW + 12'(4 * `KD_NGP), `KD_A_ACTIVE + 12'(4 * `KD_NGP),
+                                `KD_A_COUNTER + 12'(4 * `KD_NCNT), 12'h300, 12'hffc};
+
+    // reset values
+    expect_read(`KD_A_ID, `KD_ID_VALUE, "ID");
+    expect_read(`KD_A_VERSION, `KD_VERSION_VALUE, "VERSION");
+    expect_read(`KD_A_CTRL, 0, "CTRL");
+    expect_read(`KD_A_BUILD, (32'(`KD_NLINK) << 16) | (32'(`KD_NONU - 1) << 8), "BUILD");
+    expect_read(`KD_A_COMMIT_STAT, 0, "COMMIT_STATUS");
+    expect_read(`KD_A_IRQ_STATUS, 0, "IRQ_STATUS");
+    expect_read(`KD_A_IRQ_ENABLE, 0, "IRQ_ENABLE");
+    for (bit [11:0] a = `KD_A_LINK_CMD; a <= `KD_A_LINK_DYN; a += 4) expect_read(a, 0, "link staging");
+    for (bit [11:0] a = `KD_A_ONU_CMD; a <= `KD_A_ONU_DATA2; a += 4) expect_read(a, 0, "ONU staging");
+    for (int k = 0; k < 4; k++) expect_read(`KD_A_ONU_BLOCKED0 + 12'(4 * k), 0, "ONU_BLOCKED");
+    for (bit [11:0] a = `KD_A_REGF_STATUS; a <= `KD_A_EVT_DATA; a += 4) expect_read(a, 0, "FIFO status");
+    for (int i = 0; i < `KD_NGP; i++) begin
+      expect_read(`KD_A_SHADOW + 12'(4 * i), gp_reset(i), $sformatf("shadow parameter %0d", i));
+      expect_read(`KD_A_ACTIVE + 12'(4 * i), gp_reset(i), $sformatf("active parameter %0d", i));
+    end
+    for (int i = 0; i < `KD_NCNT; i++) expect_read(`KD_A_COUNTER + 12'(4 * i), 0, $sformatf("counter %0d", i));
+    if (env.tb.irq !== 0) tb_error("irq high after reset");
+
+    // write-only registers read 0
+    sw.write(`KD_A_ONU_UNBLOCK, 5);
+    expect_read(`KD_A_COMMIT, 0, "COMMIT");
+    expect_read(`KD_A_CNT_CLEAR, 0, "CNT_CLEAR");
+    expect_read(`KD_A_ONU_UNBLOCK, 0, "ONU_UNBLOCK");
+
+    // undefined addresses
+    foreach (undefined[i]) expect_slverr(undefined[i]);
+
+    // read-only and width rules
+    sw.raw_write(`KD_A_ID, 32'h1234_5678, 4'hf, resp);
+    if (resp != 0) tb_error("write to ID not OKAY");
+    expect_read(`KD_A_ID, `KD_ID_VALUE, "ID after write");
+    sw.raw_write(`KD_A_ACTIVE + 4 * `KD_GP_GMAX, 5, 4'hf, resp);
+    if (resp != 0) tb_error("write to an active parameter not OKAY");
+    expect_read(`KD_A_ACTIVE + 4 * `KD_GP_GMAX, 7812, "active GMAX after write");
+    sw.raw_write(`KD_A_SHADOW + 4 * `KD_GP_GMAX, 32'hffff_ffff, 4'hf, resp);
+    expect_read(`KD_A_SHADOW + 4 * `KD_GP_GMAX, 32'h00ff_ffff, "GMAX above its width");
+    sw.raw_write(`KD_A_SHADOW + 4 * `KD_GP_GMAX, 32'h0000_0011, 4'h1, resp);
+    expect_read(`KD_A_SHADOW + 4 * `KD_GP_GMAX, 32'h00ff_ff11, "GMAX byte write");
+    sw.set_param(`KD_GP_GMAX, 7812);
+
+    // IRQ_STATUS write one to clear, irq pin
+    sw.set_param(`KD_GP_MODE, 3);
+    expect_cause(`KD_CE_MODE, "MODE");
+    sw.set_param(`KD_GP_MODE, 3);
+    begin
+      int cause;
+      sw.commit(cause);
+    end
+    sw.read(`KD_A_IRQ_STATUS, value);
+    if (value != (32'd1 << `KD_IRQ_COMMIT_ERR)) tb_error($sformatf("IRQ_STATUS 0x%02x after a failed commit", value));
+    sw.write(`KD_A_IRQ_STATUS, 0);
+    expect_read(`KD_A_IRQ_STATUS, 32'd1 << `KD_IRQ_COMMIT_ERR, "IRQ_STATUS after writing 0");
+    if (env.tb.irq !== 0) tb_error("irq high with IRQ_ENABLE 0");
+    sw.write(`KD_A_IRQ_ENABLE, 32'd1 << `KD_IRQ_COMMIT_ERR);
+    env.clocks(2);
+    if (env.tb.irq !== 1) tb_error("irq low with an enabled cause");
+    sw.write(`KD_A_IRQ_STATUS, 32'd1 << `KD_IRQ_COMMIT_ERR);
+    env.clocks(2);
+    if (env.tb.irq !== 0) tb_error("irq high after clearing the cause");
+    expect_read(`KD_A_IRQ_STATUS, 0, "IRQ_STATUS after clearing");
+    sw.set_param(`KD_GP_MODE, 0);
+
+    // commit causes, each with every earlier check passing
+    sw.set_param(`KD_GP_RTT_MIN, 200);
+    sw.set_param(`KD_GP_RTT_MAX, 100);
+    expect_cause(`KD_CE_RTT_RANGE, "RTT_RANGE");
+    sw.set_param(`KD_GP_RTT_MIN, 0);
+    sw.set_param(`KD_GP_RTT_MAX, 12500);
+
+    sw.set_param(`KD_GP_GMAX, 125001);
+    expect_cause(`KD_CE_GMAX, "GMAX");
+    sw.set_param(`KD_GP_GMAX, 7812);
+
+    sw.set_param(`KD_GP_GATE_LEAD, 100);
+    sw.set_param(`KD_GP_MAC_MARGIN, 93);
+    expect_cause(`KD_CE_MARGIN, "MARGIN");
+    sw.set_param(`KD_GP_MAC_MARGIN, 92);
+    sw.set_param(`KD_GP_LOOKAHEAD, 262144);
+
+    for (int o = 0; o < 16; o++) sw.write_onu(o, onu_params);
+    entry = link_entry(0, 0);
+    entry.weight = 0;
+    sw.write_link(0, entry);
+    expect_cause(`KD_CE_WEIGHT, "WEIGHT");
+    sw.write_link(0, link_entry(0, 0));
+
+    sw.set_param(`KD_GP_MODE, `KD_MODE_TIERED);
+    entry = link_entry(0, 0);
+    entry.f = 100;
+    entry.a = 100;
+    entry.p = 150;
+    sw.write_link(0, entry);
+    expect_cause(`KD_CE_FA_PEAK, "FA_PEAK");
+    sw.set_param(`KD_GP_MODE, `KD_MODE_LIMITED);
+    sw.write_link(0, link_entry(0, 0, 0));
+
+    sw.set_param(`KD_GP_MIN_GRANT, 70000);
+    sw.write_link(1, link_entry(1, 1));
+    sw.write_link(2, link_entry(2, 2));
+    sw.set_param(`KD_GP_GMAX, 1000);
+    expect_cause(`KD_CE_BASE_SUM, "BASE_SUM");
+    sw.set_param(`KD_GP_MIN_GRANT, 0);
+    sw.set_param(`KD_GP_GMAX, 7812);
+
+    sw.set_param(`KD_GP_BUDGET, 31248);
+    for (int i = 0; i < 16; i++) sw.write_link(i, link_entry(i, i));
+    expect_cause(`KD_CE_LIMITED_SUM, "LIMITED_SUM");
+    sw.set_param(`KD_GP_BUDGET, 125000);
+
+    sw.set_param(`KD_GP_LOOKAHEAD, 1000);
+    expect_cause(`KD_CE_LOOKAHEAD, "LOOKAHEAD");
+    sw.set_param(`KD_GP_LOOKAHEAD, 262144);
+
+    // failed commits leave the active set alone
+    expect_read(`KD_A_ACTIVE + 4 * `KD_GP_GATE_LEAD, 256, "active GATE_LEAD after failures");
+    expect_read(`KD_A_COMMIT_STAT, {16'd0, 8'd0, 4'(`KD_CE_LOOKAHEAD), 4'b0100}, "COMMIT_STATUS after failure");
+
+    // a good commit
+    for (int i = 0; i < 16; i++) sw.write_link(i, link_entry(i, i, 0));
+    expect_cause(`KD_CE_NONE, "good commit");
+    expect_read(`KD_A_ACTIVE + 4 * `KD_GP_GATE_LEAD, 100, "active GATE_LEAD after commit");
+    sw.read(`KD_A_COMMIT_STAT, value);
+    if (value[2] || value[15:8] != 1) tb_error($sformatf("COMMIT_STATUS 0x%0x after a good commit", value));
+    expect_read(`KD_A_COUNTER + 4 * `KD_C_COMMIT, 1, "COMMITS");
+
+    // table read-back
+    entry = link_entry(9, 4);
+    entry.f = 24'h12_3456;
+    entry.p = 24'h65_4321;
+    sw.write_link(9, entry);
+    begin
+      bit [31:0] words[4];
+      bit [31:0] status;
+      bit [31:0] dynamic;
+      sw.read_link(9, 0, words, status, dynamic);
+      if (words[0] != {8'd1, 1'b0, 7'd4, 1'b0, 15'h109} || words[1] != {1'b1, 7'd0, 24'h12_3456} ||
+          words[2][23:0] != 0 || words[3][23:0] != 24'h65_4321)
+        tb_error("shadow link entry read-back differs");
+      if (!status[6]) tb_error("link entry not dirty after a write");
+    end
+    sw.write_link(9, link_entry(9, 4, 0));
+
+    // counters clear
+    begin
+      kd_upstream item = new();
+      item.record = 0;
+      env.mac.raw.push_back(item);
+      env.clocks(40);
+    end
+    expect_read(`KD_A_COUNTER + 4 * `KD_C_DROP_MALF, 1, "DROP_MALF");
+    sw.write(`KD_A_CNT_CLEAR, 1);
+    for (int i = 0; i < `KD_NCNT; i++) expect_read(`KD_A_COUNTER + 12'(4 * i), 0, $sformatf("counter %0d after clear", i));
+  endtask
+endclass
+
+// REFERENCE MODEL SELF-CHECK
+// Runs the model on hand-worked cases, without the block.
+class kd_test_model_check extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    use_isr = 0;
+    check_counters_at_end = 0;
+  endfunction
+
+  task automatic body();
+    kd_ref_model m = new();
+    kd_window w;
+    string error;
+
+    // validation
+    for (int i = 0; i < 16; i++) begin
+      m.link_shadow[i] = link_entry(i, i);
+      m.onu_shadow[i] = onu_params;
+    end
+    m.gp_shadow[`KD_GP_BUDGET] = 31248;
+    if (m.validate() != `KD_CE_LIMITED_SUM) tb_error("model: LIMITED_SUM not found");
+    m.gp_shadow[`KD_GP_BUDGET] = 125000;
+    if (m.validate() != `KD_CE_NONE) tb_error($sformatf("model: default set rejected (%0d)", m.validate()));
+    m.gp_shadow[`KD_GP_LOOKAHEAD] = 125000 + 16 * 112 + 256 + 12500 - 1;
+    if (m.validate() != `KD_CE_LOOKAHEAD) tb_error("model: LOOKAHEAD bound off by one");
+    m.gp_shadow[`KD_GP_LOOKAHEAD] += 1;
+    if (m.validate() != `KD_CE_NONE) tb_error("model: LOOKAHEAD bound too strict");
+    m.apply_commit(0);
+    for (int i = 0; i < 16; i++) begin
+      m.state[i] = `KD_ST_ACTIVE;
+      m.rtt[i] = 1000;
+    end
+
+    // limited allocation: min(R, Gmax), one cycle per pass
+    void'(m.accept(0, `KD_KIND_REPORT, 0, 1));
+    if (m.inflight[0].grant != 0) tb_error("model: zero demand granted");
+    m.demand[1] = 9000;
+    void'(m.accept(1, `KD_KIND_REPORT, 0, 1));
+    if (m.inflight[1].grant != 7812) tb_error("model: grant not capped at GMAX");
+    m.demand[0] = 100;
+    void'(m.accept(0, `KD_KIND_REPORT, 0, 1));
+    if (m.cycle != 1 || !m.inflight[0].new_cycle || m.inflight[0].grant != 100)
+      tb_error("model: second request of link 0 does not open cycle 1");
+
+    // weighted level: three links, X = 90, demands 10, 100, 100, weights 1, 1, 2
+    m.gp_active[`KD_GP_MODE] = `KD_MODE_WEIGHTED;
+    m.gp_active[`KD_GP_BUDGET] = 90;
+    for (int i = 3; i < 16; i++) m.state[i] = `KD_ST_FREE;
+    m.demand[0] = 10;
+    m.demand[1] = 100;
+    m.demand[2] = 100;
+    m.link_active[2].weight = 2;
+    if (m.water_level(90) != (32'd80 << 16) / 3)
+      tb_error($sformatf("model: level %0d, expected %0d", m.water_level(90), (32'd80 << 16) / 3));
+
+    // timeline: a start set by SEI is exact, one set by t + RTT is bounded
+    m.sei = 5000;
+    w = new();
+    w.kind = `KD_GT_GATE;
+    w.onu = 4;
+    w.rtt = 1000;
+    w.grant = 10;
+    w.now_low = 100;
+    w.now_high = 200;
+    w.s = 5000;
+    w.length = 16 + 16 + 10 + 32;
+    w.e = w.s + w.length;
+    error = m.place(w);
+    if (error != "") tb_error({"model: SEI start rejected: ", error});
+    w.s = m.sei + 1;
+    w.e = w.s + w.length;
+    error = m.place(w);
+    if (error == "") tb_error("model: start one past SEI accepted");
+    m.sei = 0;
+    w.onu = 5;
+    w.s = 150 + 256 + 1000;
+    w.e = w.s + w.length;
+    error = m.place(w);
+    if (error != "") tb_error({"model: start by now + RTT rejected: ", error});
+    m.sei = 0;
+    w.onu = 6;
+    w.s = 300 + 256 + 1000;
+    w.e = w.s + w.length;
+    error = m.place(w);
+    if (error == "") tb_error("model: start outside the placement interval accepted");
+  endtask
+endclass
+
+// SEI BEHIND NOW + RTT
+// Links 0 and 1 sit at a long RTT with empty queues, so t + RTT sets their
+// starts. Links 2 and 3 send bursts now and then, which put SEI ahead again.
+class kd_test_sei_behind extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    kd_scoreboard sb = env.scoreboard;
+    int unsigned sei_before;
+    set_timing(100, 5500, 64, 32);
+    setup_links(4, 1, 5000, 5400, KD_SRC_SILENT);
+    env.onus[2].rtt = 200;
+    env.onus[2].rtt_nominal = 200;
+    env.onus[3].rtt = 300;
+    env.onus[3].rtt_nominal = 300;
+    env.onus[2].sources[2].mode = KD_SRC_ON_OFF;
+    env.onus[3].sources[3].mode = KD_SRC_ON_OFF;
+    model.place_slack = 0;
+    enable();
+    commit_ok();
+    wait_active(4, 1_500_000);
+    sei_before = sb.sei_starts;
+    env.clocks(120_000);
+    tb_info($sformatf("%0d windows, %0d set by SEI", sb.windows_checked, sb.sei_starts));
+    if (sb.gates_per_link[0] < 3 || sb.gates_per_link[1] < 3) tb_error("long-RTT links granted too rarely");
+    if (sb.windows_checked - sb.sei_starts < 6) tb_error("too few starts set by now + RTT");
+    if (sb.sei_starts == sei_before) tb_error("no start set by SEI");
+  endtask
+endclass
+
+// LOCAL TIME WRAP
+class kd_test_wrap_in_grant extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    kd_scoreboard sb = env.scoreboard;
+    int unsigned from[4];
+    time_load(32'hffff_ffff - 12_000);
+    set_timing(100, 1000, 128, 64);
+    sw.set_param(`KD_GP_GMAX, 3000);
+    setup_links(4, 1, 200, 900, KD_SRC_BACKLOG);
+    enable();
+    commit_ok();
+    wait_active(4, 500_000);
+    while (tdiff(env.tb.now, 32'd0) < 0 && !test_done) env.clocks(1000);
+    for (int i = 0; i < 4; i++) from[i] = sb.gates_per_link[i];
+
+    // Links ranged late see only one or two cycles before the wrap, so the
+    // grants are counted after it. One cycle is about 4 x 3112 TQ.
+    while (tdiff(env.tb.now, 32'd40_000) < 0 && !test_done) env.clocks(1000);
+    tb_info($sformatf("now %0d, %0d windows, %0d span the wrap", env.tb.now, sb.windows_checked, sb.wrapped_windows));
+    if (sb.wrapped_windows == 0) tb_error("no window spans the wrap of now");
+    for (int i = 0; i < 4; i++)
+      if (sb.gates_per_link[i] - from[i] < 2)
+        tb_error($sformatf("link %0d granted %0d times after the wrap", i, sb.gates_per_link[i] - from[i]));
+  endtask
+endclass
+
+// EVERY LINK REPORTS ZERO
+class kd_test_all_zero extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    kd_scoreboard sb = env.scoreboard;
+    int unsigned window = onu_params.laser_on + onu_params.sync + onu_params.report;
+    int unsigned cycle_tq = 8 * (window + onu_params.laser_off + onu_params.guard);
+    int unsigned from;
+    bit [31:0] last_start;
+    int unsigned period_checked = 0;
+    set_timing(100, 400, 128, 64);
+    setup_links(8, 1, 150, 350, KD_SRC_SILENT);
+    enable();
+    commit_ok();
+    wait_active(8, 2_000_000);
+    env.clocks(10_000);
+    from = sb.gates_per_link[0];
+    last_start = model.window_s[0];
+    while (sb.gates_per_link[0] - from < 10 && !test_done) begin
+      int unsigned seen = sb.gates_per_link[0];
+      env.clocks(10);
+      if (sb.gates_per_link[0] != seen) begin
+        if (model.window_s[0] - last_start != cycle_tq)
+          tb_error($sformatf("link 0 windows %0d TQ apart, expected N(r + g) = %0d", model.window_s[0] - last_start, cycle_tq));
+        last_start = model.window_s[0];
+        period_checked++;
+        if (model.window_e[0] - model.window_s[0] != window)
+          tb_error($sformatf("zero grant window of %0d TQ", model.window_e[0] - model.window_s[0]));
+      end
+    end
+    if (period_checked < 10) tb_error("too few cycles measured");
+    for (int i = 0; i < 8; i++) if (sb.gates_per_link[i] < 10) tb_error($sformatf("link %0d skipped", i));
+  endtask
+endclass
+
+// RTT DRIFT AFTER A GRANT
+class kd_test_drift_after_grant extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    bit [31:0] value;
+    longint unsigned waited;
+    set_timing(200, 700, 128, 64);
+    sw.set_param(`KD_GP_GMAX, 1000);
+    setup_links(6, 1, 300, 600, KD_SRC_ON_OFF);
+    enable();
+    commit_ok();
+    wait_active(6, 3_000_000);
+    env.clocks(5_000);
+
+    // within the limit: the window out keeps its place, the next uses the new RTT
+    wait_gates(2, 1, 200_000);
+    env.onus[2].rtt += 12;
+    env.onus[2].rtt_nominal = env.onus[2].rtt;
+    wait_gates(2, 3, 400_000);
+    if (model.rtt[2] != env.onus[2].rtt) tb_error($sformatf("model RTT %0d, ONU RTT %0d", model.rtt[2], env.onus[2].rtt));
+    if (model.state[2] != `KD_ST_ACTIVE) tb_error("link 2 left ACTIVE on a drift within the limit");
+
+    // past the limit: quarantine
+    // The window already out was answered at the old RTT, so the drift shows
+    // in the REPORT of the next one.
+    wait_gates(5, 1, 400_000);
+    env.onus[5].rtt += 20;
+    env.onus[5].rtt_nominal = env.onus[5].rtt;
+    wait_gates(5, 1, 400_000);
+    waited = 0;
+    while (model.awaiting[5] && waited < 400_000) begin
+      env.clocks(50);
+      waited += 50;
+    end
+    env.clocks(200);
+    if (model.state[5] != `KD_ST_QUARANTINED) tb_error("link 5 not quarantined after a drift past the limit");
+    read_counter(`KD_C_DROP_DRIFT, value);
+    if (value != 1) tb_error($sformatf("DROP_DRIFT reads %0d", value));
+    begin
+      bit [31:0] words[4];
+      bit [31:0] status;
+      bit [31:0] dynamic;
+      sw.read_link(5, 1, words, status, dynamic);
+      if (status[2:0] != `KD_ST_QUARANTINED) tb_error($sformatf("LINK_STATUS of link 5 shows state %0d", status[2:0]));
+    end
+    env.clocks(10_000);
+  endtask
+endclass
+
+// LINK REMOVED WHILE ITS GATE WAITS IN THE QUEUE
+// REPORTs are held at the MAC while the commit becomes pending. Link 7 then
+// reports without opening a cycle, m_gate stalls, and link 0 opens the cycle
+// that lands the commit with link 7's GATE still in the queue.
+class kd_test_remove_in_gq extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 2, report: 4, laser_on: 4, laser_off: 2, sync: 4};
+  endfunction
+
+  task automatic body();
+    int links[$];
+    int opener;
+    kd_link_entry_t entry = link_entry(7, 7, 0);
+    bit [31:0] value;
+    sw.set_param(`KD_GP_GMAX, 60);
+    set_timing(40, 200, 64, 32);
+    setup_links(8, 1, 60, 60, KD_SRC_BACKLOG);
+    enable();
+    commit_ok();
+    wait_active(8, 1_000_000);
+    env.clocks(5_000);
+
+    // hold with link 7 unserved and another link served
+    for (int tries = 0; ; tries++) begin
+      if (tries > 4000) begin
+        tb_error("hold point never reached");
+        return;
+      end
+      env.clocks(1);
+      env.mac.hold = 1;
+      opener = -1;
+      for (int i = 0; i < 7; i++) if (model.served[i]) opener = i;
+      if (opener >= 0 && !model.served[7] && model.inflight[7] == null) break;
+      env.mac.hold = 0;
+      env.clocks(37);
+    end
+    links = '{opener, 7};
+    sw.write_link(7, entry);
+    pend_commit();
+    wait_queued(links);
+    release_report(7);
+    wait_busy(7, 200);
+    stall_gate(`KD_GATE_STALL_MAX);
+    env.clocks(40);
+    release_report(opener);
+    wait (commit_done);
+    env.mac.hold = 0;
+    wait_gates(7, 1, 2000);
+    env.clocks(5_000);
+    if (model.state[7] != `KD_ST_FREE) tb_error($sformatf("link 7 in state %0d after its REPORT", model.state[7]));
+    if (env.scoreboard.deregisters != 1) tb_error($sformatf("%0d DEREGISTER records", env.scoreboard.deregisters));
+    read_counter(`KD_C_DRAIN_DONE, value);
+    if (value != 1) tb_error($sformatf("DRAIN_DONE reads %0d", value));
+
+    // add it again through ranging
+    sw.write_link(7, link_entry(7, 7));
+    commit_ok();
+    wait_active(8, 1_000_000);
+    wait_gates(7, 3, 200_000);
+  endtask
+endclass
+
+// LINK REMOVED WITH ITS RE-POLL OR REPORT AT THE COMMIT POINT
+class kd_test_remove_pending extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 1, report: 2, laser_on: 0, laser_off: 0, sync: 0};
+    irq_allowed[`KD_IRQ_DEADLINE] = 1;
+  endfunction
+
+  task automatic remove(int link);
+    sw.write_link(link, link_entry(link, link, 0));
+    pend_commit();
+  endtask
+
+  task automatic body();
+    int three[$] = '{3};
+    int pair[$] = '{6, 7};
+    bit [31:0] value;
+    set_timing(40, 400, 16, 4);
+    setup_links(8, 1, 200, 200, KD_SRC_SILENT);
+    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].late_ok = 1;
+    enable();
+    commit_ok();
+    wait_active(8, 1_000_000);
+    env.clocks(5_000);
+
+    // link 3's REPORT is the held request that lands the commit
+    for (int tries = 0; ; tries++) begin
+      if (tries > 4000) begin
+        tb_error("hold point never reached");
+        return;
+      end
+      wait_busy(3);
+      env.mac.hold = 1;
+      if (model.served[3]) break;
+      env.mac.hold = 0;
+      env.clocks(17);
+    end
+    remove(3);
+    wait_queued(three);
+    release_report(3);
+    wait (commit_done);
+    env.mac.hold = 0;
+    env.clocks(10_000);
+    if (model.state[3] != `KD_ST_FREE) tb_error($sformatf("link 3 in state %0d after the commit", model.state[3]));
+
+    // link 7's GATE is cancelled behind link 6's stalled GATE, and its CANCEL
+    // re-poll opens the cycle that lands the commit
+    for (int tries = 0; ; tries++) begin
+      if (tries > 4000) begin
+        tb_error("hold point never reached");
+        return;
+      end
+      env.clocks(1);
+      env.mac.hold = 1;
+      if (!model.served[6] && !model.served[7] && model.inflight[6] == null && model.inflight[7] == null &&
+          model.awaiting[6] && model.awaiting[7])
+        break;
+      env.mac.hold = 0;
+      env.clocks(17);
+    end
+    remove(7);
+    wait_queued(pair);
+    wait_arrived(pair);
+    release_report(6);
+    wait_busy(6, 200);
+    stall_when_presented(6);
+    env.clocks(20);
+    if (commit_done) tb_error("commit landed at the REPORT of link 6, which opens no cycle");
+    release_report(7);
+    wait (commit_done);
+    check_stall_done();
+    wait (env.sink.stall_left == 0);
+    env.mac.hold = 0;
+    env.clocks(10_000);
+    if (model.state[7] != `KD_ST_FREE) tb_error($sformatf("link 7 in state %0d after the commit", model.state[7]));
+    read_counter(`KD_C_GATE_CANCEL, value);
+    if (value != 1) tb_error($sformatf("GATE_CANCEL reads %0d, expected the one of link 7", value));
+    if (env.scoreboard.deregisters != 2) tb_error($sformatf("%0d DEREGISTER records", env.scoreboard.deregisters));
+  endtask
+endclass
+
+// BUNDLED LINKS IN STEADY TRAFFIC
+class kd_test_bundle extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    set_timing(100, 600, 128, 64);
+    sw.set_param(`KD_GP_GMAX, 200);
+    setup_links(8, 2, 200, 500, KD_SRC_BACKLOG);
+    env.onus[1].sources[2].mode = KD_SRC_ON_OFF;
+    env.onus[1].sources[3].mode = KD_SRC_ON_OFF;
+    enable();
+    commit_ok();
+    wait_active(8, 2_000_000);
+    env.clocks(80_000);
+    tb_info($sformatf("%0d windows, %0d followers", env.scoreboard.windows_checked, env.scoreboard.followers));
+    if (env.scoreboard.followers < 15) tb_error("too few bundle followers");
+  endtask
+endclass
+
+// A STALL CANCELS A BUNDLE
+// Link 4's GATE is presented and stalled, and the bundle of links 0 and 1
+// behind it passes its deadline. Both leave together or not at all. ONU 2
+// sits at a shorter RTT so that link 4's window ends before the bundle can
+// start, which keeps the leader's deadline at t - MAC_MARGIN and inside the
+// stall.
+class kd_test_bundle_cancel extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 4, report: 4, laser_on: 8, laser_off: 4, sync: 8};
+    irq_allowed[`KD_IRQ_DEADLINE] = 1;
+  endfunction
+
+  task automatic body();
+    int three[$] = '{4, 0, 1};
+    int unsigned serial0;
+    int unsigned serial1;
+    bit [31:0] value;
+    set_timing(40, 400, 20, 4);
+    setup_links(6, 2, 200, 200, KD_SRC_SILENT);
+    env.onus[2].rtt = 100;
+    env.onus[2].rtt_nominal = 100;
+    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].late_ok = 1;
+    enable();
+    commit_ok();
+    wait_active(6, 1_000_000);
+    env.clocks(20_000);
+
+    for (int tries = 0; ; tries++) begin
+      if (tries > 4000) begin
+        tb_error("hold point never reached");
+        return;
+      end
+      env.clocks(1);
+      env.mac.hold = 1;
+      if (model.awaiting[0] && model.awaiting[1] && model.awaiting[4]) break;
+      env.mac.hold = 0;
+      env.clocks(13);
+    end
+    wait_queued(three);
+    wait_arrived(three);
+    serial0 = model.serial[0];
+    serial1 = model.serial[1];
+    release_report(4);
+    wait_busy(4, 200);
+    stall_when_presented(4);
+    env.clocks(8);
+    release_report(0);
+    release_report(1);
+    env.clocks(400);
+    check_stall_done();
+    env.mac.hold = 0;
+    wait_gates(0, 2, 100_000);
+    wait_gates(1, 2, 100_000);
+    read_counter(`KD_C_GATE_CANCEL, value);
+    if (value != 2) tb_error($sformatf("GATE_CANCEL reads %0d, expected leader and follower", value));
+    if (model.serial[0] < serial0 + 3 || model.serial[1] < serial1 + 3)
+      tb_error("cancelled links were not granted again");
+    env.clocks(5_000);
+  endtask
+endclass
+
+// FOLLOWER BEHIND A PRESENTED LEADER
+// The leader's GATE is presented and stalled past its deadline before the
+// follower is placed. The follower takes its own deadline and is sent once.
+class kd_test_follower_deadline extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 4, report: 4, laser_on: 8, laser_off: 4, sync: 8};
+  endfunction
+
+  task automatic body();
+    int pair[$] = '{0, 1};
+    bit [31:0] value;
+    int unsigned followers;
+    int unsigned serial1;
+    set_timing(40, 400, 12, 4);
+    setup_links(4, 2, 200, 200, KD_SRC_SILENT);
+    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].late_ok = 1;
+    enable();
+    commit_ok();
+    wait_active(4, 1_000_000);
+    env.clocks(20_000);
+
+    for (int tries = 0; ; tries++) begin
+      if (tries > 4000) begin
+        tb_error("hold point never reached");
+        return;
+      end
+      env.clocks(1);
+      env.mac.hold = 1;
+      if (model.awaiting[0] && model.awaiting[1]) break;
+      env.mac.hold = 0;
+      env.clocks(13);
+    end
+    wait_queued(pair);
+    serial1 = model.serial[1];
+    release_report(0);
+    wait_busy(0, 200);
+    stall_gate(`KD_GATE_STALL_MAX);
+    env.clocks(80);
+    followers = env.scoreboard.followers;
+    release_report(1);
+    wait_gates(1, 1, 2000);
+    if (model.serial[1] != serial1 + 1) tb_error($sformatf("follower sent with serial %0d, expected %0d", model.serial[1], serial1 + 1));
+    env.mac.hold = 0;
+    env.clocks(3000);
+    if (env.scoreboard.followers == followers) tb_error("link 1 not placed as a follower");
+    read_counter(`KD_C_GATE_CANCEL, value);
+    if (value != 0) tb_error($sformatf("GATE_CANCEL reads %0d", value));
+    env.clocks(5_000);
+  endtask
+endclass
+
+// m_gate STALL ACROSS THE HEAD'S DEADLINE
+class kd_test_gate_stall extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 1, report: 2, laser_on: 0, laser_off: 0, sync: 0};
+    irq_allowed[`KD_IRQ_DEADLINE] = 1;
+  endfunction
+
+  task automatic body();
+    int three[$] = '{1, 2, 3};
+    int unsigned serial[4];
+    bit [31:0] value;
+    set_timing(40, 400, 12, 4);
+    setup_links(4, 1, 200, 200, KD_SRC_SILENT);
+    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].late_ok = 1;
+    enable();
+    commit_ok();
+    wait_active(4, 1_000_000);
+    env.clocks(10_000);
+    read_counter(`KD_C_GATE_CANCEL, value);
+    if (value != 0) tb_error($sformatf("%0d GATEs cancelled with m_gate ready and GATE_LEAD = MAC_MARGIN + 8", value));
+
+    for (int tries = 0; ; tries++) begin
+      if (tries > 4000) begin
+        tb_error("hold point never reached");
+        return;
+      end
+      env.clocks(1);
+      env.mac.hold = 1;
+      if (model.awaiting[1] && model.awaiting[2] && model.awaiting[3]) break;
+      env.mac.hold = 0;
+      env.clocks(13);
+    end
+    wait_queued(three);
+    wait_arrived(three);
+    for (int i = 1; i < 4; i++) serial[i] = model.serial[i];
+    release_report(1);
+    wait_busy(1, 200);
+    stall_when_presented(1);
+    env.clocks(20);
+    release_report(2);
+    env.clocks(20);
+    release_report(3);
+    env.clocks(400);
+    check_stall_done();
+    env.mac.hold = 0;
+    wait_gates(2, 1, 100_000);
+    wait_gates(3, 1, 100_000);
+    env.clocks(2000);
+    if (model.serial[1] == serial[1]) tb_error("presented GATE of link 1 did not leave");
+    if (env.scoreboard.bad_gates != 0) tb_error("a GATE left without its request");
+    for (int i = 2; i < 4; i++)
+      if (model.serial[i] < serial[i] + 2) tb_error($sformatf("link %0d not re-polled after its cancel", i));
+    read_counter(`KD_C_GATE_CANCEL, value);
+    if (value != 2) tb_error($sformatf("GATE_CANCEL reads %0d, expected the 2 of the stall", value));
+    if (sw.irq_seen[`KD_IRQ_DEADLINE] == 0) tb_error("DEADLINE interrupt not raised");
+    env.clocks(5_000);
+  endtask
+endclass
+
+// SMALLEST LOOKAHEAD AT AN RTT OF 200 us
+class kd_test_lookahead_min extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int unsigned budget = 2 * 2000;
+    int unsigned overhead = onu_params.laser_on + onu_params.sync + onu_params.report +
+                            onu_params.laser_off + onu_params.guard;
+    int unsigned smallest = 256 + 12500 + budget + 2 * overhead;
+    int cause;
+    set_timing(12000, 12500, 256, 64);
+    sw.set_param(`KD_GP_GMAX, 2000);
+    sw.set_param(`KD_GP_BUDGET, budget);
+    sw.set_param(`KD_GP_LOOKAHEAD, smallest);
+    setup_links(2, 1, 12500, 12500, KD_SRC_BACKLOG);
+    env.onus[1].rtt = 12100;
+    env.onus[1].rtt_nominal = 12100;
+    enable();
+    commit_ok();
+    wait_active(2, 3_000_000);
+    for (int i = 0; i < 2; i++) wait_gates(i, 2, 1_000_000);
+
+    sw.set_param(`KD_GP_LOOKAHEAD, smallest - 1);
+    sw.commit(cause);
+    if (cause != `KD_CE_LOOKAHEAD) tb_error($sformatf("LOOKAHEAD one TQ short: cause %0d", cause));
+    for (int i = 0; i < 2; i++) wait_gates(i, 1, 1_000_000);
+  endtask
+endclass
+
+// TIME LOAD PAST 2^31 WITH LINKS ACTIVE
+class kd_test_time_load extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    kd_scoreboard sb = env.scoreboard;
+    bit [31:0] target;
+    bit [31:0] lookahead;
+    longint unsigned load_at;
+    set_timing(100, 1000, 128, 64);
+    sw.set_param(`KD_GP_GMAX, 200);
+    setup_links(8, 1, 200, 900, KD_SRC_BACKLOG);
+    enable();
+    commit_ok();
+    wait_active(8, 2_000_000);
+    env.clocks(10_000);
+
+    // load with a GATE presented and others queued
+    wait_busy(3);
+    env.clocks(20);
+    stall_gate(40);
+    env.clocks(20);
+    target = env.tb.now + 32'h8000_0000 + 12345;
+    lookahead = model.gp(`KD_GP_LOOKAHEAD);
+    time_load(target);
+    load_at = env.tb.cycle;
+    env.clocks(30_000);
+    for (int i = 0; i < 8; i++)
+      if (sb.last_gate_clock[i] < load_at) tb_error($sformatf("link %0d not granted after the load", i));
+    if (model.stale.size() != 0) tb_error("presented GATE did not leave after the load");
+    if (sw.irq_seen[`KD_IRQ_TIME_LOAD] == 0) tb_error("TIME_LOAD interrupt not raised");
+    if (tdiff(model.sei, target) < 0 || tdiff(model.sei, target + lookahead) > 0)
+      tb_error("timeline not on the loaded time");
+  endtask
+endclass
+
+// MINIMUM GRANT FOR IDLE LINKS
+class kd_test_min_grant extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int cycle_from;
+    int cause;
+    set_timing(100, 600, 128, 64);
+    sw.set_param(`KD_GP_GMAX, 150);
+    sw.set_param(`KD_GP_MIN_GRANT, 200);
+    sw.set_param(`KD_GP_BUDGET, 8 * 200 - 1);
+    setup_links(8, 1, 200, 500, KD_SRC_SILENT);
+    sw.commit(cause);
+    if (cause != `KD_CE_BASE_SUM) tb_error($sformatf("B one under 8 x MIN_GRANT: cause %0d", cause));
+    sw.set_param(`KD_GP_BUDGET, 8 * 200);
+    enable();
+    commit_ok();
+    wait_active(8, 3_000_000);
+    for (int i = 0; i < 3; i++) env.onus[i].sources[i].mode = KD_SRC_BACKLOG;
+    cycle_from = model.cycle + 2;
+    while (model.cycle < cycle_from + 4 && !test_done) env.clocks(5000);
+    tb_info($sformatf("ledger bound %0d times, last in cycle %0d, cycles %0d to %0d", model.ledger_binds,
+                      model.ledger_bind_cycle, cycle_from, model.cycle));
+    if (model.ledger_bind_cycle >= cycle_from) tb_error("the ledger binds in steady state");
+    for (int i = 0; i < 8; i++)
+      if (model.inflight[i] != null && model.inflight[i].grant != 200)
+        tb_error($sformatf("link %0d granted %0d, not MIN_GRANT", i, model.inflight[i].grant));
+  endtask
+endclass
+
+// COMMITS DURING TRAFFIC
+class kd_test_commit_traffic extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    kd_onu_entry_t changed = onu_params;
+    kd_source source = new(rand_stream(test_seed, 1008), KD_SRC_ON_OFF);
+    set_timing(100, 900, 128, 64);
+    sw.set_param(`KD_GP_GMAX, 500);
+    setup_links(8, 2, 200, 800, KD_SRC_ON_OFF);
+    for (int i = 0; i < 8; i += 3) env.onus[i / 2].sources[i].mode = KD_SRC_BACKLOG;
+    enable();
+    commit_ok();
+    wait_active(8, 3_000_000);
+    env.clocks(10_000);
+
+    sw.set_param(`KD_GP_GMAX, 300);
+    commit_ok();
+    env.clocks(10_000);
+
+    changed.guard = 40;
+    changed.laser_off = 24;
+    for (int o = 0; o < 4; o += 2) begin
+      sw.write_onu(o, changed);
+      env.onus[o].params = changed;
+    end
+    sw.set_param(`KD_GP_GMAX, 400);
+    commit_ok();
+    env.clocks(10_000);
+
+    void'(env.onu(4, 600, onu_params));
+    env.onus[4].add_link(8, 15'h108, source);
+    sw.write_onu(4, onu_params);
+    sw.write_link(8, link_entry(8, 4));
+    sw.write_link(5, link_entry(5, 2, 0));
+    sw.set_param(`KD_GP_GMAX, 250);
+    commit_ok();
+    wait_active(8, 2_000_000);
+    env.clocks(30_000);
+
+    tb_info($sformatf("commits landed within %0d polling cycles", model.commit_cycles_max));
+    if (model.commit_cycles_max > 2) tb_error($sformatf("a commit took %0d polling cycles", model.commit_cycles_max));
+    if (model.state[5] != `KD_ST_FREE) tb_error("link 5 did not drain");
+    if (env.scoreboard.gates_per_link[8] < 1) tb_error("added link 8 not granted");
+  endtask
+endclass
+
+// LIMITED MODE, 16 BACKLOGGED LINKS
+class kd_test_limited_starve extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    watchdog_cycles = 4_000_000;
+  endfunction
+
+  task automatic body();
+    int cause;
+    int unsigned from[16];
+    int cycle_from;
+    set_timing(100, 500, 128, 64);
+    sw.set_param(`KD_GP_BUDGET, 31248);
+    setup_links(16, 1, 200, 400, KD_SRC_SILENT);
+    sw.commit(cause);
+    if (cause != `KD_CE_LIMITED_SUM) tb_error($sformatf("B 31248: cause %0d, expected LIMITED_SUM", cause));
+    sw.set_param(`KD_GP_BUDGET, 124992);
+    enable();
+    commit_ok();
+    wait_active(16, 3_000_000);
+    for (int i = 0; i < 16; i++) env.onus[i].sources[i].mode = KD_SRC_BACKLOG;
+    cycle_from = model.cycle + 1;
+    while (model.cycle < cycle_from && !test_done) env.clocks(5000);
+    for (int i = 0; i < 16; i++) from[i] = env.scoreboard.gates_per_link[i];
+    while (model.cycle < cycle_from + 1 && !test_done) env.clocks(5000);
+    for (int i = 0; i < 16; i++) begin
+      if (env.scoreboard.gates_per_link[i] - from[i] < 1) tb_error($sformatf("link %0d starved", i));
+      if (model.demand[i] >= 7812 && model.inflight[i] != null && model.inflight[i].grant != 7812)
+        tb_error($sformatf("link %0d granted %0d", i, model.inflight[i].grant));
+    end
+    if (model.ledger_bind_cycle >= cycle_from) tb_error("the ledger binds with B 124992");
+  endtask
+endclass
+
+// LOOKAHEAD CHECK SPANS A WHOLE CYCLE
+class kd_test_lookahead_cycle extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    use_isr = 0;
+  endfunction
+
+  task automatic expect_cause(int expected, string label);
+    int cause;
+    sw.commit(cause);
+    if (cause != expected) tb_error($sformatf("%s: cause %0d, expected %0d", label, cause, expected));
+  endtask
+
+  task automatic body();
+    int unsigned overhead = onu_params.laser_on + onu_params.sync + onu_params.report +
+                            onu_params.laser_off + onu_params.guard;
+    int unsigned one_window = 256 + 12500 + 7812 + overhead;
+    int unsigned whole = 256 + 12500 + 125000 + 16 * overhead;
+    int unsigned discovery = 12500 + 64 + 100;
+    for (int o = 0; o < 16; o++) sw.write_onu(o, onu_params);
+    for (int i = 0; i < 16; i++) sw.write_link(i, link_entry(i, i));
+    sw.set_param(`KD_GP_LOOKAHEAD, one_window);
+    expect_cause(`KD_CE_LOOKAHEAD, "one window");
+    sw.set_param(`KD_GP_LOOKAHEAD, whole - 1);
+    expect_cause(`KD_CE_LOOKAHEAD, "one TQ short of a cycle");
+    sw.set_param(`KD_GP_DISC_SPREAD, 100);
+    sw.set_param(`KD_GP_DISC_PERIOD, 1_000_000);
+    sw.set_param(`KD_GP_LOOKAHEAD, whole);
+    expect_cause(`KD_CE_LOOKAHEAD, "cycle without the discovery window");
+    sw.set_param(`KD_GP_LOOKAHEAD, whole + discovery - 1);
+    expect_cause(`KD_CE_LOOKAHEAD, "one TQ short with the discovery window");
+
+    // with no link enabled the span is the budget alone
+    sw.set_param(`KD_GP_DISC_PERIOD, 0);
+    for (int i = 0; i < 16; i++) sw.write_link(i, link_entry(i, i, 0));
+    sw.set_param(`KD_GP_LOOKAHEAD, 256 + 12500 + 125000 - 1);
+    expect_cause(`KD_CE_LOOKAHEAD, "budget alone, one TQ short");
+    sw.set_param(`KD_GP_LOOKAHEAD, 256 + 12500 + 125000);
+    expect_cause(`KD_CE_NONE, "budget alone");
+  endtask
+endclass
+
+// TEST SELECTION
+function automatic kd_test_base create_test(string name, kd_env env);
+  case (name)
+    "link_add":      begin kd_test_link_add t = new(env); return t; end
+    "steady_16":     begin kd_test_steady t = new(env); return t; end
+    "steady_256":    begin kd_test_steady_256 t = new(env); return t; end
+    "latency":       begin kd_test_latency t = new(env); return t; end
+    "util_limited":  begin kd_test_util_limited t = new(env); return t; end
+    "reset_traffic": begin kd_test_reset_traffic t = new(env); return t; end
+    "regmap":        begin kd_test_regmap t = new(env); return t; end
+    "model_check":   begin kd_test_model_check t = new(env); return t; end
+    "sei_behind":        begin kd_test_sei_behind t = new(env); return t; end
+    "wrap_in_grant":     begin kd_test_wrap_in_grant t = new(env); return t; end
+    "all_zero":          begin kd_test_all_zero t = new(env); return t; end
+    "drift_after_grant": begin kd_test_drift_after_grant t = new(env); return t; end
+    "remove_in_gq":      begin kd_test_remove_in_gq t = new(env); return t; end
+    "remove_pending":    begin kd_test_remove_pending t = new(env); return t; end
+    "bundle":            begin kd_test_bundle t = new(env); return t; end
+    "bundle_cancel":     begin kd_test_bundle_cancel t = new(env); return t; end
+    "follower_deadline": begin kd_test_follower_deadline t = new(env); return t; end
+    "gate_stall":        begin kd_test_gate_stall t = new(env); return t; end
+    "lookahead_min":     begin kd_test_lookahead_min t = new(env); return t; end
+    "time_load":         begin kd_test_time_load t = new(env); return t; end
+    "min_grant":         begin kd_test_min_grant t = new(env); return t; end
+    "commit_traffic":    begin kd_test_commit_traffic t = new(env); return t; end
+    "limited_starve":    begin kd_test_limited_starve t = new(env); return t; end
+    "lookahead_cycle":   begin kd_test_lookahead_cycle t = new(env); return t; end
+    default:         return null;
+  endcase
+endfunction
