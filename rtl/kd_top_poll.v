@@ -228,7 +228,7 @@ module kd_top_poll #(
 
   assign cnt_inc_top = {
     {(`KD_NCNT - `KD_C_BURST_DROP - 1) {1'b0}},
-    s_burst_tvalid & burst_ready_reg,
+    s_burst_tvalid & s_burst_tready,
     {`KD_C_BURST_DROP{1'b0}}
   };
   assign cnt_inc = cnt_inc_rpt | cnt_inc_tl | cnt_inc_gq | cnt_inc_cfg | cnt_inc_disc | cnt_inc_top;
