@@ -51,12 +51,29 @@ module kd_reg_chk #(
     input wire [      `KD_SERIAL_W-1:0] status_serial
 );
 
+  // PORTS OPEN
+  // High from the second edge with rst_n sampled high. A master may drop
+  // valid when reset rises or falls, so handshake holds are checked only
+  // where both clocks of the pair lie in this window.
+  reg ports_open_reg;
+
+  always @(posedge clk) begin
+    ports_open_reg <= rst_n;
+  end
+
+  wire ports_open = rst_n & ports_open_reg;
+
   // verilog_format: off
   // CLOSED IN AND JUST AFTER RESET
+  a_ready_closed :
+  assert property (@(posedge clk)
+      !ports_open |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=>
-      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
-      !irq && (evt_ready == '0));
+  assert property (@(posedge clk) !ports_open |-> !s_axil_bvalid && !s_axil_rvalid && !irq);
+
+  a_events_closed :
+  assert property (@(posedge clk) !rst_n |=> (evt_ready == '0));
 
   // SLAVE RESPONSES HELD
   a_b_hold :
@@ -71,16 +88,18 @@ module kd_reg_chk #(
   // MASTER REQUESTS HELD
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+      ports_open && $past(ports_open && s_axil_awvalid && !s_axil_awready) |->
+      s_axil_awvalid && $stable(s_axil_awaddr));
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_wvalid && !s_axil_wready |=>
+      ports_open && $past(ports_open && s_axil_wvalid && !s_axil_wready) |->
       s_axil_wvalid && $stable(s_axil_wdata) && $stable(s_axil_wstrb));
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+      ports_open && $past(ports_open && s_axil_arvalid && !s_axil_arready) |->
+      s_axil_arvalid && $stable(s_axil_araddr));
 
   // ONE TRANSFER IN FLIGHT PER DIRECTION
   reg [1:0] writes_open;

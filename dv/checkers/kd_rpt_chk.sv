@@ -7,7 +7,9 @@ module kd_rpt_chk #(
     input wire clk,
     input wire rst_n,
 
+    input wire                 s_rpt_tvalid,
     input wire                 s_rpt_tready,
+    input wire [`KD_REC_W-1:0] s_rpt_tdata,
     input wire                 m_drec_valid,
     input wire                 m_drec_ready,
     input wire [`KD_REC_W-1:0] m_drec_data,
@@ -59,6 +61,23 @@ module kd_rpt_chk #(
 
   a_ready_after_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> !s_rpt_tready);
+
+  // The MAC may drop a record when reset rises or falls, so the hold is
+  // checked only where both clocks lie outside reset and its first clock.
+  reg ports_open_reg;
+
+  always @(posedge clk) begin
+    ports_open_reg <= rst_n;
+  end
+
+  wire ports_open = rst_n & ports_open_reg;
+
+  a_rpt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ports_open && $past(
+      ports_open && s_rpt_tvalid && !s_rpt_tready
+  ) |-> s_rpt_tvalid && $stable(
+      s_rpt_tdata
+  ));
 
   // STREAMS HOLD THEIR PAYLOAD
   a_drec_stable :
@@ -179,7 +198,9 @@ bind kd_rpt kd_rpt_chk #(
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .s_rpt_tvalid  (s_rpt_tvalid),
     .s_rpt_tready  (s_rpt_tready),
+    .s_rpt_tdata   (s_rpt_tdata),
     .m_drec_valid  (m_drec_valid),
     .m_drec_ready  (m_drec_ready),
     .m_drec_data   (m_drec_data),
