@@ -543,11 +543,17 @@ deadline at least ``KD_TL_OUT_LAT_TQ`` after ``now``. A follower starts at
 grant is placed as a leader. Only a GATE window can be a bundle tail: after a
 ranging or discovery window the next grant is always a leader.
 
+One ONU sends one burst for a bundle, so every window of the bundle uses the
+round-trip time ``RTT_lead`` with which its leader was placed. A follower's
+GATE carries the transmit start ``S - RTT_lead``, because its own ``RTT_i``,
+which drift can make differ from the leader's, would leave a gap or an
+overlap inside the ONU's burst. The reachability check uses ``RTT_i``.
+
 Transmit deadline. A leader's deadline is ``S - RTT_i - MAC_MARGIN``. A
 follower takes the deadline of its bundle's leader while that leader has not
 been presented, so that the two leave or are cancelled together. Once the
 leader has been presented, a follower takes its own deadline
-``S - RTT_i - MAC_MARGIN``.
+``S - RTT_lead - MAC_MARGIN``.
 
 Lookahead. When the timeline set the start (``S = SEI`` for a leader or
 ``S = E_tail`` for a follower, rather than ``t + RTT_i``) and ``S - now``
