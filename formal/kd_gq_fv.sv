@@ -100,6 +100,11 @@ module kd_gq_fv (
   end
   always @(*) if (held_valid) assume (s_gq_valid && s_gq_data == held_data);
 
+  // A record was presented in the previous clock exactly when the output register
+  // was free then and holds a record now. Only GATE records report it on pr.
+  reg past_free;
+  wire shown = past_free & m_gate_tvalid;
+
   // SHADOW STATE
   integer i;
   always @(posedge clk) begin
@@ -114,9 +119,9 @@ module kd_gq_fv (
         for (i = 0; i < TAGS; i = i + 1) if (state[i] == 2'd1) state[i] <= 2'd0;
       end
       if (cx_valid) state[cx_serial[2:0]] <= 2'd0;
-      if (pr_valid) begin
-        state[pr_serial[2:0]] <= 2'd2;
-        out_tag <= pr_serial[2:0];
+      if (shown) begin
+        state[out_serial[2:0]] <= 2'd2;
+        out_tag <= out_serial[2:0];
       end
       if (m_gate_tvalid && m_gate_tready) state[out_serial[2:0]] <= 2'd0;
       if (push) begin
@@ -134,10 +139,9 @@ module kd_gq_fv (
 
   // PROPERTIES
   // A record whose pulse is seen now left the DUT queue one clock earlier.
-  wire [2:0] left_tag = cx_valid ? cx_serial[2:0] : pr_serial[2:0];
-  wire [TAGS-1:0] leaving = (cx_valid | pr_valid) ? ({{(TAGS - 1) {1'b0}}, 1'b1} << left_tag) :
+  wire [2:0] left_tag = cx_valid ? cx_serial[2:0] : out_serial[2:0];
+  wire [TAGS-1:0] leaving = (cx_valid | shown) ? ({{(TAGS - 1) {1'b0}}, 1'b1} << left_tag) :
       {TAGS{1'b0}};
-  reg past_free;
   reg past_waiting;
   reg past_flush;
   reg [TAGS-1:0] waiting;
@@ -155,16 +159,19 @@ module kd_gq_fv (
     if (rst_n && started) begin
       // nothing duplicated: a record leaves the queue once, and only a queued one
       if (cx_valid) assert (state[cx_serial[2:0]] == 2'd1);
-      if (pr_valid) assert (state[pr_serial[2:0]] == 2'd1);
-      if (m_gate_tvalid && m_gate_tready)
-        assert (state[out_serial[2:0]] == 2'd2 || (pr_valid && pr_serial == out_serial));
-      assert (!(cx_valid && pr_valid));
+      if (shown) assert (state[out_serial[2:0]] == 2'd1);
+      if (m_gate_tvalid && m_gate_tready) assert (state[out_serial[2:0]] == 2'd2 || shown);
+      assert (!(cx_valid && shown));
+
+      // presentation is reported for GATE records only
+      assert (pr_valid == (shown && m_gate_tdata[`KD_G_TYPE] == `KD_GT_GATE));
+      if (pr_valid) assert (pr_serial == out_serial);
 
       // nothing lost: a free output always takes a waiting record
-      if (past_free && past_waiting && !past_flush) assert (cx_valid || pr_valid);
+      if (past_free && past_waiting && !past_flush) assert (cx_valid || shown);
 
       // deadline order, equal deadlines in arrival order
-      if (cx_valid || pr_valid) begin
+      if (cx_valid || shown) begin
         for (i = 0; i < TAGS; i = i + 1) begin
           if (state[i] == 2'd1 && i != left_tag && arrival[i] - arrival_seen >= 8'h80) begin
             assert ($signed(deadline[i] - deadline[left_tag]) >= 0);

@@ -156,6 +156,7 @@ module kd_tl_fv (
   reg prev_valid;
   reg [TW-1:0] prev_end;
   reg [TW-1:0] prev_clear;
+  reg [`KD_GT_W-1:0] prev_type;
   reg [`KD_LINK_W-1:0] prev_link;
   reg [`KD_SERIAL_W-1:0] prev_serial;
   reg older_valid;
@@ -166,8 +167,8 @@ module kd_tl_fv (
   wire [TW-1:0] new_end = pw_data[`KD_PW_END];
   wire [TW-1:0] gap_clear = new_start - prev_clear;
   wire [TW-1:0] gap_end = new_start - prev_end;
-  wire rollback = cx_valid & prev_valid & (cx_data[`KD_CX_LINK] == prev_link) &
-      (cx_data[`KD_CX_SERIAL] == prev_serial);
+  wire rollback = cx_valid & prev_valid & (cx_data[`KD_CX_TYPE] == prev_type) &
+      (cx_data[`KD_CX_LINK] == prev_link) & (cx_data[`KD_CX_SERIAL] == prev_serial);
 
   always @(posedge clk) begin
     if (take) clear_ovh <= {1'b0, taken_op[`KD_OP_LOFF]} + {1'b0, taken_op[`KD_OP_GUARD]};
@@ -178,6 +179,7 @@ module kd_tl_fv (
       prev_valid <= 1'b1;
       prev_end <= new_end;
       prev_clear <= new_end + {15'd0, clear_ovh};
+      prev_type <= pw_data[`KD_PW_TYPE];
       prev_link <= pw_data[`KD_PW_LINK];
       prev_serial <= pw_data[`KD_PW_SERIAL];
       older_valid <= prev_valid;

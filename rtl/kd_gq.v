@@ -65,6 +65,10 @@ module kd_gq #(
   wire cancel = pop & head_late;
   wire present = pop & ~head_late;
 
+  // Ranging windows carry the ranging unit's own serials, which can equal a GATE
+  // serial of the same link, so only GATE records are reported as presented.
+  wire present_gate = present & (head_type == `KD_GT_GATE);
+
   // INSERTION
   // An entry is later than the new record when its deadline is strictly later, so
   // equal deadlines keep arrival order. Empty entries count as later.
@@ -147,7 +151,7 @@ module kd_gq #(
       if (present) out_valid_reg <= 1'b1;
       else if (out_fire) out_valid_reg <= 1'b0;
       cx_valid_reg <= cancel;
-      pr_valid_reg <= present;
+      pr_valid_reg <= present_gate;
       sent_reg <= out_fire;
     end
 

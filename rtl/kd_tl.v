@@ -40,7 +40,7 @@ module kd_tl (
     // FROM THE GATE QUEUE
     input wire                cx_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`KD_CX_W-1:0] cx_data,   // link and serial only
+    input wire [`KD_CX_W-1:0] cx_data,   // type, link and serial only
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                pr_valid,
     input wire [`KD_PR_W-1:0] pr_data,
@@ -97,6 +97,7 @@ module kd_tl (
 
   // SAVED BEFORE THE LAST WINDOW
   reg last_valid_reg;
+  reg [`KD_GT_W-1:0] last_type_reg;
   reg [`KD_LINK_W-1:0] last_link_reg;
   reg [`KD_SERIAL_W-1:0] last_serial_reg;
   reg [TW-1:0] saved_sei_reg;
@@ -111,7 +112,6 @@ module kd_tl (
   reg saved_lead_presented_reg;
 
   // REQUEST
-  reg req_message_reg;
   reg req_from_grant_reg;
   reg [`KD_GT_W-1:0] req_type_reg;
   reg [`KD_LINK_W-1:0] req_link_reg;
@@ -184,16 +184,21 @@ module kd_tl (
   wire pw_fire = pw_valid & pw_ready;
   wire gq_fire = m_gq_valid & m_gq_ready;
 
-  // A GATE record never reaches the queue before its window is announced.
-  assign pw_valid   = emit & pw_pending_reg;
-  assign m_gq_valid = emit & (~pw_pending_reg | pw_ready);
+  // A GATE record never reaches the queue before its window is announced. A window
+  // still unannounced when time is loaded is withheld and placed again on the new time.
+  wire replace = emit & pw_pending_reg & mpcp_load;
+
+  assign pw_valid   = emit & pw_pending_reg & ~mpcp_load;
+  assign m_gq_valid = emit & (~pw_pending_reg | pw_ready) & ~replace;
 
   // RECLAIM AND PRESENTATION
-  wire reclaim = idle & cx_valid & last_valid_reg &
+  // Ranging windows number their serials apart from GATE windows, so a window is
+  // identified by its type as well as its link and serial.
+  wire reclaim = idle & cx_valid & last_valid_reg & (cx_data[`KD_CX_TYPE] == last_type_reg) &
       (cx_data[`KD_CX_LINK] == last_link_reg) & (cx_data[`KD_CX_SERIAL] == last_serial_reg);
-  wire tail_pr_hit = pr_valid & (pr_data[`KD_PR_LINK] == tail_lead_link_reg) &
+  wire tail_pr_hit = pr_valid & tail_gate_reg & (pr_data[`KD_PR_LINK] == tail_lead_link_reg) &
       (pr_data[`KD_PR_SERIAL] == tail_lead_serial_reg);
-  wire saved_pr_hit = pr_valid & (pr_data[`KD_PR_LINK] == saved_lead_link_reg) &
+  wire saved_pr_hit = pr_valid & saved_gate_reg & (pr_data[`KD_PR_LINK] == saved_lead_link_reg) &
       (pr_data[`KD_PR_SERIAL] == saved_lead_serial_reg);
 
   // BACKGROUND AGEING
@@ -257,8 +262,7 @@ module kd_tl (
           else state_reg <= ST_EMIT;
         end
         default: begin
-          // A window not yet announced is placed again after a time load.
-          if (mpcp_load & pw_pending_reg & ~pw_fire & ~req_message_reg) state_reg <= ST_SNAP;
+          if (replace) state_reg <= ST_SNAP;
           else if (gq_fire) state_reg <= ST_IDLE;
         end
       endcase
@@ -268,7 +272,6 @@ module kd_tl (
   // REQUEST CAPTURE
   always @(posedge clk) begin
     if (accept) begin
-      req_message_reg <= in_message;
       req_from_grant_reg <= grant_pick;
       req_type_reg <= in_type;
       req_link_reg <= in_data[`KD_GR_LINK];
@@ -358,6 +361,7 @@ module kd_tl (
       saved_lead_deadline_reg <= tail_lead_deadline_reg;
       saved_lead_presented_reg <= tail_lead_presented_reg | tail_pr_hit;
       last_valid_reg <= 1'b1;
+      last_type_reg <= req_type_reg;
       last_link_reg <= req_link_reg;
       last_serial_reg <= req_serial_reg;
 

@@ -48,10 +48,20 @@ module kd_gq_chk #(
   a_presented_is_sent :
   assert property (@(posedge clk) disable iff (!rst_n) pr_valid |-> m_gate_tvalid);
 
+  // Presentation is reported for GATE records only, because ranging serials are numbered apart.
+  a_presented_is_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pr_valid |-> m_gate_tdata[`KD_G_TYPE] == `KD_GT_GATE);
+
+  a_gate_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_gate_tvalid && !$past(m_gate_tvalid && !m_gate_tready) && past_valid &&
+      m_gate_tdata[`KD_G_TYPE] == `KD_GT_GATE |-> pr_valid);
+
   // A free output always takes the head, so nothing waits behind an empty register.
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_reg[0] && (!m_gate_tvalid || m_gate_tready) && !flush |=> cx_valid || pr_valid);
+      valid_reg[0] && (!m_gate_tvalid || m_gate_tready) && !flush |=> cx_valid || m_gate_tvalid);
 
   // OCCUPANCY
   a_count_range :

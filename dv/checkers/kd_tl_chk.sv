@@ -19,7 +19,7 @@ module kd_tl_chk (
     input logic [`KD_PW_W-1:0] pw_data,
     input logic                cx_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [`KD_CX_W-1:0] cx_data,        // link and serial only
+    input logic [`KD_CX_W-1:0] cx_data,        // type, link and serial only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                tl_restart,
     input logic                rq_end_valid,
@@ -37,12 +37,15 @@ module kd_tl_chk (
       m_gq_data
   ));
 
-  // A window not yet announced is dropped at a time load and placed again.
+  // A window not yet announced is withdrawn at a time load and placed again.
   a_pw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       pw_valid && !pw_ready |=> (pw_valid && $stable(
       pw_data
-  )) || tl_restart);
+  )) || mpcp_load);
+
+  a_pw_quiet_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n) mpcp_load |-> !pw_valid);
 
   a_evt_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,6 +107,7 @@ module kd_tl_chk (
   logic prev_valid;
   logic [TW-1:0] prev_end;
   logic [TW-1:0] prev_clear;
+  logic [`KD_GT_W-1:0] prev_type;
   logic [`KD_LINK_W-1:0] prev_link;
   logic [`KD_SERIAL_W-1:0] prev_serial;
   logic older_valid;
@@ -115,8 +119,10 @@ module kd_tl_chk (
   wire [TW-1:0] gap_clear = new_start - prev_clear;
   wire [TW-1:0] gap_end = new_start - prev_end;
   wire [TW-1:0] span = new_end - new_start;
-  wire rollback = cx_valid && prev_valid && cx_data[`KD_CX_LINK] == prev_link &&
-      cx_data[`KD_CX_SERIAL] == prev_serial;
+  // A cancel rolls back only the window it names by type, link and serial, and only
+  // while no later request has been taken.
+  wire rollback = cx_valid && !busy && prev_valid && cx_data[`KD_CX_TYPE] == prev_type &&
+      cx_data[`KD_CX_LINK] == prev_link && cx_data[`KD_CX_SERIAL] == prev_serial;
 
   always_ff @(posedge clk) begin
     if (!rst_n || tl_restart || mpcp_load) begin
@@ -126,6 +132,7 @@ module kd_tl_chk (
       prev_valid <= 1'b1;
       prev_end <= new_end;
       prev_clear <= new_end + TW'(clear_ovh);
+      prev_type <= pw_data[`KD_PW_TYPE];
       prev_link <= pw_data[`KD_PW_LINK];
       prev_serial <= pw_data[`KD_PW_SERIAL];
       older_valid <= prev_valid;

@@ -29,6 +29,7 @@ class kd_gq_model;
   int n_full;
   int n_flush_kept;
   int n_late_message;
+  int n_quiet_present;  // non-GATE records sent without a presentation report
   int n_tie;
   int n_stall_cancel;
 
@@ -108,8 +109,10 @@ class kd_gq_model;
         if (is_message(q) && slack[31]) n_late_message++;
         out_valid = 1;
         out_data = gate_of(q);
-        pr_due = 1;
+        // only GATE records report their presentation to the timeline
+        pr_due = q[`KD_QG_TYPE] == `KD_GT_GATE;
         pr_expect = {q[`KD_QG_SERIAL], q[`KD_QG_LINK]};
+        if (!pr_due) n_quiet_present++;
       end
     end else if (out_fire) begin
       out_valid = 0;
@@ -391,6 +394,7 @@ module kd_gq_tb;
              model.n_sent, model.n_cancel, model.n_stall_cancel, model.n_full, model.n_flush_kept);
     $display("late messages sent %0d equal deadlines %0d latency from empty %0d",
              model.n_late_message, model.n_tie, latency_max);
+    $display("records sent without a presentation report %0d", model.n_quiet_present);
     if (latency_max > 6) fail("latency from an empty queue above 6 clocks");
     if (only == "") begin
       if (model.n_cancel == 0 || model.n_stall_cancel == 0) fail("no cancellation under stall");
@@ -398,6 +402,7 @@ module kd_gq_tb;
       if (model.n_flush_kept == 0) fail("no flush with a presented record");
       if (model.n_late_message == 0) fail("no late message");
       if (model.n_tie == 0) fail("no equal deadlines");
+      if (model.n_quiet_present == 0) fail("no ranging, discovery or message record presented");
     end
 
     if (errors == 0) $display("TEST PASSED kd_gq_unit");

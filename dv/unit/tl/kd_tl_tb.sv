@@ -44,6 +44,7 @@ class kd_tl_model;
   tq_t saved_sei;
   tail_t saved;
   bit last_valid;
+  bit [3:0] last_type;
   bit [7:0] last_link;
   bit [7:0] last_serial;
 
@@ -74,6 +75,8 @@ class kd_tl_model;
   int n_reach_start;
   int n_sei_start;
   int n_messages;
+  int n_clash;
+  int n_load_at_emit;
 
   function void reset();
     now = 0;
@@ -146,6 +149,7 @@ class kd_tl_model;
     saved = tail;
     saved_sei = sei;
     last_valid = 1;
+    last_type = req[`KD_GR_TYPE];
     last_link = req[`KD_GR_LINK];
     last_serial = req[`KD_GR_SERIAL];
     sei = p.end_time + tq_t'(op[`KD_OP_LOFF]) + tq_t'(op[`KD_OP_GUARD]);
@@ -190,6 +194,10 @@ class kd_tl_stim;
   int pr_pct = 60;
   int stall_pct = 20;
   bit near_wrap = 0;
+  int clash_pct = 0;
+  int load_emit_pct = 0;
+  int cx_delay_min = 0;
+  bit [7:0] last_link;
   bit [15:0] rtt_of[8];
   bit [`KD_OP_W-1:0] op_of[4];
   bit [7:0] serial_of[8];
@@ -224,12 +232,14 @@ class kd_tl_stim;
     g[`KD_GR_BUNDLE] = (onu == last_onu) && ($urandom_range(99, 0) < bundle_pct);
     g[`KD_GR_OP] = op_of[onu[1:0]];
     last_onu = onu;
+    last_link = link;
     return g;
   endfunction
 
   function bit [`KD_GR_W-1:0] disc();
     bit [`KD_GR_W-1:0] g = '0;
-    int kind = $urandom_range(3, 0);
+    bit clash = $urandom_range(99, 0) < clash_pct;
+    int kind = clash ? 2 : $urandom_range(3, 0);
     bit [7:0] link = 8'($urandom_range(7, 0));
     g[`KD_GR_LINK] = link;
     g[`KD_GR_ONU] = 7'(link >> 1);
@@ -240,7 +250,15 @@ class kd_tl_stim;
       0: g[`KD_GR_TYPE] = `KD_GT_REGISTER;
       1: g[`KD_GR_TYPE] = `KD_GT_DEREGISTER;
       2: begin
-        serial_of[link[2:0]]++;
+        // A ranging window may reuse the serial of the last GATE of its link, as the
+        // ranging unit numbers its windows on its own.
+        if (clash) begin
+          link = last_link;
+          g[`KD_GR_LINK] = link;
+          g[`KD_GR_ONU] = 7'(link >> 1);
+        end else begin
+          serial_of[link[2:0]]++;
+        end
         g[`KD_GR_SERIAL] = serial_of[link[2:0]];
         g[`KD_GR_TYPE] = `KD_GT_RANGE;
         g[`KD_GR_RTT] = 16'($urandom_range(50, 0));
@@ -371,7 +389,14 @@ module kd_tl_tb;
   endfunction
 
   // Finds a snapshot clock that explains a window placed after a hold or a time load.
+  // A follower's window does not show whether its leader counted as presented at the
+  // snapshot, so every deadline that some matching snapshot gives is accepted.
+  bit alt_deadline_ok;
+  tq_t alt_deadline;
+
   function automatic bit search(bit [`KD_PW_W-1:0] seen, output place_t found);
+    bit hit = 0;
+    alt_deadline_ok = 0;
     for (longint s = model.first_snap; s < cycle; s++) begin
       bit pres = model.tail.lead_pres && model.tail.pres_clock <= s;
       place_t p;
@@ -379,16 +404,21 @@ module kd_tl_tb;
       p = model.compute(now_hist[s], pres);
       if (!p.hold && p.start == seen[`KD_PW_START] && p.end_time == seen[`KD_PW_END] &&
           p.follower == seen[`KD_PW_BUNDLE]) begin
-        found = p;
-        return 1;
+        if (!hit) found = p;
+        else if (p.deadline != found.deadline) begin
+          alt_deadline_ok = 1;
+          alt_deadline = p.deadline;
+        end
+        hit = 1;
       end
     end
-    return 0;
+    return hit;
   endfunction
 
   typedef struct {
     longint at;
     bit cancel;
+    bit [3:0] kind;
     bit [7:0] link;
     bit [7:0] serial;
   } down_t;
@@ -408,6 +438,7 @@ module kd_tl_tb;
     place_t none;
     bit ok;
     bit [`KD_GR_W-1:0] r;
+    bit [`KD_QG_W-1:0] alt_qg;
     bit bank;
     logic [`KD_GP_VW-1:0] v;
 
@@ -446,12 +477,12 @@ module kd_tl_tb;
 
       // presentation
       if (pr_valid) begin
-        if (pr_data[`KD_PR_LINK] == model.tail.lead_link &&
+        if (model.tail.gate && pr_data[`KD_PR_LINK] == model.tail.lead_link &&
             pr_data[`KD_PR_SERIAL] == model.tail.lead_serial && !model.tail.lead_pres) begin
           model.tail.lead_pres  = 1;
           model.tail.pres_clock = cycle;
         end
-        if (pr_data[`KD_PR_LINK] == model.saved.lead_link &&
+        if (model.saved.gate && pr_data[`KD_PR_LINK] == model.saved.lead_link &&
             pr_data[`KD_PR_SERIAL] == model.saved.lead_serial)
           model.saved.lead_pres = 1;
       end
@@ -462,6 +493,7 @@ module kd_tl_tb;
         else if (model.announced) fail("window announced twice");
         else begin
           if (model.exact) begin
+            alt_deadline_ok = 0;
             p = model.expect_place;
             ok = (pw_data[`KD_PW_START] == p.start) && (pw_data[`KD_PW_END] == p.end_time) &&
                 (pw_data[`KD_PW_BUNDLE] == p.follower);
@@ -495,18 +527,25 @@ module kd_tl_tb;
       if (gq_fire) begin
         if (!model.flight) fail("record queued without a request");
         else if (!model.message && !model.announced) fail("record queued before its window");
-        else if (m_gq_data !== model.expect_qg)
-          fail($sformatf("queued record %h expected %h", m_gq_data, model.expect_qg));
+        else begin
+          alt_qg = model.expect_qg;
+          alt_qg[`KD_QG_DEADLINE] = alt_deadline;
+          if (m_gq_data !== model.expect_qg && !(alt_deadline_ok && m_gq_data === alt_qg))
+            fail($sformatf("queued record %h expected %h", m_gq_data, model.expect_qg));
+        end
       end
       // Discovery windows share link 0 and its serials, so they get no feedback here.
       if (gq_fire && (m_gq_data[`KD_QG_TYPE] == `KD_GT_GATE ||
                       m_gq_data[`KD_QG_TYPE] == `KD_GT_RANGE)) begin
         roll = $urandom_range(99, 0);
+        d.kind = m_gq_data[`KD_QG_TYPE];
         d.link = m_gq_data[`KD_QG_LINK];
         d.serial = m_gq_data[`KD_QG_SERIAL];
-        d.at = cycle + longint'($urandom_range(20, 0));
+        d.at = cycle + longint'(stim.cx_delay_min) + longint'($urandom_range(20, 0));
         d.cancel = roll < stim.cx_pct;
-        if (roll < stim.cx_pct + stim.pr_pct) down_q.push_back(d);
+        // the queue reports presentation of GATE records only
+        if (roll < stim.cx_pct || (roll < stim.cx_pct + stim.pr_pct && d.kind == `KD_GT_GATE))
+          down_q.push_back(d);
       end
 
       if (rq_end_valid !== (gq_fire && model.flight && model.from_grant))
@@ -514,6 +553,7 @@ module kd_tl_tb;
       else if (rq_end_valid && rq_end_epoch !== model.req[`KD_GR_EPOCH]) fail("rq_end_epoch wrong");
 
       // time load
+      if (mpcp_load && dut.state_reg == 3'd7 && dut.pw_pending_reg) model.n_load_at_emit++;
       if (mpcp_load) begin
         model.sei = mpcp_load_time;
         model.tail.valid = 0;
@@ -528,6 +568,11 @@ module kd_tl_tb;
 
       // reclaim
       if (idle && cx_valid && !mpcp_load && model.last_valid &&
+          cx_data[`KD_CX_TYPE] != model.last_type &&
+          cx_data[`KD_CX_LINK] == model.last_link && cx_data[`KD_CX_SERIAL] == model.last_serial)
+        model.n_clash++;
+      if (idle && cx_valid && !mpcp_load && model.last_valid &&
+          cx_data[`KD_CX_TYPE] == model.last_type &&
           cx_data[`KD_CX_LINK] == model.last_link && cx_data[`KD_CX_SERIAL] == model.last_serial) begin
         model.sei = model.saved_sei;
         model.tail = model.saved;
@@ -639,7 +684,7 @@ module kd_tl_tb;
         if (down_q[i].cancel) begin
           cx_valid <= 1;
           cx_data <= '0;
-          cx_data[`KD_CX_TYPE] <= `KD_GT_GATE;
+          cx_data[`KD_CX_TYPE] <= down_q[i].kind;
           cx_data[`KD_CX_LINK] <= down_q[i].link;
           cx_data[`KD_CX_SERIAL] <= down_q[i].serial;
         end else begin
@@ -655,7 +700,11 @@ module kd_tl_tb;
     tick_phase = (tick_phase + 1) % stim.tick_den;
     mpcp_tick <= tick_phase < stim.tick_num;
     mpcp_load <= 0;
-    if (load_request) begin
+    if (stim.load_emit_pct > 0 && dut.state_reg == 3'd7 && dut.pw_pending_reg &&
+        $urandom_range(99, 0) < stim.load_emit_pct) begin
+      mpcp_load <= 1;
+      mpcp_load_time <= now + 32'($urandom_range(50, 0));
+    end else if (load_request) begin
       mpcp_load <= 1;
       mpcp_load_time <= load_value;
       load_request = 0;
@@ -820,10 +869,33 @@ module kd_tl_tb;
       stim.gap_max = 8;
     end
 
+    // A ranging window that shares link and serial with a GATE window must not be
+    // reclaimed by the GATE's cancel, nor the GATE by the ranging window's.
+    if (only == "" || only == "clash") begin
+      stim.clash_pct = 100;
+      stim.disc_pct = 50;
+      stim.cx_pct = 100;
+      stim.cx_delay_min = 20;
+      stim.gap_max = 60;
+      run_phase("clash", 400);
+      stim.cx_delay_min = 0;
+      stim.clash_pct = 0;
+      stim.disc_pct = 10;
+      stim.cx_pct = 20;
+      stim.pr_pct = 60;
+      stim.gap_max = 8;
+    end
+
+    // The wrap can fall in the gap between two windows, so the run is repeated from
+    // another load until some window spans it.
     if (only == "" || only == "wrap") begin
-      restart_at(32'hffff_f000);
+      int wraps_before;
+      wraps_before = model.n_wraps;
       stim.tick_num = 16;
-      run_phase("wrap", 300);
+      for (int k = 0; k < 4 && model.n_wraps == wraps_before; k++) begin
+        restart_at(32'hffff_f000 + 32'(k * 100));
+        run_phase("wrap", 300);
+      end
       stim.tick_num = 3;
     end
 
@@ -834,6 +906,9 @@ module kd_tl_tb;
       stim.near_wrap = 0;
       run_phase("load_any", 200);
       stim.load_pct = 0;
+      stim.load_emit_pct = 5;
+      run_phase("load_at_emit", 300);
+      stim.load_emit_pct = 0;
     end
 
     if (only == "" || only == "reset") begin
@@ -848,6 +923,8 @@ module kd_tl_tb;
     $display("loads in flight %0d wraps %0d reach starts %0d sei starts %0d messages %0d",
              model.n_loads_in_flight, model.n_wraps, model.n_reach_start, model.n_sei_start,
              model.n_messages);
+    $display("cancels naming another type %0d loads in the first emit clock %0d", model.n_clash,
+             model.n_load_at_emit);
     if (only == "") begin
       if (model.n_followers == 0) fail("no follower placed");
       if (model.n_follow_presented == 0) fail("no follower after a presented leader");
@@ -857,6 +934,8 @@ module kd_tl_tb;
       if (model.n_wraps == 0) fail("no window across the wrap of now");
       if (model.n_reach_start == 0 || model.n_sei_start == 0) fail("a start source never used");
       if (model.n_messages == 0) fail("no message");
+      if (model.n_clash == 0) fail("no cancel naming the last window's link and serial with another type");
+      if (model.n_load_at_emit == 0) fail("no time load in the first emit clock");
     end
 
     if (errors == 0) $display("TEST PASSED kd_tl_unit");
