@@ -573,7 +573,9 @@ leader, to the previous end plus its laser-off and guard.
 
 Reclaim. The timeline saves SEI and the tail as they were before the last
 window it placed. When the GATE queue cancels that window while it is still
-the last one placed, they are restored. Any other cancelled window stays idle
+the last one placed, they are restored. A cancellation names its window by
+type, link and serial, so a ranging window and a GATE of one link never
+match each other. Any other cancelled window stays idle
 time. A cancellation that arrives in the clock in which the timeline takes a
 new request is applied first. From the next clock on, that request counts as
 the last window, so a later cancellation of the window before it leaves idle
@@ -586,7 +588,10 @@ discarded without a cancellation, every link's awaiting token is cleared, the
 burst monitor forgets its expected windows without counting misses, and every
 link gets a START re-poll. Requests already accepted (busy links) are placed
 on the new timeline, including a window that the timeline had placed but not
-yet queued at the load, which is dropped and placed again. ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is
+yet announced to the burst monitor at the load, which is placed again. A
+window already announced is dropped with the queue, and its link restarts
+through its START re-poll. REGISTER and DEREGISTER records are not GATE
+records and stay queued. ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is
 set. A record already presented on ``m_gate`` still leaves.
 
 Ranging and discovery windows are placed by the same rule as leaders, with
