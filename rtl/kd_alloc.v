@@ -37,6 +37,12 @@ module kd_alloc #(
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Reserve product, split at one 16-bit multiply half per part
+  localparam UNSERVED_W = $clog2(`KD_NLINK + 1);
+  localparam MUL_W = 16;
+  localparam MUL_HIGH_W = `KD_Q_W - MUL_W;
+  localparam RESERVE_W = `KD_Q_W + UNSERVED_W;
+
   // The whole pipeline moves together and holds while the output waits.
   wire advance = ~m_grant_valid | m_grant_ready;
 
@@ -62,27 +68,27 @@ module kd_alloc #(
 
   // Bit 0 of the epoch picks the bank, and only the allocation fields are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`KD_EPOCH_W-1:0] s1_epoch = s1_req_reg[`KD_RQ_EPOCH];
-  wire [  `KD_GP_VW-1:0] s1_bank = s1_epoch[0] ? gp_bank1 : gp_bank0;
+  wire [          `KD_EPOCH_W-1:0] s1_epoch = s1_req_reg[`KD_RQ_EPOCH];
+  wire [            `KD_GP_VW-1:0] s1_bank = s1_epoch[0] ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ `KD_MODE_W-1:0] s1_mode = `KD_GP(s1_bank, `KD_GP_MODE, `KD_MODE_W);
-  wire [    `KD_Q_W-1:0] s1_gmax = `KD_GP(s1_bank, `KD_GP_GMAX, `KD_Q_W);
-  wire [    `KD_Q_W-1:0] s1_budget = `KD_GP(s1_bank, `KD_GP_BUDGET, `KD_Q_W);
-  wire [    `KD_Q_W-1:0] s1_min_grant = `KD_GP(s1_bank, `KD_GP_MIN_GRANT, `KD_Q_W);
-  wire [    `KD_Q_W-1:0] s1_demand = s1_req_reg[`KD_RQ_DEMAND];
-  wire [    `KD_Q_W-1:0] s1_fixed = s1_req_reg[`KD_RQ_F];
-  wire [            8:0] s1_unserved = s1_req_reg[`KD_RQ_UNSERVED];
+  wire [           `KD_MODE_W-1:0] s1_mode = `KD_GP(s1_bank, `KD_GP_MODE, `KD_MODE_W);
+  wire [              `KD_Q_W-1:0] s1_gmax = `KD_GP(s1_bank, `KD_GP_GMAX, `KD_Q_W);
+  wire [              `KD_Q_W-1:0] s1_budget = `KD_GP(s1_bank, `KD_GP_BUDGET, `KD_Q_W);
+  wire [              `KD_Q_W-1:0] s1_min_grant = `KD_GP(s1_bank, `KD_GP_MIN_GRANT, `KD_Q_W);
+  wire [              `KD_Q_W-1:0] s1_demand = s1_req_reg[`KD_RQ_DEMAND];
+  wire [              `KD_Q_W-1:0] s1_fixed = s1_req_reg[`KD_RQ_F];
+  wire [           UNSERVED_W-1:0] s1_unserved = s1_req_reg[`KD_RQ_UNSERVED];
 
   // STAGE 2, CAP, EXCESS OVER F, RESERVE PRODUCTS
-  reg                    s2_valid_reg;
-  reg  [   `KD_RQ_W-1:0] s2_req_reg;
-  reg  [ `KD_MODE_W-1:0] s2_mode_reg;
-  reg  [    `KD_Q_W-1:0] s2_budget_reg;
-  reg  [    `KD_Q_W-1:0] s2_min_grant_reg;
-  reg  [    `KD_Q_W-1:0] s2_capped_reg;  // min(R, GMAX)
-  reg  [      `KD_Q_W:0] s2_over_fixed_reg;  // R - F, signed
-  reg  [           24:0] s2_reserve_low_reg;
-  reg  [           16:0] s2_reserve_high_reg;
+  reg                              s2_valid_reg;
+  reg  [             `KD_RQ_W-1:0] s2_req_reg;
+  reg  [           `KD_MODE_W-1:0] s2_mode_reg;
+  reg  [              `KD_Q_W-1:0] s2_budget_reg;
+  reg  [              `KD_Q_W-1:0] s2_min_grant_reg;
+  reg  [              `KD_Q_W-1:0] s2_capped_reg;  // min(R, GMAX)
+  reg  [                `KD_Q_W:0] s2_over_fixed_reg;  // R - F, signed
+  reg  [     MUL_W+UNSERVED_W-1:0] s2_reserve_low_reg;
+  reg  [MUL_HIGH_W+UNSERVED_W-1:0] s2_reserve_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -100,8 +106,8 @@ module kd_alloc #(
       s2_min_grant_reg    <= s1_min_grant;
       s2_capped_reg       <= (s1_demand < s1_gmax) ? s1_demand : s1_gmax;
       s2_over_fixed_reg   <= {1'b0, s1_demand} - {1'b0, s1_fixed};
-      s2_reserve_low_reg  <= s1_min_grant[15:0] * s1_unserved;
-      s2_reserve_high_reg <= s1_min_grant[23:16] * s1_unserved;
+      s2_reserve_low_reg  <= s1_min_grant[MUL_W-1:0] * s1_unserved;
+      s2_reserve_high_reg <= s1_min_grant[`KD_Q_W-1:MUL_W] * s1_unserved;
     end
   end
 
@@ -113,7 +119,7 @@ module kd_alloc #(
   reg  [   `KD_Q_W-1:0] s3_min_grant_reg;
   reg  [   `KD_Q_W-1:0] s3_limited_reg;
   reg  [   `KD_Q_W-1:0] s3_assured_reg;
-  reg  [          32:0] s3_reserve_reg;
+  reg  [ RESERVE_W-1:0] s3_reserve_reg;
 
   wire [   `KD_Q_W-1:0] s2_assured_cap = s2_req_reg[`KD_RQ_A];
 
@@ -139,7 +145,8 @@ module kd_alloc #(
       end else begin
         s3_assured_reg <= s2_assured_cap;
       end
-      s3_reserve_reg <= {8'd0, s2_reserve_low_reg} + {s2_reserve_high_reg, 16'd0};
+      s3_reserve_reg <= {{MUL_HIGH_W{1'b0}}, s2_reserve_low_reg} +
+          {s2_reserve_high_reg, {MUL_W{1'b0}}};
     end
   end
 
@@ -149,7 +156,7 @@ module kd_alloc #(
   reg [`KD_MODE_W-1:0] s4_mode_reg;
   reg [`KD_Q_W-1:0] s4_budget_reg;
   reg [`KD_Q_W-1:0] s4_base_reg;
-  reg [32:0] s4_reserve_reg;
+  reg [RESERVE_W-1:0] s4_reserve_reg;
 
   wire [`KD_Q_W:0] s3_tier_sum = {1'b0, s3_req_reg[`KD_RQ_F]} + {1'b0, s3_assured_reg};
   wire [   `KD_Q_W-1:0] s3_tier_sat = s3_tier_sum[`KD_Q_W] ? {`KD_Q_W{1'b1}} :
@@ -186,7 +193,7 @@ module kd_alloc #(
   reg [`KD_RQ_W-1:0] s5_req_reg;
   reg [`KD_Q_W-1:0] s5_budget_reg;
   reg [`KD_Q_W-1:0] s5_grant_reg;
-  reg [32:0] s5_reserve_reg;
+  reg [RESERVE_W-1:0] s5_reserve_reg;
 
   wire [`KD_Q_W-1:0] share = {`KD_Q_W{1'b0}};
   wire [    `KD_Q_W:0] s4_with_share = {1'b0, s4_base_reg} +
@@ -210,15 +217,15 @@ module kd_alloc #(
   end
 
   // STAGE 6, RESERVE PLUS GRANT
-  reg                s6_valid_reg;
+  reg                 s6_valid_reg;
   // The request word rides along whole, and the last stage uses part of it.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [`KD_RQ_W-1:0] s6_req_reg;
+  reg [ `KD_RQ_W-1:0] s6_req_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [ `KD_Q_W-1:0] s6_budget_reg;
-  reg [ `KD_Q_W-1:0] s6_grant_reg;
-  reg [        32:0] s6_reserve_reg;
-  reg [        33:0] s6_need_reg;  // reserve + grant
+  reg [  `KD_Q_W-1:0] s6_budget_reg;
+  reg [  `KD_Q_W-1:0] s6_grant_reg;
+  reg [RESERVE_W-1:0] s6_reserve_reg;
+  reg [  RESERVE_W:0] s6_need_reg;  // reserve + grant
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -234,7 +241,7 @@ module kd_alloc #(
       s6_budget_reg  <= s5_budget_reg;
       s6_grant_reg   <= s5_grant_reg;
       s6_reserve_reg <= s5_reserve_reg;
-      s6_need_reg    <= {1'b0, s5_reserve_reg} + {10'd0, s5_grant_reg};
+      s6_need_reg    <= {1'b0, s5_reserve_reg} + {{(RESERVE_W + 1 - `KD_Q_W) {1'b0}}, s5_grant_reg};
     end
   end
 
@@ -256,11 +263,13 @@ module kd_alloc #(
 
   // Only the signs and the low bits of the differences are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [34:0] after_need = {11'd0, left_now} - {1'b0, s6_need_reg};
-  wire [33:0] after_reserve = {10'd0, left_now} - {1'b0, s6_reserve_reg};
+  wire [RESERVE_W+1:0] after_need = {{(RESERVE_W + 2 - `KD_Q_W) {1'b0}}, left_now} -
+      {1'b0, s6_need_reg};
+  wire [RESERVE_W:0] after_reserve = {{(RESERVE_W + 1 - `KD_Q_W) {1'b0}}, left_now} -
+      {1'b0, s6_reserve_reg};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire fits = ~after_need[34];
-  wire reserve_fits = ~after_reserve[33];
+  wire fits = ~after_need[RESERVE_W+1];
+  wire reserve_fits = ~after_reserve[RESERVE_W];
 
   reg [`KD_Q_W-1:0] grant;
   reg [`KD_Q_W-1:0] left_next;

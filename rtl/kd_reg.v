@@ -132,9 +132,14 @@ module kd_reg #(
     32'h0000_0003
   };
 
-  // Bits of the staging words that a table write takes. The weight reciprocal bits are left out.
-  localparam [`KD_LC_W-1:0] LC_WMASK = {32'h00ff_ffff, 32'h00ff_ffff, 32'h80ff_ffff, 32'hff7f_7fff};
+  // Bits of the staging words that a table write takes. The weight reciprocal
+  // bits in words 2 and 3 are kept, because they must read back as written.
+  localparam [`KD_LC_W-1:0] LC_WMASK = {32'hffff_ffff, 32'hffff_ffff, 32'h80ff_ffff, 32'hff7f_7fff};
   localparam [`KD_OP_W-1:0] OP_WMASK = {16'hffff, 32'hffff_ffff, 32'hffff_ffff};
+
+  // FIFO fill counts
+  localparam EVT_COUNT_W = $clog2(`KD_EVT_DEPTH + 1);
+  localparam REGF_COUNT_W = $clog2(`KD_REGF_DEPTH + 1);
 
   // Not used by this register map
   wire unused_prot = ^{s_axil_awprot, s_axil_arprot};
@@ -434,18 +439,21 @@ module kd_reg #(
   assign gp_bank1  = gp_bank1_reg;
 
   // EVENT AND REGISTRATION FIFOS
-  wire        evt_pop;
-  wire [31:0] evt_head;
-  wire [ 5:0] evt_count;
-  wire        regf_pop;
-  wire [95:0] regf_head;
-  wire [ 4:0] regf_count;
-  wire        evt_pushed;
-  wire        evt_lost;
-  wire        regf_pushed;
-  wire        regf_lost;
+  wire                    evt_pop;
+  wire [            31:0] evt_head;
+  wire [ EVT_COUNT_W-1:0] evt_count;
+  wire                    regf_pop;
+  wire [            95:0] regf_head;
+  wire [REGF_COUNT_W-1:0] regf_count;
+  wire                    evt_pushed;
+  wire                    evt_lost;
+  wire                    regf_pushed;
+  wire                    regf_lost;
 
-  kd_reg_evt u_evt (
+  kd_reg_evt #(
+      .EVT_COUNT_W (EVT_COUNT_W),
+      .REGF_COUNT_W(REGF_COUNT_W)
+  ) u_evt (
       .clk        (clk),
       .rst_n      (rst_n),
       .live       (open_ports),
@@ -586,11 +594,11 @@ module kd_reg #(
         `KD_A_ONU_BLOCKED0 + 12'h004: read_word = blocked_words[63:32];
         `KD_A_ONU_BLOCKED0 + 12'h008: read_word = blocked_words[95:64];
         `KD_A_ONU_BLOCKED0 + 12'h00c: read_word = blocked_words[127:96];
-        `KD_A_REGF_STATUS: read_word = {27'd0, regf_count};
+        `KD_A_REGF_STATUS: read_word = {{(32 - REGF_COUNT_W) {1'b0}}, regf_count};
         `KD_A_REGF_DATA0: read_word = regf_head[31:0];
         `KD_A_REGF_DATA1: read_word = regf_head[63:32];
         `KD_A_REGF_DATA2: read_word = regf_head[95:64];
-        `KD_A_EVT_STATUS: read_word = {26'd0, evt_count};
+        `KD_A_EVT_STATUS: read_word = {{(32 - EVT_COUNT_W) {1'b0}}, evt_count};
         `KD_A_EVT_DATA: read_word = evt_head;
         default: read_error = 1'b1;
       endcase

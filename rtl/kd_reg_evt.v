@@ -1,7 +1,10 @@
 // Event and registration FIFOs of the register file.
 `include "kd_defs.vh"
 
-module kd_reg_evt (
+module kd_reg_evt #(
+    parameter EVT_COUNT_W  = $clog2(`KD_EVT_DEPTH + 1),
+    parameter REGF_COUNT_W = $clog2(`KD_REGF_DEPTH + 1)
+) (
     input wire clk,
     input wire rst_n,
     input wire live,
@@ -16,12 +19,12 @@ module kd_reg_evt (
     input wire [95:0] regf_data,
 
     // SOFTWARE SIDE
-    input  wire        evt_pop,
-    output wire [31:0] evt_head,
-    output wire [ 5:0] evt_count,
-    input  wire        regf_pop,
-    output wire [95:0] regf_head,
-    output wire [ 4:0] regf_count,
+    input  wire                    evt_pop,
+    output wire [            31:0] evt_head,
+    output wire [ EVT_COUNT_W-1:0] evt_count,
+    input  wire                    regf_pop,
+    output wire [            95:0] regf_head,
+    output wire [REGF_COUNT_W-1:0] regf_count,
 
     // STATUS PULSES
     output reg evt_pushed,

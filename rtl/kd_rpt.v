@@ -101,8 +101,17 @@ module kd_rpt #(
     output wire [`KD_NCNT-1:0] cnt_inc
 );
 
-  localparam DQ_DEPTH = 4;
+  localparam DQ_DEPTH = 4;  // power of two
+  localparam DQ_PTR_W = $clog2(DQ_DEPTH);
+  localparam DQ_CNT_W = $clog2(DQ_DEPTH + 1);
+  localparam RQ_DEPTH = 4;  // request queue in the back half
   localparam NSLOT = 3 + DQ_DEPTH + 4;
+
+  // Window and drift arithmetic
+  localparam TOL_W = 16;
+  localparam SCALE_W = 17;
+  localparam DIFF_W = `KD_TIME_W + 1;  // RTT change, signed
+  localparam MARGIN_W = `KD_TIME_W + 2;  // time difference plus tolerance, signed
 
   // Decision outcomes
   localparam OUT_W = 4;
@@ -119,9 +128,9 @@ module kd_rpt #(
   // PARAMETERS OF THE CURRENT EPOCH
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GP_VW-1:0] gp_current = epoch[0] ? gp_bank1 : gp_bank0;
-  wire [         15:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, 16);
-  wire [         15:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, 16);
-  wire [         16:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, 17);
+  wire [    TOL_W-1:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, TOL_W);
+  wire [    TOL_W-1:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, TOL_W);
+  wire [  SCALE_W-1:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, SCALE_W);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // INPUT REGISTER
@@ -249,7 +258,7 @@ module kd_rpt #(
   reg  [         `KD_LINK_W-1:0] f3_link_reg;
   wire [           DQ_DEPTH-1:0] dq_occupied;
   wire [DQ_DEPTH*`KD_LINK_W-1:0] dq_links;
-  wire [                    2:0] dq_count;
+  wire [           DQ_CNT_W-1:0] dq_count;
 
   assign slot_valid = {out_stage_valid, dq_occupied, f3_valid_reg, f2_valid_reg, f1_valid_reg};
   assign slot_link  = {out_stage_link, dq_links, f3_link_reg, f2_link_reg, f1_link_reg};
@@ -273,8 +282,8 @@ module kd_rpt #(
   reg prefer_repoll_reg;
   reg commit_idle_reg;
 
-  wire front_room = ({1'b0, dq_count} + {3'd0, f1_valid_reg} + {3'd0, f2_valid_reg} +
-      {3'd0, f3_valid_reg}) < DQ_DEPTH;
+  wire front_room = ({1'b0, dq_count} + {{DQ_CNT_W{1'b0}}, f1_valid_reg} +
+      {{DQ_CNT_W{1'b0}}, f2_valid_reg} + {{DQ_CNT_W{1'b0}}, f3_valid_reg}) < DQ_DEPTH;
   wire issue_ok = front_room & ~out_port_next & ~commit_idle_reg;
   wire rpt_ready = in_valid_reg & in_to_pipe & issue_ok & ~conflict(slot_valid, slot_link, in_link);
   wire rp_ready = rp_cand_valid & ctrl_enable & issue_ok & ~conflict(
@@ -411,20 +420,20 @@ module kd_rpt #(
   wire [`KD_RTT_W-1:0] ld_rtt = rd_ld_data[`KD_LD_RTT];
   wire [31:0] after_start = f3_rxtime_reg - rd_lw_data[`KD_LW_START];
   wire [31:0] before_end = rd_lw_data[`KD_LW_END] - f3_rxtime_reg;
-  wire [32:0] rtt_change = {1'b0, f3_measured_reg} - {17'd0, ld_rtt};
+  wire [DIFF_W-1:0] rtt_change = {1'b0, f3_measured_reg} - {{(DIFF_W - `KD_RTT_W) {1'b0}}, ld_rtt};
   wire [  `KD_RTT_W-1:0] measured_sat = (|f3_measured_reg[31:`KD_RTT_W]) ?
       {`KD_RTT_W{1'b1}} : f3_measured_reg[`KD_RTT_W-1:0];
 
   // DECISION QUEUE
   localparam DQ_W = 1 + `KD_KIND_W + `KD_LINK_W + `KD_LLID_W + `KD_LLID_W + `KD_ONU_W +
       `KD_SERIAL_W + `KD_SERIAL_W + 32 + `KD_RTT_W + `KD_RTT_W + `KD_Q_W + 1 + `KD_RTT_W + 32 + 32 +
-      33;
+      DIFF_W;
 
-  reg  [DQ_W-1:0] dq_mem        [0:DQ_DEPTH-1];
-  reg  [     1:0] dq_wr_ptr_reg;
-  reg  [     1:0] dq_rd_ptr_reg;
-  reg  [     2:0] dq_count_reg;
-  wire            dq_pop;
+  reg  [    DQ_W-1:0] dq_mem        [0:DQ_DEPTH-1];
+  reg  [DQ_PTR_W-1:0] dq_wr_ptr_reg;
+  reg  [DQ_PTR_W-1:0] dq_rd_ptr_reg;
+  reg  [DQ_CNT_W-1:0] dq_count_reg;
+  wire                dq_pop;
 
   always @(posedge clk) begin
     if (f3_valid_reg) begin
@@ -452,17 +461,18 @@ module kd_rpt #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dq_wr_ptr_reg <= 2'd0;
-      dq_rd_ptr_reg <= 2'd0;
-      dq_count_reg  <= 3'd0;
+      dq_wr_ptr_reg <= {DQ_PTR_W{1'b0}};
+      dq_rd_ptr_reg <= {DQ_PTR_W{1'b0}};
+      dq_count_reg  <= {DQ_CNT_W{1'b0}};
     end else begin
       if (f3_valid_reg) begin
-        dq_wr_ptr_reg <= dq_wr_ptr_reg + 2'd1;
+        dq_wr_ptr_reg <= dq_wr_ptr_reg + 1'b1;
       end
       if (dq_pop) begin
-        dq_rd_ptr_reg <= dq_rd_ptr_reg + 2'd1;
+        dq_rd_ptr_reg <= dq_rd_ptr_reg + 1'b1;
       end
-      dq_count_reg <= dq_count_reg + {2'd0, f3_valid_reg} - {2'd0, dq_pop};
+      dq_count_reg <= dq_count_reg + {{(DQ_CNT_W - 1) {1'b0}}, f3_valid_reg} -
+          {{(DQ_CNT_W - 1) {1'b0}}, dq_pop};
     end
   end
 
@@ -471,14 +481,14 @@ module kd_rpt #(
   genvar q;
   generate
     for (q = 0; q < DQ_DEPTH; q = q + 1) begin : g_dq_slot
-      wire [1:0] offset = q[1:0] - dq_rd_ptr_reg;
+      wire [DQ_PTR_W-1:0] offset = q[DQ_PTR_W-1:0] - dq_rd_ptr_reg;
       assign dq_occupied[q] = ({1'b0, offset} < dq_count_reg);
-      assign dq_links[q*`KD_LINK_W+:`KD_LINK_W] = dq_mem[q][DQ_W-4-:`KD_LINK_W];
+      assign dq_links[q*`KD_LINK_W+:`KD_LINK_W] = dq_mem[q][DQ_W-2-`KD_KIND_W-:`KD_LINK_W];
     end
   endgenerate
 
   // Head of the queue
-  wire                    hd_valid = (dq_count_reg != 3'd0);
+  wire                    hd_valid = (dq_count_reg != {DQ_CNT_W{1'b0}});
   wire                    hd_repoll;
   wire [  `KD_KIND_W-1:0] hd_kind;
   wire [  `KD_LINK_W-1:0] hd_link;
@@ -495,7 +505,7 @@ module kd_rpt #(
   wire [   `KD_RTT_W-1:0] hd_ld_rtt;
   wire [            31:0] hd_after_start;
   wire [            31:0] hd_before_end;
-  wire [            32:0] hd_rtt_change;
+  wire [      DIFF_W-1:0] hd_rtt_change;
 
   assign {hd_repoll, hd_kind, hd_link, hd_llid, hd_lc_llid, hd_onu, hd_rp_serial, hd_snap_serial,
           hd_qbytes, hd_measured, hd_measured_low, hd_ld_demand, hd_rtt_valid, hd_ld_rtt, hd_after_start,
@@ -512,13 +522,15 @@ module kd_rpt #(
 
   // Only the sign of each margin is used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [33:0] early_margin = {{2{hd_after_start[31]}}, hd_after_start} + {18'd0, rx_tolerance};
-  wire [33:0] late_margin = {{2{hd_before_end[31]}}, hd_before_end} + {18'd0, rx_tolerance};
-  wire in_window = ~early_margin[33] & ~late_margin[33];
-  wire [33:0] drift_up = {hd_rtt_change[32], hd_rtt_change} - {18'd0, drift_limit};
-  wire [33:0] drift_down = {hd_rtt_change[32], hd_rtt_change} + {18'd0, drift_limit};
+  wire [MARGIN_W-1:0] tolerance_wide = {{(MARGIN_W - TOL_W) {1'b0}}, rx_tolerance};
+  wire [MARGIN_W-1:0] drift_wide = {{(MARGIN_W - TOL_W) {1'b0}}, drift_limit};
+  wire [MARGIN_W-1:0] early_margin = {{2{hd_after_start[31]}}, hd_after_start} + tolerance_wide;
+  wire [MARGIN_W-1:0] late_margin = {{2{hd_before_end[31]}}, hd_before_end} + tolerance_wide;
+  wire in_window = ~early_margin[MARGIN_W-1] & ~late_margin[MARGIN_W-1];
+  wire [MARGIN_W-1:0] drift_up = {hd_rtt_change[DIFF_W-1], hd_rtt_change} - drift_wide;
+  wire [MARGIN_W-1:0] drift_down = {hd_rtt_change[DIFF_W-1], hd_rtt_change} + drift_wide;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire drift_over = hd_rtt_valid & ((~drift_up[33] & (|drift_up)) | drift_down[33]);
+  wire drift_over = hd_rtt_valid & ((~drift_up[MARGIN_W-1] & (|drift_up)) | drift_down[MARGIN_W-1]);
 
   reg [OUT_W-1:0] outcome;
 
@@ -576,6 +588,7 @@ module kd_rpt #(
       (~hd_grant | out_credit) & ((outcome != OUT_QUARANTINE) | ~evt_valid_reg);
   wire granted = decide & hd_grant;
   wire pipe_empty = ~f1_valid_reg & ~f2_valid_reg & ~f3_valid_reg & ~hd_valid & out_empty;
+  wire intake_idle = ~(|active_vec) | ~ctrl_enable;
 
   assign dq_pop = decide;
 
@@ -603,7 +616,7 @@ module kd_rpt #(
       // so a link ranged while the intake sat idle would wait for a commit.
       if (commit_release) begin
         commit_idle_reg <= 1'b0;
-      end else if (commit_req & ~(|active_vec) & pipe_empty & ~issue) begin
+      end else if (commit_req & intake_idle & pipe_empty & ~issue) begin
         commit_idle_reg <= 1'b1;
       end
     end
@@ -617,17 +630,21 @@ module kd_rpt #(
   wire [NLINK-1:0] hd_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << hd_link;
   wire [NLINK-1:0] unserved = active_vec & ~hd_onehot & (hd_served ? {NLINK{1'b1}} : ~served_reg);
 
+  // The released commit-point request opens the cycle even when the new state
+  // drains it. Otherwise the requests behind it would join the old cycle and
+  // one cycle would span two epochs.
+  wire point_closed = decide & rechecked_reg & hd_served & ~hd_grant;
+  wire opens_cycle = (granted & hd_served) | point_closed;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       served_reg <= {NLINK{1'b0}};
       cycle_reg  <= {`KD_CYCLE_W{1'b0}};
+    end else if (opens_cycle) begin
+      served_reg <= hd_onehot;
+      cycle_reg  <= cycle_reg + 1'b1;
     end else if (granted) begin
-      if (hd_served) begin
-        served_reg <= hd_onehot;
-        cycle_reg  <= cycle_reg + 1'b1;
-      end else begin
-        served_reg <= served_reg | hd_onehot;
-      end
+      served_reg <= served_reg | hd_onehot;
     end
   end
 
@@ -639,7 +656,7 @@ module kd_rpt #(
 
   kd_rpt_out #(
       .NLINK(NLINK),
-      .DEPTH(4)
+      .DEPTH(RQ_DEPTH)
   ) u_out (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -62,6 +62,8 @@ module kd_rpt_out #(
   localparam NPAD = NGROUP * GROUP;
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam CNT_W = $clog2(DEPTH + 1);
+  localparam GROUP_CNT_W = $clog2(GROUP + 1);
+  localparam UNSERVED_W = $clog2(`KD_NLINK + 1);  // request field, sized for the full link count
 
   // Fields that ride along every stage
   localparam P_RTT = 0;
@@ -76,28 +78,28 @@ module kd_rpt_out #(
   localparam P_REPORT = P_LINK + `KD_LINK_W;
   localparam F_W = P_REPORT + 1;
 
-  function [4:0] popcount16;
+  function [GROUP_CNT_W-1:0] popcount16;
     input [GROUP-1:0] bits;
     integer i;
     begin
-      popcount16 = 5'd0;
+      popcount16 = {GROUP_CNT_W{1'b0}};
       for (i = 0; i < GROUP; i = i + 1) begin
-        popcount16 = popcount16 + {4'd0, bits[i]};
+        popcount16 = popcount16 + {{(GROUP_CNT_W - 1) {1'b0}}, bits[i]};
       end
     end
   endfunction
 
   // STAGE 1, PARTIAL PRODUCTS AND GROUP COUNTS
-  reg                 s1_valid_reg;
-  reg  [     F_W-1:0] s1_fields_reg;
-  reg  [ `KD_Q_W-1:0] s1_demand_reg;
-  reg  [        31:0] s1_prod_hi_reg;
-  reg  [        31:0] s1_prod_lo_reg;
-  reg  [        31:0] s1_prod_top_reg;
-  reg  [NGROUP*5-1:0] s1_groups_reg;
+  reg                           s1_valid_reg;
+  reg  [               F_W-1:0] s1_fields_reg;
+  reg  [           `KD_Q_W-1:0] s1_demand_reg;
+  reg  [                  31:0] s1_prod_hi_reg;
+  reg  [                  31:0] s1_prod_lo_reg;
+  reg  [                  31:0] s1_prod_top_reg;
+  reg  [NGROUP*GROUP_CNT_W-1:0] s1_groups_reg;
 
-  wire [    NPAD-1:0] unserved_pad;
-  wire [NGROUP*5-1:0] groups;
+  wire [              NPAD-1:0] unserved_pad;
+  wire [NGROUP*GROUP_CNT_W-1:0] groups;
 
   generate
     if (NPAD > NLINK) begin : g_pad
@@ -110,7 +112,7 @@ module kd_rpt_out #(
   genvar g;
   generate
     for (g = 0; g < NGROUP; g = g + 1) begin : g_count
-      assign groups[g*5+:5] = popcount16(unserved_pad[g*GROUP+:GROUP]);
+      assign groups[g*GROUP_CNT_W+:GROUP_CNT_W] = popcount16(unserved_pad[g*GROUP+:GROUP]);
     end
   endgenerate
 
@@ -145,20 +147,21 @@ module kd_rpt_out #(
   end
 
   // STAGE 2, PARTIAL SUMS, READ ISSUE
-  reg                   s2_valid_reg;
-  reg     [    F_W-1:0] s2_fields_reg;
-  reg     [`KD_Q_W-1:0] s2_demand_reg;
-  reg     [       32:0] s2_high_reg;
-  reg     [       16:0] s2_low_reg;
-  reg     [        8:0] s2_unserved_reg;
+  reg                      s2_valid_reg;
+  reg     [       F_W-1:0] s2_fields_reg;
+  reg     [   `KD_Q_W-1:0] s2_demand_reg;
+  reg     [          32:0] s2_high_reg;
+  reg     [          16:0] s2_low_reg;
+  reg     [UNSERVED_W-1:0] s2_unserved_reg;
 
-  reg     [        8:0] group_total;
-  integer               k;
+  reg     [UNSERVED_W-1:0] group_total;
+  integer                  k;
 
   always @(*) begin
-    group_total = 9'd0;
+    group_total = {UNSERVED_W{1'b0}};
     for (k = 0; k < NGROUP; k = k + 1) begin
-      group_total = group_total + {4'd0, s1_groups_reg[k*5+:5]};
+      group_total = group_total +
+          {{(UNSERVED_W - GROUP_CNT_W) {1'b0}}, s1_groups_reg[k*GROUP_CNT_W+:GROUP_CNT_W]};
     end
   end
 
@@ -181,15 +184,15 @@ module kd_rpt_out #(
   end
 
   // STAGE 3, DEMAND
-  reg                s3_valid_reg;
-  reg  [    F_W-1:0] s3_fields_reg;
-  reg  [`KD_Q_W-1:0] s3_demand_reg;
-  reg                s3_sat_reg;
-  reg  [        8:0] s3_unserved_reg;
+  reg                   s3_valid_reg;
+  reg  [       F_W-1:0] s3_fields_reg;
+  reg  [   `KD_Q_W-1:0] s3_demand_reg;
+  reg                   s3_sat_reg;
+  reg  [UNSERVED_W-1:0] s3_unserved_reg;
 
-  wire [       33:0] quanta = {1'b0, s2_high_reg} + {17'd0, s2_low_reg};
-  wire               quanta_sat = |quanta[33:`KD_Q_W];
-  wire               s2_report = s2_fields_reg[P_REPORT];
+  wire [          33:0] quanta = {1'b0, s2_high_reg} + {17'd0, s2_low_reg};
+  wire                  quanta_sat = |quanta[33:`KD_Q_W];
+  wire                  s2_report = s2_fields_reg[P_REPORT];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -215,11 +218,11 @@ module kd_rpt_out #(
   end
 
   // STAGE 4, ASSEMBLY AND DYNAMIC WRITE
-  reg               s4_valid_reg;
-  reg [    F_W-1:0] s4_fields_reg;
-  reg [`KD_Q_W-1:0] s4_demand_reg;
-  reg [        8:0] s4_unserved_reg;
-  reg               sat_reg;
+  reg                  s4_valid_reg;
+  reg [       F_W-1:0] s4_fields_reg;
+  reg [   `KD_Q_W-1:0] s4_demand_reg;
+  reg [UNSERVED_W-1:0] s4_unserved_reg;
+  reg                  sat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

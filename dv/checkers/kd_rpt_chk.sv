@@ -2,7 +2,9 @@
 
 module kd_rpt_chk #(
     parameter NLINK = `KD_NLINK,
-    parameter NSLOT = 11
+    parameter NSLOT = 11,
+    parameter DQ_DEPTH = 4,
+    parameter RQ_DEPTH = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,6 +29,22 @@ module kd_rpt_chk #(
 
     input wire [           NSLOT-1:0] slot_valid,
     input wire [NSLOT*`KD_LINK_W-1:0] slot_link,
+
+    // QUEUES
+    input wire                            dq_push,
+    input wire                            dq_pop,
+    input wire [$clog2(DQ_DEPTH + 1)-1:0] dq_count,
+    input wire                            rq_push,
+    input wire                            rq_pop,
+    input wire [$clog2(RQ_DEPTH + 1)-1:0] rq_count,
+    input wire [                     3:0] rq_stages,
+
+    // COMMIT POINT
+    input wire                   rechecked,
+    input wire                   held,
+    input wire                   idle_hold,
+    input wire                   issue,
+    input wire [`KD_CYCLE_W-1:0] cycle,
 
     // RE-POLLS
     input wire                          cancel_valid,
@@ -104,6 +122,39 @@ module kd_rpt_chk #(
 
   a_ld_read_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_ld_valid && wr_ld_valid));
+
+  // DECISION QUEUE
+  a_dq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_push && !dq_pop |-> dq_count < DQ_DEPTH);
+
+  a_dq_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_pop |-> dq_count != 0);
+
+  // REQUEST QUEUE
+  a_rq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_push && !rq_pop |-> rq_count < RQ_DEPTH);
+
+  a_rq_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_pop |-> rq_count != 0);
+
+  // Every request in the back stages already owns a queue slot.
+  a_rq_slots_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_count + $countones(
+      rq_stages
+  ) <= RQ_DEPTH);
+
+  // COMMIT POINT
+  a_hold_stops_decisions :
+  assert property (@(posedge clk) disable iff (!rst_n) held |-> !dq_pop);
+
+  a_idle_hold_stops_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_hold |-> !issue);
+
+  // The released commit-point request opens the next cycle whatever its outcome.
+  a_point_opens_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) rechecked && dq_pop |=> cycle == $past(
+      cycle
+  ) + 1'b1);
 
   // ONE REQUEST PER LINK
   function automatic bit repeated(input bit [NSLOT-1:0] valid,
@@ -193,8 +244,10 @@ module kd_rpt_chk #(
 endmodule
 
 bind kd_rpt kd_rpt_chk #(
-    .NLINK(NLINK),
-    .NSLOT(NSLOT)
+    .NLINK   (NLINK),
+    .NSLOT   (NSLOT),
+    .DQ_DEPTH(DQ_DEPTH),
+    .RQ_DEPTH(RQ_DEPTH)
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -216,6 +269,18 @@ bind kd_rpt kd_rpt_chk #(
     .wr_ld_valid   (wr_ld_valid),
     .slot_valid    (slot_valid),
     .slot_link     (slot_link),
+    .dq_push       (f3_valid_reg),
+    .dq_pop        (dq_pop),
+    .dq_count      (dq_count_reg),
+    .rq_push       (u_out.s4_valid_reg),
+    .rq_pop        (u_out.pop),
+    .rq_count      (u_out.count_reg),
+    .rq_stages     (u_out.stage_valid),
+    .rechecked     (rechecked_reg),
+    .held          (held_reg),
+    .idle_hold     (commit_idle_reg),
+    .issue         (issue),
+    .cycle         (cycle_reg),
     .cancel_valid  (cx_gate),
     .cancel_link   (cx_data[`KD_CX_LINK]),
     .cancel_serial (cx_data[`KD_CX_SERIAL]),
