@@ -451,7 +451,9 @@ Polling cycle
 The intake keeps a served bit per link and a 16-bit cycle number. A request
 that is accepted and goes to allocation opens a new cycle if its link's
 served bit is set: the cycle number increments, every served bit clears and
-the link's bit is set. Otherwise it sets its link's served bit. Each request
+the link's bit is set. Otherwise it sets its link's served bit. The request released at a commit
+point always opens a new cycle, even when its re-check drains or drops it, so
+no polling cycle spans two epochs. Each request
 carries its cycle number, whether it opened the cycle, the epoch current when
 it was accepted, and the number of active links other than its own whose
 served bit is clear after its own update.
