@@ -86,32 +86,32 @@ Bring-up and steady state
      - A link added by a commit goes through REGISTER, the ranging GATE and a
        REGISTER_ACK to ACTIVE, with a RANGED event and its first GATE.
      - ranging
-     - planned
-   * - ``limited_16``
+     - built
+   * - ``steady_16``
      - 16 links with bursty traffic in limited mode. Every GATE is compared
        with the model and the ledger never binds after the first cycle.
      - grant timeline, limited mode, DR-13
-     - planned
-   * - ``limited_256``
+     - built
+   * - ``steady_256``
      - 256 links on 128 ONUs with two adjacent links per ONU, so bundles form
        every cycle. No miss or overlap may appear.
      - shared guard, DR-3
-     - planned
-   * - ``reg_map``
+     - built
+   * - ``regmap``
      - Reset values, ``SLVERR`` on unlisted addresses, read-only and W1C
        behaviour, counter clear, table commands in both banks, and every
        commit error cause in its order. LIMITED_SUM is checked with 16 links,
        ``GMAX`` 7812 and ``B`` 31248. BASE_SUM is checked with a tiered set
        one TQ over ``B`` (rejected) and one exactly at ``B`` (accepted).
      - registers, DR-6, DR-12, DR-13
-     - planned
-   * - ``reset_mid``
+     - built
+   * - ``reset_traffic``
      - Reset in mid-traffic. An AXI4-Lite access and an ``s_rpt`` record are
        presented in the first clock after reset and must not be accepted until
        the second. Every register, token and counter is back at its reset
        value.
      - reset rule
-     - planned
+     - built
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -128,34 +128,34 @@ Corner cases of the requirements
      - Sparse REPORTs on an idle port so that ``t + RTT`` sets every start,
        mixed with bursts that put SEI ahead again.
      - SEI behind now + RTT
-     - planned
+     - built
    * - ``remove_in_gq``
      - A link is disabled while its GATE waits in kd_gq behind a stall. The
        GATE is still sent, the REPORT closes the token, the link becomes FREE
        with DRAIN_DONE and a DEREGISTER record, and it is then added again.
      - link removed while its grant waits in kd_gq, DR-2
-     - planned
+     - built
    * - ``remove_pending``
      - A link is disabled while its CANCEL re-poll is pending, and again when
        its REPORT is the held commit-point request. Both drain to FREE.
      - DR-2
-     - planned
+     - built
    * - ``drift_after_grant``
      - The RTT changes by less than ``DRIFT_LIMIT`` after a grant has been
        issued. The outstanding window keeps its placement and the next one
        uses the new RTT. A step past the limit quarantines the link.
      - RTT drift after a grant
-     - planned
+     - built
    * - ``all_zero``
      - Every link reports zero. Each still gets a zero grant and a window of
        ``r``, the cycle is ``N(r + g)`` and no link is skipped.
      - all links reporting zero
-     - planned
-   * - ``time_wrap``
+     - built
+   * - ``wrap_in_grant``
      - ``now`` is loaded close to 2^32 so that windows, deadlines and REPORT
        window checks straddle the wrap.
      - local time wrapping inside a grant
-     - planned
+     - built
    * - ``commit_disc``
      - A commit lands while a discovery window is open. The placed window
        keeps its place. Until discovery windows exist the test lands the
@@ -184,36 +184,36 @@ Review findings
      - An ``m_gate`` stall cancels a bundle. Leader and follower are
        cancelled together and the tail follower is reclaimed.
      - DR-3
-     - planned
-   * - ``bundle_stall``
+     - built
+   * - ``follower_deadline``
      - The leader is presented and then stalled. The follower takes its own
        deadline and is not cancelled again and again.
      - DR-11
-     - planned
+     - built
    * - ``lookahead_min``
      - RTT of 200 us with the smallest ``LOOKAHEAD`` that passes the commit
        check. No grant is held for good and every link meets the two-cycle
        bound.
      - DR-4, DR-12
-     - planned
+     - built
    * - ``time_load``
      - A time load with GATEs queued and tokens outstanding, once by a small
        step and once by more than 2^31. Queued GATEs are discarded, every
        link is re-polled and granted within two cycles, ``TIME_LOAD``
        increments and its interrupt is set.
      - DR-4, DR-16
-     - planned
+     - built
    * - ``gate_stall``
      - ``m_gate_tready`` is held low for ``KD_GATE_STALL_MAX`` clocks across
        the head record's deadline. The presented record still leaves and
        later ones are cancelled at their deadlines.
      - DR-5
-     - planned
-   * - ``min_grant_reserve``
+     - built
+   * - ``min_grant``
      - 56 backlogged and 200 idle links with ``MIN_GRANT`` 4 and ``B``
        125000. The ledger does not bind after the first cycle.
      - DR-6
-     - planned, needs kd_fair
+     - limited part built, the rest needs kd_fair
    * - ``bmon_reclaim``
      - A cancelled tail window is reclaimed. Its expected-window entry leaves
        the list and no ONU is called rogue.
@@ -251,7 +251,7 @@ of every large grant unused.
 Utilization, limited mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``util_limited`` (planned) uses N = 16 links on 16 ONUs, one of them
+``util_limited`` (built) uses N = 16 links on 16 ONUs, one of them
 backlogged and the others reporting zero. The parameters of the reference
 paper ("Dynamic Bandwidth Allocation Schemes to Improve Utilization under
 Non-Uniform Traffic in Ethernet Passive Optical Networks", section III) are
@@ -333,7 +333,7 @@ their crossing as the measured knee.
 Latency
 ~~~~~~~
 
-``latency_256`` (planned) runs 256 active links in limited mode with one
+``latency`` (built) runs 256 active links in limited mode with one
 REPORT every 32 clocks and ``m_gate_tready`` high. It reports the largest
 time from a REPORT's ``s_rpt`` transfer to the ``m_gate`` transfer of the
 GATE it produced and fails above 96 clocks.
