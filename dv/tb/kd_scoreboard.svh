@@ -23,6 +23,7 @@ class kd_scoreboard;
   int unsigned       stale_sent;
   int unsigned       wrapped_windows;
   int unsigned       bad_gates;        // GATEs without a matching request
+  int unsigned       lead_rtt[`KD_NONU];  // RTT of each ONU's latest leader GATE
 
   // LATENCY
   int unsigned       latency_max;
@@ -175,7 +176,11 @@ class kd_scoreboard;
       window.now_low = request.now_low;
       window.cycle = request.cycle;
       window.request = request;
-      window.s = window.start + window.rtt;
+      // A follower's GATE carries S - RTT_lead, so that the ONU sends one
+      // unbroken burst even when drift has moved the links' own RTTs apart.
+      // Its leader always leaves first, on the same or an earlier deadline.
+      if (!window.bundle) lead_rtt[onu] = window.rtt;
+      window.s = window.start + (window.bundle ? lead_rtt[onu] : window.rtt);
       window.e = window.s + window.length;
       if (request.intake_clock != 0) begin
         int unsigned latency = clock - request.intake_clock;

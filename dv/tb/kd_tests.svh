@@ -213,11 +213,30 @@ class kd_test_reset_traffic extends kd_test_base;
     bring_up(4);
     env.clocks(30_000);
 
-    // reset while GATEs and REPORTs are in flight
+    // reset while a GATE is presented and stalled
     sw.stop_isr();
     env.clocks(4);
+    for (int tries = 0; tries < 50 && !(env.gate_bus.tvalid && env.sink.stall_left > 8); tries++) begin
+      stall_gate(`KD_GATE_STALL_MAX - 16);
+      repeat (100) begin
+        @(negedge env.tb.clk);
+        if (env.gate_bus.tvalid && env.sink.stall_left > 8) break;
+      end
+      // let the stall end so that tready is never low for longer than allowed
+      if (!(env.gate_bus.tvalid && env.sink.stall_left > 8)) begin
+        wait (env.sink.stall_left == 0);
+        env.clocks(2);
+      end
+    end
+    if (!env.gate_bus.tvalid) tb_error("no GATE presented when reset is asserted");
     env.reset_assert();
-    env.clocks(5);
+
+    // m_gate_tvalid is sampled just before every rising edge in reset
+    repeat (5) begin
+      #1.4;
+      if (env.gate_bus.tvalid !== 1'b0) tb_error("m_gate_tvalid is high while rst_n is low");
+      @(negedge env.tb.clk);
+    end
 
     // The first clock after reset offers a register write and a REPORT.
     // Neither may be taken at the first rising edge with rst_n high.
@@ -1286,6 +1305,192 @@ class kd_test_lookahead_cycle extends kd_test_base;
   endtask
 endclass
 
+// START OVER A PENDING CANCEL
+// Link 2's GATE is cancelled behind link 1's stalled GATE, and its CANCEL
+// re-poll is still pending when every link gets a START. The START must not
+// replace the CANCEL, or the awaiting link drops the START and is never
+// polled again. Pending re-polls wait while CTRL.ENABLE is 0, which holds the
+// CANCEL for as long as the test needs.
+class kd_test_start_over_cancel extends kd_test_base;
+  typedef enum int {
+    ENABLE_SET,
+    UNBLOCK_DISABLED,
+    UNBLOCK_ENABLED
+  } trigger_e;
+
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 1, report: 2, laser_on: 0, laser_off: 0, sync: 0};
+    irq_allowed[`KD_IRQ_DEADLINE] = 1;
+  endfunction
+
+  // With UNBLOCK_ENABLED the ONU_UNBLOCK write starts offset clocks before
+  // the stall ends, which is when the CANCEL is raised.
+  task automatic cancel_then_start(trigger_e trigger, int offset = 0);
+    int pair[$] = '{1, 2};
+    int unsigned serial2;
+    int cycle_from;
+    bit [31:0] cancels;
+    bit [31:0] value;
+    longint unsigned waited;
+
+    for (int tries = 0; ; tries++) begin
+      if (tries > 4000) begin
+        tb_error("hold point never reached");
+        return;
+      end
+      env.clocks(1);
+      env.mac.hold = 1;
+      if (model.awaiting[1] && model.awaiting[2]) break;
+      env.mac.hold = 0;
+      env.clocks(13);
+    end
+    wait_queued(pair);
+    wait_arrived(pair);
+    serial2 = model.serial[2];
+    read_counter(`KD_C_GATE_CANCEL, cancels);
+
+    // cancel link 2 behind the stall
+    release_report(1);
+    wait_busy(1, 200);
+    stall_when_presented(1);
+    env.clocks(20);
+    release_report(2);
+    wait_busy(2, 200);
+    if (trigger != UNBLOCK_ENABLED) sw.write(`KD_A_CTRL, 0);
+    if (trigger == UNBLOCK_ENABLED) begin
+      wait (env.sink.stall_left != 0);
+      wait (env.sink.stall_left == offset);
+      sw.write(`KD_A_ONU_UNBLOCK, 3);
+    end
+    env.clocks(400);
+    check_stall_done();
+    read_counter(`KD_C_GATE_CANCEL, value);
+    if (value != cancels + 1) begin
+      tb_error($sformatf("GATE_CANCEL moved from %0d to %0d, expected link 2's cancel", cancels, value));
+      return;
+    end
+
+    if (trigger != UNBLOCK_ENABLED) begin
+      env.clocks(2000);
+      if (model.serial[2] != serial2) tb_error("link 2 granted while CTRL.ENABLE is 0");
+      if (trigger == UNBLOCK_DISABLED) begin
+        sw.write(`KD_A_ONU_UNBLOCK, 3);
+        env.clocks(200);
+      end
+      cycle_from = model.cycle;
+      enable();
+    end else begin
+      cycle_from = model.cycle;
+    end
+
+    waited = 0;
+    while (model.serial[2] == serial2 && waited < 20_000) begin
+      env.clocks(10);
+      waited += 10;
+    end
+    if (model.serial[2] != (serial2 + 2) % 256)
+      tb_error($sformatf("trigger %s: link 2 serial %0d after its CANCEL, expected %0d", trigger.name(),
+                         model.serial[2], (serial2 + 2) % 256));
+    else if (model.last_request_cycle[2] - cycle_from > 2)
+      tb_error($sformatf("trigger %s: link 2 granted again in cycle %0d, %0d cycles late", trigger.name(),
+                         model.last_request_cycle[2], model.last_request_cycle[2] - cycle_from));
+    env.mac.hold = 0;
+    wait_gates(1, 1, 100_000);
+    wait_gates(2, 1, 100_000);
+    env.clocks(2000);
+  endtask
+
+  task automatic body();
+    set_timing(40, 400, 12, 4);
+    setup_links(4, 1, 200, 200, KD_SRC_SILENT);
+    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].late_ok = 1;
+    enable();
+    commit_ok();
+    wait_active(4, 1_000_000);
+    env.clocks(10_000);
+
+    cancel_then_start(ENABLE_SET);
+    cancel_then_start(UNBLOCK_DISABLED);
+    for (int offset = 6; offset >= 0; offset -= 2) cancel_then_start(UNBLOCK_ENABLED, offset);
+    if (env.scoreboard.bad_gates != 0) tb_error("a GATE left without its request");
+    env.clocks(5_000);
+  endtask
+endclass
+
+// COMMIT WHILE DISABLED
+// With CTRL.ENABLE at 0 the intake counts as a cycle boundary, so the commit
+// lands without traffic. REPORTs are held at the MAC meanwhile, because one
+// dropped while disabled leaves its link awaiting for good.
+class kd_test_commit_disabled extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  // Fails the test at once if the access hangs, because a hung write keeps
+  // the bus and every later access would wait behind it.
+  task automatic bounded_write(bit [11:0] addr, bit [31:0] data, string what);
+    bit done = 0;
+    int unsigned waited = 0;
+    fork
+      begin
+        sw.write(addr, data);
+        done = 1;
+      end
+    join_none
+    while (!done && waited < 20_000) begin
+      env.clocks(10);
+      waited += 10;
+    end
+    if (!done) tb_finish($sformatf("%s never completes", what));
+  endtask
+
+  task automatic body();
+    bit [31:0] value;
+    bit [31:0] commits;
+    int unsigned from[4];
+    set_timing(100, 900, 128, 64);
+    sw.set_param(`KD_GP_GMAX, 500);
+    setup_links(4, 1, 200, 800, KD_SRC_ON_OFF);
+    env.onus[0].sources[0].mode = KD_SRC_BACKLOG;
+    enable();
+    commit_ok();
+    wait_active(4, 2_000_000);
+    env.clocks(20_000);
+
+    env.mac.hold = 1;
+    env.clocks(2000);
+    sw.write(`KD_A_CTRL, 0);
+    read_counter(`KD_C_COMMIT, commits);
+    sw.set_param(`KD_GP_GMAX, 300);
+    commit_ok();
+    read_counter(`KD_C_COMMIT, value);
+    if (value != commits + 1) tb_error($sformatf("COMMITS reads %0d, expected %0d", value, commits + 1));
+    sw.read(`KD_A_ACTIVE + 4 * `KD_GP_GMAX, value);
+    if (value != 300) tb_error($sformatf("active GMAX reads %0d after the commit, expected 300", value));
+
+    // the register file must be free again
+    bounded_write(`KD_A_SHADOW + 4 * `KD_GP_GMAX, 350, "shadow GMAX write after the commit");
+    sw.read(`KD_A_SHADOW + 4 * `KD_GP_GMAX, value);
+    if (value != 350) tb_error($sformatf("shadow GMAX reads %0d, expected 350", value));
+    bounded_write(`KD_A_CTRL, 1, "CTRL write after the commit");
+    sw.read(`KD_A_CTRL, value);
+    if (value[`KD_CTRL_ENABLE] != 1) tb_error("CTRL.ENABLE reads 0 after it was set");
+
+    // traffic resumes on the new GMAX, and the next commit lands under traffic
+    env.mac.hold = 0;
+    for (int i = 0; i < 4; i++) from[i] = env.scoreboard.gates_per_link[i];
+    env.clocks(30_000);
+    for (int i = 0; i < 4; i++)
+      if (env.scoreboard.gates_per_link[i] - from[i] < 2)
+        tb_error($sformatf("link %0d got %0d GATEs after re-enable", i, env.scoreboard.gates_per_link[i] - from[i]));
+    commit_ok();
+    sw.read(`KD_A_ACTIVE + 4 * `KD_GP_GMAX, value);
+    if (value != 350) tb_error($sformatf("active GMAX reads %0d after the second commit, expected 350", value));
+    env.clocks(20_000);
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test(string name, kd_env env);
   case (name)
@@ -1313,6 +1518,8 @@ function automatic kd_test_base create_test(string name, kd_env env);
     "commit_traffic":    begin kd_test_commit_traffic t = new(env); return t; end
     "limited_starve":    begin kd_test_limited_starve t = new(env); return t; end
     "lookahead_cycle":   begin kd_test_lookahead_cycle t = new(env); return t; end
+    "start_over_cancel": begin kd_test_start_over_cancel t = new(env); return t; end
+    "commit_disabled":   begin kd_test_commit_disabled t = new(env); return t; end
     default:         return null;
   endcase
 endfunction
