@@ -487,8 +487,11 @@ counterexample when one named constant at the top of its model is flipped.
   one. A RETIRE or CANCEL is now stored only while the link awaits the window
   it names.
 
-A top-level test of the START case (a CANCEL pending when software writes
-``ONU_UNBLOCK`` or sets ``CTRL.ENABLE``) is planned and not built yet. The
+The START case is the top-level test ``start_over_cancel``: a CANCEL is
+pending when software sets ``CTRL.ENABLE`` or writes ``ONU_UNBLOCK``, and the
+link must be granted again exactly once. The cases with ``ONU_UNBLOCK``
+written while enabled race a window of a few clocks that the ports do not
+show, so only the two cases written while disabled are certain to hit it. The
 RETIRE cases need the burst monitor and are planned with it. The fixes were
 checked in throwaway benches and by checker assertions in ``kd_rpt_chk``
 (``a_stale_cancel_ignored``, ``a_cancel_over_retire``,
