@@ -10,7 +10,8 @@ formulas and found them consistent (limited 58.6 %, P2 95.8 %, limited-mode
 rho_th 0.338).
 
 A second review of the fixed plan and the specification found the cases
-DR-11 to DR-16. Tests marked planned are not built yet, and the test plan
+DR-11 to DR-16. Tests marked planned are not built yet, tests marked pass
+passed in the last full run, and the test plan
 gives their status.
 
 First review
@@ -42,7 +43,7 @@ First review
      - A DRAINING link's in-window REPORT or re-poll closes the token without
        a grant. The link becomes FREE once it has no token, no request and no
        pending re-poll.
-     - ``remove_in_gq``, ``remove_pending`` (planned)
+     - ``remove_in_gq``, ``remove_pending`` (pass)
    * - DR-3
      - Two bundled links of one ONU share a guard. The overlap guard took the
        zero gap for a fault, the burst monitor saw one burst and missed the
@@ -53,7 +54,7 @@ First review
        gap after the same ONU, ``s_burst`` reports link segments with a
        continuation flag, the follower shares the leader's deadline, and
        reclaim restores the saved SEI and tail.
-     - ``limited_256``, ``bundle_cancel``, kd_tl bench (planned)
+     - ``steady_256``, ``bundle``, ``bundle_cancel``, kd_tl bench (pass)
    * - DR-4
      - With ``LOOKAHEAD`` below one ONU's RTT the start never comes within
        the limit, so kd_tl holds the grant and the pipeline stops for good. An
@@ -62,7 +63,7 @@ First review
      - The hold applies only when the timeline sets the start, the commit
        check bounds ``LOOKAHEAD`` from below, SEI follows ``now``, the tail is
        forgotten once unreachable, and a time load resets the timeline.
-     - ``lookahead_min``, ``time_load`` (planned)
+     - ``lookahead_min``, ``time_load`` (pass)
    * - DR-5
      - A GATE already presented on ``m_gate`` passes its deadline under
        backpressure. Cancelling it could not stop it leaving, so the link got
@@ -71,7 +72,7 @@ First review
      - Cancellation is decided only when a record would enter the output
        register. A presented record always leaves, and ``MAC_MARGIN`` covers
        the longest stall the MAC may impose (``KD_GATE_STALL_MAX``).
-     - ``gate_stall``, kd_gq bench, kd_gq checker (planned)
+     - ``gate_stall``, kd_gq bench, kd_gq checker (pass)
    * - DR-6
      - The minimum grant was not reserved in the level, so with 56 backlogged
        and 200 idle links the ledger cut the same link every cycle. A link
@@ -81,7 +82,7 @@ First review
      - Every link has a base ``max(F + a, MIN_GRANT)``. The level splits
        ``B`` less every base, the ledger reserves the bases of unserved links,
        and BASE_SUM checks the sum of ``max(F + A, MIN_GRANT)``.
-     - ``min_grant_reserve`` (planned, needs kd_fair), ``reg_map`` (planned)
+     - ``min_grant`` and ``regmap`` (pass, limited part), the 56 plus 200 case (planned, needs kd_fair)
    * - DR-7
      - A serial binary search in kd_fair took about 50 clocks and accepted an
        operation only every 33 clocks, and overlapping operations read a
@@ -90,7 +91,7 @@ First review
      - kd_fair runs one operation at a time with a multiway search. It has a
        latency of at most 40 clocks and accepts an operation at least every
        24 clocks, and its divider overlaps the next update.
-     - kd_fair bench and ``latency_256`` (planned)
+     - kd_fair bench (planned), ``latency`` (pass, limited mode only)
    * - DR-8
      - Draining the pipeline at a commit held the next REPORT for about 46
        clocks, past the 96-clock bound. kd_fair kept entries derived from the
@@ -99,7 +100,7 @@ First review
      - No drain. Requests carry their epoch, old-epoch requests read the old
        bank, and kd_fair re-derives the changed entries before the held
        request goes on.
-     - ``latency_commit``, ``fair_rederive`` (planned)
+     - ``commit_traffic``, ``commit_disabled`` (pass), ``latency_commit``, ``fair_rederive`` (planned)
    * - DR-9
      - Rounding each share down left a weight-1 link among 255 links of
        weight 255 about 48 % short of its share.
@@ -114,7 +115,7 @@ First review
      - Each performance test chooses its scale so that the fixed delay moves
        its figure by less than a fifth of the tolerance and shows the
        computation. Utilization counts granted data time.
-     - ``util_limited``, ``util_p2``, ``knee_limited`` (planned)
+     - ``util_limited`` (pass), ``util_p2``, ``knee_limited`` (planned)
 
 Second review
 -------------
@@ -135,7 +136,7 @@ Second review
      - high
      - A follower takes the leader's deadline only while the leader has not
        been presented, and its own deadline after that.
-     - ``bundle_stall``, kd_tl bench (planned)
+     - ``follower_deadline``, kd_tl bench (pass)
    * - DR-12
      - A ``LOOKAHEAD`` that passes a check of ``GATE_LEAD + RTT_MAX`` plus one
        window but is shorter than a polling cycle holds grants in normal
@@ -144,7 +145,7 @@ Second review
      - medium
      - The LOOKAHEAD check adds a whole cycle span: ``B``, every enabled
        link's overheads and the discovery window.
-     - ``reg_map``, ``lookahead_min`` (planned)
+     - ``lookahead_cycle``, ``lookahead_min`` (pass)
    * - DR-13
      - In limited mode the sum of ``GMAX`` over the links may exceed ``B``.
        The ledger then binds every cycle and always starves the links
@@ -152,7 +153,7 @@ Second review
      - high
      - The LIMITED_SUM check rejects a limited-mode set whose sum of
        ``max(GMAX, MIN_GRANT)`` exceeds ``B``.
-     - ``reg_map``, ``limited_16`` (planned)
+     - ``regmap``, ``limited_starve`` (pass)
    * - DR-14
      - A cancelled and reclaimed window stays in the burst monitor's list.
        The next ONU's burst lands inside it and an innocent ONU is blocked as
@@ -178,4 +179,4 @@ Second review
      - A time load resets SEI and the tail, discards GATEs not yet
        presented, clears every awaiting token and gives every link a START
        re-poll.
-     - ``time_load`` (planned)
+     - ``time_load`` (pass)
