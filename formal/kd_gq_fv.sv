@@ -71,7 +71,11 @@ module kd_gq_fv (
   reg [7:0] arrival_next;
   reg [7:0] arrival_seen;  // arrivals the previous clock could pop
   reg [2:0] out_tag;
-  wire push = s_gq_valid & s_gq_ready & ~flush;
+  wire [`KD_GT_W-1:0] in_type = s_gq_data[`KD_QG_TYPE];
+  wire in_message = (in_type == `KD_GT_REGISTER) | (in_type == `KD_GT_DEREGISTER);
+  wire push = s_gq_valid & s_gq_ready & (~flush | in_message);
+  reg message[0:TAGS-1];
+  reg kept[0:TAGS-1];  // kept over a flush, in the queue order of before it
   wire [`KD_SERIAL_W-1:0] in_serial = s_gq_data[`KD_QG_SERIAL];
   wire [TW-1:0] in_deadline = s_gq_data[`KD_QG_DEADLINE];
   wire [TW-1:0] in_slack = in_deadline - now_reg;
@@ -115,8 +119,13 @@ module kd_gq_fv (
       for (i = 0; i < TAGS; i = i + 1) state[i] <= 2'd0;
     end else begin
       arrival_seen <= arrival_next;
+      // A flush keeps the queued messages with the current time as deadline.
       if (flush) begin
-        for (i = 0; i < TAGS; i = i + 1) if (state[i] == 2'd1) state[i] <= 2'd0;
+        for (i = 0; i < TAGS; i = i + 1) begin
+          if (state[i] == 2'd1 && !message[i]) state[i] <= 2'd0;
+          deadline[i] <= now_reg;
+          kept[i] <= 1'b1;
+        end
       end
       if (cx_valid) state[cx_serial[2:0]] <= 2'd0;
       if (shown) begin
@@ -126,7 +135,9 @@ module kd_gq_fv (
       if (m_gate_tvalid && m_gate_tready) state[out_serial[2:0]] <= 2'd0;
       if (push) begin
         state[tag_next] <= 2'd1;
-        deadline[tag_next] <= in_deadline;
+        deadline[tag_next] <= flush ? now_reg : in_deadline;
+        message[tag_next] <= in_message;
+        kept[tag_next] <= 1'b0;
         arrival[tag_next] <= arrival_next;
         tag_next <= tag_next + 1'b1;
         arrival_next <= arrival_next + 1'b1;
@@ -143,7 +154,9 @@ module kd_gq_fv (
   wire [TAGS-1:0] leaving = (cx_valid | shown) ? ({{(TAGS - 1) {1'b0}}, 1'b1} << left_tag) :
       {TAGS{1'b0}};
   reg past_waiting;
-  reg past_flush;
+  reg past_flush;  // or a stale head, which leaves without a record
+
+  wire head_stale = dut.valid_reg[0] & dut.entry_reg[0][`KD_QG_W];
   reg [TAGS-1:0] waiting;
   always @(*) begin
     for (i = 0; i < TAGS; i = i + 1) waiting[i] = (state[i] == 2'd1);
@@ -151,7 +164,7 @@ module kd_gq_fv (
   always @(posedge clk) begin
     past_free <= rst_n & (~m_gate_tvalid | m_gate_tready);
     past_waiting <= rst_n & ((waiting & ~leaving) != {TAGS{1'b0}});
-    past_flush <= flush;
+    past_flush <= flush | head_stale;
   end
 
 
@@ -175,7 +188,8 @@ module kd_gq_fv (
         for (i = 0; i < TAGS; i = i + 1) begin
           if (state[i] == 2'd1 && i != left_tag && arrival[i] - arrival_seen >= 8'h80) begin
             assert ($signed(deadline[i] - deadline[left_tag]) >= 0);
-            if (deadline[i] == deadline[left_tag]) assert (arrival[i] - arrival[left_tag] < 8'h80);
+            if (deadline[i] == deadline[left_tag] && !(kept[i] && kept[left_tag]))
+              assert (arrival[i] - arrival[left_tag] < 8'h80);
           end
         end
       end

@@ -32,9 +32,14 @@ module kd_gq #(
 
   localparam TW = `KD_TIME_W;
   localparam QW = `KD_QG_W;
+  localparam DL_LO = QW - TW;  // the deadline is the top field of a queued record
+  localparam STALE = QW;  // entry bits above the queued record
+  localparam OWN_LO = QW + 1;
+  localparam SW = QW + 1 + TW;
 
   // STORAGE
-  reg [QW-1:0] entry_reg[0:DEPTH-1];  // contents are never reset
+  // Each entry holds the queued record, a stale bit and the record's own deadline.
+  reg [SW-1:0] entry_reg[0:DEPTH-1];  // contents are never reset
   reg [DEPTH-1:0] valid_reg;
   reg [COUNT_W-1:0] count_reg;
   reg run_reg;
@@ -47,32 +52,70 @@ module kd_gq #(
   reg [`KD_PR_W-1:0] pr_reg;
   reg sent_reg;
 
-  // HANDSHAKES
-  // The record offered in a flush clock is taken and dropped with the rest.
-  assign s_gq_ready = run_reg & ((count_reg != DEPTH[COUNT_W-1:0]) | flush);
+  // LAST PRESENTED LEADER
+  reg lead_shown_reg;
+  reg [`KD_ONU_W-1:0] lead_onu_reg;
+  reg [TW-1:0] lead_deadline_reg;
+  reg [15:0] lead_margin_reg;  // transmit start less deadline of the last leader taken
 
-  wire push = s_gq_valid & s_gq_ready & ~flush;
+  // HANDSHAKES
+  // A flush keeps REGISTER and DEREGISTER records and marks every other entry stale.
+  // A window record offered in a flush clock is taken and dropped, while a message
+  // offered there is queued behind the kept ones.
+  wire [`KD_GT_W-1:0] in_type = s_gq_data[`KD_QG_TYPE];
+  wire in_message = (in_type == `KD_GT_REGISTER) | (in_type == `KD_GT_DEREGISTER);
+  wire not_full = (count_reg != DEPTH[COUNT_W-1:0]);
+
+  assign s_gq_ready = run_reg & (not_full | (flush & ~in_message));
+
+  wire take = s_gq_valid & s_gq_ready;
+  wire push = take & (~flush | in_message);
   wire out_fire = out_valid_reg & m_gate_tready;
   wire out_free = ~out_valid_reg | m_gate_tready;
-  wire pop = valid_reg[0] & out_free & ~flush;
 
   // HEAD DECISION
-  wire [QW-1:0] head = entry_reg[0];
+  // A stale head leaves silently and does not wait for the output register.
+  wire [SW-1:0] head_entry = entry_reg[0];
+  wire [QW-1:0] head = head_entry[QW-1:0];
+  wire head_stale = head_entry[STALE];
+  wire [TW-1:0] head_own = head_entry[SW-1:OWN_LO];
+  wire pop = valid_reg[0] & (out_free | head_stale) & ~flush;
   wire [`KD_GT_W-1:0] head_type = head[`KD_QG_TYPE];
-  wire [TW-1:0] head_slack = head[`KD_QG_DEADLINE] - now;
+  wire head_gate = (head_type == `KD_GT_GATE);
   wire head_message = (head_type == `KD_GT_REGISTER) | (head_type == `KD_GT_DEREGISTER);
-  wire head_late = head_slack[TW-1] & ~head_message;
-  wire cancel = pop & head_late;
-  wire present = pop & ~head_late;
+
+  // A follower queued with its leader's deadline is judged by its own deadline once
+  // that leader has been presented, so the two are never split by a stall.
+  wire head_after_lead = head_gate & head[`KD_QG_BUNDLE] & lead_shown_reg &
+      (head[`KD_QG_ONU] == lead_onu_reg) & (head[`KD_QG_DEADLINE] == lead_deadline_reg);
+  wire [TW-1:0] head_slack = head[`KD_QG_DEADLINE] - now;
+  wire [TW-1:0] own_slack = head_own - now;
+  wire head_late = (head_after_lead ? own_slack[TW-1] : head_slack[TW-1]) & ~head_message;
+  wire cancel = pop & ~head_stale & head_late;
+  wire present = pop & ~head_stale & ~head_late;
 
   // Ranging windows carry the ranging unit's own serials, which can equal a GATE
   // serial of the same link, so only GATE records are reported as presented.
-  wire present_gate = present & (head_type == `KD_GT_GATE);
+  wire present_gate = present & head_gate;
+  wire present_leader = present_gate & ~head[`KD_QG_BUNDLE];
+
+  // OWN DEADLINE
+  // A follower's own deadline is its transmit start less the margin of the leader
+  // taken before it. Every other record keeps its queue deadline.
+  wire [TW-1:0] in_start = s_gq_data[`KD_QG_START];
+  wire in_follower = (in_type == `KD_GT_GATE) & s_gq_data[`KD_QG_BUNDLE];
+  wire [TW-1:0] new_deadline = s_gq_data[`KD_QG_DEADLINE];
+  wire [15:0] in_lead_margin = in_start[15:0] - new_deadline[15:0];
+  wire [TW-1:0] in_own = in_follower ? in_start - {16'd0, lead_margin_reg} : new_deadline;
+
+  // In a flush clock every kept entry takes the current time as its deadline, which
+  // keeps the queue sorted when the time load moves now by more than 2^31.
+  wire [SW-1:0] in_entry = flush ? {now, 1'b0, now, s_gq_data[DL_LO-1:0]} : {in_own, 1'b0, s_gq_data};
 
   // INSERTION
   // An entry is later than the new record when its deadline is strictly later, so
-  // equal deadlines keep arrival order. Empty entries count as later.
-  wire [TW-1:0] new_deadline = s_gq_data[`KD_QG_DEADLINE];
+  // equal deadlines keep arrival order. Empty entries count as later, and in a flush
+  // clock only empty entries do.
   reg [DEPTH:0] later;
   integer i;
 
@@ -80,7 +123,7 @@ module kd_gq #(
     for (i = 0; i < DEPTH; i = i + 1) begin : later_scan
       reg [TW-1:0] diff;
       diff = entry_reg[i][`KD_QG_DEADLINE] - new_deadline;
-      later[i] = ~valid_reg[i] | (~diff[TW-1] & (diff != {TW{1'b0}}));
+      later[i] = ~valid_reg[i] | (~flush & ~diff[TW-1] & (diff != {TW{1'b0}}));
     end
     later[DEPTH] = 1'b1;
   end
@@ -89,9 +132,14 @@ module kd_gq #(
   genvar g;
   generate
     for (g = 0; g < DEPTH; g = g + 1) begin : slot
-      wire [QW-1:0] above;
-      wire [QW-1:0] below;
+      wire [SW-1:0] above;
+      wire [SW-1:0] below;
+      wire [SW-1:0] kept;
       wire first_later;
+      wire [`KD_GT_W-1:0] kept_type = entry_reg[g][`KD_QG_TYPE];
+      wire kept_message = (kept_type == `KD_GT_REGISTER) | (kept_type == `KD_GT_DEREGISTER);
+
+      assign kept = {now, entry_reg[g][STALE] | ~kept_message, now, entry_reg[g][DL_LO-1:0]};
 
       if (g + 1 < DEPTH) begin : has_above
         assign above = entry_reg[g+1];
@@ -110,11 +158,13 @@ module kd_gq #(
       always @(posedge clk) begin
         if (pop & push) begin
           if (!later[g+1]) entry_reg[g] <= above;
-          else if (g == 0 || !later[g]) entry_reg[g] <= s_gq_data;
+          else if (g == 0 || !later[g]) entry_reg[g] <= in_entry;
         end else if (pop) begin
           entry_reg[g] <= above;
         end else if (push & later[g]) begin
-          entry_reg[g] <= first_later ? s_gq_data : below;
+          entry_reg[g] <= first_later ? in_entry : below;
+        end else if (flush) begin
+          entry_reg[g] <= kept;
         end
       end
     end
@@ -127,10 +177,7 @@ module kd_gq #(
       run_reg   <= 1'b0;
     end else begin
       run_reg <= 1'b1;
-      if (flush) begin
-        valid_reg <= {DEPTH{1'b0}};
-        count_reg <= {COUNT_W{1'b0}};
-      end else if (pop & ~push) begin
+      if (pop & ~push) begin
         valid_reg <= {1'b0, valid_reg[DEPTH-1:1]};
         count_reg <= count_reg - 1'b1;
       end else if (push & ~pop) begin
@@ -147,7 +194,21 @@ module kd_gq #(
       cx_valid_reg <= 1'b0;
       pr_valid_reg <= 1'b0;
       sent_reg <= 1'b0;
+      lead_shown_reg <= 1'b0;
+      lead_onu_reg <= {`KD_ONU_W{1'b0}};
+      lead_deadline_reg <= {TW{1'b0}};
+      lead_margin_reg <= 16'd0;
     end else begin
+      if (flush) lead_shown_reg <= 1'b0;
+      else if (present_leader) lead_shown_reg <= 1'b1;
+      if (present_leader) begin
+        lead_onu_reg <= head[`KD_QG_ONU];
+        lead_deadline_reg <= head[`KD_QG_DEADLINE];
+      end
+      if (take & (in_type == `KD_GT_GATE) & ~s_gq_data[`KD_QG_BUNDLE]) begin
+        lead_margin_reg <= in_lead_margin;
+      end
+
       if (present) out_valid_reg <= 1'b1;
       else if (out_fire) out_valid_reg <= 1'b0;
       cx_valid_reg <= cancel;
@@ -178,7 +239,8 @@ module kd_gq #(
     end
   end
 
-  assign m_gate_tvalid = out_valid_reg;
+  // The output is gated with rst_n so that it drops in the first clock of a reset.
+  assign m_gate_tvalid = rst_n & out_valid_reg;
   assign m_gate_tdata = out_reg;
   assign cx_valid = cx_valid_reg;
   assign cx_data = cx_reg;

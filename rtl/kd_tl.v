@@ -93,6 +93,7 @@ module kd_tl (
   reg [`KD_LINK_W-1:0] tail_lead_link_reg;
   reg [`KD_SERIAL_W-1:0] tail_lead_serial_reg;
   reg [TW-1:0] tail_lead_deadline_reg;
+  reg [`KD_RTT_W-1:0] tail_lead_rtt_reg;  // round-trip time the bundle leader was placed with
   reg tail_lead_presented_reg;
 
   // SAVED BEFORE THE LAST WINDOW
@@ -109,6 +110,7 @@ module kd_tl (
   reg [`KD_LINK_W-1:0] saved_lead_link_reg;
   reg [`KD_SERIAL_W-1:0] saved_lead_serial_reg;
   reg [TW-1:0] saved_lead_deadline_reg;
+  reg [`KD_RTT_W-1:0] saved_lead_rtt_reg;
   reg saved_lead_presented_reg;
 
   // REQUEST
@@ -224,6 +226,9 @@ module kd_tl (
       tail_gate_reg & (tail_onu_reg == req_onu_reg) & tail_reachable & lead_ok_reg;
 
   // END STEP
+  // A follower is sent with its leader's round-trip time, because the ONU sends the
+  // bundle as one burst and a drifted RTT_i would open a gap or an overlap inside it.
+  wire [`KD_RTT_W-1:0] bundle_rtt = follower_reg ? tail_lead_rtt_reg : req_rtt_reg;
   wire [LEN_W-1:0] window_len = follower_reg ? data_len_reg : len_lead_reg;
   wire [TW-1:0] ahead = start_reg - now_snap_reg;
   wire [TW-1:0] gap_clear = start_reg - tail_clear_reg;
@@ -329,7 +334,7 @@ module kd_tl (
 
     if (state_reg == ST_END) begin
       end_reg <= start_reg + {{(TW - LEN_W) {1'b0}}, window_len};
-      xmit_reg <= start_reg - {16'd0, req_rtt_reg};
+      xmit_reg <= start_reg - {16'd0, bundle_rtt};
       hold_reg <= timeline_set_reg & too_far;
       overlap_reg <= tail_valid_reg & gap_short;
     end
@@ -340,9 +345,29 @@ module kd_tl (
     if (!rst_n) begin
       sei_reg <= {TW{1'b0}};
       tail_valid_reg <= 1'b0;
+      tail_gate_reg <= 1'b0;
+      tail_onu_reg <= {`KD_ONU_W{1'b0}};
+      tail_end_reg <= {TW{1'b0}};
+      tail_clear_reg <= {TW{1'b0}};
+      tail_lead_link_reg <= {`KD_LINK_W{1'b0}};
+      tail_lead_serial_reg <= {`KD_SERIAL_W{1'b0}};
+      tail_lead_deadline_reg <= {TW{1'b0}};
+      tail_lead_rtt_reg <= {`KD_RTT_W{1'b0}};
       tail_lead_presented_reg <= 1'b0;
       last_valid_reg <= 1'b0;
+      last_type_reg <= {`KD_GT_W{1'b0}};
+      last_link_reg <= {`KD_LINK_W{1'b0}};
+      last_serial_reg <= {`KD_SERIAL_W{1'b0}};
+      saved_sei_reg <= {TW{1'b0}};
       saved_valid_reg <= 1'b0;
+      saved_gate_reg <= 1'b0;
+      saved_onu_reg <= {`KD_ONU_W{1'b0}};
+      saved_end_reg <= {TW{1'b0}};
+      saved_clear_reg <= {TW{1'b0}};
+      saved_lead_link_reg <= {`KD_LINK_W{1'b0}};
+      saved_lead_serial_reg <= {`KD_SERIAL_W{1'b0}};
+      saved_lead_deadline_reg <= {TW{1'b0}};
+      saved_lead_rtt_reg <= {`KD_RTT_W{1'b0}};
       saved_lead_presented_reg <= 1'b0;
     end else if (mpcp_load) begin
       sei_reg <= mpcp_load_time;
@@ -359,6 +384,7 @@ module kd_tl (
       saved_lead_link_reg <= tail_lead_link_reg;
       saved_lead_serial_reg <= tail_lead_serial_reg;
       saved_lead_deadline_reg <= tail_lead_deadline_reg;
+      saved_lead_rtt_reg <= tail_lead_rtt_reg;
       saved_lead_presented_reg <= tail_lead_presented_reg | tail_pr_hit;
       last_valid_reg <= 1'b1;
       last_type_reg <= req_type_reg;
@@ -377,6 +403,7 @@ module kd_tl (
         tail_lead_link_reg <= req_link_reg;
         tail_lead_serial_reg <= req_serial_reg;
         tail_lead_deadline_reg <= own_deadline;
+        tail_lead_rtt_reg <= req_rtt_reg;
         tail_lead_presented_reg <= 1'b0;
       end
     end else if (reclaim) begin
@@ -389,6 +416,7 @@ module kd_tl (
       tail_lead_link_reg <= saved_lead_link_reg;
       tail_lead_serial_reg <= saved_lead_serial_reg;
       tail_lead_deadline_reg <= saved_lead_deadline_reg;
+      tail_lead_rtt_reg <= saved_lead_rtt_reg;
       tail_lead_presented_reg <= saved_lead_presented_reg | saved_pr_hit;
       last_valid_reg <= 1'b0;
       saved_valid_reg <= 1'b0;
@@ -464,10 +492,13 @@ module kd_tl (
       if (guard_fire & ~evt_valid_reg) evt_valid_reg <= 1'b1;
       else if (evt_ready) evt_valid_reg <= 1'b0;
     end
-    if (guard_fire & ~evt_valid_reg) evt_link_reg <= req_link_reg;
+    if (!rst_n) evt_link_reg <= {`KD_LINK_W{1'b0}};
+    else if (guard_fire & ~evt_valid_reg) evt_link_reg <= req_link_reg;
   end
 
-  assign tl_restart = restart_reg;
+  // The restart is also raised in the load clock itself, so that the GATE queue holds its
+  // head there and no cancel from the old timeline arrives after the load.
+  assign tl_restart = mpcp_load | restart_reg;
   assign irq_overlap = overlap_pulse_reg;
   assign evt_valid = evt_valid_reg;
   assign evt_data = {`KD_EVC_OVERLAP, 20'd0, evt_link_reg};

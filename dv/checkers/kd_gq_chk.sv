@@ -3,7 +3,8 @@
 
 module kd_gq_chk #(
     parameter DEPTH   = 32,
-    parameter COUNT_W = $clog2(DEPTH + 1)
+    parameter COUNT_W = $clog2(DEPTH + 1),
+    parameter SW      = `KD_QG_W + 1 + `KD_TIME_W
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -20,10 +21,19 @@ module kd_gq_chk #(
     input logic                 pr_valid,
     input logic [    DEPTH-1:0] valid_reg,
     input logic [  COUNT_W-1:0] count_reg,
-    input logic [ `KD_QG_W-1:0] entry_reg    [DEPTH]
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [       SW-1:0] entry_reg    [DEPTH]  // deadline, type and stale bit only
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam TW = `KD_TIME_W;
+  localparam STALE = `KD_QG_W;
+
+  function automatic logic is_message(logic [`KD_GT_W-1:0] record_type);
+    return record_type == `KD_GT_REGISTER || record_type == `KD_GT_DEREGISTER;
+  endfunction
+
+  wire  head_stale = entry_reg[0][STALE];
 
   logic past_valid;
   always_ff @(posedge clk) past_valid <= rst_n;
@@ -34,6 +44,9 @@ module kd_gq_chk #(
       m_gate_tvalid && !m_gate_tready |=> m_gate_tvalid && $stable(
       m_gate_tdata
   ));
+
+  a_gate_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_gate_tvalid);
 
   a_gate_quiet_after_reset :
   assert property (@(posedge clk) rst_n && !past_valid |-> !m_gate_tvalid && !s_gq_ready);
@@ -54,14 +67,15 @@ module kd_gq_chk #(
       pr_valid |-> m_gate_tdata[`KD_G_TYPE] == `KD_GT_GATE);
 
   a_gate_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_gate_tvalid && !$past(m_gate_tvalid && !m_gate_tready) && past_valid &&
-      m_gate_tdata[`KD_G_TYPE] == `KD_GT_GATE |-> pr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) m_gate_tvalid && !$past(
+      m_gate_tvalid && !m_gate_tready
+  ) && past_valid && m_gate_tdata[`KD_G_TYPE] == `KD_GT_GATE |-> pr_valid);
 
   // A free output always takes the head, so nothing waits behind an empty register.
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_reg[0] && (!m_gate_tvalid || m_gate_tready) && !flush |=> cx_valid || m_gate_tvalid);
+      valid_reg[0] && !head_stale && (!m_gate_tvalid || m_gate_tready) && !flush |=>
+      cx_valid || m_gate_tvalid);
 
   // OCCUPANCY
   a_count_range :
@@ -71,8 +85,30 @@ module kd_gq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_reg == DEPTH'((64'd1 << count_reg) - 64'd1));
 
-  a_flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> count_reg == 0);
+  // FLUSH
+  // A flush keeps the REGISTER and DEREGISTER records, and only they are live afterwards.
+  genvar k;
+  generate
+    for (k = 0; k < DEPTH; k = k + 1) begin : kept
+      a_flush_keeps_messages :
+      assert property (@(posedge clk) disable iff (!rst_n) flush && valid_reg[k] && is_message(
+          entry_reg[k][`KD_QG_TYPE]
+      ) && !entry_reg[k][STALE] |=> count_reg != 0);
+
+      a_flush_stales_windows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          flush |=> !valid_reg[k] || entry_reg[k][STALE] || is_message(
+          entry_reg[k][`KD_QG_TYPE]
+      ));
+    end
+  endgenerate
+
+  a_flush_holds_head :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !cx_valid && !pr_valid);
+
+  a_stale_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_reg[0] && head_stale && !flush |=> !cx_valid && !pr_valid);
 
   // DEADLINE ORDER
   // The queue stays sorted, so the head that moves out is never later than a record left behind.
@@ -89,8 +125,8 @@ module kd_gq_chk #(
   logic [TW-1:0] last_sent;
   logic last_sent_valid;
   logic early_arrival;
-  wire pop = valid_reg[0] && (!m_gate_tvalid || m_gate_tready) && !flush;
-  wire push = s_gq_valid && s_gq_ready && !flush;
+  wire pop = valid_reg[0] && !head_stale && (!m_gate_tvalid || m_gate_tready) && !flush;
+  wire push = s_gq_valid && s_gq_ready && (!flush || is_message(s_gq_data[`KD_QG_TYPE]));
   wire [TW-1:0] head_deadline = entry_reg[0][`KD_QG_DEADLINE];
   wire [TW-1:0] new_deadline = s_gq_data[`KD_QG_DEADLINE];
   wire [TW-1:0] head_step = head_deadline - last_sent;
@@ -118,7 +154,8 @@ endmodule
 
 bind kd_gq kd_gq_chk #(
     .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W)
+    .COUNT_W(COUNT_W),
+    .SW     (SW)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -10,11 +10,20 @@
 typedef bit [31:0] tq_t;
 typedef bit [`KD_QG_W-1:0] qg_t;
 
+// Transmit start less deadline of every leader the stimulus builds
+localparam int MARGIN = 20;
+
 // MODEL QUEUE
 class kd_gq_model;
   int depth;
   qg_t entries[$];
+  bit stale[$];
   bit out_valid;
+
+  // last leader presented
+  bit lead_shown;
+  bit [6:0] lead_onu;
+  tq_t lead_deadline;
   bit [`KD_REC_W-1:0] out_data;
 
   // outcomes of the previous clock
@@ -32,6 +41,10 @@ class kd_gq_model;
   int n_quiet_present;  // non-GATE records sent without a presentation report
   int n_tie;
   int n_stall_cancel;
+  int n_message_kept;
+  int n_stale_drop;
+  int n_follower_kept;  // followers sent after their leader's deadline, inside their own
+  int n_bundle_cancel;
 
   function new(int d);
     depth = d;
@@ -39,7 +52,9 @@ class kd_gq_model;
 
   function void reset();
     entries.delete();
+    stale.delete();
     out_valid = 0;
+    lead_shown = 0;
     cx_due = 0;
     pr_due = 0;
     sent_due = 0;
@@ -73,6 +88,27 @@ class kd_gq_model;
     return g;
   endfunction
 
+  // A flush keeps every record in its queue order with the current time as deadline,
+  // and every record but REGISTER and DEREGISTER becomes stale.
+  function void flush_keep(tq_t now);
+    qg_t kept[$];
+    bit kept_stale[$];
+    while (entries.size() > 0) begin
+      int  h = head_index();
+      qg_t q = entries[h];
+      if (!is_message(q)) kept_stale.push_back(1);
+      else kept_stale.push_back(stale[h]);
+      if (is_message(q) && !stale[h]) n_message_kept++;
+      q[`KD_QG_DEADLINE] = now;
+      kept.push_back(q);
+      entries.delete(h);
+      stale.delete(h);
+    end
+    entries = kept;
+    stale = kept_stale;
+    lead_shown = 0;
+  endfunction
+
   // One clock of the rule, given the inputs seen at the clock edge.
   function void step(tq_t now, bit flush, bit push, qg_t push_data, bit tready, bit stalled);
     bit out_fire = out_valid && tready;
@@ -82,19 +118,41 @@ class kd_gq_model;
     if (out_fire) n_sent++;
     if (flush) begin
       if (out_valid && !out_fire) n_flush_kept++;
-      entries.delete();
+      flush_keep(now);
       if (out_fire) out_valid = 0;
+      if (push) begin
+        push_data[`KD_QG_DEADLINE] = now;
+        entries.push_back(push_data);
+        stale.push_back(0);
+      end
       return;
     end
     if (entries.size() == depth) n_full++;
-    if (entries.size() > 0 && (!out_valid || tready)) begin
-      int  h = head_index();
+    if (entries.size() > 0 && stale[head_index()]) begin
+      int h = head_index();
+      entries.delete(h);
+      stale.delete(h);
+      n_stale_drop++;
+      if (out_fire) out_valid = 0;
+    end else if (entries.size() > 0 && (!out_valid || tready)) begin
+      int h = head_index();
       qg_t q = entries[h];
       tq_t slack = q[`KD_QG_DEADLINE] - now;
+      bit gate = q[`KD_QG_TYPE] == `KD_GT_GATE;
+      bit follower = gate && q[`KD_QG_BUNDLE];
+      bit after_lead = follower && lead_shown && q[`KD_QG_ONU] == lead_onu &&
+          q[`KD_QG_DEADLINE] == lead_deadline;
+      tq_t own_slack = q[`KD_QG_START] - tq_t'(MARGIN) - now;
       for (int i = 0; i < entries.size(); i++)
       if (i != h && entries[i][`KD_QG_DEADLINE] == q[`KD_QG_DEADLINE]) n_tie++;
       entries.delete(h);
+      stale.delete(h);
+      if (after_lead) begin
+        if (slack[31] && !own_slack[31]) n_follower_kept++;
+        slack = own_slack;
+      end
       if (!is_message(q) && slack[31]) begin
+        if (follower) n_bundle_cancel++;
         cx_due = 1;
         cx_expect = '0;
         cx_expect[`KD_CX_TYPE] = q[`KD_QG_TYPE];
@@ -110,14 +168,22 @@ class kd_gq_model;
         out_valid = 1;
         out_data = gate_of(q);
         // only GATE records report their presentation to the timeline
-        pr_due = q[`KD_QG_TYPE] == `KD_GT_GATE;
+        pr_due = gate;
+        if (gate && !follower) begin
+          lead_shown = 1;
+          lead_onu = q[`KD_QG_ONU];
+          lead_deadline = q[`KD_QG_DEADLINE];
+        end
         pr_expect = {q[`KD_QG_SERIAL], q[`KD_QG_LINK]};
         if (!pr_due) n_quiet_present++;
       end
     end else if (out_fire) begin
       out_valid = 0;
     end
-    if (push) entries.push_back(push_data);
+    if (push) begin
+      entries.push_back(push_data);
+      stale.push_back(0);
+    end
   endfunction
 endclass
 
@@ -133,8 +199,13 @@ class kd_gq_stim;
   int late_min = -40;
   int late_max = 400;
   int tick_num = 3;
+  int follower_pct = 30;
   tq_t last_deadline;
   bit [7:0] serial;
+  bit leader_valid;  // a follower can join the last GATE leader
+  bit [6:0] leader_onu;
+  tq_t leader_deadline;
+  tq_t leader_start;
 
   function qg_t record(tq_t now);
     qg_t q = '0;
@@ -150,12 +221,32 @@ class kd_gq_stim;
     q[`KD_QG_SERIAL] = serial;
     q[`KD_QG_CYCLE] = 16'($urandom);
     q[`KD_QG_GRANT] = 24'($urandom);
-    q[`KD_QG_BUNDLE] = 1'($urandom_range(1, 0));
     q[`KD_QG_START] = $urandom;
     q[`KD_QG_LENGTH] = $urandom;
     if (kind < message_pct) q[`KD_QG_DEADLINE] = now;
     else if ($urandom_range(99, 0) < tie_pct) q[`KD_QG_DEADLINE] = last_deadline;
     else q[`KD_QG_DEADLINE] = now + tq_t'($urandom_range(late_max - late_min, 0) + late_min);
+
+    // Bundles: a follower carries its leader's deadline, or its own when it was
+    // placed after the leader had been presented.
+    if (q[`KD_QG_TYPE] == `KD_GT_GATE) begin
+      if (leader_valid && $urandom_range(99, 0) < follower_pct) begin
+        q[`KD_QG_BUNDLE] = 1;
+        q[`KD_QG_ONU] = leader_onu;
+        leader_start += tq_t'($urandom_range(150, 1));
+        q[`KD_QG_START] = leader_start;
+        if ($urandom_range(3, 0) == 0) q[`KD_QG_DEADLINE] = leader_start - tq_t'(MARGIN);
+        else q[`KD_QG_DEADLINE] = leader_deadline;
+      end else begin
+        q[`KD_QG_START] = q[`KD_QG_DEADLINE] + tq_t'(MARGIN);
+        leader_valid = 1;
+        leader_onu = q[`KD_QG_ONU];
+        leader_deadline = q[`KD_QG_DEADLINE];
+        leader_start = q[`KD_QG_START];
+      end
+    end else begin
+      q[`KD_QG_BUNDLE] = 1'($urandom_range(1, 0));
+    end
     last_deadline = q[`KD_QG_DEADLINE];
     return q;
   endfunction
@@ -230,8 +321,10 @@ module kd_gq_tb;
   task automatic monitor_step();
     bit push;
     bit ready_expect;
+    bit offered_message;
     cycle++;
     if (!rst_n) begin
+      if (m_gate_tvalid !== 1'b0) fail("m_gate_tvalid high while rst_n is low");
       model.reset();
       first_after_reset = 1;
       return;
@@ -249,9 +342,12 @@ module kd_gq_tb;
     if (pr_valid !== model.pr_due) fail("pr_valid differs from the model");
     else if (pr_valid && pr_data !== model.pr_expect) fail("pr_data wrong");
 
-    ready_expect = !first_after_reset && (model.entries.size() < DEPTH || flush);
+    offered_message = s_gq_data[`KD_QG_TYPE] == `KD_GT_REGISTER ||
+        s_gq_data[`KD_QG_TYPE] == `KD_GT_DEREGISTER;
+    ready_expect = !first_after_reset &&
+        (model.entries.size() < DEPTH || (flush && !offered_message));
     if (s_gq_ready !== ready_expect) fail("s_gq_ready differs from the model");
-    push = s_gq_valid && s_gq_ready && !flush;
+    push = s_gq_valid && s_gq_ready && (!flush || offered_message);
 
     if (timing_latency && m_gate_tvalid && cycle - push_clock > longint'(latency_max))
       latency_max = int'(cycle - push_clock);
@@ -277,11 +373,12 @@ module kd_gq_tb;
     if (!rst_n) begin
       s_gq_valid <= 0;
       flush <= 0;
+      stim.leader_valid = 0;
       return;
     end
 
-    if (s_gq_valid && s_gq_ready && !flush) s_gq_valid <= 0;
-    if (!(s_gq_valid && !(s_gq_ready && !flush)) && pushes_left > 0 && $urandom_range(
+    if (s_gq_valid && s_gq_ready) s_gq_valid <= 0;
+    if (!(s_gq_valid && !s_gq_ready) && pushes_left > 0 && $urandom_range(
             99, 0
         ) < stim.push_pct) begin
       s_gq_valid <= 1;
@@ -395,6 +492,10 @@ module kd_gq_tb;
     $display("late messages sent %0d equal deadlines %0d latency from empty %0d",
              model.n_late_message, model.n_tie, latency_max);
     $display("records sent without a presentation report %0d", model.n_quiet_present);
+    $display("messages kept over a flush %0d stale drops %0d", model.n_message_kept,
+             model.n_stale_drop);
+    $display("followers sent past their leader's deadline %0d, followers cancelled %0d",
+             model.n_follower_kept, model.n_bundle_cancel);
     if (latency_max > 6) fail("latency from an empty queue above 6 clocks");
     if (only == "") begin
       if (model.n_cancel == 0 || model.n_stall_cancel == 0) fail("no cancellation under stall");
@@ -403,6 +504,9 @@ module kd_gq_tb;
       if (model.n_late_message == 0) fail("no late message");
       if (model.n_tie == 0) fail("no equal deadlines");
       if (model.n_quiet_present == 0) fail("no ranging, discovery or message record presented");
+      if (model.n_message_kept == 0) fail("no message kept over a flush");
+      if (model.n_follower_kept == 0) fail("no follower judged by its own deadline");
+      if (model.n_bundle_cancel == 0) fail("no follower cancelled");
     end
 
     if (errors == 0) $display("TEST PASSED kd_gq_unit");

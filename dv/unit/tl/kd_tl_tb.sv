@@ -18,6 +18,7 @@ typedef struct {
   bit [7:0] lead_link;
   bit [7:0] lead_serial;
   tq_t lead_deadline;
+  bit [15:0] lead_rtt;
   bit lead_pres;
   longint pres_clock;
 } tail_t;
@@ -26,6 +27,7 @@ typedef struct {
   tq_t start;
   tq_t end_time;
   tq_t deadline;
+  tq_t xmit;
   bit  follower;
   bit  hold;
   bit  overlap;
@@ -120,8 +122,10 @@ class kd_tl_model;
     if (!p.follower) p.end_time += tq_t'(op[`KD_OP_LON]) + tq_t'(op[`KD_OP_SYNC]);
     ahead  = p.start - snap_now;
     p.hold = p.timeline_set && !ahead[31] && ahead > lookahead;
+    // a bundle keeps the round-trip time its leader was placed with
+    p.xmit = p.start - (p.follower ? tq_t'(tail.lead_rtt) : tq_t'(req[`KD_GR_RTT]));
     if (p.follower && !pres) p.deadline = tail.lead_deadline;
-    else p.deadline = p.start - tq_t'(req[`KD_GR_RTT]) - tq_t'(margin);
+    else p.deadline = p.xmit - tq_t'(margin);
     return p;
   endfunction
 
@@ -136,7 +140,7 @@ class kd_tl_model;
     q[`KD_QG_GRANT] = req[`KD_GR_GRANT];
     if (!message) begin
       q[`KD_QG_BUNDLE] = p.follower;
-      q[`KD_QG_START] = p.start - tq_t'(req[`KD_GR_RTT]);
+      q[`KD_QG_START] = p.xmit;
       q[`KD_QG_LENGTH] = p.end_time - p.start;
       q[`KD_QG_DEADLINE] = p.deadline;
     end
@@ -145,7 +149,7 @@ class kd_tl_model;
 
   function void commit(place_t p);
     bit [`KD_OP_W-1:0] op = req[`KD_GR_OP];
-    tq_t own = p.start - tq_t'(req[`KD_GR_RTT]) - tq_t'(margin);
+    tq_t own = p.xmit - tq_t'(margin);
     saved = tail;
     saved_sei = sei;
     last_valid = 1;
@@ -162,6 +166,7 @@ class kd_tl_model;
       tail.lead_link = req[`KD_GR_LINK];
       tail.lead_serial = req[`KD_GR_SERIAL];
       tail.lead_deadline = own;
+      tail.lead_rtt = req[`KD_GR_RTT];
       tail.lead_pres = 0;
     end
     n_windows++;
@@ -205,6 +210,10 @@ class kd_tl_stim;
 
   function void shuffle();
     foreach (rtt_of[i]) rtt_of[i] = 16'($urandom_range(rtt_max, 0));
+    // The two links of an ONU sit one drift step apart, half the time.
+    for (int i = 1; i < 8; i += 2)
+    if (rtt_of[i-1] > 0 && $urandom_range(1, 0) == 1)
+      rtt_of[i] = rtt_of[i-1] + 16'($urandom_range(2, 0)) - 16'd1;
     foreach (op_of[i]) begin
       op_of[i] = '0;
       op_of[i][`KD_OP_GUARD] = 16'($urandom_range(40, 0));
@@ -391,7 +400,7 @@ module kd_tl_tb;
   // Finds a snapshot clock that explains a window placed after a hold or a time load.
   // A follower's window does not show whether its leader counted as presented at the
   // snapshot, so every deadline that some matching snapshot gives is accepted.
-  bit alt_deadline_ok;
+  bit  alt_deadline_ok;
   tq_t alt_deadline;
 
   function automatic bit search(bit [`KD_PW_W-1:0] seen, output place_t found);
@@ -457,7 +466,8 @@ module kd_tl_tb;
       if (now_hist.exists(cycle - 70000)) now_hist.delete(cycle - 70000);
 
       if (now !== model.now) fail($sformatf("now %h expected %h", now, model.now));
-      if (tl_restart !== load_prev) fail("tl_restart does not follow the time load");
+      if (tl_restart !== (load_prev || mpcp_load))
+        fail("tl_restart not raised in the load clock and the clock after it");
       if (cnt_inc[`KD_C_TIME_LOAD] !== load_prev) fail("TIME_LOAD count does not follow the load");
       if (grant_fire && disc_fire) fail("both request inputs taken in one clock");
       if (!idle && (grant_fire || disc_fire)) fail("request taken while busy");
@@ -700,8 +710,9 @@ module kd_tl_tb;
     tick_phase = (tick_phase + 1) % stim.tick_den;
     mpcp_tick <= tick_phase < stim.tick_num;
     mpcp_load <= 0;
-    if (stim.load_emit_pct > 0 && dut.state_reg == 3'd7 && dut.pw_pending_reg &&
-        $urandom_range(99, 0) < stim.load_emit_pct) begin
+    if (stim.load_emit_pct > 0 && dut.state_reg == 3'd7 && dut.pw_pending_reg && $urandom_range(
+            99, 0
+        ) < stim.load_emit_pct) begin
       mpcp_load <= 1;
       mpcp_load_time <= now + 32'($urandom_range(50, 0));
     end else if (load_request) begin
@@ -890,7 +901,7 @@ module kd_tl_tb;
     // another load until some window spans it.
     if (only == "" || only == "wrap") begin
       int wraps_before;
-      wraps_before = model.n_wraps;
+      wraps_before  = model.n_wraps;
       stim.tick_num = 16;
       for (int k = 0; k < 4 && model.n_wraps == wraps_before; k++) begin
         restart_at(32'hffff_f000 + 32'(k * 100));
@@ -934,7 +945,8 @@ module kd_tl_tb;
       if (model.n_wraps == 0) fail("no window across the wrap of now");
       if (model.n_reach_start == 0 || model.n_sei_start == 0) fail("a start source never used");
       if (model.n_messages == 0) fail("no message");
-      if (model.n_clash == 0) fail("no cancel naming the last window's link and serial with another type");
+      if (model.n_clash == 0)
+        fail("no cancel naming the last window's link and serial with another type");
       if (model.n_load_at_emit == 0) fail("no time load in the first emit clock");
     end
 
