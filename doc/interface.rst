@@ -555,7 +555,10 @@ Transmit deadline. A leader's deadline is ``S - RTT_i - MAC_MARGIN``. A
 follower takes the deadline of its bundle's leader while that leader has not
 been presented, so that the two leave or are cancelled together. Once the
 leader has been presented, a follower takes its own deadline
-``S - RTT_lead - MAC_MARGIN``.
+``S - RTT_lead - MAC_MARGIN``, with the ``MAC_MARGIN`` its leader was placed
+with. A follower still queued when its leader is presented is judged by that
+own deadline too, so a stall that lets the leader leave at its deadline does
+not cancel the follower alone.
 
 Lookahead. When the timeline set the start (``S = SEI`` for a leader or
 ``S = E_tail`` for a follower, rather than ``t + RTT_i``) and ``S - now``
@@ -593,7 +596,8 @@ on the new timeline, including a window that the timeline had placed but not
 yet announced to the burst monitor at the load, which is placed again. A
 window already announced is dropped with the queue, and its link restarts
 through its START re-poll. REGISTER and DEREGISTER records are not GATE
-records and stay queued. ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is
+records and stay queued in their order, each taking the new ``now`` as its
+deadline. ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is
 set. A record already presented on ``m_gate`` still leaves.
 
 Ranging and discovery windows are placed by the same rule as leaders, with
