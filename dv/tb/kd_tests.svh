@@ -336,6 +336,86 @@ class kd_test_regmap extends kd_test_base;
     sw.write(`KD_A_IRQ_STATUS, value);
   endtask
 
+  // Writes raw staging words, so bits the driver leaves at zero can be set.
+  task automatic write_link_words(int index, bit [31:0] words[4]);
+    kd_link_entry_t entry;
+    for (int i = 0; i < 4; i++) sw.write(`KD_A_LINK_DATA0 + 12'(4 * i), words[i]);
+    sw.write(`KD_A_LINK_CMD, 32'(index) | (32'd1 << `KD_CMD_WRITE));
+    sw.wait_command(`KD_A_LINK_CMD);
+    entry.llid = words[0][14:0];
+    entry.onu = words[0][22:16];
+    entry.weight = words[0][31:24];
+    entry.f = words[1][23:0];
+    entry.enable = words[1][31];
+    entry.a = words[2][23:0];
+    entry.p = words[3][23:0];
+    model.link_shadow[index] = entry;
+    model.link_dirty[index] = 1;
+  endtask
+
+  task automatic write_onu_words(int index, bit [31:0] words[3]);
+    for (int i = 0; i < 3; i++) sw.write(`KD_A_ONU_DATA0 + 12'(4 * i), words[i]);
+    sw.write(`KD_A_ONU_CMD, 32'(index) | (32'd1 << `KD_CMD_WRITE));
+    sw.wait_command(`KD_A_ONU_CMD);
+    model.onu_shadow[index] = '{guard: words[0][15:0], report: words[0][31:16], laser_on: words[1][15:0],
+                                laser_off: words[1][31:16], sync: words[2][15:0]};
+  endtask
+
+  task automatic expect_link(int index, bit active, bit [31:0] expected[4], string label);
+    bit [31:0] words[4];
+    bit [31:0] status;
+    bit [31:0] dynamic;
+    sw.read_link(index, active, words, status, dynamic);
+    for (int i = 0; i < 4; i++)
+      if (words[i] != expected[i])
+        tb_error($sformatf("%s: link %0d word %0d reads 0x%08x, expected 0x%08x", label, index, i, words[i],
+                           expected[i]));
+  endtask
+
+  task automatic expect_onu(int index, bit active, bit [31:0] expected[3], string label);
+    bit [31:0] value;
+    sw.write(`KD_A_ONU_CMD, 32'(index) | (32'(active) << `KD_CMD_ACTIVE));
+    sw.wait_command(`KD_A_ONU_CMD);
+    for (int i = 0; i < 3; i++) begin
+      sw.read(`KD_A_ONU_DATA0 + 12'(4 * i), value);
+      if (value != expected[i])
+        tb_error($sformatf("%s: ONU %0d word %0d reads 0x%08x, expected 0x%08x", label, index, i, value,
+                           expected[i]));
+    end
+  endtask
+
+  // REGISTRATION FIFO
+  function kd_upstream register_request(bit [47:0] mac, bit [31:0] stamp, bit [31:0] receive);
+    kd_upstream item = new();
+    item.record = 0;
+    item.record[`KD_R_TYPE] = `KD_RT_REG_REQ;
+    item.record[`KD_R_MAC] = mac;
+    item.record[`KD_R_TSTAMP] = stamp;
+    item.record[`KD_R_RXTIME] = receive;
+    return item;
+  endfunction
+
+  task automatic send_raw(kd_upstream items[$]);
+    foreach (items[i]) env.mac.raw.push_back(items[i]);
+    while (env.mac.raw.size() > 0) env.clocks(10);
+    env.clocks(60);
+  endtask
+
+  // Pops every expected entry in order and checks the count before each pop.
+  task automatic drain_regfifo(kd_upstream expected[$], string label);
+    bit [31:0] value;
+    foreach (expected[i]) begin
+      bit [127:0] record = expected[i].record;
+      bit [31:0] measured = record[`KD_R_RXTIME] - record[`KD_R_TSTAMP];
+      bit [15:0] rtt = (measured > 32'hffff) ? 16'hffff : measured[15:0];
+      expect_read(`KD_A_REGF_STATUS, 32'(expected.size() - i), $sformatf("%s REGF_STATUS", label));
+      expect_read(`KD_A_REGF_DATA0, record[95:64], $sformatf("%s entry %0d REGF_DATA0", label, i));
+      expect_read(`KD_A_REGF_DATA1, {rtt, record[111:96]}, $sformatf("%s entry %0d REGF_DATA1", label, i));
+      expect_read(`KD_A_REGF_DATA2, record[`KD_R_RXTIME], $sformatf("%s entry %0d REGF_DATA2", label, i));
+    end
+    expect_read(`KD_A_REGF_STATUS, 0, $sformatf("%s REGF_STATUS when drained", label));
+  endtask
+
   task automatic body();
     bit [31:0] value;
     bit [1:0] resp;
@@ -487,6 +567,47 @@ class kd_test_regmap extends kd_test_base;
     end
     sw.write_link(9, link_entry(9, 4, 0));
 
+    // active copy against shadow copy
+    begin
+      bit [31:0] link_old[4] = '{{8'd7, 1'b0, 7'd40, 1'b0, 15'h1234}, {1'b0, 7'd0, 24'h0a_0b0c},
+                                 {8'h24, 24'h11_1213}, {8'h92, 24'h21_2223}};
+      bit [31:0] link_new[4] = '{{8'd11, 1'b0, 7'd41, 1'b0, 15'h2345}, {1'b0, 7'd0, 24'h31_3233},
+                                 {8'h17, 24'h41_4243}, {8'h45, 24'h51_5253}};
+      bit [31:0] link_written[4];
+      bit [31:0] onu_old[3] = '{32'h0102_0304, 32'h0506_0708, 32'h0000_090a};
+      bit [31:0] onu_new[3] = '{32'h1112_1314, 32'h1516_1718, 32'h0000_191a};
+      bit [31:0] onu_written[3];
+
+      // Words 2 and 3 carry the true reciprocal of the weight in bits 31:24,
+      // so the read-back holds whether the hardware stores or derives them.
+      write_link_words(20, link_old);
+      write_onu_words(40, onu_old);
+      expect_cause(`KD_CE_NONE, "table commit");
+      expect_link(20, 1, link_old, "active link after commit");
+      expect_link(20, 0, link_old, "clean link without bit 8");
+      expect_onu(40, 1, onu_old, "active ONU after commit");
+      expect_onu(40, 0, onu_old, "clean ONU without bit 8");
+
+      // reserved bits set on the uncommitted write
+      link_written = link_new;
+      link_written[0] |= 32'h0080_8000;
+      link_written[1] |= 32'h7f00_0000;
+      onu_written = onu_new;
+      onu_written[2] |= 32'hffff_0000;
+      write_link_words(20, link_written);
+      write_onu_words(40, onu_written);
+      expect_link(20, 1, link_old, "active link before commit");
+      expect_link(20, 0, link_new, "shadow link before commit");
+      expect_onu(40, 1, onu_old, "active ONU before commit");
+      expect_onu(40, 0, onu_new, "shadow ONU before commit");
+
+      expect_cause(`KD_CE_NONE, "second table commit");
+      expect_link(20, 1, link_new, "active link after second commit");
+      expect_link(20, 0, link_new, "shadow link after second commit");
+      expect_onu(40, 1, onu_new, "active ONU after second commit");
+      expect_onu(40, 0, onu_new, "shadow ONU after second commit");
+    end
+
     // counters clear
     begin
       kd_upstream item = new();
@@ -497,6 +618,61 @@ class kd_test_regmap extends kd_test_base;
     expect_read(`KD_A_COUNTER + 4 * `KD_C_DROP_MALF, 1, "DROP_MALF");
     sw.write(`KD_A_CNT_CLEAR, 1);
     for (int i = 0; i < `KD_NCNT; i++) expect_read(`KD_A_COUNTER + 12'(4 * i), 0, $sformatf("counter %0d after clear", i));
+
+    // registration FIFO in order
+    begin
+      kd_rand rng = rand_stream(test_seed, 77);
+      kd_upstream batch[$];
+      kd_upstream expected[$];
+      kd_upstream report = new();
+      int requests;
+
+      report.record = 0;
+      report.record[`KD_R_TYPE] = `KD_RT_REPORT;
+      report.record[`KD_R_LINK] = 3;
+      report.record[`KD_R_LLID] = 15'h103;
+      report.record[`KD_R_QBYTES] = 32'hdead_beef;
+      report.record[`KD_R_TSTAMP] = 32'h100;
+      report.record[`KD_R_RXTIME] = 32'h200;
+
+      sw.write(`KD_A_IRQ_STATUS, 32'hff);
+      expect_read(`KD_A_IRQ_STATUS, 0, "IRQ_STATUS before registrations");
+      expected = '{register_request(48'h0011_2233_4455, 32'h0000_1000, 32'h0000_1234),
+                   register_request(48'hfedc_ba98_7654, 32'hffff_ff00, 32'h0000_0100),
+                   register_request(48'h8000_0000_0001, 32'h0001_0000, 32'h0001_ffff),
+                   register_request(48'h0123_4567_89ab, 32'h0000_0000, 32'h0001_0000),
+                   register_request(48'h7fff_ffff_fffe, 32'h1234_5678, 32'h9abc_def0)};
+      batch = expected;
+      batch.insert(1, report);
+      send_raw(batch);
+      requests = expected.size();
+      expect_read(`KD_A_COUNTER + 4 * `KD_C_REG_REQ, requests, "REG_REQ");
+      expect_read(`KD_A_IRQ_STATUS, 32'd1 << `KD_IRQ_REGFIFO, "IRQ_STATUS after registrations");
+      drain_regfifo(expected, "registrations");
+
+      // REPORT alone
+      sw.write(`KD_A_IRQ_STATUS, 32'hff);
+      send_raw('{report});
+      expect_read(`KD_A_REGF_STATUS, 0, "REGF_STATUS after a REPORT");
+      expect_read(`KD_A_IRQ_STATUS, 0, "IRQ_STATUS after a REPORT");
+      expect_read(`KD_A_COUNTER + 4 * `KD_C_REG_REQ, requests, "REG_REQ after a REPORT");
+
+      // overflow keeps the oldest entries
+      expected.delete();
+      for (int i = 0; i < `KD_REGF_DEPTH + 2; i++) begin
+        bit [31:0] stamp = rng.next();
+        bit [31:0] receive = stamp + rng.range(0, 32'h1_8000);
+        expected.push_back(register_request({16'(16'ha000 + i), rng.next()}, stamp, receive));
+      end
+      send_raw(expected);
+      requests += expected.size();
+      expect_read(`KD_A_COUNTER + 4 * `KD_C_REG_REQ, requests, "REG_REQ after overflow");
+      expect_read(`KD_A_COUNTER + 4 * `KD_C_REGF_OVF, 2, "REGF_OVF");
+      expect_read(`KD_A_IRQ_STATUS, (32'd1 << `KD_IRQ_REGFIFO) | (32'd1 << `KD_IRQ_OVERFLOW),
+                  "IRQ_STATUS after overflow");
+      expected = expected[0:`KD_REGF_DEPTH-1];
+      drain_regfifo(expected, "overflow");
+    end
   endtask
 endclass
 
