@@ -412,13 +412,20 @@ the same property is kept as concurrent SVA in the bound checker that
 Verilator runs. The engines are smtbmc and abc pdr. A bounded proof states
 its depth in the table below.
 
-==============  =================================  ========  =========
-harness         property                           depth     result
-==============  =================================  ========  =========
-``kd_tl.sby``   no overlap                         not run   not run
-``kd_gq.sby``   deadline order                     not run   not run
-``kd_gq.sby``   nothing lost or duplicated         not run   not run
-==============  =================================  ========  =========
+The harnesses hold pass-through fields at zero and limit the overheads to 4
+bits to keep the search small. They are run by hand with ``sby`` and are not
+in CI yet.
+
+==============  =================================  =====  =================================
+harness         property                           depth  result
+==============  =================================  =====  =================================
+``kd_tl.sby``   no overlap, no guard fire, queued  20     passed on the first kd_tl; on the
+                length equals ``E - S``                   current kd_tl steps 0 to 18
+                                                          passed and step 19 did not finish
+``kd_gq.sby``   deadline order, nothing lost or    12     passed on the first kd_gq; on the
+                duplicated                                current kd_gq steps 0 to 10
+                                                          passed and step 11 did not finish
+==============  =================================  =====  =================================
 
 Protocol models
 ---------------
