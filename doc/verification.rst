@@ -524,5 +524,19 @@ reason. A unit's rows join CI in the landing where its own tests first pass.
 What has run
 ------------
 
-Nothing in this plan has been run yet. The status columns above and the
-result tables are updated as tests, proofs and models land.
+The last ``bash .ci/run`` on a clean clone ran ``make lint``, ``make test``,
+``make elab`` and ``make mutants``. All 27 top-level runs of
+``dv/tests.list`` and both unit benches passed, with no test marked
+``xfail``. The measured figures were:
+
+==========================  ======================  ===================================
+test                        target                  measured
+==========================  ======================  ===================================
+``latency``                 96 clocks at most       25 clocks at most over 6667 GATEs
+``util_limited``            58.60% +- 0.5           58.60% granted, 56.90% used
+``commit_traffic``          two polling cycles      every commit within one cycle
+==========================  ======================  ===================================
+
+``make model`` passed both Murphi models (table above). The formal harnesses
+were run by hand (table above). Not run yet: coverage, the gate-level check
+from X in Icarus, and any completed layout.

@@ -72,4 +72,8 @@ Simulation uses Verilator with `--assert`, random initial state (`--x-assign uni
 - kd_stat, kd_map and the framed build are not built.
 - `make pnr` has not completed a layout. The one unit run started (kd_tl) was stopped in detailed routing. The gate-level check from X in Icarus has not been run.
 - `make synth` runs 25 minutes on this machine, most of it in ABC mapping.
-- The kd_alloc mutant rows are not in CI yet: with the commit checks, the budget ledger cannot bind in limited mode or in the base-only weighted modes, so no test can see the ledger until the weighted share exists.
+- The kd_alloc mutant rows are not in CI yet: with the commit checks, the budget ledger cannot bind in limited mode or in the base-only weighted modes, so no test can see the ledger until the weighted share exists. For the same reason one kd_rpt row (the unserved count that feeds the ledger reserve) is waived as equivalent in this build, and one kd_ctx row (the per-link copy of an ONU's blocked bit, which nothing sets before kd_bmon exists) is waived too. 23 of the 30 rows are drawn; the rest are kept for the units still to come.
+- The SymbiYosys harnesses (`formal/`) are run by hand, not in CI. On the current kd_tl and kd_gq the bounded runs passed steps 0 to 18 of 20 and 0 to 10 of 12 and did not finish the last steps; the first versions of both units passed at full depth.
+- An OVERLAP event raised while the previous one is still waiting for the event FIFO is lost without an `EVT_OVF` count (the `OVERLAP` counter still counts it).
+- When a window is placed between a REPORT's table read and its decision, the REPORT is dropped as `DROP_TOKEN` rather than `DROP_WINDOW`. The grant outcome is right; only the counter depends on pipeline timing.
+- A REGISTER_REQ whose receive time is earlier than its timestamp has no specified RTT value, and no test sends one.
