@@ -537,6 +537,12 @@ test                        target                  measured
 ``commit_traffic``          two polling cycles      every commit within one cycle
 ==========================  ======================  ===================================
 
+``make mutants`` ran the 21 rows of kd_ctx, kd_cfg, kd_disc, kd_rpt, kd_reg,
+kd_tl and kd_gq: 19 were killed and 2 are waived as equivalent in this build
+(their reasons are in ``dv/mutants.tsv``). The two kd_alloc rows are not run,
+because the budget ledger cannot bind under the commit checks until the
+weighted share exists. The whole CI run took 11 minutes on this machine.
+
 ``make model`` passed both Murphi models (table above). The formal harnesses
 were run by hand (table above). Not run yet: coverage, the gate-level check
 from X in Icarus, and any completed layout.
