@@ -324,16 +324,15 @@ ACTIVE and its ONU is not blocked. Only active links are granted.
        exceeds ``MISS_LIMIT``
    * - QUARANTINED
      - RANGING
-     - reranging starts
+     - reranging starts, once the link holds no token, no request and no
+       pending re-poll
    * - DRAINING
      - FREE
      - the link holds no token, no request and no pending re-poll
 
 The commit transitions are applied to every link in the clock of the commit.
-Until the burst monitor and reranging are built, a QUARANTINED link stays
-QUARANTINED until a commit disables it.
 When two units change one link's state in one clock, the commit wins, then
-the intake, then ranging, then the drain check. Every other state change
+the intake, then the burst monitor, then ranging, then the drain check. Every other state change
 names the state it expects and is ignored if the link is no longer in it.
 
 Grant token
@@ -378,7 +377,7 @@ Internal requests reach the intake through a per-link pending re-poll entry
    * - CANCEL
      - GATE queue, grant cancelled
      - link awaiting with the same serial
-     - the link's last reported demand
+     - the link's stored demand
    * - START
      - ranging done, ONU unblocked, time load, ``CTRL.ENABLE`` set
      - link active, neither busy nor awaiting
@@ -391,7 +390,8 @@ are set in one clock, CANCEL wins. ONU unblock, time load and setting
 ``CTRL.ENABLE`` set the START bit of every link at once, and the acceptance
 rule drops those that do not apply. When a link has both entries pending,
 the window entry is served first. A dropped START is not counted. A re-poll
-never changes the stored RTT or demand.
+never changes the stored RTT. A RETIRE or START that goes to allocation sets
+the stored demand to zero, and a CANCEL leaves it.
 
 The window serial must not wrap within the life of one window, so a link
 must not be given 128 windows within ``MISS_TIMEOUT`` plus its longest
@@ -424,17 +424,18 @@ increments the named counter:
 #. The measured round-trip time ``m = receive time - timestamp`` differs from
    the stored RTT by more than ``DRIFT_LIMIT``. Then the link becomes
    QUARANTINED, its token closes, a QUARANTINE event is queued (info: the low
-   16 bits of ``m``) and ``DROP_DRIFT`` increments.
+   16 bits of ``m``), ``IRQ_STATUS.QUARANTINE`` is set and ``DROP_DRIFT``
+   increments.
 #. Otherwise the REPORT is accepted. The stored RTT becomes ``m`` (saturated
    to 16 bits), the demand becomes the converted queue length, the link
    becomes busy, and a request goes to allocation.
 
 A re-poll is checked the same way with the table of the previous section.
-A RETIRE or CANCEL for a link that is not ACTIVE or DRAINING is dropped as
-``DROP_STATE``, and one whose token rule fails as ``DROP_STALE``. A RETIRE or
-CANCEL for a DRAINING link, or for an ACTIVE link whose ONU is blocked,
-closes its token without a grant, so the link restarts cleanly with the
-START that follows its unblock. A START for a
+A RETIRE or CANCEL for a link that is not ACTIVE, DRAINING or QUARANTINED is
+dropped as ``DROP_STATE``, and one whose token rule fails as ``DROP_STALE``.
+A RETIRE or CANCEL for a DRAINING or QUARANTINED link, or for an ACTIVE link
+whose ONU is blocked, closes its token without a grant, so the link restarts
+cleanly with the START that follows its unblock or its reranging. A START for a
 link that is not active, or whose token rule fails, is dropped without being
 counted.
 
@@ -466,8 +467,7 @@ demand from its request. ``B`` is ``CYCLE_BUDGET``.
 
 Base amount. Every active link j has a base ``base_j = max(F_j + a_j,
 MIN_GRANT)`` with ``a_j = min(max(R_j - F_j, 0), A_j)``. Outside tiered mode
-``F`` and ``A`` count as zero, so the base is ``MIN_GRANT``. For a link other
-than the one being granted, ``R_j`` is its last accepted demand.
+``F`` and ``A`` count as zero, so the base is ``MIN_GRANT``.
 
 .. list-table::
    :header-rows: 1
@@ -486,25 +486,60 @@ than the one being granted, ``R_j`` is its last accepted demand.
      - ``base_i + share_i``
 
 Weighted and tiered modes split the excess budget ``X = B - sum_j base_j``
-(over active links, at least zero) over the excess demands
+(at least zero) over the excess demands
 ``D_j = max(min(R_j, P_j) - base_j, 0)``, where a peak ``P_j`` of zero means
-no cap and outside tiered mode ``P`` counts as zero. The water level ``L`` is
-an unsigned fixed-point number with 16 fraction bits, and it is the largest
-such number for which ``sum_j min(D_j, w_j * L) <= X``, with the products
-taken exactly. If every excess demand fits, ``L`` is unbounded and each share
-equals its demand. Link i keeps a carry ``c_i`` of 16 fraction bits, zero after
-reset and at link add. Its share is
-``share_i = min(D_i, floor(w_i * L + c_i))``, and its new carry is the
-fraction of ``w_i * L + c_i`` when the share is below ``D_i``, and zero
-otherwise.
+no cap and outside tiered mode ``P`` counts as zero. Both sums run over the
+live entries of the level table described below. The water level ``L`` is an
+unsigned fixed-point number with 16 fraction bits, held in 40 bits, and it is
+the largest such number for which ``sum_j w_j * min(D_j / w_j, L) <= X``,
+that is ``sum_j min(D_j * 2^16, w_j * L) <= X * 2^16`` with ``L`` taken as
+its integer code and the products exact. If every excess demand fits, ``L`` is
+unbounded, coded as ``KD_LEVEL_INF`` (all ones), and each share equals its
+demand. Link i keeps a carry ``c_i`` of 16 fraction bits, zero after reset and
+at link add. Its share is ``share_i = min(D_i, floor((w_i * L + c_i) /
+2^16))``, and its new carry is the low 16 bits of ``w_i * L + c_i`` when the
+share is below ``D_i``, and zero otherwise. A request whose grant the ledger
+cuts keeps the carry computed before the cut.
+
+Level table. The level is computed over a table with one entry per link. An
+entry is live or zero. A live entry holds the link's base amount, weight and
+excess demand, derived with the values of the epoch of the request that wrote
+it. A zero entry counts nowhere. Entries are written only by requests that
+pass allocation, in intake order, and each granting request sees the table
+after its own entry has been written:
+
+* A granting request (an accepted REPORT, or a RETIRE, CANCEL or START re-poll
+  that goes to allocation) writes a live entry from its demand.
+* The intake keeps a live bit per link, set when it sends a granting request.
+  For every link whose live bit is set and that is no longer active (its state
+  left ACTIVE or its ONU was blocked) and not busy, it sends a table request
+  that writes a zero entry and clears the live bit.
+* At every commit point the intake sends a table request for every live link
+  whose entry inputs the commit changed, before it releases the held request:
+  every link whose table entry the commit made active, and every live link
+  when ``MODE`` or ``MIN_GRANT`` changed. The request writes a live entry from
+  the link's stored demand with the new values, or a zero entry if the link is
+  no longer active.
+
+A table request takes no token, opens no cycle, marks nothing served and
+gives no grant. The intake serves table requests round-robin with ``s_rpt``
+and the pending re-polls, and serves the commit-point table requests before
+anything else. The stored demand of a link is the demand of its last granting
+request: the converted queue length of a REPORT, the stored demand for a
+CANCEL, and zero for RETIRE and START. It reads back in ``LINK_DYN``.
+
+The table is kept in every mode. In limited mode the grant does not wait for
+the level.
 
 Ledger. Within one polling cycle the grants never sum above ``B``. The ledger
 holds the sum ``U`` of the grants given in the current cycle and resets to
 zero when a request opens a new cycle. Each grant is capped at
-``max(B - U - reserve, 0)``, where ``reserve`` is the sum of the bases of the
-active links other than this one that are not yet served in the cycle
-(``unserved * MIN_GRANT`` outside tiered mode). When a GATE of the current
-cycle is cancelled, its grant is subtracted from ``U``.
+``max(B - U - reserve, 0)``. In tiered mode ``reserve`` is the sum of the
+bases of the live entries, other than this link's, whose links are not yet
+served in the cycle. Outside tiered mode it is ``unserved * MIN_GRANT``, with
+``unserved`` the count of active links other than this one not yet served,
+taken at the intake. When a GATE of the current cycle is cancelled, its grant
+is subtracted from ``U``.
 
 A grant of zero still opens a window for the REPORT, which is the minimum
 report grant.
@@ -668,7 +703,7 @@ within the MPCP registration timeout of the ONU that last held it, because a
 lost DEREGISTER leaves that ONU holding the LLID until it times out.
 
 Discovery windows, collision handling and reranging after quarantine are
-specified with the burst monitor below.
+specified in their own sections below.
 
 Configuration and commit
 ------------------------
@@ -766,34 +801,139 @@ increments and a DEREGISTER record is sent.
 Software unblocks an ONU by writing its index to ``ONU_UNBLOCK``. Every link
 then gets a START re-poll, which restarts the links of that ONU.
 
-Burst monitoring, discovery and statistics
-------------------------------------------
+Burst monitoring
+----------------
 
-These parts are specified here and built later. Until the burst monitor is
-present, ``s_burst`` accepts and discards every record and counts it as
-``BURST_DROP``.
+The burst monitor checks every received segment against the windows the
+timeline placed, retires every window, counts misses and detects rogue ONUs.
 
-* Every placed window enters the burst monitor's expected-window list in
-  placement order. When the timeline reclaims its last window, that window's
-  entry is removed from the tail of the list before any later window is
-  added, so the list stays in start order.
-* A segment from the window's link starting within ``RX_TOLERANCE`` of ``S``
-  is on time. One outside that is early or late and counts one miss. A window
-  with no segment counts one miss. A window retires when ``now`` passes
-  ``E + MISS_TIMEOUT`` and its link then gets a RETIRE re-poll with the
-  window's serial.
-* A segment inside another ONU's window, or in no window and outside every
-  discovery window, raises a rogue alarm and blocks the suspect ONU. A segment
-  with an undecoded source raises the alarm without a block.
-* A link whose miss count exceeds ``MISS_LIMIT`` is quarantined and reranged.
-* A discovery window opens every ``DISC_PERIOD`` TQ (never while
-  ``DISC_PERIOD`` is 0). It is placed as a leader with ``RTT = RTT_MIN`` and
-  ``G = RTT_MAX - RTT_MIN + DISC_OH + DISC_SPREAD`` and no ONU overheads, and
-  its discovery GATE carries the broadcast LLID. Collisions reported in it
-  delay the next window by a random backoff.
-* When weighted max-min tables are re-derived at a commit, the re-derivation
-  starts only after the last request of the old epoch has finished its level
-  search, and the held request waits for it.
+Expected windows. Every window the timeline places (GATE, ranging and
+discovery) enters the expected-window list in placement order, which is start
+order, with its type, link, ONU, serial, bundle flag, ``S`` and ``E``. The
+list holds ``KD_BMON_DEPTH`` (512) windows. When it is full the timeline waits.
+When the timeline reclaims its last window, that window's entry is removed
+from the tail of the list before any later window is added. When the GATE
+queue cancels any other window, its entry is marked cancelled. A time load
+empties the list without counting anything.
+
+Segments. ``s_burst`` carries one record per received segment, in receive
+order. A record whose type is not BURST is dropped and counted as
+``BURST_DROP``. While ``CTRL.ENABLE`` is 0 every record is accepted and
+dropped the same way. Otherwise a segment ``[bs, be)`` from link ``l`` is
+judged against the first window of the list whose ``E + RX_TOLERANCE`` is not
+before ``bs``, and against the window after it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+     - action
+   * - the segment lies in a discovery window (``S <= bs <= E``)
+     - discovery
+     - a segment with status collision or errored counts ``DISC_COLL`` and
+       delays the next discovery window; nothing else
+   * - ``l`` is the link of the first or the second window, not cancelled and
+       not yet matched, and ``|bs - S| <= RX_TOLERANCE``
+     - on time
+     - ``BURST_OK``, the link's miss count clears
+   * - as above with ``bs < S - RX_TOLERANCE``
+     - early
+     - ``BURST_EARLY``, one miss
+   * - as above with ``bs > S + RX_TOLERANCE``
+     - late
+     - ``BURST_LATE``, one miss
+   * - the source is undecoded (``unknown`` set) and the segment is in no
+       discovery window
+     - rogue, undecoded
+     - ``ROGUE``, ROGUE event with ONU ``0xFF``, ``IRQ_STATUS.ROGUE``
+   * - any other segment whose status is good: ``l`` has no window among the
+       two, and its ONU differs from the ONU of every window the segment
+       overlaps, or the segment overlaps no window
+     - rogue
+     - ``ROGUE``, ROGUE event with the ONU of ``l``, ``IRQ_STATUS.ROGUE``,
+       and that ONU is blocked
+   * - any other segment
+     - ignored
+     - none
+
+A segment from a link of the window's own ONU that is not the window's link,
+and a segment with status collision or errored outside a discovery window,
+are ignored. A window is matched by its first on-time, early or late
+segment, and a later segment for it is judged as if the window were not
+there. A bundle follower is matched by its own segment, which carries the
+continuation flag.
+
+Retirement. A window retires when ``now`` passes ``E + MISS_TIMEOUT``.
+Windows retire in list order. A GATE window that was not cancelled gives its
+link a RETIRE re-poll with the window's serial, whatever its outcome, and the
+intake drops it as stale if the REPORT was already accepted. A GATE window
+that no segment matched counts ``BURST_MISS`` and one miss. Ranging and
+discovery windows retire without a re-poll or a miss, because the ranging
+unit times out its own windows. A cancelled window retires silently.
+
+Misses. Each link has an 8-bit miss count, cleared when the link enters
+ACTIVE and by every on-time segment. Each miss increments it, saturating.
+When a miss makes it exceed ``MISS_LIMIT`` while the link is ACTIVE, the
+link becomes QUARANTINED, ``MISS_QUAR`` increments, a MISS_QUAR event is
+queued (info: the miss count) and ``IRQ_STATUS.QUARANTINE`` is set. The
+link's token then closes through its RETIRE re-poll, and the ranging unit
+reranges it.
+
+Blocking. A blocked ONU gets no grant. The intake treats its links as not
+active, so their REPORTs are dropped as ``DROP_STATE`` and their windows
+close without a grant. A GATE record of a blocked ONU that reaches the output
+register stage of the GATE queue is cancelled there as if late, without
+``IRQ_STATUS.DEADLINE``. A record already presented still leaves. Software
+clears the block by writing ``ONU_UNBLOCK``, and every link then gets a START
+re-poll.
+
+Used quanta. The data quanta of every on-time segment are passed to the
+statistics unit.
+
+Discovery
+---------
+
+While ``DISC_PERIOD`` is not zero and ``CTRL.ENABLE`` is 1, the ranging unit
+opens a discovery window every ``DISC_PERIOD`` TQ. The first one is requested
+when ``DISC_PERIOD`` becomes nonzero in the active set, and each next one
+``DISC_PERIOD`` TQ after the previous request, or later by a random backoff
+after a collision. A discovery window is placed as a leader with
+``RTT = RTT_MIN`` and ``G = RTT_MAX - RTT_MIN + DISC_OH + DISC_SPREAD`` and
+no ONU overheads, and its discovery GATE carries link 0, ONU 0, the broadcast
+LLID and serial 0. ``DISC_OPEN`` counts the windows placed. A discovery window
+is never cancelled for a late deadline: like REGISTER records it takes the
+``now`` at which the timeline placed it as its deadline.
+
+A REGISTER_REQ is taken when its receive time lies in ``[S, E +
+RX_TOLERANCE]`` of the last discovery window placed, and while
+``DISC_PERIOD`` is zero it is always taken. A REGISTER_REQ that is not taken
+is dropped as ``DROP_WINDOW``. A REGISTER_REQ whose receive time is earlier
+than its timestamp is dropped as ``DROP_MALF``, because its round-trip time
+would be negative. Every REGISTER_REQ counts ``REG_REQ``. A taken
+REGISTER_REQ is pushed into the registration FIFO as stated under
+Registration and ranging.
+
+Two ONUs that answer one discovery window can collide. The receiver then
+reports a segment with status collision or errored, the burst monitor counts
+``DISC_COLL`` and tells the ranging unit, and the next discovery window opens
+``k * DISC_PERIOD`` TQ later than it would have, with ``k`` from 1 to 4 taken
+from two bits of the 16-bit LFSR. ONUs apply their own random skip count, so
+every ONU registers after a few windows.
+
+A commit that lands while a discovery window is placed neither moves nor
+drops it, and the window period continues from the previous request.
+
+Reranging
+---------
+
+The ranging unit serves QUARANTINED links like RANGING links, lowest index
+first, once the link holds no token and no request and has no pending
+re-poll. It moves the link to RANGING and runs the ranging attempts of
+Registration and ranging, REGISTER record first, so the ONU registers the
+link again. A reranged link that succeeds becomes ACTIVE with its new RTT and
+gets a START re-poll, and one that fails after its retries gets a DEREGISTER
+and becomes FREE.
 
 Registers
 ---------
@@ -981,12 +1121,9 @@ Link entry
      - 23:0
      - peak bandwidth P per cycle, 0 for no cap
 
-Bits 31:24 of word 2 hold bits 15:8 of the weight reciprocal, and bits
-31:24 of word 3 hold its bits 7:0. The hardware computes the reciprocal
-``floor(2^16 / w)`` (saturated to 16 bits) when the weighted modes are
-built. Until then these bits read as written and are not used. Every other
-bit not listed reads 0 and is ignored on write, in link and ONU entries
-alike.
+Bits 31:24 of words 2 and 3 are reserved for software. They read as written
+and the hardware ignores them. Every other bit not listed reads 0 and is
+ignored on write, in link and ONU entries alike.
 
 ONU entry
 ~~~~~~~~~
@@ -1176,12 +1313,21 @@ Interrupts and events
    * - 7
      - TIME_LOAD
      - a time load restarted polling
+   * - 8
+     - ROGUE
+     - the burst monitor raised a rogue alarm
+   * - 9
+     - QUARANTINE
+     - a link was quarantined, after a drift or after misses
 
 Event FIFO entries (32 entries) carry a code in bits 31:28, information in
 bits 23:8 and a link or ONU index in bits 7:0. Codes: 1 QUARANTINE (link),
 2 ROGUE (ONU, or 0xFF when undecoded), 3 RANGE_FAIL (link), 4 DRAIN_DONE
-(link), 5 RANGED (link, RTT), 6 OVERLAP (link). An event that finds the FIFO
-full is lost, ``EVT_OVF`` increments and ``IRQ_STATUS.OVERFLOW`` is set.
+(link), 5 RANGED (link, RTT), 6 OVERLAP (link), 7 MISS_QUAR (link, miss
+count). Events from one source enter the FIFO in the order they were raised.
+An event that finds the FIFO full is lost, ``EVT_OVF`` increments and
+``IRQ_STATUS.OVERFLOW`` is set. Every event raised is either queued or
+counted in ``EVT_OVF``, also when several are raised close together.
 
 Counters
 ~~~~~~~~
@@ -1233,7 +1379,7 @@ Counters
      - overlap guard faults
    * - 13
      - BURST_DROP
-     - burst events discarded
+     - burst records dropped (not BURST, or while disabled)
    * - 14
      - REPOLL
      - re-polls accepted
@@ -1264,6 +1410,30 @@ Counters
    * - 23
      - TIME_LOAD
      - time loads
+   * - 24
+     - BURST_OK
+     - segments on time
+   * - 25
+     - BURST_EARLY
+     - segments early
+   * - 26
+     - BURST_LATE
+     - segments late
+   * - 27
+     - BURST_MISS
+     - GATE windows retired without a segment
+   * - 28
+     - ROGUE
+     - rogue alarms
+   * - 29
+     - MISS_QUAR
+     - links quarantined after misses
+   * - 30
+     - DISC_OPEN
+     - discovery windows placed
+   * - 31
+     - DISC_COLL
+     - collisions in discovery windows
 
 Requests that meet
 ------------------
@@ -1306,8 +1476,13 @@ Requests that meet
 Latency and throughput
 ----------------------
 
-With 256 active links, one REPORT every 32 clocks, ``m_gate_tready`` high,
-no commit landing and no grant held by the lookahead limit, in limited mode
-(and in every mode once the weighted modes are built), every accepted REPORT yields its GATE
-record on ``m_gate`` within 96 clocks of its ``s_rpt`` transfer. The intake
-accepts a record at least every 16 clocks.
+With 256 active links, in every mode, with ``m_gate_tready`` high, no commit
+landing and no grant held by the lookahead limit, every accepted REPORT yields
+its GATE record on ``m_gate`` within 96 clocks of its ``s_rpt`` transfer
+while REPORTs arrive at one every 32 clocks on average and at most two within
+any 16 clocks. The intake accepts a record at least every 16 clocks, and the
+level table accepts a granting request at least every 24 clocks.
+
+At a commit point the held request waits while the intake sends the
+commit's table requests. The hold grows with the number of re-derived links,
+and its measured length is given in the README.

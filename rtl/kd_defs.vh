@@ -162,7 +162,33 @@
 `define KD_RQ_RECIP       200:185
 `define KD_RQ_UNSERVED    209:201 // active links other than this one not yet served in the cycle
 `define KD_RQ_OP          289:210 // ONU parameter word
-`define KD_RQ_W           290
+`define KD_RQ_SYNC        290     // level-table request: no grant, no token, no cycle
+`define KD_RQ_LIVE        291     // the link counts in the level; clear to zero its entry
+`define KD_RQ_W           292
+
+// WATER LEVEL
+// Level and keys are unsigned fixed point with 16 fraction bits.
+`define KD_FRAC_W         16
+`define KD_LEVEL_W        40      // 24 integer and 16 fraction bits
+`define KD_LEVEL_INF      40'hff_ffff_ffff  // every excess demand fits
+`define KD_SUM_W          32      // sums of demands and bases over every link
+`define KD_WSUM_W         16      // sum of weights over every link
+
+// LEVEL OPERATION, kd_alloc to kd_fair
+`define KD_FO_LINK        7:0
+`define KD_FO_DEMAND      31:8    // excess demand D, zero when not live
+`define KD_FO_WEIGHT      39:32   // weight, zero when not live
+`define KD_FO_BASE        63:40   // base amount, zero when not live
+`define KD_FO_BUDGET      87:64   // cycle budget B of the request's epoch
+`define KD_FO_SEARCH      88      // find the level after the update
+`define KD_FO_SERVE       89      // the request is granted in the current cycle
+`define KD_FO_NEWCYC      90      // the request opens a new cycle
+`define KD_FO_W           91
+
+// LEVEL RESULT, kd_fair to kd_alloc, one per operation with SEARCH set
+`define KD_FL_LEVEL       39:0
+`define KD_FL_RESERVE     71:40   // bases of live links not yet served in the cycle
+`define KD_FL_W           72
 
 // GRANT REQUEST, kd_alloc or kd_disc to kd_tl
 `define KD_GR_TYPE        3:0     // m_gate record type
@@ -191,6 +217,8 @@
 `define KD_QG_LENGTH      146:115 // E - S
 `define KD_QG_DEADLINE    178:147
 `define KD_QG_W           179
+
+// RECLAIMED WINDOW, kd_tl to kd_bmon, uses the KD_CX_ layout
 
 // PLACED WINDOW, kd_tl to kd_ctx, kd_disc and kd_bmon
 `define KD_PW_TYPE        3:0
@@ -225,6 +253,7 @@
 `define KD_EVC_DRAIN_DONE 4'd4
 `define KD_EVC_RANGED     4'd5
 `define KD_EVC_OVERLAP    4'd6
+`define KD_EVC_MISS_QUAR  4'd7    // quarantined after misses, info is the miss count
 `define KD_EV_NSRC        5       // event sources into kd_reg
 `define KD_EVS_RPT        0
 `define KD_EVS_DISC       1
@@ -274,7 +303,7 @@
 `define KD_GP(vec, idx, width) vec[32*(idx) +: (width)]
 
 // COUNTERS, one increment strobe each into kd_reg
-`define KD_NCNT           24
+`define KD_NCNT           32
 `define KD_C_RPT_ACCEPT   0
 `define KD_C_DROP_MALF    1
 `define KD_C_DROP_DISABLE 2
@@ -299,9 +328,17 @@
 `define KD_C_EVT_OVF      21
 `define KD_C_REGF_OVF     22
 `define KD_C_TIME_LOAD    23
+`define KD_C_BURST_OK     24
+`define KD_C_BURST_EARLY  25
+`define KD_C_BURST_LATE   26
+`define KD_C_BURST_MISS   27
+`define KD_C_ROGUE        28
+`define KD_C_MISS_QUAR    29
+`define KD_C_DISC_OPEN    30
+`define KD_C_DISC_COLL    31
 
 // INTERRUPT STATUS BITS
-`define KD_IRQ_W          8
+`define KD_IRQ_W          10
 `define KD_IRQ_COMMIT     0
 `define KD_IRQ_COMMIT_ERR 1
 `define KD_IRQ_EVENT      2
@@ -310,6 +347,8 @@
 `define KD_IRQ_DEADLINE   5
 `define KD_IRQ_OVERFLOW   6
 `define KD_IRQ_TIME_LOAD  7
+`define KD_IRQ_ROGUE      8
+`define KD_IRQ_QUARANTINE 9
 
 // REGISTER OFFSETS (byte addresses)
 `define KD_A_ID           12'h000
@@ -355,6 +394,9 @@
 `define KD_CMD_ACTIVE     8       // read the active copy instead of the shadow copy
 `define KD_CMD_WRITE      9
 `define KD_CMD_BUSY       31
+
+// Expected-window list of the burst monitor
+`define KD_BMON_DEPTH     512
 
 // Registration FIFO depth and event FIFO depth
 `define KD_REGF_DEPTH     16

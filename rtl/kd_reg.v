@@ -82,6 +82,7 @@ module kd_reg #(
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam [5:0] COUNTER_SLOTS = `KD_NCNT;
 
   // GLOBAL PARAMETER RESET VALUES AND WIDTHS
   localparam [`KD_GP_VW-1:0] GP_RESET = {
@@ -183,7 +184,7 @@ module kd_reg #(
   wire waligned = (waddr[1:0] == 2'b00);
   wire w_is_shadow = waligned & (waddr[11:7] == 5'b0_0010) & (wslot < `KD_NGP);
   wire w_is_active = waligned & (waddr[11:7] == 5'b0_0011) & (wslot < `KD_NGP);
-  wire w_is_counter = waligned & (waddr[11:7] == 5'b0_0100) & (wslot < `KD_NCNT);
+  wire w_is_counter = waligned & (waddr[11:7] == 5'b0_0100) & ({1'b0, wslot} < COUNTER_SLOTS);
   wire w_is_ctrl = (waddr == `KD_A_CTRL);
   wire w_is_commit = (waddr == `KD_A_COMMIT);
   wire w_is_cnt_clear = (waddr == `KD_A_CNT_CLEAR);
@@ -561,7 +562,7 @@ module kd_reg #(
         read_error = 1'b1;
       end
     end else if (ar_addr_reg[11:7] == 5'b0_0100) begin
-      if (rslot < `KD_NCNT) begin
+      if ({1'b0, rslot} < COUNTER_SLOTS) begin
         read_word = counter_reg[rslot];
       end else begin
         read_error = 1'b1;

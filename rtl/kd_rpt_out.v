@@ -281,6 +281,8 @@ module kd_rpt_out #(
   assign request[`KD_RQ_RECIP] = {rd_lc_data[`KD_LC_RECIP_HI], rd_lc_data[`KD_LC_RECIP_LO]};
   assign request[`KD_RQ_UNSERVED] = s4_unserved_reg;
   assign request[`KD_RQ_OP] = rd_op_data;
+  assign request[`KD_RQ_SYNC] = 1'b0;
+  assign request[`KD_RQ_LIVE] = 1'b1;
 
   // REQUEST QUEUE
   reg  [`KD_RQ_W-1:0] queue_mem                       [0:DEPTH-1];

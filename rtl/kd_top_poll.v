@@ -599,6 +599,8 @@ module kd_top_poll #(
   assign irq_set[`KD_IRQ_REGFIFO]    = 1'b0;
   assign irq_set[`KD_IRQ_OVERFLOW]   = 1'b0;
   assign irq_set[`KD_IRQ_TIME_LOAD]  = tl_restart;
+  assign irq_set[`KD_IRQ_ROGUE]      = 1'b0;
+  assign irq_set[`KD_IRQ_QUARANTINE] = 1'b0;
 
   // DISCOVERY AND RANGING
   kd_disc #(
