@@ -21,5 +21,8 @@ package kd_tb_pkg;
   `include "kd_scoreboard.svh"
   `include "kd_env.svh"
   `include "kd_test_base.svh"
+  `include "kd_tests_recovery.svh"
+  `include "kd_tests_perf.svh"
+  `include "kd_tests_alloc.svh"
   `include "kd_tests.svh"
 endpackage

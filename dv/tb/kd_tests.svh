@@ -1696,6 +1696,6 @@ function automatic kd_test_base create_test(string name, kd_env env);
     "lookahead_cycle":   begin kd_test_lookahead_cycle t = new(env); return t; end
     "start_over_cancel": begin kd_test_start_over_cancel t = new(env); return t; end
     "commit_disabled":   begin kd_test_commit_disabled t = new(env); return t; end
-    default:         return null;
+    default:             return create_test_alloc(name, env);
   endcase
 endfunction
