@@ -8,6 +8,11 @@ rtl/kd_ctx.v
 rtl/kd_rpt_pend.v
 rtl/kd_rpt_out.v
 rtl/kd_rpt.v
+rtl/kd_fair_recip.v
+rtl/kd_fair_table.v
+rtl/kd_fair_search.v
+rtl/kd_fair_div.v
+rtl/kd_fair.v
 rtl/kd_alloc.v
 rtl/kd_tl.v
 rtl/kd_gq.v

@@ -1,0 +1,333 @@
+// Water level of the weighted max-min share over the level table, with the tiered reserve.
+`include "kd_defs.vh"
+
+module kd_fair #(
+    parameter NLINK = `KD_NLINK
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // LEVEL OPERATIONS
+    input  wire                s_op_valid,
+    output wire                s_op_ready,
+    input  wire [`KD_FO_W-1:0] s_op_data,
+
+    // LEVEL RESULTS
+    output wire                m_lv_valid,
+    input  wire                m_lv_ready,
+    output wire [`KD_FL_W-1:0] m_lv_data
+);
+
+  localparam QW = `KD_Q_W;
+  localparam WTW = `KD_WEIGHT_W;
+  localparam KW = `KD_LEVEL_W;
+  localparam LW = `KD_LINK_W;
+  localparam DW = `KD_SUM_W;
+  localparam WW = `KD_WSUM_W;
+  localparam FW = `KD_FRAC_W;
+  localparam RW = 49;  // reciprocal, 2^48 for weight 1
+  localparam LINK_AW = $clog2(NLINK);
+  localparam OLD_W = QW + QW + WTW;  // base, demand and weight of one link
+
+  // OPERATION FIELDS
+  // A zero weight makes a zero entry, whatever demand and base come with it.
+  function [`KD_FO_W-1:0] clean;
+    input [`KD_FO_W-1:0] op;
+    begin
+      clean = op;
+      if (op[`KD_FO_WEIGHT] == {WTW{1'b0}}) begin
+        clean[`KD_FO_DEMAND] = {QW{1'b0}};
+        clean[`KD_FO_BASE]   = {QW{1'b0}};
+      end
+    end
+  endfunction
+
+  reg run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) run_reg <= 1'b0;
+    else run_reg <= 1'b1;
+  end
+
+  // KEY PIPELINE
+  // The key floor(D * 2^16 / w) is floor(D * R / 2^32) with the reciprocal R = ceil(2^48 / w),
+  // exact for 24-bit D. R has 49 bits only for weight 1, which takes D * 2^16 directly.
+  reg ka_valid_reg;
+  reg [`KD_FO_W-1:0] ka_op_reg;
+  reg kb_valid_reg;
+  reg [`KD_FO_W-1:0] kb_op_reg;
+  reg [RW-1:0] kb_recip_reg;
+  reg kc_valid_reg;
+  reg [`KD_FO_W-1:0] kc_op_reg;
+  reg kc_unit_reg;
+  reg [31:0] kc_prod_reg[0:2];  // D[15:0] times the three 16-bit parts of R
+  reg [23:0] kc_prod_high_reg[0:2];  // D[23:16] times the three 16-bit parts of R
+  reg kd_valid_reg;
+  reg [`KD_FO_W-1:0] kd_op_reg;
+  reg kd_unit_reg;
+  reg [15:0] kd_low_reg;  // bits 31:16 of D[15:0] * R[15:0]
+  reg [32:0] kd_mid_reg;  // weight 2^16
+  reg [32:0] kd_upper_reg;  // weight 2^32
+  reg [23:0] kd_top_reg;  // weight 2^48
+
+  wire slot_free;
+  wire load = kd_valid_reg & slot_free;
+  wire kd_free = ~kd_valid_reg | load;
+  wire kc_free = ~kc_valid_reg | kd_free;
+  wire kb_free = ~kb_valid_reg | kc_free;
+  wire ka_free = ~ka_valid_reg | kb_free;
+
+
+  wire [RW-1:0] recip;
+
+  kd_fair_recip u_recip (
+      .weight(ka_op_reg[`KD_FO_WEIGHT]),
+      .recip (recip)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ka_valid_reg <= 1'b0;
+      kb_valid_reg <= 1'b0;
+      kc_valid_reg <= 1'b0;
+      kd_valid_reg <= 1'b0;
+    end else begin
+      if (ka_free) ka_valid_reg <= s_op_valid & s_op_ready;
+      if (kb_free) kb_valid_reg <= ka_valid_reg;
+      if (kc_free) kc_valid_reg <= kb_valid_reg;
+      if (kd_free) kd_valid_reg <= kc_valid_reg;
+    end
+  end
+
+  wire [QW-1:0] kb_demand = kb_op_reg[`KD_FO_DEMAND];
+  integer i;
+
+  always @(posedge clk) begin
+    if (ka_free & s_op_valid) ka_op_reg <= clean(s_op_data);
+
+    if (kb_free & ka_valid_reg) begin
+      kb_op_reg <= ka_op_reg;
+      kb_recip_reg <= recip;
+    end
+
+    if (kc_free & kb_valid_reg) begin
+      kc_op_reg   <= kb_op_reg;
+      kc_unit_reg <= kb_recip_reg[RW-1];
+      for (i = 0; i < 3; i = i + 1) begin
+        kc_prod_reg[i] <= kb_demand[15:0] * kb_recip_reg[16*i+:16];
+        kc_prod_high_reg[i] <= kb_demand[QW-1:16] * kb_recip_reg[16*i+:16];
+      end
+    end
+
+    if (kd_free & kc_valid_reg) begin
+      kd_op_reg <= kc_op_reg;
+      kd_unit_reg <= kc_unit_reg;
+      kd_low_reg <= kc_prod_reg[0][31:16];
+      kd_mid_reg <= {1'b0, kc_prod_reg[1]} + {9'd0, kc_prod_high_reg[0]};
+      kd_upper_reg <= {1'b0, kc_prod_reg[2]} + {9'd0, kc_prod_high_reg[1]};
+      kd_top_reg <= kc_prod_high_reg[2];
+    end
+  end
+
+  // Key as the sum above bit 16, then above bit 32
+  wire [QW-1:0] kd_demand = kd_op_reg[`KD_FO_DEMAND];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KW+16-1:0] kd_sum = {kd_top_reg, 32'd0} + {7'd0, kd_upper_reg, 16'd0} +
+      {23'd0, kd_mid_reg} + {40'd0, kd_low_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [KW-1:0] kd_key = kd_unit_reg ? {kd_demand, {FW{1'b0}}} : kd_sum[KW+16-1:16];
+
+  // UPDATE SLOT
+  // One operation at a time: a compare clock, then a write clock once no search reads the
+  // table. The next operation loads in the clock of the write, so its compare sees the
+  // written table.
+  reg slot_valid_reg;
+  reg slot_write_phase_reg;
+  reg [`KD_FO_W-1:0] slot_op_reg;
+  reg [DW-1:0] slot_reserve_reg;
+
+  wire search_start_ready;
+  wire search_write_ready;
+  wire slot_search = slot_op_reg[`KD_FO_SEARCH];
+  wire slot_compare = slot_valid_reg & ~slot_write_phase_reg;
+  wire slot_write = slot_valid_reg & slot_write_phase_reg &
+      (slot_search ? search_start_ready : search_write_ready);
+
+  assign slot_free = ~slot_valid_reg | slot_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_reg <= 1'b0;
+      slot_write_phase_reg <= 1'b0;
+    end else if (load) begin
+      slot_valid_reg <= 1'b1;
+      slot_write_phase_reg <= 1'b0;
+    end else if (slot_write) begin
+      slot_valid_reg <= 1'b0;
+    end else if (slot_compare) begin
+      slot_write_phase_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) slot_op_reg <= kd_op_reg;
+  end
+
+  // THROTTLE
+  // A new operation waits while a search operation is ahead of it or the running search has
+  // more than seven clocks to go, so that queueing never adds to the search latency.
+  wire search_ending;
+  wire search_ahead = (ka_valid_reg & ka_op_reg[`KD_FO_SEARCH]) |
+      (kb_valid_reg & kb_op_reg[`KD_FO_SEARCH]) | (kc_valid_reg & kc_op_reg[`KD_FO_SEARCH]) |
+      (kd_valid_reg & kd_op_reg[`KD_FO_SEARCH]) | (slot_valid_reg & slot_op_reg[`KD_FO_SEARCH]);
+
+  assign s_op_ready = rst_n & run_reg & ka_free & ~search_ahead & search_ending;
+
+  // PER-LINK STORE
+  // The base, demand and weight of every link are kept in RAM for the removal of its old
+  // entry. The live bits stand in for reset, which the RAM does not have.
+  wire [LINK_AW-1:0] slot_link = slot_op_reg[LINK_AW-1:0];
+  wire [     QW-1:0] new_base = slot_op_reg[`KD_FO_BASE];
+  wire [     QW-1:0] new_demand = slot_op_reg[`KD_FO_DEMAND];
+  wire [    WTW-1:0] new_weight = slot_op_reg[`KD_FO_WEIGHT];
+  wire               new_live = (new_weight != {WTW{1'b0}});
+  wire [  OLD_W-1:0] store_rdata;
+
+  reg  [  NLINK-1:0] live_reg;
+  reg  [  NLINK-1:0] served_reg;
+
+  kd_ram_1r1w #(
+      .DEPTH(NLINK),
+      .WIDTH(OLD_W)
+  ) u_store (
+      .clk  (clk),
+      .we   (slot_compare),
+      .waddr(slot_link),
+      .wdata({new_base, new_demand, new_weight}),
+      .re   (load),
+      .raddr(kd_op_reg[LINK_AW-1:0]),
+      .rdata(store_rdata)
+  );
+
+  wire           old_live = live_reg[slot_link];
+  wire [ QW-1:0] old_base = old_live ? store_rdata[OLD_W-1-:QW] : {QW{1'b0}};
+  wire [ QW-1:0] old_demand = old_live ? store_rdata[WTW+:QW] : {QW{1'b0}};
+  wire [WTW-1:0] old_weight = old_live ? store_rdata[WTW-1:0] : {WTW{1'b0}};
+
+  // BASE TOTALS
+  // The unserved total is the sum of the bases of the live links whose served bit is clear.
+  // A new cycle starts it again from the live total.
+  reg  [ DW-1:0] base_total_reg;
+  reg  [ DW-1:0] unserved_reg;
+
+  wire           new_cycle = slot_op_reg[`KD_FO_NEWCYC];
+  wire           serve = slot_op_reg[`KD_FO_SERVE];
+  wire           was_served = ~new_cycle & served_reg[slot_link];
+  wire [ DW-1:0] new_base_ext = {{(DW - QW) {1'b0}}, new_base};
+  wire [ DW-1:0] old_base_ext = {{(DW - QW) {1'b0}}, old_base};
+  wire [ DW-1:0] pool = new_cycle ? base_total_reg : unserved_reg;
+  wire [ DW-1:0] others = was_served ? pool : pool - old_base_ext;
+  wire [ DW-1:0] pool_next = was_served ? pool : pool + new_base_ext - old_base_ext;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg <= {NLINK{1'b0}};
+      served_reg <= {NLINK{1'b0}};
+      base_total_reg <= {DW{1'b0}};
+      unserved_reg <= {DW{1'b0}};
+    end else if (slot_compare) begin
+      live_reg[slot_link] <= new_live;
+      if (new_cycle) served_reg <= {NLINK{1'b0}};
+      if (serve) served_reg[slot_link] <= 1'b1;
+      base_total_reg <= base_total_reg + new_base_ext - old_base_ext;
+      unserved_reg   <= serve ? others : pool_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_compare) slot_reserve_reg <= others;
+  end
+
+  // EXCESS BUDGET
+  wire [QW-1:0] budget = slot_op_reg[`KD_FO_BUDGET];
+  wire [DW:0] excess_full = {1'b0, {(DW - QW) {1'b0}}, budget} - {1'b0, base_total_reg};
+  wire [QW-1:0] excess = excess_full[DW] ? {QW{1'b0}} : excess_full[QW-1:0];
+
+  // TABLE
+  wire [NLINK*KW-1:0] key_vec;
+  // The links of the table are read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NLINK*LW-1:0] link_vec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NLINK*DW-1:0] demand_sum_vec;
+  wire [NLINK*WW-1:0] weight_sum_vec;
+
+  kd_fair_table #(
+      .NLINK(NLINK)
+  ) u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .load          (load),
+      .load_key      (kd_key),
+      .load_link     (kd_op_reg[`KD_FO_LINK]),
+      .compare       (slot_compare),
+      .new_demand    (new_demand),
+      .new_weight    (new_weight),
+      .old_demand    (old_demand),
+      .old_weight    (old_weight),
+      .write         (slot_write),
+      .key_vec       (key_vec),
+      .link_vec      (link_vec),
+      .demand_sum_vec(demand_sum_vec),
+      .weight_sum_vec(weight_sum_vec)
+  );
+
+  // SEARCH
+  wire          res_valid;
+  wire          res_ready;
+  wire [QW-1:0] res_demand_sum;
+  wire [WW-1:0] res_weight_rest;
+  wire          res_inf;
+  wire [QW-1:0] res_excess;
+  wire [DW-1:0] res_reserve;
+
+  kd_fair_search #(
+      .NLINK(NLINK)
+  ) u_search (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (slot_write & slot_search),
+      .start_excess     (excess),
+      .start_reserve    (slot_reserve_reg),
+      .start_ready      (search_start_ready),
+      .write_ready      (search_write_ready),
+      .ending           (search_ending),
+      .key_vec          (key_vec),
+      .demand_sum_vec   (demand_sum_vec),
+      .weight_sum_vec   (weight_sum_vec),
+      .m_res_valid      (res_valid),
+      .m_res_ready      (res_ready),
+      .m_res_demand_sum (res_demand_sum),
+      .m_res_weight_rest(res_weight_rest),
+      .m_res_inf        (res_inf),
+      .m_res_excess     (res_excess),
+      .m_res_reserve    (res_reserve)
+  );
+
+  // DIVIDE AND OUTPUT
+  kd_fair_div u_div (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (res_valid),
+      .s_ready      (res_ready),
+      .s_demand_sum (res_demand_sum),
+      .s_weight_rest(res_weight_rest),
+      .s_inf        (res_inf),
+      .s_excess     (res_excess),
+      .s_reserve    (res_reserve),
+      .m_lv_valid   (m_lv_valid),
+      .m_lv_ready   (m_lv_ready),
+      .m_lv_data    (m_lv_data)
+  );
+
+endmodule
