@@ -137,6 +137,101 @@ from kd_gq, ranging done from kd_disc, unblock from kd_cfg, retirement from
 kd_bmon later) sets a per-link pending re-poll entry instead of entering a
 queue, so it can never block its sender.
 
+Level unit
+----------
+
+kd_fair holds the level table and finds the water level for kd_alloc. It takes
+level operations on ``s_op`` (``KD_FO_``) in order and answers each operation
+that has ``FO_SEARCH`` set with one record on ``m_lv`` (``KD_FL_``). Each
+operation writes one link's entry, then the search reads the table as that
+operation left it. Only one operation touches the table at a time, so a level
+never mixes two tables.
+
+An operation passes through four parts:
+
+* The key pipeline (4 clocks) computes the entry's key ``floor(D * 2^16 / w)``
+  as ``floor(D * R / 2^32)`` with ``R = ceil(2^48 / w)`` from a 256-entry
+  constant table (``rtl/kd_fair_recip.v``, written by
+  ``scripts/gen_fair_recip``). This is exact for every 24-bit ``D``. The
+  product is split into six 16-bit products and two sums. Weight 1, whose
+  ``R`` needs 49 bits, takes ``D * 2^16`` directly.
+* The update slot compares for one clock and writes in the next clock in
+  which no search still reads the table. The next operation loads in the
+  clock of the write, so its compare sees the written table.
+* The search (16 clocks) finds the last line under the budget.
+* The divider (10 clocks) turns that line into the level while the next
+  operation updates the table.
+
+Table
+~~~~~
+
+The table has ``NLINK`` entries in flops, sorted by key with ties in any
+order. Every link has exactly one entry, and a zero entry has key, demand and
+weight zero. An entry holds its key (40 bits), link (8), and the inclusive
+prefix sums ``PD`` (32) and ``PW`` (16) of demand and weight up to and
+including it, so 24,576 flops at 256 links.
+
+An operation removes the link's old entry and inserts the new one in one
+write. In the compare clock every position compares its key with the new key
+and its link with the operation's link. A log-depth prefix OR of the link
+matches marks the positions at and above the old entry. From these each
+position picks its new entry (its own, the one below, the one above or the
+new one) and one addend per prefix sum (zero, the demand difference, less the
+old demand, or plus the new demand). In the write clock each position does one
+add per field. The new key and link and the addends are broadcast from
+registers replicated once per 16 positions.
+
+The base, demand and weight last written for every link are kept in a
+``kd_ram_1r1w`` of 256 x 56 bits, read when the operation loads and written in
+its compare clock. The RAM is not reset, so a live bit per link in flops masks
+the old values of links not written since reset. The served bits, the live
+base total and the unserved base total (the bases of live links whose served
+bit is clear) are updated in the compare clock. The reserve of the operation
+is the unserved total less the link's own base when the link is unserved.
+
+Search
+~~~~~~
+
+With ``S = 2^16``, ``W = PW[n]`` and ``G_p = PD[p] * S + k_p * (W - PW[p])``
+for the first ``p`` entries, ``G_p`` never falls with ``p`` because every key
+is a floor. The level is set by the largest ``m`` with ``G_m <= X * S``.
+
+* If the total demand is at most ``X``, the level is ``KD_LEVEL_INF``. This
+  test is made on ``PD[n]`` in the first search clock.
+* Otherwise the search runs four steps. Each step probes the last entry of
+  three quarters of the block left by the step before and takes the quarter
+  above the highest passing probe. A step takes four clocks: read (a mux over
+  at most 64 positions), three 16x16 products of the key by ``W - PW``, the
+  sum rounded up to whole quanta, and the compare with ``X``.
+* The demand sum and remaining weight of the highest passing probe are kept
+  through the steps, so ``m`` is never read back from the table.
+
+The divider computes ``floor((X - PD[m]) * S / (W - PW[m]))`` by radix-16
+restoring division, one quotient digit per clock from the 15 multiples of the
+divisor. ``W - PW[m] = 0`` also gives ``KD_LEVEL_INF``. The result is held on
+``m_lv`` until it is taken.
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - clocks
+   * - ``s_op`` handshake to ``m_lv_valid``, search operation
+     - 34
+   * - search operations, back to back
+     - one every 16
+   * - operations without search, back to back
+     - one every 2
+
+These were measured in simulation at 256 links, every one live. A new
+operation waits at ``s_op`` while a search operation is queued ahead of it or
+the running search has more than seven clocks to go, so queueing inside the
+unit never adds to the latency. With fewer than 64 links the search is
+shorter than the divide, and the divider sets the rate.
+
 Side paths
 ----------
 
@@ -361,10 +456,15 @@ table commands, commit validation, ranging) wait a few clocks.
      - 32 x 32 and 16 x 96 flops
      - register arrays
      - event sources, kd_disc
-   * - fair table (later)
+   * - level table
      - kd_fair
-     - 256 entries in flops
+     - 256 x 96 flops
      - parallel compare
+     - kd_fair
+   * - level per-link store
+     - kd_fair
+     - 256 x 56
+     - one read, one write
      - kd_fair
    * - expected windows (later)
      - kd_bmon
@@ -448,7 +548,7 @@ unit                               latency (clocks)  new operation at least
 =================================  ================  ======================
 kd_rpt, record to request          12                every 16 clocks
 kd_alloc, without kd_fair          14                every 16 clocks
-kd_fair, update and level          40                every 24 clocks
+kd_fair, update and level          34                every 16 clocks
 kd_tl                              12                every 16 clocks
 kd_gq to ``m_gate``                6                 every 16 clocks
 margin                             12

@@ -65,10 +65,11 @@ module kd_fair #(
   reg kd_valid_reg;
   reg [`KD_FO_W-1:0] kd_op_reg;
   reg kd_unit_reg;
-  reg [15:0] kd_low_reg;  // bits 31:16 of D[15:0] * R[15:0]
-  reg [32:0] kd_mid_reg;  // weight 2^16
-  reg [32:0] kd_upper_reg;  // weight 2^32
-  reg [23:0] kd_top_reg;  // weight 2^48
+  // The product bits below 2^32 fall out of the key.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [33:0] kd_mid_reg;  // product bits from 2^16 up, without the part of weight 2^32
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [KW-1:0] kd_upper_reg;  // product bits from 2^32 up, without the carry from below
 
   wire slot_free;
   wire load = kd_valid_reg & slot_free;
@@ -122,20 +123,16 @@ module kd_fair #(
     if (kd_free & kc_valid_reg) begin
       kd_op_reg <= kc_op_reg;
       kd_unit_reg <= kc_unit_reg;
-      kd_low_reg <= kc_prod_reg[0][31:16];
-      kd_mid_reg <= {1'b0, kc_prod_reg[1]} + {9'd0, kc_prod_high_reg[0]};
-      kd_upper_reg <= {1'b0, kc_prod_reg[2]} + {9'd0, kc_prod_high_reg[1]};
-      kd_top_reg <= kc_prod_high_reg[2];
+      kd_mid_reg <= {2'd0, kc_prod_reg[1]} + {10'd0, kc_prod_high_reg[0]} +
+          {18'd0, kc_prod_reg[0][31:16]};
+      kd_upper_reg <= {8'd0, kc_prod_reg[2]} + {16'd0, kc_prod_high_reg[1]} +
+          {kc_prod_high_reg[2], 16'd0};
     end
   end
 
-  // Key as the sum above bit 16, then above bit 32
   wire [QW-1:0] kd_demand = kd_op_reg[`KD_FO_DEMAND];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [KW+16-1:0] kd_sum = {kd_top_reg, 32'd0} + {7'd0, kd_upper_reg, 16'd0} +
-      {23'd0, kd_mid_reg} + {40'd0, kd_low_reg};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [KW-1:0] kd_key = kd_unit_reg ? {kd_demand, {FW{1'b0}}} : kd_sum[KW+16-1:16];
+  wire [KW-1:0] kd_sum = kd_upper_reg + {22'd0, kd_mid_reg[33:16]};
+  wire [KW-1:0] kd_key = kd_unit_reg ? {kd_demand, {FW{1'b0}}} : kd_sum;
 
   // UPDATE SLOT
   // One operation at a time: a compare clock, then a write clock once no search reads the
@@ -169,8 +166,19 @@ module kd_fair #(
     end
   end
 
+  // The live and served bits are taken at load, because the compare of the operation ahead,
+  // which changes them, is always a clock or more before.
+  reg slot_live_reg;
+  reg slot_served_reg;
+  reg [NLINK-1:0] live_reg;
+  reg [NLINK-1:0] served_reg;
+
   always @(posedge clk) begin
-    if (load) slot_op_reg <= kd_op_reg;
+    if (load) begin
+      slot_op_reg <= kd_op_reg;
+      slot_live_reg <= live_reg[kd_op_reg[LINK_AW-1:0]];
+      slot_served_reg <= served_reg[kd_op_reg[LINK_AW-1:0]];
+    end
   end
 
   // THROTTLE
@@ -193,8 +201,6 @@ module kd_fair #(
   wire               new_live = (new_weight != {WTW{1'b0}});
   wire [  OLD_W-1:0] store_rdata;
 
-  reg  [  NLINK-1:0] live_reg;
-  reg  [  NLINK-1:0] served_reg;
 
   kd_ram_1r1w #(
       .DEPTH(NLINK),
@@ -209,10 +215,9 @@ module kd_fair #(
       .rdata(store_rdata)
   );
 
-  wire           old_live = live_reg[slot_link];
-  wire [ QW-1:0] old_base = old_live ? store_rdata[OLD_W-1-:QW] : {QW{1'b0}};
-  wire [ QW-1:0] old_demand = old_live ? store_rdata[WTW+:QW] : {QW{1'b0}};
-  wire [WTW-1:0] old_weight = old_live ? store_rdata[WTW-1:0] : {WTW{1'b0}};
+  wire [ QW-1:0] old_base = slot_live_reg ? store_rdata[OLD_W-1-:QW] : {QW{1'b0}};
+  wire [ QW-1:0] old_demand = slot_live_reg ? store_rdata[WTW+:QW] : {QW{1'b0}};
+  wire [WTW-1:0] old_weight = slot_live_reg ? store_rdata[WTW-1:0] : {WTW{1'b0}};
 
   // BASE TOTALS
   // The unserved total is the sum of the bases of the live links whose served bit is clear.
@@ -222,7 +227,7 @@ module kd_fair #(
 
   wire           new_cycle = slot_op_reg[`KD_FO_NEWCYC];
   wire           serve = slot_op_reg[`KD_FO_SERVE];
-  wire           was_served = ~new_cycle & served_reg[slot_link];
+  wire           was_served = ~new_cycle & slot_served_reg;
   wire [ DW-1:0] new_base_ext = {{(DW - QW) {1'b0}}, new_base};
   wire [ DW-1:0] old_base_ext = {{(DW - QW) {1'b0}}, old_base};
   wire [ DW-1:0] pool = new_cycle ? base_total_reg : unserved_reg;
