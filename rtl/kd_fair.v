@@ -201,7 +201,6 @@ module kd_fair #(
   wire               new_live = (new_weight != {WTW{1'b0}});
   wire [  OLD_W-1:0] store_rdata;
 
-
   kd_ram_1r1w #(
       .DEPTH(NLINK),
       .WIDTH(OLD_W)

@@ -197,12 +197,13 @@ module kd_fair_search #(
   // Probe k passes when its line is within X. The lines rise with position, so the passing
   // probes are the lowest ones and the highest of them bounds the search from below.
   reg [2:0] pass;
+  integer n;
 
   always @(*) begin
-    for (k = 0; k < 3; k = k + 1) begin
-      pass[k] = ~c_outside_reg[k] & ~c_high_reg[k][HIGH_W-1] &
-          (c_low_reg[k][LOW_W-1:QW] == {(LOW_W - QW) {1'b0}}) &
-          (c_low_reg[k][QW-1:0] <= {c_high_reg[k][7:0], excess_reg[FW-1:0]});
+    for (n = 0; n < 3; n = n + 1) begin
+      pass[n] = ~c_outside_reg[n] & ~c_high_reg[n][HIGH_W-1] &
+          (c_low_reg[n][LOW_W-1:QW] == {(LOW_W - QW) {1'b0}}) &
+          (c_low_reg[n][QW-1:0] <= {c_high_reg[n][7:0], excess_reg[FW-1:0]});
     end
   end
 

@@ -66,16 +66,17 @@ module kd_fair_table #(
   reg [1:0] src_reg[0:NLINK-1];
   reg [1:0] add_reg[0:NLINK-1];
 
-  integer g;
-
-  always @(posedge clk) begin
-    for (g = 0; g < NGROUP; g = g + 1) begin
-      if (load) begin
-        new_key_reg[g]  <= load_key;
-        new_link_reg[g] <= load_link;
+  genvar g;
+  generate
+    for (g = 0; g < NGROUP; g = g + 1) begin : group
+      always @(posedge clk) begin
+        if (load) begin
+          new_key_reg[g]  <= load_key;
+          new_link_reg[g] <= load_link;
+        end
       end
     end
-  end
+  endgenerate
 
   // ADDENDS
   wire [DW-1:0] new_demand_ext = {{(DW - `KD_Q_W) {1'b0}}, new_demand};
@@ -83,23 +84,26 @@ module kd_fair_table #(
   wire [WW-1:0] new_weight_ext = {{(WW - `KD_WEIGHT_W) {1'b0}}, new_weight};
   wire [WW-1:0] old_weight_ext = {{(WW - `KD_WEIGHT_W) {1'b0}}, old_weight};
 
-  always @(posedge clk) begin
-    for (g = 0; g < NGROUP; g = g + 1) begin
-      if (compare) begin
-        add_demand_reg[g][ADD_ZERO] <= {DW{1'b0}};
-        add_demand_reg[g][ADD_DELTA] <= new_demand_ext - old_demand_ext;
-        add_demand_reg[g][ADD_REMOVED] <= {DW{1'b0}} - old_demand_ext;
-        add_demand_reg[g][ADD_NEW] <= new_demand_ext;
-        add_weight_reg[g][ADD_ZERO] <= {WW{1'b0}};
-        add_weight_reg[g][ADD_DELTA] <= new_weight_ext - old_weight_ext;
-        add_weight_reg[g][ADD_REMOVED] <= {WW{1'b0}} - old_weight_ext;
-        add_weight_reg[g][ADD_NEW] <= new_weight_ext;
+  generate
+    for (g = 0; g < NGROUP; g = g + 1) begin : addend
+      always @(posedge clk) begin
+        if (compare) begin
+          add_demand_reg[g][ADD_ZERO] <= {DW{1'b0}};
+          add_demand_reg[g][ADD_DELTA] <= new_demand_ext - old_demand_ext;
+          add_demand_reg[g][ADD_REMOVED] <= {DW{1'b0}} - old_demand_ext;
+          add_demand_reg[g][ADD_NEW] <= new_demand_ext;
+          add_weight_reg[g][ADD_ZERO] <= {WW{1'b0}};
+          add_weight_reg[g][ADD_DELTA] <= new_weight_ext - old_weight_ext;
+          add_weight_reg[g][ADD_REMOVED] <= {WW{1'b0}} - old_weight_ext;
+          add_weight_reg[g][ADD_NEW] <= new_weight_ext;
+        end
       end
     end
-  end
+  endgenerate
 
   // COMPARE
-  // at_or_below[p]: the new key sorts after entry p. match[p]: entry p is the link's old entry.
+  // at_or_below[p] is set when the key of entry p is at or below the new key, and match[p]
+  // when entry p is the link's old entry.
   wire [  NLINK:0] at_or_below;
   wire [NLINK-1:0] match;
 
@@ -133,25 +137,25 @@ module kd_fair_table #(
   // shortened entry sorts after it.
   generate
     for (p = 0; p < NLINK; p = p + 1) begin : decide
-      wire keep_low;
-      wire keep_below;
+      wire short_at_or_below;
+      wire prev_at_or_below;
       wire insert;
       reg [1:0] src;
       reg [1:0] add;
 
-      assign keep_low = from_old[p] ? at_or_below[p+1] : at_or_below[p];
+      assign short_at_or_below = from_old[p] ? at_or_below[p+1] : at_or_below[p];
       if (p == 0) begin : first
-        assign keep_below = 1'b1;
+        assign prev_at_or_below = 1'b1;
       end else begin : rest
-        assign keep_below = above_old[p] ? at_or_below[p] : at_or_below[p-1];
+        assign prev_at_or_below = above_old[p] ? at_or_below[p] : at_or_below[p-1];
       end
-      assign insert = ~keep_low & keep_below;
+      assign insert = ~short_at_or_below & prev_at_or_below;
 
       always @(*) begin
-        if (keep_low & ~from_old[p]) begin
+        if (short_at_or_below & ~from_old[p]) begin
           src = SRC_SAME;
           add = ADD_ZERO;
-        end else if (keep_low) begin
+        end else if (short_at_or_below) begin
           src = SRC_ABOVE;
           add = ADD_REMOVED;
         end else if (insert) begin
