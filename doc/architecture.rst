@@ -153,8 +153,9 @@ An operation passes through four parts:
   as ``floor(D * R / 2^32)`` with ``R = ceil(2^48 / w)`` from a 256-entry
   constant table (``rtl/kd_fair_recip.v``, written by
   ``scripts/gen_fair_recip``). This is exact for every 24-bit ``D``. The
-  product is split into six 16-bit products and two sums. Weight 1, whose
-  ``R`` needs 49 bits, takes ``D * 2^16`` directly.
+  product is split into six 16-bit products, two three-input sums and a
+  final add. Weight 1, whose ``R`` needs 49 bits, takes ``D * 2^16``
+  directly.
 * The update slot compares for one clock and writes in the next clock in
   which no search still reads the table. The next operation loads in the
   clock of the write, so its compare sees the written table.
