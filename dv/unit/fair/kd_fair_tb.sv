@@ -85,11 +85,10 @@ class kd_fair_stim;
   endfunction
 
   // Demand with a uniform number of bits, so small and large values are equally common
-  static function longint unsigned spread(longint unsigned top);
+  static function longint unsigned spread();
     int bits = $urandom_range(`KD_Q_W, 0);
     longint unsigned value = {$urandom, $urandom};
-    value &= (64'd1 << bits) - 1;
-    return (value > top) ? top : value;
+    return value & ((64'd1 << bits) - 1);
   endfunction
 
   static function longint unsigned umin(longint unsigned a, longint unsigned b);
@@ -104,7 +103,7 @@ class kd_fair_stim;
                       output longint unsigned base);
     int pick = $urandom_range(99, 0);
     weight = $urandom_range(int'(W_MAX), 1);
-    demand = spread(Q_MAX);
+    demand = spread();
     base   = below(base_max);
     case (profile)
       PROFILE_TIE: begin
@@ -138,9 +137,8 @@ class kd_fair_stim;
     if (pick < starve_pct) return below(umin(bases, Q_MAX));
     pick -= starve_pct;
     if (pick < fit_pct) begin
-      case ($urandom_range(
-          2, 0
-      ))
+      pick = $urandom_range(2, 0);
+      case (pick)
         0: return umin(bases + demands, Q_MAX);
         1: return umin(bases + demands + below(1000), Q_MAX);
         default: return (bases + demands > 0) ? umin(bases + demands - 1, Q_MAX) : 0;
@@ -152,26 +150,15 @@ class kd_fair_stim;
 
   function fo_t next(kd_level_model model);
     int link = pool[$urandom_range(pool.size()-1, 0)];
+    bit search = $urandom_range(99, 0) < search_pct;
+    bit serve = $urandom_range(99, 0) < serve_pct;
+    bit new_cycle = $urandom_range(99, 0) < newcyc_pct;
     longint unsigned demand = 0;
     longint unsigned weight = 0;
     longint unsigned base = 0;
     if ($urandom_range(99, 0) >= zero_pct) entry(demand, weight, base);
     return make_op(
-        link,
-        demand,
-        weight,
-        base,
-        budget_for(
-            model, link, demand, base
-        ),
-        $urandom_range(
-            99, 0
-        ) < search_pct,
-        $urandom_range(
-            99, 0
-        ) < serve_pct,
-        $urandom_range(
-            99, 0) < newcyc_pct
+        link, demand, weight, base, budget_for(model, link, demand, base), search, serve, new_cycle
     );
   endfunction
 
@@ -181,7 +168,6 @@ class kd_fair_stim;
     longint unsigned weight;
     longint unsigned base;
     entry(demand, weight, base);
-    if (weight == 0) weight = 1;
     return make_op(link, demand, weight, base, 0, 0, 0, 0);
   endfunction
 endclass
