@@ -2,8 +2,8 @@ Kaltern-DBA verification
 ========================
 
 We sign off the block with one class-based SystemVerilog testbench around
-``kd_top_poll``, run in Verilator 5.052, two unit benches for the hardest
-units (kd_tl and kd_gq), bound SVA checkers in every unit, SymbiYosys proofs
+``kd_top_poll``, run in Verilator 5.052, unit benches for the hardest
+units (kd_tl, kd_gq and kd_fair), bound SVA checkers in every unit, SymbiYosys proofs
 of kd_tl and kd_gq at 4 links, two Murphi models of the protocols, and a set
 of RTL mutants. Expected values come from a transaction-level reference model
 written from the interface specification, never from the RTL. Where the model
@@ -231,8 +231,99 @@ covers SEI behind ``now + RTT``, wrap inside a window, followers and their
 deadlines, the lookahead hold, reclaim and time load (DR-3, DR-4, DR-11). The
 kd_gq bench covers order, cancellation at the deadline, a stall across the
 head's deadline and flush (DR-5). Both run with backpressure and a reset in
-mid-traffic. kd_fair will get a bench of its own with back-to-back operations
-(DR-7).
+mid-traffic.
+
+Level table bench
+~~~~~~~~~~~~~~~~~
+
+The kd_fair bench (``dv/unit/fair``) compares every level result with
+``kd_level_model``, a plain class in ``dv/tb/kd_level_model.svh`` that the
+top-level model can include as well. The class finds the level by a binary
+search over the 40-bit code with exact 64-bit sums. Before the run it is
+checked against hand-worked answers, and against a second derivation that
+saturates the links in order of their breakpoints ``ceil(D * 2^16 / w)``, on
+200 random tables.
+
+Each operation is drawn once with ``$urandom``. Its budget is taken from the
+totals the table will hold after the write: 5 % anywhere, 10 % at or below the
+sum of bases (X = 0), 15 % at, one below or just above the bases plus the
+demands, and the rest in between, so that most levels fall inside the range.
+``m_lv_ready`` is random in most phases, and a run takes about two seconds.
+
+The bench fails on any of these:
+
+* a level or reserve that differs from the model,
+* a result without a SEARCH operation, including in the 60 idle clocks after
+  every phase,
+* ``m_lv_valid`` falling, or ``m_lv_data`` changing, while ``m_lv_ready`` is
+  low,
+* ``s_op_ready`` or ``m_lv_valid`` high in a clock of reset or in the clock
+  after it,
+* no transfer for 2,000 clocks while work is pending,
+* in a full run, any count of the cases below that stays at zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - phase
+     - stimulus
+     - covers
+     - status
+   * - ``tables``
+     - Tables of 1, 2, 3 to 16, 17 to 128, 129 to 255 and 256 live links, each
+       filled first and then given 600 random operations, half of them
+       searches, with some entries zeroed and rewritten.
+     - level between the bounds, X = 0, every demand fitting
+     - built
+   * - ``ties``
+     - Most links share one demand per unit of weight (1, 3, 1000 and 65535
+       TQ), some with equal demand and weight, over 64 and 256 links.
+     - equal demand levels
+     - built
+   * - ``extremes``, ``largest``
+     - Weights of 1 and 255, demands of 0, 1 and 2^24 - 1, bases of 0 and
+       2^24 - 1. Then all 256 links at the largest demand with weight 255 and
+       with weight 1, and budgets from 0 to 2^24 - 1, so that the reserve and
+       every sum reach their widths.
+     - widths of products and sums
+     - built
+   * - ``zero_demand``, ``single``, ``zeroing``
+     - Live links that all demand zero, one link that is zeroed and rewritten,
+       and 40 % of the operations zeroing an entry.
+     - zero entries
+     - built
+   * - ``cycles``
+     - SERVE on 60 % and NEWCYC on 15 % of the operations, so that both
+       often come in one operation.
+     - reserve, served bits
+     - built
+   * - ``back_to_back``, ``backpressure``
+     - Operations with and without SEARCH offered in every clock, with
+       ``m_lv_ready`` high and then high in only 20 % of the clocks.
+     - DR-7, held results
+     - built
+   * - ``reset``
+     - Resets of 1 to 3 clocks while an operation or a result is pending. A
+       search operation waits on ``s_op`` through the reset and must be taken
+       in the first clock the port accepts.
+     - reset rule
+     - built
+   * - ``perf``
+     - All 256 links live, ``m_lv_ready`` high and operations offered in
+       every clock: 500 searches, 500 without SEARCH and 500 mixed.
+     - DR-7
+     - built
+
+The ``perf`` phase measures the time from each ``s_op`` handshake to
+``m_lv_valid`` and the interval from each accepted operation to the next.
+It fails if a result comes later than 40 clocks, if the next operation after
+a SEARCH operation is taken later than 24 clocks after it, or if the next
+operation after one without SEARCH is taken later than 8 clocks after it. An
+interval counts only when the next operation was offered in the clock after
+the previous handshake. A bench that measures nothing fails as well. The
+bench prints the largest latency, the shortest and longest interval after a
+SEARCH operation and the longest after another.
 
 Performance tests
 -----------------
