@@ -1,6 +1,5 @@
 // Unit testbench of kd_fair against the level table reference.
 `include "kd_defs.vh"
-`include "kd_level_model.svh"
 
 // The model and stimulus classes live in the bench file, and lint does not follow
 // class members through handles or the record fields a bench leaves unread.
@@ -9,6 +8,8 @@
 /* verilator lint_off UNDRIVEN */
 // Record fields widen into the model's 64-bit arithmetic on purpose.
 /* verilator lint_off WIDTHEXPAND */
+
+`include "kd_level_model.svh"
 
 typedef bit [`KD_FO_W-1:0] fo_t;
 typedef bit [`KD_FL_W-1:0] fl_t;
@@ -181,7 +182,7 @@ module kd_fair_tb;
   localparam int STALL_LIMIT = 2000;  // clocks without a transfer while work is pending
   localparam int QUIET = 60;  // idle clocks after each phase in which no result may appear
 
-  logic clk = 0;
+  logic clk;
   logic rst_n = 0;
   logic s_op_valid = 0;
   wire s_op_ready;
@@ -203,6 +204,7 @@ module kd_fair_tb;
       .m_lv_data (m_lv_data)
   );
 
+  initial clk = 0;
   always #5 clk = ~clk;
 
   kd_level_model model = new(NLINK);
@@ -613,7 +615,7 @@ module kd_fair_tb;
   endtask
 
   initial begin
-    string only;
+    automatic string only;
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(seed + 2);
     if (!$value$plusargs("test=%s", only)) only = "";
@@ -626,7 +628,7 @@ module kd_fair_tb;
 
     // Tables of 1 to 256 live links
     if (only == "" || only == "tables") begin
-      int sizes[$] = '{1, 2, 0, 0, 0, NLINK};
+      automatic int sizes[$] = '{1, 2, 0, 0, 0, NLINK};
       sizes[2] = $urandom_range(16, 3);
       sizes[3] = $urandom_range(128, 17);
       sizes[4] = $urandom_range(NLINK - 1, 129);
@@ -668,7 +670,7 @@ module kd_fair_tb;
     // Every link at the largest demand, then at weight 255 and weight 1, so
     // that sums, products and the reserve reach their widths.
     if (only == "" || only == "largest") begin
-      longint unsigned budgets[$] = '{Q_MAX, Q_MAX - 1, Q_MAX / 2, 1, 0};
+      automatic longint unsigned budgets[$] = '{Q_MAX, Q_MAX - 1, Q_MAX / 2, 1, 0};
       for (int link = 0; link < NLINK; link++)
       script.push_back(make_op(link, Q_MAX, W_MAX, Q_MAX, 0, 0, 0, link == 0));
       script.push_back(make_op(3, Q_MAX, W_MAX, Q_MAX, Q_MAX, 1, 0, 0));
