@@ -756,8 +756,8 @@ module kd_fair_tb;
     $display("nonzero reserve %0d, zeroed entries %0d, new cycles %0d, results held %0d",
              n_reserve, n_zeroed, n_newcyc, n_held);
     $display(
-        "resets with work pending %0d, operations taken after reset %0d, at most %0d clocks after the first",
-        n_reset_busy, n_reset_op, reset_accept_max);
+        "resets with work pending %0d, operations waiting over a reset %0d, taken by clock %0d after it",
+        n_reset_busy, n_reset_op, reset_accept_max + 1);
     $display("latency, handshake to m_lv_valid: at most %0d clocks over %0d results (limit %0d)",
              latency_max, n_latency, LATENCY_MAX);
     $display(
