@@ -74,6 +74,7 @@ class kd_fair_stim;
   int newcyc_pct = 3;
   int fit_pct = 15;  // budgets at or above every demand
   int starve_pct = 10;  // budgets at or below the bases
+  int near_pct = 25;  // budgets next to the level at which one link saturates
   longint unsigned base_max = 2000;
   longint unsigned tie_step = 3;  // demand per unit of weight shared by tied links
 
@@ -126,13 +127,39 @@ class kd_fair_stim;
     endcase
   endfunction
 
-  // Budgets are steered from the totals the table will hold after this write,
-  // so that most levels fall between zero and every demand.
+  // Lowest level code at which a live link takes its whole demand
+  static function longint unsigned breakpoint(kd_level_model model, int link);
+    return ((model.demand[link] << `KD_FRAC_W) + model.weight[link] - 1) / model.weight[link];
+  endfunction
+
+  // Budgets are steered from the table as it will be after this write, so that
+  // most levels fall between zero and every demand, and many land next to the
+  // level at which one link saturates.
   function longint unsigned budget_for(kd_level_model model, int link, longint unsigned demand,
-                                       longint unsigned base);
-    longint unsigned bases = model.base_sum() - model.base[link] + base;
-    longint unsigned demands = model.demand_sum() - model.demand[link] + demand;
+                                       longint unsigned weight, longint unsigned base);
+    longint unsigned old_demand = model.demand[link];
+    longint unsigned old_weight = model.weight[link];
+    longint unsigned old_base = model.base[link];
+    longint unsigned bases;
+    longint unsigned demands;
+    longint unsigned target = 0;
+    bit target_found = 0;
     int pick = $urandom_range(99, 0);
+
+    model.write(link, demand, weight, base);
+    bases   = model.base_sum();
+    demands = model.demand_sum();
+    for (int attempt = 0; attempt < 8 && !target_found; attempt++) begin
+      int other = pool[$urandom_range(pool.size()-1, 0)];
+      if (model.live(other) && model.demand[other] != 0) begin
+        longint unsigned level = breakpoint(model, other) + $urandom_range(2, 0) - 1;
+        target = (model.used(level) + (64'd1 << `KD_FRAC_W) - 1) >> `KD_FRAC_W;
+        target = bases + target + $urandom_range(2, 0) - 1;
+        target_found = 1;
+      end
+    end
+    model.write(link, old_demand, old_weight, old_base);
+
     if (pick < 5) return below(Q_MAX);
     pick -= 5;
     if (pick < starve_pct) return below(umin(bases, Q_MAX));
@@ -145,6 +172,8 @@ class kd_fair_stim;
         default: return (bases + demands > 0) ? umin(bases + demands - 1, Q_MAX) : 0;
       endcase
     end
+    pick -= fit_pct;
+    if (pick < near_pct && target_found) return umin(target, Q_MAX);
     if (bases >= Q_MAX) return Q_MAX;
     return bases + below(umin(demands, Q_MAX - bases));
   endfunction
@@ -159,7 +188,16 @@ class kd_fair_stim;
     longint unsigned base = 0;
     if ($urandom_range(99, 0) >= zero_pct) entry(demand, weight, base);
     return make_op(
-        link, demand, weight, base, budget_for(model, link, demand, base), search, serve, new_cycle
+        link,
+        demand,
+        weight,
+        base,
+        budget_for(
+            model, link, demand, weight, base
+        ),
+        search,
+        serve,
+        new_cycle
     );
   endfunction
 
@@ -257,6 +295,7 @@ module kd_fair_tb;
   int n_starved = 0;
   int n_interior = 0;
   int n_exact_fit = 0;
+  int n_edge = 0;  // levels that one more TQ of budget takes past a link's saturation point
   int n_tie = 0;
   int n_extreme = 0;
   int n_zero_demand = 0;
@@ -292,6 +331,7 @@ module kd_fair_tb;
       expect_t e;
       longint unsigned budget = op[`KD_FO_BUDGET];
       longint unsigned level = model.level(budget);
+      longint unsigned next_level;
       e.data = '0;
       e.data[`KD_FL_LEVEL] = `KD_LEVEL_W'(level);
       e.data[`KD_FL_RESERVE] = `KD_SUM_W'(model.reserve(link));
@@ -307,6 +347,15 @@ module kd_fair_tb;
       else if (model.excess(budget) == 0) n_starved++;
       else begin
         n_interior++;
+        next_level = model.level(budget + 1);
+        for (int i = 0; i < NLINK; i++)
+        if (model.live(i) && model.demand[i] != 0) begin
+          longint unsigned point = kd_fair_stim::breakpoint(model, i);
+          if (level < point && point <= next_level) begin
+            n_edge++;
+            break;
+          end
+        end
         if (profile_now == PROFILE_TIE) n_tie++;
         if (profile_now == PROFILE_EXTREME) n_extreme++;
       end
@@ -608,8 +657,9 @@ module kd_fair_tb;
         m.write(stim.pool[i], op[`KD_FO_DEMAND], op[`KD_FO_WEIGHT], op[`KD_FO_BASE]);
       end
       for (int search = 0; search < 5; search++)
-      cross_check(m, stim.budget_for(m, stim.pool[0], m.demand[stim.pool[0]], m.base[stim.pool[0]]
-                  ));
+      cross_check(
+          m, stim.budget_for(
+          m, stim.pool[0], m.demand[stim.pool[0]], m.weight[stim.pool[0]], m.base[stim.pool[0]]));
     end
     stim.profile = PROFILE_RANDOM;
   endtask
@@ -731,6 +781,18 @@ module kd_fair_tb;
       reset_pct = 0;
     end
 
+    // Long random run over changing table sizes
+    if (only == "" || only == "soak") begin
+      offer_pct = 90;
+      ready_pct = 80;
+      stim.search_pct = 80;
+      for (int round = 0; round < 8; round++) begin
+        set_table((round == 0) ? NLINK : $urandom_range(NLINK, 1));
+        run_phase($sformatf("soak_%0d", stim.pool.size()), 1200);
+      end
+      stim.search_pct = 50;
+    end
+
     // Throughput and latency with every link live and m_lv_ready high
     if (only == "" || only == "perf") begin
       offer_pct = 100;
@@ -751,6 +813,7 @@ module kd_fair_tb;
 
     $display("operations %0d, results %0d: infinite %0d, starved %0d, between %0d", n_ops,
              n_results, n_inf, n_starved, n_interior);
+    $display("levels one TQ short of saturating a link %0d", n_edge);
     $display("exact fit %0d, ties %0d, extremes %0d, zero demand %0d, single %0d, all live %0d",
              n_exact_fit, n_tie, n_extreme, n_zero_demand, n_single, n_full);
     $display("nonzero reserve %0d, zeroed entries %0d, new cycles %0d, results held %0d",
@@ -777,6 +840,7 @@ module kd_fair_tb;
     if (only == "") begin
       if (n_inf == 0 || n_starved == 0 || n_interior == 0) fail("a kind of level never seen");
       if (n_exact_fit == 0) fail("no budget exactly at the demands");
+      if (n_edge == 0) fail("no level next to a saturation point");
       if (n_tie == 0 || n_extreme == 0) fail("no tie or extreme level between the bounds");
       if (n_zero_demand == 0 || n_single == 0 || n_full == 0) fail("a table size never searched");
       if (n_reserve == 0 || n_zeroed == 0 || n_newcyc == 0)
