@@ -580,7 +580,9 @@ module kd_fair_tb;
 
   // Second derivation of the level for the self-check. Links saturate in order
   // of their breakpoint ceil(D * 2^16 / w), and between two breakpoints the
-  // water used is linear in the level.
+  // water used is linear in the level. The level can sit exactly on a
+  // breakpoint, so each breakpoint is tried with its links full before the
+  // segment below it is solved.
   function automatic longint unsigned level_by_breakpoints(kd_level_model m,
                                                            longint unsigned budget);
     longint unsigned room = m.excess(budget);
@@ -597,14 +599,22 @@ module kd_fair_tb;
       open_weight += m.weight[i];
     end
     while (point.size() > 0) begin
-      int first = 0;
-      longint unsigned candidate = (limit - full_sum) / open_weight;
-      foreach (point[j]) if (point[j] < point[first]) first = j;
-      if (candidate < point[first]) return candidate;
-      full_sum += m.demand[link[first]] << `KD_FRAC_W;
-      open_weight -= m.weight[link[first]];
-      point.delete(first);
-      link.delete(first);
+      longint unsigned lowest = point.min() [0];
+      longint unsigned next_sum = full_sum;
+      longint unsigned next_weight = open_weight;
+      foreach (point[j])
+      if (point[j] == lowest) begin
+        next_sum += m.demand[link[j]] << `KD_FRAC_W;
+        next_weight -= m.weight[link[j]];
+      end
+      if (next_sum + next_weight * lowest > limit) return (limit - full_sum) / open_weight;
+      for (int j = point.size() - 1; j >= 0; j--)
+      if (point[j] == lowest) begin
+        point.delete(j);
+        link.delete(j);
+      end
+      full_sum = next_sum;
+      open_weight = next_weight;
     end
     return `KD_LEVEL_INF;
   endfunction
@@ -656,7 +666,7 @@ module kd_fair_tb;
         fo_t op = stim.fill(stim.pool[i]);
         m.write(stim.pool[i], op[`KD_FO_DEMAND], op[`KD_FO_WEIGHT], op[`KD_FO_BASE]);
       end
-      for (int search = 0; search < 5; search++)
+      for (int search = 0; search < 10; search++)
       cross_check(
           m, stim.budget_for(
           m, stim.pool[0], m.demand[stim.pool[0]], m.weight[stim.pool[0]], m.base[stim.pool[0]]));
@@ -718,7 +728,8 @@ module kd_fair_tb;
     stim.profile = PROFILE_RANDOM;
 
     // Every link at the largest demand, then at weight 255 and weight 1, so
-    // that sums, products and the reserve reach their widths.
+    // that sums, products and the reserve reach their widths. The last link
+    // alone at weight 1 takes the level close to 2^40.
     if (only == "" || only == "largest") begin
       automatic longint unsigned budgets[$] = '{Q_MAX, Q_MAX - 1, Q_MAX / 2, 1, 0};
       for (int link = 0; link < NLINK; link++)
@@ -730,6 +741,8 @@ module kd_fair_tb;
       for (int link = 0; link < NLINK; link++)
       script.push_back(make_op(link, Q_MAX, 1, 0, 0, 0, 0, 0));
       foreach (budgets[i]) script.push_back(make_op(9, Q_MAX, 1, 0, budgets[i], 1, 0, 0));
+      for (int link = 1; link < NLINK; link++) script.push_back(make_op(link, 0, 0, 0, 0, 0, 0, 0));
+      foreach (budgets[i]) script.push_back(make_op(0, Q_MAX, 1, 0, budgets[i], 1, 0, 0));
       run_phase("largest", 0);
     end
 
