@@ -242,13 +242,15 @@ top-level model can include as well. The class finds the level by a binary
 search over the 40-bit code with exact 64-bit sums. Before the run it is
 checked against hand-worked answers, and against a second derivation that
 saturates the links in order of their breakpoints ``ceil(D * 2^16 / w)``, on
-200 random tables.
+200 random tables with 10 budgets each.
 
 Each operation is drawn once with ``$urandom``. Its budget is taken from the
-totals the table will hold after the write: 5 % anywhere, 10 % at or below the
-sum of bases (X = 0), 15 % at, one below or just above the bases plus the
-demands, and the rest in between, so that most levels fall inside the range.
-``m_lv_ready`` is random in most phases, and a run takes about two seconds.
+table as it will be after the write: 5 % anywhere, 10 % at or below the sum
+of bases (X = 0), 15 % at, one below or just above the bases plus the
+demands, 25 % within one TQ of the budget at which a chosen link saturates,
+and the rest in between. The saturation budgets matter because the level can
+sit exactly on a link's breakpoint, where the used water is no longer linear
+in the level. ``m_lv_ready`` is random in most phases.
 
 The bench fails on any of these:
 
@@ -285,7 +287,8 @@ The bench fails on any of these:
      - Weights of 1 and 255, demands of 0, 1 and 2^24 - 1, bases of 0 and
        2^24 - 1. Then all 256 links at the largest demand with weight 255 and
        with weight 1, and budgets from 0 to 2^24 - 1, so that the reserve and
-       every sum reach their widths.
+       every sum reach their widths. Last, one link alone at weight 1 puts
+       the level close to 2^40.
      - widths of products and sums
      - built
    * - ``zero_demand``, ``single``, ``zeroing``
@@ -308,6 +311,11 @@ The bench fails on any of these:
        search operation waits on ``s_op`` through the reset and must be taken
        in the first clock the port accepts.
      - reset rule
+     - built
+   * - ``soak``
+     - Eight tables of random size, 1,200 operations each, 80 % of them
+       searches.
+     - everything above, at length
      - built
    * - ``perf``
      - All 256 links live, ``m_lv_ready`` high and operations offered in

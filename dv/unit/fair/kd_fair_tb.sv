@@ -728,8 +728,8 @@ module kd_fair_tb;
     stim.profile = PROFILE_RANDOM;
 
     // Every link at the largest demand, then at weight 255 and weight 1, so
-    // that sums, products and the reserve reach their widths. The last link
-    // alone at weight 1 takes the level close to 2^40.
+    // that sums, products and the reserve reach their widths. Link 0 alone at
+    // weight 1 takes the level close to 2^40.
     if (only == "" || only == "largest") begin
       automatic longint unsigned budgets[$] = '{Q_MAX, Q_MAX - 1, Q_MAX / 2, 1, 0};
       for (int link = 0; link < NLINK; link++)
