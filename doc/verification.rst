@@ -303,7 +303,9 @@ The bench fails on any of these:
      - built
    * - ``back_to_back``, ``backpressure``
      - Operations with and without SEARCH offered in every clock, with
-       ``m_lv_ready`` high and then high in only 20 % of the clocks.
+       ``m_lv_ready`` high, over 256 links and over 4 links so that one link
+       is often written twice in a row, and then with ``m_lv_ready`` high in
+       only 20 % of the clocks.
      - DR-7, held results
      - built
    * - ``reset``

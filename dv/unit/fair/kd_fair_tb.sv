@@ -774,6 +774,8 @@ module kd_fair_tb;
       ready_pct = 100;
       set_table(NLINK);
       run_phase("back_to_back", 1000);
+      set_table(4);
+      run_phase("back_to_back_4", 600);
     end
 
     if (only == "" || only == "backpressure") begin
