@@ -221,17 +221,18 @@ Timing
    * - figure
      - clocks
    * - ``s_op`` handshake to ``m_lv_valid``, search operation
-     - 34
+     - 34, at most 36 behind queued operations
    * - search operations, back to back
      - one every 16
    * - operations without search, back to back
-     - one every 2
+     - at most 4 apart
 
-These were measured in simulation at 256 links, every one live. A new
-operation waits at ``s_op`` while a search operation is queued ahead of it or
-the running search has more than seven clocks to go, so queueing inside the
-unit never adds to the latency. With fewer than 64 links the search is
-shorter than the divide, and the divider sets the rate.
+These were measured in simulation at 256 links, every one live, with
+``m_lv_ready`` high. A new operation waits at ``s_op`` while a search
+operation is queued ahead of it, while the running search has more than seven
+clocks to go, or while three operations are queued. Queueing inside the unit
+therefore adds at most two clocks to the latency. With fewer than 64 links
+the search is shorter than the divide, and the divider sets the rate.
 
 Side paths
 ----------
@@ -549,7 +550,7 @@ unit                               latency (clocks)  new operation at least
 =================================  ================  ======================
 kd_rpt, record to request          12                every 16 clocks
 kd_alloc, without kd_fair          14                every 16 clocks
-kd_fair, update and level          34                every 16 clocks
+kd_fair, update and level          36                every 16 clocks
 kd_tl                              12                every 16 clocks
 kd_gq to ``m_gate``                6                 every 16 clocks
 margin                             12

@@ -182,14 +182,20 @@ module kd_fair #(
   end
 
   // THROTTLE
-  // A new operation waits while a search operation is ahead of it or the running search has
-  // more than seven clocks to go, so that queueing never adds to the search latency.
+  // A new operation waits while a search operation is queued ahead of it, while the running
+  // search has more than seven clocks to go, or while three operations are queued, so that
+  // queueing adds at most a clock or two to the search latency.
+  localparam QUEUE_MAX = 3;
+
   wire search_ending;
   wire search_ahead = (ka_valid_reg & ka_op_reg[`KD_FO_SEARCH]) |
       (kb_valid_reg & kb_op_reg[`KD_FO_SEARCH]) | (kc_valid_reg & kc_op_reg[`KD_FO_SEARCH]) |
       (kd_valid_reg & kd_op_reg[`KD_FO_SEARCH]) | (slot_valid_reg & slot_op_reg[`KD_FO_SEARCH]);
+  wire [2:0] queued = {2'd0, ka_valid_reg} + {2'd0, kb_valid_reg} + {2'd0, kc_valid_reg} +
+      {2'd0, kd_valid_reg} + {2'd0, slot_valid_reg};
+  wire queue_room = (queued < QUEUE_MAX) | ((queued == QUEUE_MAX) & slot_write);
 
-  assign s_op_ready = rst_n & run_reg & ka_free & ~search_ahead & search_ending;
+  assign s_op_ready = rst_n & run_reg & ka_free & ~search_ahead & search_ending & queue_room;
 
   // PER-LINK STORE
   // The base, demand and weight of every link are kept in RAM for the removal of its old
