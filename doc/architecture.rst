@@ -234,6 +234,12 @@ clocks to go, or while three operations are queued. Queueing inside the unit
 therefore adds at most two clocks to the latency. With fewer than 64 links
 the search is shorter than the divide, and the divider sets the rate.
 
+The fullest clocks are the table compare (a 40-bit compare beside the prefix
+OR), the table write (a three-way select and a 32-bit add), the compare clock
+of the update slot (a three-input 32-bit add from the RAM output) and the
+rounded sum of the search (a four-input 34-bit add). None has been through
+synthesis timing yet.
+
 Side paths
 ----------
 
