@@ -230,9 +230,10 @@ Timing
 These were measured in simulation at 256 links, every one live, with
 ``m_lv_ready`` high. A new operation waits at ``s_op`` while a search
 operation is queued ahead of it, while the running search has more than seven
-clocks to go, or while three operations are queued. Queueing inside the unit
-therefore adds at most two clocks to the latency. With fewer than 64 links
-the search is shorter than the divide, and the divider sets the rate.
+clocks to go, while a search result waits for the divider, or while three
+operations are queued. Queueing inside the unit therefore adds at most two
+clocks to the latency. With 16 links the search is shorter than the divide,
+and the divider sets the rate.
 
 The fullest clocks are the table compare (a 40-bit compare beside the prefix
 OR), the table write (a three-way select and a 32-bit add), the compare clock

@@ -13,7 +13,7 @@ module kd_fair_search #(
     input  wire [`KD_SUM_W-1:0] start_reserve,
     output wire                 start_ready,
     output wire                 write_ready,    // no read of the table is left
-    output wire                 ending,         // ready for a start within seven clocks
+    output wire                 ending,         // ready for a new operation
 
     // TABLE
     // The key of the top entry is not read, because the line through it is the total demand.
@@ -57,13 +57,14 @@ module kd_fair_search #(
   wire              advance = ~(last & res_valid_reg & ~m_res_ready);
 
   // An operation taken at the port in an ending clock reaches its table write no earlier
-  // than the last clock of this search.
+  // than the last clock of this search. A held result also stops new operations, because with
+  // 16 links the search is shorter than the divide.
   localparam PHASE_W = STEP_W + 2;
   localparam integer ENDING = 4 * STEPS - 7;
   wire [PHASE_W-1:0] phase = {step_reg, sub_reg};
 
   assign start_ready = ~active_reg | (last & advance);
-  assign ending = ~active_reg | (phase >= ENDING[PHASE_W-1:0]);
+  assign ending = (~active_reg | (phase >= ENDING[PHASE_W-1:0])) & ~res_valid_reg;
   assign write_ready = ~active_reg | (step_reg == LAST_STEP);
 
   always @(posedge clk) begin
