@@ -305,7 +305,8 @@ The bench fails on any of these:
      - Operations with and without SEARCH offered in every clock, with
        ``m_lv_ready`` high, over 256 links and over 4 links so that one link
        is often written twice in a row, and then with ``m_lv_ready`` high in
-       only 20 % of the clocks.
+       only 20 % of the clocks and held low for 50 to 300 clocks now and
+       then.
      - DR-7, held results
      - built
    * - ``reset``

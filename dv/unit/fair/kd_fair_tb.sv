@@ -260,6 +260,8 @@ module kd_fair_tb;
   int offer_pct = 70;
   int ready_pct = 80;
   int reset_pct = 0;  // per 10,000 clocks, while work is pending
+  int stall_pct = 0;  // per 1,000 clocks, m_lv_ready low for up to 300 clocks
+  int stall_left = 0;
   bit measure = 0;
 
   // monitor state shared with the driver
@@ -300,6 +302,8 @@ module kd_fair_tb;
   int n_extreme = 0;
   int n_zero_demand = 0;
   int n_single = 0;
+  int n_empty = 0;
+  int n_stall = 0;
   int n_full = 0;
   int n_reserve = 0;
   int n_zeroed = 0;
@@ -362,6 +366,7 @@ module kd_fair_tb;
       if (e.demands == model.excess(budget) && e.demands != 0) n_exact_fit++;
       if (e.live > 0 && e.demands == 0) n_zero_demand++;
       if (e.live == 1) n_single++;
+      if (e.live == 0) n_empty++;
       if (e.live == NLINK) n_full++;
       if (e.data[`KD_FL_RESERVE] != 0) n_reserve++;
     end
@@ -491,7 +496,12 @@ module kd_fair_tb;
   // Every reset leaves a search operation waiting, so that it is taken in the
   // first clock the port accepts.
   task automatic drive_step();
-    m_lv_ready <= $urandom_range(99, 0) < ready_pct;
+    if (stall_left > 0) stall_left--;
+    else if ($urandom_range(999, 0) < stall_pct) begin
+      stall_left = $urandom_range(300, 50);
+      n_stall++;
+    end
+    m_lv_ready <= stall_left == 0 && $urandom_range(99, 0) < ready_pct;
     if (!rst_n) begin
       if (!reset_op_set) begin
         fo_t op = stim.next(model);
@@ -781,10 +791,12 @@ module kd_fair_tb;
     if (only == "" || only == "backpressure") begin
       offer_pct = 100;
       ready_pct = 20;
+      stall_pct = 5;
       stim.search_pct = 80;
       set_table(100);
       run_phase("backpressure", 1000);
       stim.search_pct = 50;
+      stall_pct = 0;
     end
 
     if (only == "" || only == "reset") begin
@@ -829,10 +841,12 @@ module kd_fair_tb;
     $display("operations %0d, results %0d: infinite %0d, starved %0d, between %0d", n_ops,
              n_results, n_inf, n_starved, n_interior);
     $display("levels one TQ short of saturating a link %0d", n_edge);
-    $display("exact fit %0d, ties %0d, extremes %0d, zero demand %0d, single %0d, all live %0d",
-             n_exact_fit, n_tie, n_extreme, n_zero_demand, n_single, n_full);
-    $display("nonzero reserve %0d, zeroed entries %0d, new cycles %0d, results held %0d",
-             n_reserve, n_zeroed, n_newcyc, n_held);
+    $display(
+        "exact fit %0d, ties %0d, extremes %0d, zero demand %0d, empty %0d, single %0d, all live %0d",
+        n_exact_fit, n_tie, n_extreme, n_zero_demand, n_empty, n_single, n_full);
+    $display(
+        "nonzero reserve %0d, zeroed entries %0d, new cycles %0d, results held %0d, stalls %0d",
+        n_reserve, n_zeroed, n_newcyc, n_held, n_stall);
     $display(
         "resets with work pending %0d, operations waiting over a reset %0d, taken by clock %0d after it",
         n_reset_busy, n_reset_op, reset_accept_max + 1);
@@ -857,7 +871,9 @@ module kd_fair_tb;
       if (n_exact_fit == 0) fail("no budget exactly at the demands");
       if (n_edge == 0) fail("no level next to a saturation point");
       if (n_tie == 0 || n_extreme == 0) fail("no tie or extreme level between the bounds");
-      if (n_zero_demand == 0 || n_single == 0 || n_full == 0) fail("a table size never searched");
+      if (n_zero_demand == 0 || n_single == 0 || n_full == 0 || n_empty == 0)
+        fail("a table size never searched");
+      if (n_stall == 0) fail("m_lv_ready never stalled");
       if (n_reserve == 0 || n_zeroed == 0 || n_newcyc == 0)
         fail("reserve or cycle never exercised");
       if (n_held == 0) fail("no result held by m_lv_ready");
