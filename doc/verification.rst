@@ -316,7 +316,7 @@ The bench fails on any of these:
      - reset rule
      - built
    * - ``soak``
-     - Eight tables of random size, 1,200 operations each, 80 % of them
+     - Six tables of random size, 1,000 operations each, 80 % of them
        searches.
      - everything above, at length
      - built

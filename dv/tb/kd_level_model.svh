@@ -5,6 +5,8 @@ class kd_level_model;
   longint unsigned weight[];
   longint unsigned base[];
   bit served[];
+  int members[$];  // live links, rebuilt after a write
+  bit members_stale;
 
   function new(int size = `KD_NLINK);
     nlink  = size;
@@ -22,6 +24,7 @@ class kd_level_model;
       base[i]   = 0;
       served[i] = 0;
     end
+    members_stale = 1;
   endfunction
 
   // TABLE UPDATES
@@ -29,7 +32,8 @@ class kd_level_model;
   function void write(int link, longint unsigned d, longint unsigned w, longint unsigned b);
     weight[link] = w;
     demand[link] = (w != 0) ? d : 0;
-    base[link]   = (w != 0) ? b : 0;
+    base[link] = (w != 0) ? b : 0;
+    members_stale = 1;
   endfunction
 
   function void new_cycle();
@@ -72,19 +76,23 @@ class kd_level_model;
   // and a clipped term below 2^40, so 64 bits hold every sum.
   function longint unsigned used(longint unsigned lvl);
     longint unsigned sum = 0;
-    foreach (weight[i])
-    if (weight[i] != 0) begin
-      longint unsigned full = demand[i] << `KD_FRAC_W;
-      longint unsigned wet = weight[i] * lvl;
+    if (members_stale) begin
+      members.delete();
+      foreach (weight[i]) if (weight[i] != 0) members.push_back(i);
+      members_stale = 0;
+    end
+    foreach (members[k]) begin
+      longint unsigned full = demand[members[k]] << `KD_FRAC_W;
+      longint unsigned wet = weight[members[k]] * lvl;
       sum += (wet < full) ? wet : full;
     end
     return sum;
   endfunction
 
   // RESULTS
-  // Binary search over the level code. Level 0 always fits. When the demands do not fit, the top code does not
-  // fit either, because every live weight is at least 1 and every demand
-  // times 2^16 is below 2^40.
+  // Binary search over the level code. Level 0 always fits. When the demands
+  // do not fit, the top code does not fit either, because every live weight
+  // is at least 1 and every demand times 2^16 is below 2^40.
   function longint unsigned level(longint unsigned budget);
     longint unsigned room = excess(budget);
     longint unsigned limit = room << `KD_FRAC_W;

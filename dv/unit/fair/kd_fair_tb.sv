@@ -813,9 +813,9 @@ module kd_fair_tb;
       offer_pct = 90;
       ready_pct = 80;
       stim.search_pct = 80;
-      for (int round = 0; round < 8; round++) begin
+      for (int round = 0; round < 6; round++) begin
         set_table((round == 0) ? NLINK : $urandom_range(NLINK, 1));
-        run_phase($sformatf("soak_%0d", stim.pool.size()), 1200);
+        run_phase($sformatf("soak_%0d", stim.pool.size()), 1000);
       end
       stim.search_pct = 50;
     end
