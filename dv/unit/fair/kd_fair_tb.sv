@@ -352,12 +352,13 @@ module kd_fair_tb;
       else begin
         n_interior++;
         next_level = model.level(budget + 1);
-        for (int i = 0; i < NLINK; i++)
-        if (model.live(i) && model.demand[i] != 0) begin
-          longint unsigned point = kd_fair_stim::breakpoint(model, i);
-          if (level < point && point <= next_level) begin
-            n_edge++;
-            break;
+        for (int i = 0; i < NLINK; i++) begin
+          if (model.live(i) && model.demand[i] != 0) begin
+            longint unsigned point = kd_fair_stim::breakpoint(model, i);
+            if (level < point && point <= next_level) begin
+              n_edge++;
+              break;
+            end
           end
         end
         if (profile_now == PROFILE_TIE) n_tie++;
@@ -575,9 +576,10 @@ module kd_fair_tb;
     bit in_pool[int];
     stim.choose_pool(count);
     foreach (stim.pool[i]) in_pool[stim.pool[i]] = 1;
-    for (int link = 0; link < NLINK; link++)
+    for (int link = 0; link < NLINK; link++) begin
       if (!in_pool.exists(link) && model.live(link))
         script.push_back(make_op(link, 0, 0, 0, 0, 0, 0, 0));
+    end
     foreach (stim.pool[i]) script.push_back(stim.fill(stim.pool[i]));
   endtask
 
@@ -602,26 +604,30 @@ module kd_fair_tb;
     longint unsigned point[$];
     int link[$];
     if (m.demand_sum() <= room) return `KD_LEVEL_INF;
-    for (int i = 0; i < m.nlink; i++)
-    if (m.live(i)) begin
-      point.push_back(((m.demand[i] << `KD_FRAC_W) + m.weight[i] - 1) / m.weight[i]);
-      link.push_back(i);
-      open_weight += m.weight[i];
+    for (int i = 0; i < m.nlink; i++) begin
+      if (m.live(i)) begin
+        point.push_back(((m.demand[i] << `KD_FRAC_W) + m.weight[i] - 1) / m.weight[i]);
+        link.push_back(i);
+        open_weight += m.weight[i];
+      end
     end
     while (point.size() > 0) begin
-      longint unsigned lowest = point.min() [0];
+      longint unsigned lowest = point[0];
       longint unsigned next_sum = full_sum;
       longint unsigned next_weight = open_weight;
-      foreach (point[j])
-      if (point[j] == lowest) begin
-        next_sum += m.demand[link[j]] << `KD_FRAC_W;
-        next_weight -= m.weight[link[j]];
+      foreach (point[j]) if (point[j] < lowest) lowest = point[j];
+      foreach (point[j]) begin
+        if (point[j] == lowest) begin
+          next_sum += m.demand[link[j]] << `KD_FRAC_W;
+          next_weight -= m.weight[link[j]];
+        end
       end
       if (next_sum + next_weight * lowest > limit) return (limit - full_sum) / open_weight;
-      for (int j = point.size() - 1; j >= 0; j--)
-      if (point[j] == lowest) begin
-        point.delete(j);
-        link.delete(j);
+      for (int j = point.size() - 1; j >= 0; j--) begin
+        if (point[j] == lowest) begin
+          point.delete(j);
+          link.delete(j);
+        end
       end
       full_sum = next_sum;
       open_weight = next_weight;
@@ -676,10 +682,11 @@ module kd_fair_tb;
         fo_t op = stim.fill(stim.pool[i]);
         m.write(stim.pool[i], op[`KD_FO_DEMAND], op[`KD_FO_WEIGHT], op[`KD_FO_BASE]);
       end
-      for (int search = 0; search < 10; search++)
-      cross_check(
-          m, stim.budget_for(
-          m, stim.pool[0], m.demand[stim.pool[0]], m.weight[stim.pool[0]], m.base[stim.pool[0]]));
+      for (int search = 0; search < 10; search++) begin
+        cross_check(
+            m, stim.budget_for(
+            m, stim.pool[0], m.demand[stim.pool[0]], m.weight[stim.pool[0]], m.base[stim.pool[0]]));
+      end
     end
     stim.profile = PROFILE_RANDOM;
   endtask
@@ -742,14 +749,17 @@ module kd_fair_tb;
     // weight 1 takes the level close to 2^40.
     if (only == "" || only == "largest") begin
       automatic longint unsigned budgets[$] = '{Q_MAX, Q_MAX - 1, Q_MAX / 2, 1, 0};
-      for (int link = 0; link < NLINK; link++)
-      script.push_back(make_op(link, Q_MAX, W_MAX, Q_MAX, 0, 0, 0, link == 0));
+      for (int link = 0; link < NLINK; link++) begin
+        script.push_back(make_op(link, Q_MAX, W_MAX, Q_MAX, 0, 0, 0, link == 0));
+      end
       script.push_back(make_op(3, Q_MAX, W_MAX, Q_MAX, Q_MAX, 1, 0, 0));
-      for (int link = 0; link < NLINK; link++)
-      script.push_back(make_op(link, Q_MAX, W_MAX, 0, 0, 0, 0, 0));
+      for (int link = 0; link < NLINK; link++) begin
+        script.push_back(make_op(link, Q_MAX, W_MAX, 0, 0, 0, 0, 0));
+      end
       foreach (budgets[i]) script.push_back(make_op(7, Q_MAX, W_MAX, 0, budgets[i], 1, 1, 0));
-      for (int link = 0; link < NLINK; link++)
-      script.push_back(make_op(link, Q_MAX, 1, 0, 0, 0, 0, 0));
+      for (int link = 0; link < NLINK; link++) begin
+        script.push_back(make_op(link, Q_MAX, 1, 0, 0, 0, 0, 0));
+      end
       foreach (budgets[i]) script.push_back(make_op(9, Q_MAX, 1, 0, budgets[i], 1, 0, 0));
       for (int link = 1; link < NLINK; link++) script.push_back(make_op(link, 0, 0, 0, 0, 0, 0, 0));
       foreach (budgets[i]) script.push_back(make_op(0, Q_MAX, 1, 0, budgets[i], 1, 0, 0));
