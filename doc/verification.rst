@@ -645,6 +645,21 @@ kd_tl and kd_gq: 19 were killed and 2 are waived as equivalent in this build
 because the budget ledger cannot bind under the commit checks until the
 weighted share exists. The whole CI run took 11 minutes on this machine.
 
+The kd_fair bench joined after that run and has not been through CI yet. We
+ran it by hand on the current kd_fair with seeds 1 to 6, and all six passed,
+each in about 20 s of CPU time, with these figures:
+
+==========================  ======================  ===================================
+figure                      target                  measured
+==========================  ======================  ===================================
+latency, ``s_op`` to        40 clocks at most       36 clocks at most over about 750
+``m_lv_valid``                                      results a seed
+next operation after a      24 clocks at most       16 to 18 clocks
+SEARCH operation
+next operation after one    8 clocks at most        4 clocks at most
+without SEARCH
+==========================  ======================  ===================================
+
 ``make model`` passed both Murphi models (table above). The formal harnesses
 were run by hand (table above). Not run yet: coverage, the gate-level check
 from X in Icarus, and any completed layout.
