@@ -649,16 +649,21 @@ The kd_fair bench joined after that run and has not been through CI yet. We
 ran it by hand on the current kd_fair with seeds 1 to 6, and all six passed,
 each in about 20 s of CPU time, with these figures:
 
-==========================  ======================  ===================================
-figure                      target                  measured
-==========================  ======================  ===================================
-latency, ``s_op`` to        40 clocks at most       36 clocks at most over about 750
-``m_lv_valid``                                      results a seed
-next operation after a      24 clocks at most       16 to 18 clocks
-SEARCH operation
-next operation after one    8 clocks at most        4 clocks at most
-without SEARCH
-==========================  ======================  ===================================
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - latency, ``s_op`` handshake to ``m_lv_valid``
+     - 40 clocks at most
+     - 36 clocks at most, over about 750 results a seed
+   * - next operation after a SEARCH operation
+     - 24 clocks at most
+     - 16 to 18 clocks
+   * - next operation after one without SEARCH
+     - 8 clocks at most
+     - 4 clocks at most
 
 ``make model`` passed both Murphi models (table above). The formal harnesses
 were run by hand (table above). Not run yet: coverage, the gate-level check
