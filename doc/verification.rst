@@ -646,7 +646,7 @@ because the budget ledger cannot bind under the commit checks until the
 weighted share exists. The whole CI run took 11 minutes on this machine.
 
 The kd_fair bench joined after that run and has not been through CI yet. We
-ran it by hand on the current kd_fair with seeds 1 to 6, and all six passed,
+ran it by hand on the current kd_fair with seeds 1 to 10, and all ten passed,
 each in about 20 s of CPU time, with these figures:
 
 .. list-table::
