@@ -250,7 +250,9 @@ of bases (X = 0), 15 % at, one below or just above the bases plus the
 demands, 25 % within one TQ of the budget at which a chosen link saturates,
 and the rest in between. The saturation budgets matter because the level can
 sit exactly on a link's breakpoint, where the used water is no longer linear
-in the level. ``m_lv_ready`` is random in most phases.
+in the level. ``m_lv_ready`` is random in most phases. ``+SEED=<n>`` seeds
+the run and ``+test=<phase>`` runs one phase alone, without the coverage
+counts.
 
 The bench fails on any of these:
 
