@@ -58,8 +58,9 @@ Units
        bytes to quanta, polling cycle, commit hold
    * - kd_alloc
      - yes
-     - allocation modes, base amounts, Gmax and peak caps, the per-cycle
-       ledger, bundle candidates
+     - allocation modes, base amounts, Gmax and peak caps, level
+       operations, weighted shares and carries, the per-cycle ledger, bundle
+       candidates
    * - kd_tl
      - yes
      - local time, SEI, RTT-compensated placement, shared guard, deadlines,
@@ -91,8 +92,7 @@ Units
      - framed build only, replaces kd_gq and emits the per-frame map
 
 RAMs sit behind ``kd_ram_sp`` (one port) and ``kd_ram_1r1w`` (one read and
-one write port). Until kd_fair is built, the weighted and tiered modes grant
-each link its base amount with a share of zero. Until kd_bmon is built,
+one write port). Until kd_bmon is built,
 ``s_burst`` is accepted, discarded and counted, so no window retires and no
 rogue is detected. Discovery windows and reranging after quarantine come with
 kd_bmon. The framed build comes last.
@@ -113,8 +113,33 @@ REGISTER_REQ and REGISTER_ACK records pass unchanged to kd_disc.
 kd_alloc computes the grant for the request's mode and caps it with the
 ledger, which holds the sum of the grants given in the current cycle. It
 marks a grant as a bundle candidate when the previous grant it sent went to
-the same ONU. kd_fair will join here. In limited mode the grant never waits
-for the water level, although the table is still updated.
+the same ONU. Its pipeline has three parts:
+
+* Four front stages read the parameters of the request's epoch and derive
+  the limited grant, the base amount, the excess demand ``D`` and the
+  reserve ``unserved * MIN_GRANT``. The last of them issues the request: its
+  level operation goes into a four-entry queue towards kd_fair, and a
+  granting request goes into an eight-entry wait queue. A table request ends
+  there with a ``sync_end`` pulse, because it gives no grant.
+* Level results from kd_fair go into a queue as deep as the wait queue, so
+  ``s_lv_ready`` never falls and a stalled kd_tl cannot lose a result. The
+  head of the wait queue leaves when its level is there (weighted and
+  tiered) or at once (limited), in order.
+* A request with a level passes four share stages (kd_alloc_share). The
+  8 x 40 product ``w * L`` is formed as three 8 x 16 pieces, added with the
+  carry in two steps, and compared with ``D``. The link's 16-bit carry is
+  read on entry and written three stages later, which is safe because a
+  link has at most one granting request in flight. A limited request skips
+  these stages while they are empty, so the limited path keeps its length.
+  The ledger stage follows, with ``FL_RESERVE`` as the reserve in tiered
+  mode.
+
+Every stage after the wait queue moves with the output handshake, and the
+front stages move while the two queues have room. The carry store (256 x 16
+bits) is in flops with a per-link written bit, so a carry reads as zero
+until its link's first share. A START or RETIRE has a demand of zero, so its
+share equals ``D`` and it clears the carry, which is how a link that is added
+again starts from zero.
 
 kd_tl places one window at a time. It takes ``s_disc`` from kd_disc ahead of
 ``s_grant`` from kd_alloc. The SEI update is a loop-carried chain, so kd_tl
@@ -304,6 +329,16 @@ taken in the clock it is valid.
      - kd_alloc
      - ``KD_RQ_``
      - valid/ready
+   * - ``fair_op``
+     - kd_alloc
+     - kd_fair
+     - ``KD_FO_``
+     - valid/ready, one per request
+   * - ``fair_lv``
+     - kd_fair
+     - kd_alloc
+     - ``KD_FL_``
+     - valid/ready, one per operation with ``FO_SEARCH``, in order
    * - ``grant``
      - kd_alloc
      - kd_tl
@@ -389,11 +424,11 @@ taken in the clock it is valid.
      - kd_rpt, kd_cfg, kd_ctx, kd_reg
      - none
      - level and pulse, see Epochs and banks
-   * - ``rq_start``, ``rq_end``
-     - kd_rpt, kd_tl
+   * - ``rq_start``, ``rq_end``, ``sync_end``
+     - kd_rpt, kd_tl, kd_alloc
      - kd_cfg
      - epoch
-     - pulse, one per request
+     - pulse, one per request (``sync_end`` for table requests)
    * - ``cnt_inc``, ``irq_set``
      - every unit
      - kd_reg
@@ -547,11 +582,11 @@ split over two stages, and no loop searches a RAM.
 unit                               latency (clocks)  new operation at least
 =================================  ================  ======================
 kd_rpt, record to request          12                every 16 clocks
-kd_alloc, without kd_fair          14                every 16 clocks
+kd_alloc, besides kd_fair          12                every 16 clocks
 kd_fair, update and level          34                every 16 clocks
 kd_tl                              12                every 16 clocks
 kd_gq to ``m_gate``                6                 every 16 clocks
-margin                             12
+margin                             20
 total, REPORT to GATE              96
 =================================  ================  ======================
 

@@ -499,7 +499,10 @@ demand. Link i keeps a carry ``c_i`` of 16 fraction bits, zero after reset and
 at link add. Its share is ``share_i = min(D_i, floor((w_i * L + c_i) /
 2^16))``, and its new carry is the low 16 bits of ``w_i * L + c_i`` when the
 share is below ``D_i``, and zero otherwise. A request whose grant the ledger
-cuts keeps the carry computed before the cut.
+cuts keeps the carry computed before the cut. A link's first granting request
+after it is added is its START, whose demand is zero, so its share equals
+``D_i = 0`` and its carry becomes zero. In limited mode the carry is
+left alone.
 
 Level table. The level is computed over a table with one entry per link. An
 entry is live or zero. A live entry holds the link's base amount, weight and

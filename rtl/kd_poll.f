@@ -13,6 +13,7 @@ rtl/kd_fair_table.v
 rtl/kd_fair_search.v
 rtl/kd_fair_div.v
 rtl/kd_fair.v
+rtl/kd_alloc_share.v
 rtl/kd_alloc.v
 rtl/kd_tl.v
 rtl/kd_gq.v

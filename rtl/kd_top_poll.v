@@ -103,6 +103,11 @@ module kd_top_poll #(
   wire [       `KD_EPOCH_W-1:0] rq_start_epoch;
   wire                          rq_end_valid;
   wire [       `KD_EPOCH_W-1:0] rq_end_epoch;
+  // The table-request count in kd_cfg is not in this build yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                          sync_end_valid;
+  wire [       `KD_EPOCH_W-1:0] sync_end_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // MAIN PATH
   wire                          req_valid;
@@ -114,6 +119,12 @@ module kd_top_poll #(
   wire                          dgrant_valid;
   wire                          dgrant_ready;
   wire [          `KD_GR_W-1:0] dgrant_data;
+  wire                          fair_op_valid;
+  wire                          fair_op_ready;
+  wire [          `KD_FO_W-1:0] fair_op_data;
+  wire                          fair_lv_valid;
+  wire                          fair_lv_ready;
+  wire [          `KD_FL_W-1:0] fair_lv_data;
   wire                          qg_valid;
   wire                          qg_ready;
   wire [          `KD_QG_W-1:0] qg_data;
@@ -462,18 +473,40 @@ module kd_top_poll #(
   kd_alloc #(
       .NLINK(NLINK)
   ) u_alloc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .gp_bank0     (gp_bank0),
-      .gp_bank1     (gp_bank1),
-      .s_req_valid  (req_valid),
-      .s_req_ready  (req_ready),
-      .s_req_data   (req_data),
-      .m_grant_valid(grant_valid),
-      .m_grant_ready(grant_ready),
-      .m_grant_data (grant_data),
-      .cx_valid     (cx_valid),
-      .cx_data      (cx_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .gp_bank0        (gp_bank0),
+      .gp_bank1        (gp_bank1),
+      .s_req_valid     (req_valid),
+      .s_req_ready     (req_ready),
+      .s_req_data      (req_data),
+      .m_op_valid      (fair_op_valid),
+      .m_op_ready      (fair_op_ready),
+      .m_op_data       (fair_op_data),
+      .s_lv_valid      (fair_lv_valid),
+      .s_lv_ready      (fair_lv_ready),
+      .s_lv_data       (fair_lv_data),
+      .m_grant_valid   (grant_valid),
+      .m_grant_ready   (grant_ready),
+      .m_grant_data    (grant_data),
+      .m_sync_end_valid(sync_end_valid),
+      .m_sync_end_epoch(sync_end_epoch),
+      .cx_valid        (cx_valid),
+      .cx_data         (cx_data)
+  );
+
+  // LEVEL TABLE
+  kd_fair #(
+      .NLINK(NLINK)
+  ) u_fair (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_op_valid(fair_op_valid),
+      .s_op_ready(fair_op_ready),
+      .s_op_data (fair_op_data),
+      .m_lv_valid(fair_lv_valid),
+      .m_lv_ready(fair_lv_ready),
+      .m_lv_data (fair_lv_data)
   );
 
   // TIMELINE

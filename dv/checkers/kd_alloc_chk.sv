@@ -7,19 +7,157 @@ module kd_alloc_chk (
     input wire [`KD_GP_VW-1:0] gp_bank0,
     input wire [`KD_GP_VW-1:0] gp_bank1,
 
+    input wire                s_req_valid,
+    input wire                s_req_ready,
+    input wire [`KD_RQ_W-1:0] s_req_data,
+
+    input wire                m_op_valid,
+    input wire                m_op_ready,
+    input wire [`KD_FO_W-1:0] m_op_data,
+    input wire                s_lv_valid,
+    input wire                s_lv_ready,
+
     input wire                m_grant_valid,
     input wire                m_grant_ready,
     input wire [`KD_GR_W-1:0] m_grant_data,
+
+    input wire                   m_sync_end_valid,
+    input wire [`KD_EPOCH_W-1:0] m_sync_end_epoch,
+
     input wire                cx_valid,
     input wire [`KD_CX_W-1:0] cx_data
 );
 
-  // GRANT HANDSHAKE
+  // HANDSHAKES
   a_grant_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_grant_valid && !m_grant_ready |=> m_grant_valid && $stable(
       m_grant_data
   ));
+
+  a_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_op_valid && !m_op_ready |=> m_op_valid && $stable(
+      m_op_data
+  ));
+
+  // Every result has a waiting request with room for it.
+  a_level_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) s_lv_valid |-> s_lv_ready);
+
+  // REQUESTS IN FLIGHT
+  // Each accepted request is expected once on the operation port, and a
+  // granting one once more on the grant port, both in arrival order.
+  typedef struct {
+    bit [`KD_LINK_W-1:0]   link;
+    bit [`KD_SERIAL_W-1:0] serial;
+    bit [`KD_EPOCH_W-1:0]  epoch;
+    bit [`KD_CYCLE_W-1:0]  cycle;
+    bit                    sync;
+    bit                    live;
+    bit                    newcyc;
+    bit [`KD_WEIGHT_W-1:0] weight;
+    bit                    search;
+    longint                level_index;  // results that must arrive before the grant
+  } request_t;
+
+  request_t op_due[$];
+  request_t grant_due[$];
+  bit [`KD_EPOCH_W-1:0] sync_due[$];
+  longint searches;
+  longint levels;
+
+  wire accepted = s_req_valid && s_req_ready;
+  wire op_sent = m_op_valid && m_op_ready;
+  wire granted = m_grant_valid && m_grant_ready;
+  wire [`KD_EPOCH_W-1:0] req_epoch = s_req_data[`KD_RQ_EPOCH];
+  wire [`KD_GP_VW-1:0] req_bank = req_epoch[0] ? gp_bank1 : gp_bank0;
+  wire [`KD_MODE_W-1:0] req_mode = `KD_GP(req_bank, `KD_GP_MODE, `KD_MODE_W);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_due.delete();
+      grant_due.delete();
+      sync_due.delete();
+      searches <= 0;
+      levels   <= 0;
+    end else begin
+      if (accepted) begin
+        request_t r;
+        r.link = s_req_data[`KD_RQ_LINK];
+        r.serial = s_req_data[`KD_RQ_SERIAL];
+        r.epoch = req_epoch;
+        r.cycle = s_req_data[`KD_RQ_CYCLE];
+        r.sync = s_req_data[`KD_RQ_SYNC];
+        r.live = !s_req_data[`KD_RQ_SYNC] || s_req_data[`KD_RQ_LIVE];
+        r.newcyc = s_req_data[`KD_RQ_NEWCYC];
+        r.weight = s_req_data[`KD_RQ_WEIGHT];
+        r.search = !r.sync && req_mode != `KD_MODE_LIMITED;
+        r.level_index = 0;
+        op_due.push_back(r);
+      end
+
+      if (op_sent) begin
+        request_t r;
+        a_op_expected :
+        assert (op_due.size() > 0)
+        else $error("level operation without a request");
+        if (op_due.size() > 0) begin
+          r = op_due.pop_front();
+          a_op_link :
+          assert (m_op_data[`KD_FO_LINK] == r.link)
+          else $error("operation for link %0d, request of link %0d", m_op_data[`KD_FO_LINK], r.link);
+          a_op_flags :
+          assert (m_op_data[`KD_FO_SEARCH] == r.search && m_op_data[`KD_FO_SERVE] == !r.sync &&
+                  m_op_data[`KD_FO_NEWCYC] == (!r.sync && r.newcyc))
+          else $error("operation flags of link %0d", r.link);
+          a_op_entry :
+          assert (r.live ? m_op_data[`KD_FO_WEIGHT] == r.weight :
+                  m_op_data[`KD_FO_WEIGHT] == 0 && m_op_data[`KD_FO_DEMAND] == 0 &&
+                  m_op_data[`KD_FO_BASE] == 0)
+          else $error("table entry of link %0d, live %0d", r.link, r.live);
+          if (r.search) begin
+            searches <= searches + 1;
+            r.level_index = searches + 1;
+          end
+          if (r.sync) sync_due.push_back(r.epoch);
+          else grant_due.push_back(r);
+        end
+      end
+
+      if (s_lv_valid && s_lv_ready) begin
+        a_level_expected :
+        assert (levels < searches)
+        else $error("level result without a search");
+        levels <= levels + 1;
+      end
+
+      // No grant for a table request, and grants in request order.
+      if (granted) begin
+        request_t r;
+        a_grant_expected :
+        assert (grant_due.size() > 0)
+        else $error("grant without a granting request");
+        if (grant_due.size() > 0) begin
+          r = grant_due.pop_front();
+          a_grant_order :
+          assert (m_grant_data[`KD_GR_LINK] == r.link && m_grant_data[`KD_GR_SERIAL] == r.serial &&
+                  m_grant_data[`KD_GR_EPOCH] == r.epoch && m_grant_data[`KD_GR_CYCLE] == r.cycle)
+          else $error("grant for link %0d, next request of link %0d", m_grant_data[`KD_GR_LINK], r.link);
+          a_grant_after_level :
+          assert (levels >= r.level_index)
+          else $error("grant of link %0d before its level", r.link);
+        end
+      end
+
+      if (m_sync_end_valid) begin
+        a_sync_end_expected :
+        assert (sync_due.size() > 0 && sync_due[0] == m_sync_end_epoch)
+        else $error("table request end of epoch %0d not expected", m_sync_end_epoch);
+        if (sync_due.size() > 0) void'(sync_due.pop_front());
+      end
+    end
+  end
 
   // BUDGET PER CYCLE
   // Credits are counted here as soon as they arrive. The ledger may drop a
@@ -30,7 +168,6 @@ module kd_alloc_chk (
   longint net_after;
   longint budget;
 
-  wire granted = m_grant_valid && m_grant_ready;
   wire [`KD_EPOCH_W-1:0] grant_epoch = m_grant_data[`KD_GR_EPOCH];
   wire [`KD_GP_VW-1:0] grant_bank = grant_epoch[0] ? gp_bank1 : gp_bank0;
   wire                   credited = cx_valid && seen && cx_data[`KD_CX_TYPE] == `KD_GT_GATE &&
@@ -72,13 +209,23 @@ module kd_alloc_chk (
 endmodule
 
 bind kd_alloc kd_alloc_chk u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .gp_bank0     (gp_bank0),
-    .gp_bank1     (gp_bank1),
-    .m_grant_valid(m_grant_valid),
-    .m_grant_ready(m_grant_ready),
-    .m_grant_data (m_grant_data),
-    .cx_valid     (cx_valid),
-    .cx_data      (cx_data)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .gp_bank0        (gp_bank0),
+    .gp_bank1        (gp_bank1),
+    .s_req_valid     (s_req_valid),
+    .s_req_ready     (s_req_ready),
+    .s_req_data      (s_req_data),
+    .m_op_valid      (m_op_valid),
+    .m_op_ready      (m_op_ready),
+    .m_op_data       (m_op_data),
+    .s_lv_valid      (s_lv_valid),
+    .s_lv_ready      (s_lv_ready),
+    .m_grant_valid   (m_grant_valid),
+    .m_grant_ready   (m_grant_ready),
+    .m_grant_data    (m_grant_data),
+    .m_sync_end_valid(m_sync_end_valid),
+    .m_sync_end_epoch(m_sync_end_epoch),
+    .cx_valid        (cx_valid),
+    .cx_data         (cx_data)
 );
