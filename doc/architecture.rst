@@ -55,7 +55,8 @@ Units
    * - kd_rpt
      - yes
      - intake of REPORTs and re-polls, token and window checks, RTT update,
-       bytes to quanta, polling cycle, commit hold
+       bytes to quanta, polling cycle, commit hold, live bits and level-table
+       requests
    * - kd_alloc
      - yes
      - allocation modes, base amounts, Gmax and peak caps, the per-cycle
@@ -109,6 +110,22 @@ makes the link busy through ``tk_accept``. kd_rpt also keeps the served
 bitmap and the 16-bit cycle number, and stamps each request with its cycle,
 the new-cycle flag, its epoch and the number of active links not yet served.
 REGISTER_REQ and REGISTER_ACK records pass unchanged to kd_disc.
+
+kd_rpt also keeps the level table in kd_fair in step with the link states.
+It holds a live bit per link, set by every granting request, and sends table
+requests (``KD_RQ_SYNC``) as a third source beside ``s_rpt`` and the re-polls:
+
+* a zeroing request for every live link that is neither active nor busy,
+* at a commit, one request for every live link whose entry inputs changed.
+
+A table request reads the link's entry and dynamic word like any request but
+skips the decision queue. It is pushed into the back half from front stage 3,
+so its request-queue slot is promised when it is issued. It takes no token,
+changes no served bit and gives no grant, and kd_alloc ends it with a
+``sync_end`` pulse instead of passing it to kd_tl. The pick is a round-robin
+priority search over the bit vector of links that want a table request
+(kd_rpt_table), registered once, and the picked link is checked again against
+the current bits in the clock of issue.
 
 kd_alloc computes the grant for the request's mode and caps it with the
 ledger, which holds the sum of the grants given in the current cycle. It
@@ -294,11 +311,17 @@ taken in the clock it is valid.
      - kd_rpt, kd_cfg, kd_ctx, kd_reg
      - none
      - level and pulse, see Epochs and banks
-   * - ``rq_start``, ``rq_end``
-     - kd_rpt, kd_tl
+   * - ``rq_start``, ``rq_end``, ``sync_end``
+     - kd_rpt, kd_tl, kd_alloc
      - kd_cfg
      - epoch
-     - pulse, one per request
+     - pulse, one start per request, one end per grant placed or table
+       request ended, both ends may come in one clock
+   * - ``rederive_busy``
+     - kd_rpt
+     - kd_cfg
+     - none
+     - level, commit re-derivation in progress
    * - ``cnt_inc``, ``irq_set``
      - every unit
      - kd_reg
@@ -345,7 +368,8 @@ table commands, commit validation, ranging) wait a few clocks.
      - kd_ctx
      - 256 x 48
      - one port
-     - kd_rpt on an accepted REPORT, kd_disc after ranging
+     - kd_rpt on an accepted REPORT and on a RETIRE or START that goes to
+       allocation, kd_disc after ranging
    * - link window (S, E)
      - kd_ctx
      - 256 x 64
@@ -427,10 +451,21 @@ The commit sequence is:
    ``commit_swap``. kd_ctx applies the commit's state changes in the same
    step (FREE and enabled goes to RANGING, not FREE and disabled goes to
    DRAINING).
-#. kd_fair re-derives the entries whose inputs changed (later build). In
-   this build kd_cfg goes straight on.
+#. In the swap clock kd_rpt marks every live link whose link entry flipped,
+   and in the next clock every live link if ``MODE`` or ``MIN_GRANT`` differs
+   between the two banks. It sends a table request for each marked link
+   ahead of every other source and holds ``rederive_busy`` until the last one
+   has left front stage 3. kd_cfg waits for ``rederive_busy`` to fall.
 #. kd_cfg pulses ``commit_release`` and kd_rpt checks the held request again
    against the new state.
+
+A re-derivation request may pass a request of its own link that waits behind
+the held request. That request has not been decided, has not touched the
+token or the dynamic word, and is decided only after the release, so it still
+reaches kd_alloc after the table request. The re-derivation therefore checks
+its link only against the back-half stages and the other table requests in
+the front stages. Every other request keeps the rule of one request per link
+between the table reads and the dynamic word write.
 
 In normal traffic a commit lands at the first cycle boundary after
 validation, well within the two polling cycles that the requirements allow.

@@ -524,7 +524,11 @@ after its own entry has been written:
 A table request takes no token, opens no cycle, marks nothing served and
 gives no grant. The intake serves table requests round-robin with ``s_rpt``
 and the pending re-polls, and serves the commit-point table requests before
-anything else. The stored demand of a link is the demand of its last granting
+anything else. Whether a table request writes a live or a zero entry is
+decided when the intake sends it: live if the link is active at that moment,
+zero otherwise, and the link's live bit takes the same value. Table requests
+are also sent while ``CTRL.ENABLE`` is 0, so a commit can land while the
+block is disabled. The stored demand of a link is the demand of its last granting
 request: the converted queue length of a REPORT, the stored demand for a
 CANCEL, and zero for RETIRE and START. It reads back in ``LINK_DYN``.
 

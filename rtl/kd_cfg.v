@@ -19,6 +19,7 @@ module kd_cfg #(
     input  wire                   commit_sw,
     output wire                   commit_req,
     input  wire                   commit_hold,
+    input  wire                   rederive_busy,
     output wire                   commit_release,
     output wire                   commit_swap,
     output wire                   cfg_pending,
@@ -33,6 +34,8 @@ module kd_cfg #(
     input  wire [`KD_EPOCH_W-1:0] rq_start_epoch,
     input  wire                   rq_end_valid,
     input  wire [`KD_EPOCH_W-1:0] rq_end_epoch,
+    input  wire                   sync_end_valid,
+    input  wire [`KD_EPOCH_W-1:0] sync_end_epoch,
     output wire                   old_inflight,
 
     // LINK STATE
@@ -86,7 +89,7 @@ module kd_cfg #(
   localparam [2:0] C_CHECK = 3'd1;
   localparam [2:0] C_PENDING = 3'd2;
   localparam [2:0] C_SWAP = 3'd3;
-  localparam [2:0] C_REDERIVE = 3'd4;  // kd_fair re-derivation joins here
+  localparam [2:0] C_REDERIVE = 3'd4;  // the intake sends the commit's table requests
   localparam [2:0] C_RELEASE = 3'd5;
 
   // DRAIN STATES
@@ -128,19 +131,25 @@ module kd_cfg #(
   );
 
   // IN-FLIGHT COUNTS
-  reg  [`KD_EPOCH_W-1:0] epoch_reg;
-  reg  [    COUNT_W-1:0] current_count_reg;
-  reg  [    COUNT_W-1:0] previous_count_reg;
-  reg                    old_inflight_reg;
-  reg                    commit_swap_reg;
+  reg [`KD_EPOCH_W-1:0] epoch_reg;
+  reg [COUNT_W-1:0] current_count_reg;
+  reg [COUNT_W-1:0] previous_count_reg;
+  reg old_inflight_reg;
+  reg commit_swap_reg;
 
   wire [`KD_EPOCH_W-1:0] previous_epoch = epoch_reg - 1'b1;
-  wire                   start_current = rq_start_valid & (rq_start_epoch == epoch_reg);
-  wire                   start_previous = rq_start_valid & (rq_start_epoch == previous_epoch);
-  wire                   end_current = rq_end_valid & (rq_end_epoch == epoch_reg);
-  wire                   end_previous = rq_end_valid & (rq_end_epoch == previous_epoch);
-  wire [    COUNT_W-1:0] current_next = current_count_reg + start_current - end_current;
-  wire [    COUNT_W-1:0] previous_next = previous_count_reg + start_previous - end_previous;
+  wire start_current = rq_start_valid & (rq_start_epoch == epoch_reg);
+  wire start_previous = rq_start_valid & (rq_start_epoch == previous_epoch);
+  wire end_current = rq_end_valid & (rq_end_epoch == epoch_reg);
+  wire end_previous = rq_end_valid & (rq_end_epoch == previous_epoch);
+  wire sync_current = sync_end_valid & (sync_end_epoch == epoch_reg);
+  wire sync_previous = sync_end_valid & (sync_end_epoch == previous_epoch);
+
+  // A grant placed by the timeline and a table request ended in allocation can
+  // both end in one clock.
+  wire [COUNT_W-1:0] current_next = current_count_reg + start_current - end_current - sync_current;
+  wire [    COUNT_W-1:0] previous_next = previous_count_reg + start_previous - end_previous -
+      sync_previous;
 
   // In the swap clock the current count becomes the previous one, as the epoch moves on.
   always @(posedge clk) begin
@@ -223,8 +232,10 @@ module kd_cfg #(
           pending_reg <= 1'b0;
         end
         C_REDERIVE: begin
-          commit_reg  <= C_RELEASE;
-          release_reg <= 1'b1;
+          if (!rederive_busy) begin
+            commit_reg  <= C_RELEASE;
+            release_reg <= 1'b1;
+          end
         end
         default: begin
           commit_reg <= C_IDLE;

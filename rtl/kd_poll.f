@@ -6,6 +6,7 @@ rtl/kd_reg_tbl.v
 rtl/kd_reg.v
 rtl/kd_ctx.v
 rtl/kd_rpt_pend.v
+rtl/kd_rpt_table.v
 rtl/kd_rpt_out.v
 rtl/kd_rpt.v
 rtl/kd_alloc.v

@@ -13,7 +13,7 @@ module kd_rpt #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`KD_EPOCH_W-1:0] epoch,
     input wire                   ctrl_enable,
-    // Only the intake parameters are used out of the two banks.
+    // Only the intake and level-table parameters are used out of the two banks.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `KD_GP_VW-1:0] gp_bank0,
     input wire [  `KD_GP_VW-1:0] gp_bank1,
@@ -91,6 +91,9 @@ module kd_rpt #(
     input  wire                   commit_req,
     output wire                   commit_hold,
     input  wire                   commit_release,
+    input  wire                   commit_swap,
+    input  wire [      NLINK-1:0] lc_dirty_vec,
+    output wire                   rederive_busy,
     output wire                   rq_start_valid,
     output wire [`KD_EPOCH_W-1:0] rq_start_epoch,
 
@@ -98,6 +101,7 @@ module kd_rpt #(
     output wire                evt_valid,
     input  wire                evt_ready,
     output wire [        31:0] evt_data,
+    output wire                irq_quarantine,
     output wire [`KD_NCNT-1:0] cnt_inc
 );
 
@@ -105,6 +109,7 @@ module kd_rpt #(
   localparam DQ_PTR_W = $clog2(DQ_DEPTH);
   localparam DQ_CNT_W = $clog2(DQ_DEPTH + 1);
   localparam RQ_DEPTH = 4;  // request queue in the back half
+  localparam RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam NSLOT = 3 + DQ_DEPTH + 4;
 
   // Window and drift arithmetic
@@ -128,16 +133,28 @@ module kd_rpt #(
   // PARAMETERS OF THE CURRENT EPOCH
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GP_VW-1:0] gp_current = epoch[0] ? gp_bank1 : gp_bank0;
-  wire [    TOL_W-1:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, TOL_W);
-  wire [    TOL_W-1:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, TOL_W);
-  wire [  SCALE_W-1:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, SCALE_W);
+  wire [TOL_W-1:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, TOL_W);
+  wire [TOL_W-1:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, TOL_W);
+  wire [SCALE_W-1:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, SCALE_W);
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Level-table inputs of every entry. In the clock after a swap the two banks
+  // hold the old and the new epoch.
+  wire entry_params_changed = (
+  `KD_GP(gp_bank0, `KD_GP_MODE, `KD_MODE_W)
+  !=
+  `KD_GP(gp_bank1, `KD_GP_MODE, `KD_MODE_W)
+  ) | (
+  `KD_GP(gp_bank0, `KD_GP_MIN_GRANT, `KD_Q_W)
+  !=
+  `KD_GP(gp_bank1, `KD_GP_MIN_GRANT, `KD_Q_W)
+  );
+
   // INPUT REGISTER
-  reg                  ready_en_reg;
-  reg                  in_valid_reg;
-  reg  [`KD_REC_W-1:0] in_data_reg;
-  wire                 in_take;
+  reg ready_en_reg;
+  reg in_valid_reg;
+  reg [`KD_REC_W-1:0] in_data_reg;
+  wire in_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -243,16 +260,21 @@ module kd_rpt #(
   // table reads and the dynamic word write, so it reads the updated token,
   // RTT and demand.
   wire [              NSLOT-1:0] slot_valid;
+  wire [              NSLOT-1:0] slot_fixed;
   wire [   NSLOT*`KD_LINK_W-1:0] slot_link;
   wire [                    3:0] out_stage_valid;
   wire [       4*`KD_LINK_W-1:0] out_stage_link;
   wire                           out_port_next;
   wire                           out_empty;
   wire                           out_credit;
+  wire                           out_credit_spare;
 
   reg                            f1_valid_reg;
   reg                            f2_valid_reg;
   reg                            f3_valid_reg;
+  reg                            f1_table_reg;
+  reg                            f2_table_reg;
+  reg                            f3_table_reg;
   reg  [         `KD_LINK_W-1:0] f1_link_reg;
   reg  [         `KD_LINK_W-1:0] f2_link_reg;
   reg  [         `KD_LINK_W-1:0] f3_link_reg;
@@ -260,8 +282,17 @@ module kd_rpt #(
   wire [DQ_DEPTH*`KD_LINK_W-1:0] dq_links;
   wire [           DQ_CNT_W-1:0] dq_count;
 
+  wire                           f1_table = f1_valid_reg & f1_table_reg;
+  wire                           f2_table = f2_valid_reg & f2_table_reg;
+  wire                           f3_table = f3_valid_reg & f3_table_reg;
+
   assign slot_valid = {out_stage_valid, dq_occupied, f3_valid_reg, f2_valid_reg, f1_valid_reg};
   assign slot_link  = {out_stage_link, dq_links, f3_link_reg, f2_link_reg, f1_link_reg};
+
+  // Slots whose request has been decided or is a table request. A commit
+  // re-derivation checks only these, because every other request stands
+  // behind the held one until the re-derivation has ended.
+  assign slot_fixed = {out_stage_valid, {DQ_DEPTH{1'b0}}, f3_table, f2_table, f1_table};
 
   function conflict;
     input [NSLOT-1:0] valid;
@@ -278,31 +309,111 @@ module kd_rpt #(
     end
   endfunction
 
+  // TABLE REQUESTS
+  wire                  tb_take;
+  wire                  tb_cand_valid;
+  wire [`KD_LINK_W-1:0] tb_cand_link;
+  wire                  tb_cand_rederive;
+  wire                  tb_cand_live;
+  wire                  granted;
+  wire [`KD_LINK_W-1:0] hd_link;
+
+  kd_rpt_table #(
+      .NLINK(NLINK)
+  ) u_table (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .commit_swap         (commit_swap),
+      .lc_dirty_vec        (lc_dirty_vec),
+      .entry_params_changed(entry_params_changed),
+      .rederive_busy       (rederive_busy),
+      .active_vec          (active_vec),
+      .busy_vec            (busy_vec),
+      .grant_valid         (granted),
+      .grant_link          (hd_link),
+      .take                (tb_take),
+      .take_inflight       (f1_table | f2_table | f3_table),
+      .cand_valid          (tb_cand_valid),
+      .cand_link           (tb_cand_link),
+      .cand_rederive       (tb_cand_rederive),
+      .cand_live           (tb_cand_live)
+  );
+
   // ISSUE
-  reg prefer_repoll_reg;
+  // Reports, re-polls and table requests take turns in that order. A commit
+  // re-derivation goes first, so the held request is released soon.
+  localparam SRC_REPORT = 2'd0;
+  localparam SRC_REPOLL = 2'd1;
+  localparam SRC_TABLE = 2'd2;
+
+  reg [1:0] last_src_reg;
   reg commit_idle_reg;
 
-  wire front_room = ({1'b0, dq_count} + {{DQ_CNT_W{1'b0}}, f1_valid_reg} +
-      {{DQ_CNT_W{1'b0}}, f2_valid_reg} + {{DQ_CNT_W{1'b0}}, f3_valid_reg}) < DQ_DEPTH;
+  wire [RQ_CNT_W-1:0] tables_ahead = {{(RQ_CNT_W - 1) {1'b0}}, f1_table} +
+      {{(RQ_CNT_W - 1) {1'b0}}, f2_table} + {{(RQ_CNT_W - 1) {1'b0}}, f3_table};
+  wire [DQ_CNT_W:0] front_load = {1'b0, dq_count} +
+      {{DQ_CNT_W{1'b0}}, f1_valid_reg & ~f1_table_reg} +
+      {{DQ_CNT_W{1'b0}}, f2_valid_reg & ~f2_table_reg} +
+      {{DQ_CNT_W{1'b0}}, f3_valid_reg & ~f3_table_reg};
+  wire front_room = (front_load < DQ_DEPTH);
   wire issue_ok = front_room & ~out_port_next & ~commit_idle_reg;
   wire rpt_ready = in_valid_reg & in_to_pipe & issue_ok & ~conflict(slot_valid, slot_link, in_link);
   wire rp_ready = rp_cand_valid & ctrl_enable & issue_ok & ~conflict(
       slot_valid, slot_link, rp_cand_link
   );
-  wire issue_repoll = rp_ready & (~rpt_ready | prefer_repoll_reg);
-  wire issue_report = rpt_ready & ~issue_repoll;
-  wire issue = issue_repoll | issue_report;
+
+  // A table request skips the decision queue and is pushed from stage 3, so
+  // its queue slot is promised at issue with one left for the queue head.
+  wire tb_ready = tb_cand_valid & out_credit_spare & ~out_port_next & ~conflict(
+      tb_cand_rederive ? slot_fixed : slot_valid, slot_link, tb_cand_link
+  );
+
+  reg issue_report;
+  reg issue_repoll;
+  reg issue_table;
+
+  always @(*) begin
+    issue_report = 1'b0;
+    issue_repoll = 1'b0;
+    issue_table  = 1'b0;
+    if (tb_ready & tb_cand_rederive) begin
+      issue_table = 1'b1;
+    end else begin
+      case (last_src_reg)
+        SRC_REPORT: begin
+          issue_repoll = rp_ready;
+          issue_table  = tb_ready & ~rp_ready;
+          issue_report = rpt_ready & ~rp_ready & ~tb_ready;
+        end
+        SRC_REPOLL: begin
+          issue_table  = tb_ready;
+          issue_report = rpt_ready & ~tb_ready;
+          issue_repoll = rp_ready & ~tb_ready & ~rpt_ready;
+        end
+        default: begin
+          issue_report = rpt_ready;
+          issue_repoll = rp_ready & ~rpt_ready;
+          issue_table  = tb_ready & ~rpt_ready & ~rp_ready;
+        end
+      endcase
+    end
+  end
+
+  wire issue = issue_repoll | issue_report | issue_table;
 
   assign rp_take = issue_repoll;
+  assign tb_take = issue_table;
   assign in_take = issue_report | (in_valid_reg & (in_malformed | in_disabled)) | drec_load;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      prefer_repoll_reg <= 1'b0;
+      last_src_reg <= SRC_TABLE;
     end else if (issue_report) begin
-      prefer_repoll_reg <= 1'b1;
+      last_src_reg <= SRC_REPORT;
     end else if (issue_repoll) begin
-      prefer_repoll_reg <= 1'b0;
+      last_src_reg <= SRC_REPOLL;
+    end else if (issue_table) begin
+      last_src_reg <= SRC_TABLE;
     end
   end
 
@@ -310,6 +421,7 @@ module kd_rpt #(
   // The stages carry the request without stalling, because the table data
   // arrives a fixed two clocks after the read.
   reg                    f1_repoll_reg;
+  reg                    f1_live_reg;
   reg [  `KD_KIND_W-1:0] f1_kind_reg;
   reg [  `KD_LLID_W-1:0] f1_llid_reg;
   reg [`KD_SERIAL_W-1:0] f1_rp_serial_reg;
@@ -328,8 +440,10 @@ module kd_rpt #(
   always @(posedge clk) begin
     if (issue) begin
       f1_repoll_reg    <= issue_repoll;
+      f1_table_reg     <= issue_table;
+      f1_live_reg      <= tb_cand_live;
       f1_kind_reg      <= issue_repoll ? rp_cand_kind : `KD_KIND_REPORT;
-      f1_link_reg      <= issue_repoll ? rp_cand_link : in_link;
+      f1_link_reg      <= issue_table ? tb_cand_link : issue_repoll ? rp_cand_link : in_link;
       f1_llid_reg      <= in_data_reg[`KD_R_LLID];
       f1_rp_serial_reg <= rp_cand_serial;
       f1_qbytes_reg    <= in_data_reg[`KD_R_QBYTES];
@@ -354,6 +468,7 @@ module kd_rpt #(
   assign rd_lw_link  = f1_link_reg;
 
   reg                    f2_repoll_reg;
+  reg                    f2_live_reg;
   reg [  `KD_KIND_W-1:0] f2_kind_reg;
   reg [  `KD_LLID_W-1:0] f2_llid_reg;
   reg [`KD_SERIAL_W-1:0] f2_rp_serial_reg;
@@ -373,6 +488,8 @@ module kd_rpt #(
   always @(posedge clk) begin
     if (f1_valid_reg) begin
       f2_repoll_reg      <= f1_repoll_reg;
+      f2_table_reg       <= f1_table_reg;
+      f2_live_reg        <= f1_live_reg;
       f2_kind_reg        <= f1_kind_reg;
       f2_link_reg        <= f1_link_reg;
       f2_llid_reg        <= f1_llid_reg;
@@ -385,6 +502,7 @@ module kd_rpt #(
   end
 
   reg                    f3_repoll_reg;
+  reg                    f3_live_reg;
   reg [  `KD_KIND_W-1:0] f3_kind_reg;
   reg [  `KD_LLID_W-1:0] f3_llid_reg;
   reg [`KD_SERIAL_W-1:0] f3_rp_serial_reg;
@@ -404,6 +522,8 @@ module kd_rpt #(
   always @(posedge clk) begin
     if (f2_valid_reg) begin
       f3_repoll_reg      <= f2_repoll_reg;
+      f3_table_reg       <= f2_table_reg;
+      f3_live_reg        <= f2_live_reg;
       f3_kind_reg        <= f2_kind_reg;
       f3_link_reg        <= f2_link_reg;
       f3_llid_reg        <= f2_llid_reg;
@@ -414,7 +534,6 @@ module kd_rpt #(
       f3_measured_reg    <= f2_measured_reg;
     end
   end
-
   // Differences that do not depend on the epoch are taken here, so that a
   // request held across a commit is judged with the new parameters.
   wire [`KD_RTT_W-1:0] ld_rtt = rd_ld_data[`KD_LD_RTT];
@@ -429,14 +548,16 @@ module kd_rpt #(
       `KD_SERIAL_W + `KD_SERIAL_W + 32 + `KD_RTT_W + `KD_RTT_W + `KD_Q_W + 1 + `KD_RTT_W + 32 + 32 +
       DIFF_W;
 
-  reg  [    DQ_W-1:0] dq_mem        [0:DQ_DEPTH-1];
+  reg  [    DQ_W-1:0] dq_mem                                 [0:DQ_DEPTH-1];
   reg  [DQ_PTR_W-1:0] dq_wr_ptr_reg;
   reg  [DQ_PTR_W-1:0] dq_rd_ptr_reg;
   reg  [DQ_CNT_W-1:0] dq_count_reg;
   wire                dq_pop;
 
+  wire                dq_push = f3_valid_reg & ~f3_table_reg;
+
   always @(posedge clk) begin
-    if (f3_valid_reg) begin
+    if (dq_push) begin
       dq_mem[dq_wr_ptr_reg] <= {
         f3_repoll_reg,
         f3_kind_reg,
@@ -465,13 +586,13 @@ module kd_rpt #(
       dq_rd_ptr_reg <= {DQ_PTR_W{1'b0}};
       dq_count_reg  <= {DQ_CNT_W{1'b0}};
     end else begin
-      if (f3_valid_reg) begin
+      if (dq_push) begin
         dq_wr_ptr_reg <= dq_wr_ptr_reg + 1'b1;
       end
       if (dq_pop) begin
         dq_rd_ptr_reg <= dq_rd_ptr_reg + 1'b1;
       end
-      dq_count_reg <= dq_count_reg + {{(DQ_CNT_W - 1) {1'b0}}, f3_valid_reg} -
+      dq_count_reg <= dq_count_reg + {{(DQ_CNT_W - 1) {1'b0}}, dq_push} -
           {{(DQ_CNT_W - 1) {1'b0}}, dq_pop};
     end
   end
@@ -491,7 +612,6 @@ module kd_rpt #(
   wire                    hd_valid = (dq_count_reg != {DQ_CNT_W{1'b0}});
   wire                    hd_repoll;
   wire [  `KD_KIND_W-1:0] hd_kind;
-  wire [  `KD_LINK_W-1:0] hd_link;
   wire [  `KD_LLID_W-1:0] hd_llid;
   wire [  `KD_LLID_W-1:0] hd_lc_llid;
   wire [   `KD_ONU_W-1:0] hd_onu;
@@ -519,6 +639,7 @@ module kd_rpt #(
   wire [`KD_SERIAL_W-1:0] hd_serial = serial_vec[hd_link*`KD_SERIAL_W+:`KD_SERIAL_W];
   wire hd_draining = (hd_state == `KD_ST_DRAINING);
   wire hd_is_active = (hd_state == `KD_ST_ACTIVE);
+  wire hd_quarantined = (hd_state == `KD_ST_QUARANTINED);
 
   // Only the sign of each margin is used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -560,13 +681,14 @@ module kd_rpt #(
         outcome = OUT_GRANT;
       end
     end else begin
-      if (!(hd_is_active | hd_draining)) begin
+      if (!(hd_is_active | hd_draining | hd_quarantined)) begin
         outcome = OUT_DROP_STATE;
       end else if (!hd_await || hd_serial != hd_rp_serial) begin
         outcome = OUT_DROP_STALE;
       end else if (!hd_active) begin
-        // A blocked ONU's window closes without a grant, so the START that
-        // follows the unblock finds the link idle.
+        // A blocked ONU's or a quarantined link's window closes without a
+        // grant, so the START after the unblock or the reranging finds the
+        // link idle.
         outcome = OUT_CLOSE;
       end else begin
         outcome = OUT_GRANT;
@@ -584,10 +706,12 @@ module kd_rpt #(
   wire hd_served = served_reg[hd_link];
   wire hd_grant = (outcome == OUT_GRANT);
   wire hold_now = hd_valid & hd_grant & hd_served & commit_req & ~commit_release & ~rechecked_reg;
-  wire                   decide = hd_valid & ~held_reg & ~hold_now &
+  // A table request in stage 3 owns the push and the decision outputs.
+  wire                   decide = hd_valid & ~held_reg & ~hold_now & ~f3_table &
       (~hd_grant | out_credit) & ((outcome != OUT_QUARANTINE) | ~evt_valid_reg);
-  wire granted = decide & hd_grant;
+  assign granted = decide & hd_grant;
   wire pipe_empty = ~f1_valid_reg & ~f2_valid_reg & ~f3_valid_reg & ~hd_valid & out_empty;
+  wire table_push = f3_table;
   wire intake_idle = ~(|active_vec) | ~ctrl_enable;
 
   assign dq_pop = decide;
@@ -627,8 +751,13 @@ module kd_rpt #(
   // POLLING CYCLE
   // The unserved vector is taken in the decision clock and counted in the back
   // half, so the count is exact for the state the request was decided against.
+  // A table request in stage 3 is counted as a request that opens no cycle.
+  wire [`KD_LINK_W-1:0] push_link = table_push ? f3_link_reg : hd_link;
+  wire push_served = ~table_push & hd_served;
   wire [NLINK-1:0] hd_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << hd_link;
-  wire [NLINK-1:0] unserved = active_vec & ~hd_onehot & (hd_served ? {NLINK{1'b1}} : ~served_reg);
+  wire [NLINK-1:0] push_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << push_link;
+  wire [NLINK-1:0] unserved = active_vec & ~push_onehot &
+      (push_served ? {NLINK{1'b1}} : ~served_reg);
 
   // The released commit-point request opens the cycle even when the new state
   // drains it. Otherwise the requests behind it would join the old cycle and
@@ -649,53 +778,63 @@ module kd_rpt #(
   end
 
   // BACK HALF
-  wire                hd_report = ~hd_repoll;
-  wire [ `KD_Q_W-1:0] repoll_demand = (hd_kind == `KD_KIND_CANCEL) ? hd_ld_demand : {`KD_Q_W{1'b0}};
-  wire                queue_sat;
+  // A table request carries the stored demand and RTT it read in stage 3.
+  wire hd_report = ~hd_repoll;
+  wire [`KD_Q_W-1:0] repoll_demand = (hd_kind == `KD_KIND_CANCEL) ? hd_ld_demand : {`KD_Q_W{1'b0}};
+  wire [`KD_Q_W-1:0] push_demand = table_push ? rd_ld_data[`KD_LD_DEMAND] : repoll_demand;
+  wire [`KD_RTT_W-1:0] push_rtt = table_push ? ld_rtt : hd_report ? hd_measured : hd_ld_rtt;
+  wire push_rtt_valid = table_push ? rd_ld_data[`KD_LD_RTTVALID] : (hd_report | hd_rtt_valid);
+  wire [`KD_SERIAL_W-1:0] push_serial = (table_push ? f3_snap_serial_reg : hd_serial) + 1'b1;
+  wire queue_sat;
   wire [`KD_NCNT-1:0] sat_inc = {{(`KD_NCNT - 1) {1'b0}}, queue_sat} << `KD_C_QUEUE_SAT;
 
   kd_rpt_out #(
       .NLINK(NLINK),
       .DEPTH(RQ_DEPTH)
   ) u_out (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .epoch        (epoch),
-      .push         (granted),
-      .push_report  (hd_report),
-      .push_link    (hd_link),
-      .push_onu     (hd_onu),
-      .push_llid    (hd_lc_llid),
-      .push_kind    (hd_kind),
-      .push_serial  (hd_serial + 1'b1),
-      .push_epoch   (epoch),
-      .push_cycle   (hd_served ? cycle_reg + 1'b1 : cycle_reg),
-      .push_newcyc  (hd_served),
-      .push_demand  (repoll_demand),
-      .push_qbytes  (hd_qbytes),
-      .push_scale   (quanta_scale),
-      .push_rtt     (hd_report ? hd_measured : hd_ld_rtt),
-      .push_unserved(unserved),
-      .credit       (out_credit),
-      .rd_lc_valid  (back_lc_valid),
-      .rd_lc_link   (back_lc_link),
-      .rd_lc_old    (back_lc_old),
-      .rd_lc_data   (rd_lc_data),
-      .rd_op_valid  (rd_op_valid),
-      .rd_op_onu    (rd_op_onu),
-      .rd_op_old    (rd_op_old),
-      .rd_op_data   (rd_op_data),
-      .wr_ld_valid  (wr_ld_valid),
-      .wr_ld_link   (wr_ld_link),
-      .wr_ld_data   (wr_ld_data),
-      .stage_valid  (out_stage_valid),
-      .stage_link   (out_stage_link),
-      .port_next    (out_port_next),
-      .empty        (out_empty),
-      .queue_sat    (queue_sat),
-      .m_req_valid  (m_req_valid),
-      .m_req_ready  (m_req_ready),
-      .m_req_data   (m_req_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .epoch         (epoch),
+      .push          (granted | table_push),
+      .push_report   (~table_push & hd_report),
+      .push_sync     (table_push),
+      .push_live     (~table_push | f3_live_reg),
+      .push_link     (push_link),
+      .push_onu      (table_push ? rd_lc_data[`KD_LC_ONU] : hd_onu),
+      .push_llid     (table_push ? rd_lc_data[`KD_LC_LLID] : hd_lc_llid),
+      .push_kind     (table_push ? `KD_KIND_REPORT : hd_kind),
+      .push_serial   (push_serial),
+      .push_epoch    (epoch),
+      .push_cycle    (push_served ? cycle_reg + 1'b1 : cycle_reg),
+      .push_newcyc   (push_served),
+      .push_demand   (push_demand),
+      .push_qbytes   (hd_qbytes),
+      .push_scale    (quanta_scale),
+      .push_rtt      (push_rtt),
+      .push_rtt_valid(push_rtt_valid),
+      .push_unserved (unserved),
+      .reserve       (tables_ahead),
+      .credit        (out_credit),
+      .credit_spare  (out_credit_spare),
+      .rd_lc_valid   (back_lc_valid),
+      .rd_lc_link    (back_lc_link),
+      .rd_lc_old     (back_lc_old),
+      .rd_lc_data    (rd_lc_data),
+      .rd_op_valid   (rd_op_valid),
+      .rd_op_onu     (rd_op_onu),
+      .rd_op_old     (rd_op_old),
+      .rd_op_data    (rd_op_data),
+      .wr_ld_valid   (wr_ld_valid),
+      .wr_ld_link    (wr_ld_link),
+      .wr_ld_data    (wr_ld_data),
+      .stage_valid   (out_stage_valid),
+      .stage_link    (out_stage_link),
+      .port_next     (out_port_next),
+      .empty         (out_empty),
+      .queue_sat     (queue_sat),
+      .m_req_valid   (m_req_valid),
+      .m_req_ready   (m_req_ready),
+      .m_req_data    (m_req_data)
   );
 
   // DECISION OUTPUTS
@@ -727,7 +866,7 @@ module kd_rpt #(
       end else if (evt_ready) begin
         evt_valid_reg <= 1'b0;
       end
-      rq_valid_reg <= granted;
+      rq_valid_reg <= granted | table_push;
 
       cnt_reg <= {`KD_NCNT{1'b0}};
       cnt_reg[`KD_C_DROP_MALF] <= in_valid_reg & in_malformed;
@@ -746,6 +885,8 @@ module kd_rpt #(
   always @(posedge clk) begin
     if (decide) begin
       out_link_reg <= hd_link;
+    end
+    if (granted | table_push) begin
       rq_epoch_reg <= epoch;
     end
     if (decide & (outcome == OUT_QUARANTINE)) begin
@@ -764,6 +905,7 @@ module kd_rpt #(
   assign rq_start_epoch  = rq_epoch_reg;
   assign evt_valid       = evt_valid_reg;
   assign evt_data        = evt_data_reg;
+  assign irq_quarantine  = st_valid_reg;
   assign cnt_inc         = cnt_reg | sat_inc;
 
 endmodule

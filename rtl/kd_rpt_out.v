@@ -3,7 +3,8 @@
 
 module kd_rpt_out #(
     parameter NLINK = `KD_NLINK,
-    parameter DEPTH = 4  // power of two
+    parameter DEPTH = 4,  // power of two
+    parameter CNT_W = $clog2(DEPTH + 1)
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,6 +14,8 @@ module kd_rpt_out #(
     // ACCEPTED REQUEST
     input  wire                    push,
     input  wire                    push_report,
+    input  wire                    push_sync,
+    input  wire                    push_live,
     input  wire [  `KD_LINK_W-1:0] push_link,
     input  wire [   `KD_ONU_W-1:0] push_onu,
     input  wire [  `KD_LLID_W-1:0] push_llid,
@@ -21,12 +24,15 @@ module kd_rpt_out #(
     input  wire [ `KD_EPOCH_W-1:0] push_epoch,
     input  wire [ `KD_CYCLE_W-1:0] push_cycle,
     input  wire                    push_newcyc,
-    input  wire [     `KD_Q_W-1:0] push_demand,    // used when not a REPORT
+    input  wire [     `KD_Q_W-1:0] push_demand,     // used when not a REPORT
     input  wire [            31:0] push_qbytes,
     input  wire [            16:0] push_scale,
     input  wire [   `KD_RTT_W-1:0] push_rtt,
+    input  wire                    push_rtt_valid,
     input  wire [       NLINK-1:0] push_unserved,
+    input  wire [       CNT_W-1:0] reserve,         // slots promised to requests not yet pushed
     output wire                    credit,
+    output wire                    credit_spare,    // credit with one slot left over
 
     // CONTEXT READS AND DYNAMIC WRITE
     output wire                  rd_lc_valid,
@@ -61,7 +67,6 @@ module kd_rpt_out #(
   localparam NGROUP = (NLINK + GROUP - 1) / GROUP;
   localparam NPAD = NGROUP * GROUP;
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam CNT_W = $clog2(DEPTH + 1);
   localparam GROUP_CNT_W = $clog2(GROUP + 1);
   localparam UNSERVED_W = $clog2(`KD_NLINK + 1);  // request field, sized for the full link count
 
@@ -76,7 +81,10 @@ module kd_rpt_out #(
   localparam P_ONU = P_LLID + `KD_LLID_W;
   localparam P_LINK = P_ONU + `KD_ONU_W;
   localparam P_REPORT = P_LINK + `KD_LINK_W;
-  localparam F_W = P_REPORT + 1;
+  localparam P_SYNC = P_REPORT + 1;
+  localparam P_LIVE = P_SYNC + 1;
+  localparam P_RTT_VALID = P_LIVE + 1;
+  localparam F_W = P_RTT_VALID + 1;
 
   function [GROUP_CNT_W-1:0] popcount16;
     input [GROUP-1:0] bits;
@@ -127,6 +135,9 @@ module kd_rpt_out #(
   always @(posedge clk) begin
     if (push) begin
       s1_fields_reg <= {
+        push_rtt_valid,
+        push_live,
+        push_sync,
         push_report,
         push_link,
         push_onu,
@@ -243,12 +254,16 @@ module kd_rpt_out #(
   end
 
   // Field views
-  wire [ `KD_LINK_W-1:0] s2_link = s2_fields_reg[P_LINK+:`KD_LINK_W];
-  wire [  `KD_ONU_W-1:0] s2_onu = s2_fields_reg[P_ONU+:`KD_ONU_W];
+  wire [`KD_LINK_W-1:0] s2_link = s2_fields_reg[P_LINK+:`KD_LINK_W];
+  wire [`KD_ONU_W-1:0] s2_onu = s2_fields_reg[P_ONU+:`KD_ONU_W];
   wire [`KD_EPOCH_W-1:0] s2_epoch = s2_fields_reg[P_EPOCH+:`KD_EPOCH_W];
-  wire                   s4_report = s4_fields_reg[P_REPORT];
-  wire [ `KD_LINK_W-1:0] s4_link = s4_fields_reg[P_LINK+:`KD_LINK_W];
-  wire [  `KD_RTT_W-1:0] s4_rtt = s4_fields_reg[P_RTT+:`KD_RTT_W];
+  wire s4_sync = s4_fields_reg[P_SYNC];
+  wire [`KD_KIND_W-1:0] s4_kind = s4_fields_reg[P_KIND+:`KD_KIND_W];
+  wire s4_rtt_valid = s4_fields_reg[P_RTT_VALID];
+  wire s3_writes = ~s3_fields_reg[P_SYNC] & (s3_fields_reg[P_KIND+:`KD_KIND_W] != `KD_KIND_CANCEL);
+  wire s4_writes = ~s4_sync & (s4_kind != `KD_KIND_CANCEL);
+  wire [`KD_LINK_W-1:0] s4_link = s4_fields_reg[P_LINK+:`KD_LINK_W];
+  wire [`KD_RTT_W-1:0] s4_rtt = s4_fields_reg[P_RTT+:`KD_RTT_W];
 
   // Reads leave from stage 2 so that their data lands in stage 4
   assign rd_lc_valid = s2_valid_reg;
@@ -258,9 +273,11 @@ module kd_rpt_out #(
   assign rd_op_onu   = s2_onu;
   assign rd_op_old   = (s2_epoch != epoch);
 
-  assign wr_ld_valid = s4_valid_reg & s4_report;
+  // Every granting request but a CANCEL stores its demand. A re-poll writes the
+  // RTT and its valid bit back as it read them.
+  assign wr_ld_valid = s4_valid_reg & s4_writes;
   assign wr_ld_link  = s4_link;
-  assign wr_ld_data  = {{(`KD_LD_W - 41) {1'b0}}, 1'b1, s4_demand_reg, s4_rtt};
+  assign wr_ld_data  = {{(`KD_LD_W - 41) {1'b0}}, s4_rtt_valid, s4_demand_reg, s4_rtt};
 
   wire [`KD_RQ_W-1:0] request;
 
@@ -281,8 +298,8 @@ module kd_rpt_out #(
   assign request[`KD_RQ_RECIP] = {rd_lc_data[`KD_LC_RECIP_HI], rd_lc_data[`KD_LC_RECIP_LO]};
   assign request[`KD_RQ_UNSERVED] = s4_unserved_reg;
   assign request[`KD_RQ_OP] = rd_op_data;
-  assign request[`KD_RQ_SYNC] = 1'b0;
-  assign request[`KD_RQ_LIVE] = 1'b1;
+  assign request[`KD_RQ_SYNC] = s4_sync;
+  assign request[`KD_RQ_LIVE] = s4_fields_reg[P_LIVE];
 
   // REQUEST QUEUE
   reg  [`KD_RQ_W-1:0] queue_mem                       [0:DEPTH-1];
@@ -322,14 +339,17 @@ module kd_rpt_out #(
   assign load = count_reg + {{(CNT_W - 1) {1'b0}}, s1_valid_reg} +
       {{(CNT_W - 1) {1'b0}}, s2_valid_reg} + {{(CNT_W - 1) {1'b0}}, s3_valid_reg} +
       {{(CNT_W - 1) {1'b0}}, s4_valid_reg};
-  assign credit = (load < DEPTH);
+  wire [CNT_W:0] promised = {1'b0, load} + {1'b0, reserve};
+
+  assign credit = (promised < DEPTH);
+  assign credit_spare = (promised + 1'b1 < DEPTH);
 
   // INTERLOCK STATE
   assign stage_valid = {s4_valid_reg, s3_valid_reg, s2_valid_reg, s1_valid_reg};
   assign stage_link = {
     s4_link, s3_fields_reg[P_LINK+:`KD_LINK_W], s2_link, s1_fields_reg[P_LINK+:`KD_LINK_W]
   };
-  assign port_next = s1_valid_reg | (s3_valid_reg & s3_fields_reg[P_REPORT]);
+  assign port_next = s1_valid_reg | (s3_valid_reg & s3_writes);
   assign empty = ~(|stage_valid) & ~m_req_valid;
   assign queue_sat = sat_reg;
 

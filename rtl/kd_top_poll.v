@@ -90,6 +90,7 @@ module kd_top_poll #(
   wire                          commit_sw;
   wire                          commit_req;
   wire                          commit_hold;
+  wire                          rederive_busy;
   wire                          commit_release;
   wire                          commit_swap;
   wire                          cfg_pending;
@@ -103,8 +104,13 @@ module kd_top_poll #(
   wire [       `KD_EPOCH_W-1:0] rq_start_epoch;
   wire                          rq_end_valid;
   wire [       `KD_EPOCH_W-1:0] rq_end_epoch;
+  wire                          sync_end_valid;
+  wire [       `KD_EPOCH_W-1:0] sync_end_epoch;
 
   // MAIN PATH
+  wire                          rpt_req_valid;
+  wire                          rpt_req_ready;
+  wire [          `KD_RQ_W-1:0] rpt_req_data;
   wire                          req_valid;
   wire                          req_ready;
   wire [          `KD_RQ_W-1:0] req_data;
@@ -405,9 +411,9 @@ module kd_top_poll #(
       .m_drec_valid    (drec_valid),
       .m_drec_ready    (drec_ready),
       .m_drec_data     (drec_data),
-      .m_req_valid     (req_valid),
-      .m_req_ready     (req_ready),
-      .m_req_data      (req_data),
+      .m_req_valid     (rpt_req_valid),
+      .m_req_ready     (rpt_req_ready),
+      .m_req_data      (rpt_req_data),
       .cx_valid        (cx_valid),
       .cx_data         (cx_data),
       .rp_start_valid  (rp_start_valid),
@@ -450,13 +456,28 @@ module kd_top_poll #(
       .commit_req      (commit_req),
       .commit_hold     (commit_hold),
       .commit_release  (commit_release),
+      .commit_swap     (commit_swap),
+      .lc_dirty_vec    (lc_dirty_vec),
+      .rederive_busy   (rederive_busy),
       .rq_start_valid  (rq_start_valid),
       .rq_start_epoch  (rq_start_epoch),
       .evt_valid       (evt_valid[`KD_EVS_RPT]),
       .evt_ready       (evt_ready[`KD_EVS_RPT]),
       .evt_data        (evt_data[32*`KD_EVS_RPT+:32]),
+      .irq_quarantine  (irq_set[`KD_IRQ_QUARANTINE]),
       .cnt_inc         (cnt_inc_rpt)
   );
+
+  // TABLE REQUEST END
+  // This kd_alloc does not take table requests yet, so they end here, as they
+  // will in kd_alloc, and never reach it.
+  wire rpt_req_sync = rpt_req_data[`KD_RQ_SYNC];
+
+  assign req_valid      = rpt_req_valid & ~rpt_req_sync;
+  assign req_data       = rpt_req_data;
+  assign rpt_req_ready  = req_ready | rpt_req_sync;
+  assign sync_end_valid = rpt_req_valid & rpt_req_sync;
+  assign sync_end_epoch = rpt_req_data[`KD_RQ_EPOCH];
 
   // ALLOCATION
   kd_alloc #(
@@ -548,6 +569,7 @@ module kd_top_poll #(
       .commit_sw        (commit_sw),
       .commit_req       (commit_req),
       .commit_hold      (commit_hold),
+      .rederive_busy    (rederive_busy),
       .commit_release   (commit_release),
       .commit_swap      (commit_swap),
       .cfg_pending      (cfg_pending),
@@ -560,6 +582,8 @@ module kd_top_poll #(
       .rq_start_epoch   (rq_start_epoch),
       .rq_end_valid     (rq_end_valid),
       .rq_end_epoch     (rq_end_epoch),
+      .sync_end_valid   (sync_end_valid),
+      .sync_end_epoch   (sync_end_epoch),
       .old_inflight     (old_inflight),
       .st_vec           (st_vec),
       .await_vec        (await_vec),
@@ -600,7 +624,6 @@ module kd_top_poll #(
   assign irq_set[`KD_IRQ_OVERFLOW]   = 1'b0;
   assign irq_set[`KD_IRQ_TIME_LOAD]  = tl_restart;
   assign irq_set[`KD_IRQ_ROGUE]      = 1'b0;
-  assign irq_set[`KD_IRQ_QUARANTINE] = 1'b0;
 
   // DISCOVERY AND RANGING
   kd_disc #(

@@ -9,6 +9,7 @@ module kd_cfg_chk #(
 
     // COMMIT
     input wire                   commit_hold,
+    input wire                   rederive_busy,
     input wire                   commit_swap,
     input wire                   commit_release,
     input wire                   old_inflight,
@@ -22,6 +23,8 @@ module kd_cfg_chk #(
     input wire [`KD_EPOCH_W-1:0] rq_start_epoch,
     input wire                   rq_end_valid,
     input wire [`KD_EPOCH_W-1:0] rq_end_epoch,
+    input wire                   sync_end_valid,
+    input wire [`KD_EPOCH_W-1:0] sync_end_epoch,
     input wire [    COUNT_W-1:0] current_count,
     input wire [    COUNT_W-1:0] previous_count,
 
@@ -58,8 +61,24 @@ module kd_cfg_chk #(
   a_epoch_still :
   assert property (@(posedge clk) disable iff (!rst_n) !commit_swap |=> $stable(epoch));
 
+  // The held request is released once after every swap, and only when the
+  // intake has sent the commit's table requests.
+  reg swapped_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || commit_release) swapped_reg <= 1'b0;
+    else if (commit_swap) swapped_reg <= 1'b1;
+  end
+
   a_release_after_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_release |-> $past(commit_swap, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) commit_release |-> swapped_reg);
+
+  a_release_after_rederive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_release |-> $past(!rederive_busy) && !$past(commit_swap));
+
+  a_swap_once :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_swap |-> !swapped_reg);
 
   a_done_or_fail :
   assert property (@(posedge clk) disable iff (!rst_n) !(cfg_done && cfg_fail));
@@ -76,20 +95,42 @@ module kd_cfg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rq_end_valid |-> rq_end_epoch == epoch || rq_end_epoch == previous_epoch);
 
+  a_sync_end_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_end_valid |-> sync_end_epoch == epoch || sync_end_epoch == previous_epoch);
+
+  // Starts and ends balance per epoch: a grant placed and a table request
+  // ended in one clock are both counted, and no count goes below zero.
+  wire [1:0] ends_current = 2'(rq_end_valid && rq_end_epoch == epoch) +
+      2'(sync_end_valid && sync_end_epoch == epoch);
+  wire [1:0] ends_previous = 2'(rq_end_valid && rq_end_epoch == previous_epoch) +
+      2'(sync_end_valid && sync_end_epoch == previous_epoch);
+  wire [1:0] starts_current = 2'(rq_start_valid && rq_start_epoch == epoch);
+  wire [1:0] starts_previous = 2'(rq_start_valid && rq_start_epoch == previous_epoch);
+
   a_current_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rq_end_valid && rq_end_epoch == epoch && current_count == '0 |->
-      rq_start_valid && rq_start_epoch == epoch);
+      COUNT_W'(ends_current) <= current_count + COUNT_W'(starts_current));
 
   a_previous_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rq_end_valid && rq_end_epoch == previous_epoch && previous_count == '0 |->
-      rq_start_valid && rq_start_epoch == previous_epoch);
+      COUNT_W'(ends_previous) <= previous_count + COUNT_W'(starts_previous));
+
+  a_current_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !commit_swap |=> current_count == $past(
+      current_count + COUNT_W'(starts_current) - COUNT_W'(ends_current)
+  ));
 
   a_swap_no_old_traffic :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_swap |-> !(rq_start_valid && rq_start_epoch == previous_epoch) &&
-      !(rq_end_valid && rq_end_epoch == previous_epoch));
+      !(rq_end_valid && rq_end_epoch == previous_epoch) &&
+      !(sync_end_valid && sync_end_epoch == previous_epoch));
+
+  c_two_ends :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rq_end_valid && sync_end_valid && rq_end_epoch == sync_end_epoch);
 
   a_old_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) old_inflight == (previous_count != '0));
@@ -120,6 +161,7 @@ bind kd_cfg kd_cfg_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .commit_hold   (commit_hold),
+    .rederive_busy (rederive_busy),
     .commit_swap   (commit_swap),
     .commit_release(commit_release),
     .old_inflight  (old_inflight),
@@ -131,6 +173,8 @@ bind kd_cfg kd_cfg_chk #(
     .rq_start_epoch(rq_start_epoch),
     .rq_end_valid  (rq_end_valid),
     .rq_end_epoch  (rq_end_epoch),
+    .sync_end_valid(sync_end_valid),
+    .sync_end_epoch(sync_end_epoch),
     .current_count (current_count_reg),
     .previous_count(previous_count_reg),
     .aux_valid     (aux_valid),

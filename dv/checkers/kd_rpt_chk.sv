@@ -28,6 +28,7 @@ module kd_rpt_chk #(
     input wire wr_ld_valid,
 
     input wire [           NSLOT-1:0] slot_valid,
+    input wire [           NSLOT-1:0] slot_table,
     input wire [NSLOT*`KD_LINK_W-1:0] slot_link,
 
     // QUEUES
@@ -45,6 +46,18 @@ module kd_rpt_chk #(
     input wire                   idle_hold,
     input wire                   issue,
     input wire [`KD_CYCLE_W-1:0] cycle,
+    input wire [       NLINK-1:0] served,
+    input wire                   commit_release,
+
+    // LEVEL TABLE
+    input wire                  table_push,
+    input wire                  granted,
+    input wire [`KD_LINK_W-1:0] grant_link,
+    input wire                  tk_accept_valid,
+    input wire                  credit_spare,
+    input wire [     NLINK-1:0] live,
+    input wire [     NLINK-1:0] active_vec,
+    input wire [     NLINK-1:0] busy_vec,
 
     // RE-POLLS
     input wire                          cancel_valid,
@@ -157,21 +170,77 @@ module kd_rpt_chk #(
   ) + 1'b1);
 
   // ONE REQUEST PER LINK
-  function automatic bit repeated(input bit [NSLOT-1:0] valid,
-                                  input bit [NSLOT*`KD_LINK_W-1:0] links);
+  // A commit re-derivation may pass a request of its link that stands behind
+  // the held request, so a table request and one other request may share a
+  // link from the hold until the released request has left the stages.
+  localparam RELEASE_TAIL = 8;
+
+  function automatic bit repeated(input bit [NSLOT-1:0] valid, input bit [NSLOT-1:0] table_slot,
+                                  input bit [NSLOT*`KD_LINK_W-1:0] links, input bit tolerate);
     repeated = 1'b0;
     for (int i = 0; i < NSLOT; i++) begin
       for (int j = i + 1; j < NSLOT; j++) begin
         if (valid[i] && valid[j] &&
-            links[i*`KD_LINK_W+:`KD_LINK_W] == links[j*`KD_LINK_W+:`KD_LINK_W]) begin
+            links[i*`KD_LINK_W+:`KD_LINK_W] == links[j*`KD_LINK_W+:`KD_LINK_W] &&
+            !(tolerate && (table_slot[i] != table_slot[j]))) begin
           repeated = 1'b1;
         end
       end
     end
   endfunction
 
+  int unsigned since_release;
+
+  always @(posedge clk) begin
+    if (!rst_n || commit_release) since_release <= 0;
+    else if (since_release < RELEASE_TAIL) since_release <= since_release + 1;
+  end
+
+  wire tolerate = held || (since_release < RELEASE_TAIL);
+
   a_one_request_per_link :
-  assert property (@(posedge clk) disable iff (!rst_n) !repeated(slot_valid, slot_link));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !repeated(slot_valid, slot_table, slot_link, tolerate));
+
+  // LEVEL TABLE
+  a_table_takes_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n) table_push |=> !tk_accept_valid);
+
+  a_table_opens_no_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_push |=> $stable(cycle) && $stable(served));
+
+  a_table_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(table_push && granted));
+
+  a_sync_request_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid && m_req_data[`KD_RQ_SYNC] |-> !m_req_data[`KD_RQ_NEWCYC]);
+
+  a_live_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) granted |=> live[$past(grant_link)]);
+
+  // A live link that left the active set is zeroed within ZERO_BOUND clocks
+  // in which the request queue could take a table request.
+  localparam int ZERO_BOUND = 16 * NLINK;
+
+  int unsigned zero_wait[NLINK];
+  bit          zero_late;
+
+  always @(posedge clk) begin
+    zero_late <= 1'b0;
+    for (int l = 0; l < NLINK; l++) begin
+      if (!rst_n || !(live[l] && !active_vec[l] && !busy_vec[l])) zero_wait[l] <= 0;
+      else if (credit_spare) zero_wait[l] <= zero_wait[l] + 1;
+      if (rst_n && zero_wait[l] > ZERO_BOUND) zero_late <= 1'b1;
+    end
+  end
+
+  a_zeroed_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !zero_late);
+
+  c_table_push :
+  cover property (@(posedge clk) disable iff (!rst_n) table_push && m_req_valid);
 
   // PENDING WINDOW ENTRIES
   function automatic bit [`KD_SERIAL_W+1:0] entry(
@@ -268,8 +337,18 @@ bind kd_rpt kd_rpt_chk #(
     .rd_ld_valid   (rd_ld_valid),
     .wr_ld_valid   (wr_ld_valid),
     .slot_valid    (slot_valid),
+    .slot_table    ({
+      u_out.s4_sync,
+      u_out.s3_fields_reg[u_out.P_SYNC],
+      u_out.s2_fields_reg[u_out.P_SYNC],
+      u_out.s1_fields_reg[u_out.P_SYNC],
+      {DQ_DEPTH{1'b0}},
+      f3_table,
+      f2_table,
+      f1_table
+    }),
     .slot_link     (slot_link),
-    .dq_push       (f3_valid_reg),
+    .dq_push       (dq_push),
     .dq_pop        (dq_pop),
     .dq_count      (dq_count_reg),
     .rq_push       (u_out.s4_valid_reg),
@@ -281,6 +360,16 @@ bind kd_rpt kd_rpt_chk #(
     .idle_hold     (commit_idle_reg),
     .issue         (issue),
     .cycle         (cycle_reg),
+    .served        (served_reg),
+    .commit_release(commit_release),
+    .table_push    (table_push),
+    .granted       (granted),
+    .grant_link    (hd_link),
+    .tk_accept_valid(tk_accept_valid),
+    .credit_spare  (out_credit_spare),
+    .live          (u_table.live_reg),
+    .active_vec    (active_vec),
+    .busy_vec      (busy_vec),
     .cancel_valid  (cx_gate),
     .cancel_link   (cx_data[`KD_CX_LINK]),
     .cancel_serial (cx_data[`KD_CX_SERIAL]),

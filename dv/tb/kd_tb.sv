@@ -94,6 +94,25 @@ module kd_tb;
     end
   end
 
+  // COMMIT PROBE
+  int unsigned hold_clocks;
+  int unsigned hold_tables;
+
+  always @(posedge clk) begin
+    if (u_dut.commit_swap) begin
+      hold_clocks = 0;
+      hold_tables = 0;
+    end else begin
+      hold_clocks = hold_clocks + 1;
+    end
+    if (u_dut.u_rpt.table_push) hold_tables = hold_tables + 1;
+    if (u_dut.commit_release) begin
+      probe_hold_clocks = hold_clocks;
+      probe_hold_tables = hold_tables;
+      probe_releases = probe_releases + 1;
+    end
+  end
+
   // WATCHDOG
   always @(posedge clk)
     if (tb.cycle > watchdog_cycles) tb_finish($sformatf("watchdog after %0d clocks", tb.cycle));

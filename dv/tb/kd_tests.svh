@@ -1667,6 +1667,78 @@ class kd_test_commit_disabled extends kd_test_base;
   endtask
 endclass
 
+// COMMIT RE-DERIVATION
+// Weight changes on 1 and on 16 live links, then a MIN_GRANT change over all
+// 256, must each send one table request per changed link between the swap
+// and the release of the held request, within the hold that the
+// specification gives under Latency and throughput.
+class kd_test_commit_rederive extends kd_test_base;
+  int unsigned hold_fixed = 16;
+  int unsigned hold_per_link = 3;
+
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 3, report: 3, laser_on: 0, laser_off: 0, sync: 0};
+    watchdog_cycles = 4_000_000;
+  endfunction
+
+  task automatic measure(int changed, string label);
+    int unsigned releases = probe_releases;
+    commit_ok();
+    if (probe_releases != releases + 1) begin
+      tb_error($sformatf("%s: %0d releases during the commit", label, probe_releases - releases));
+      return;
+    end
+    tb_info($sformatf("%s: hold %0d clocks for %0d table requests", label, probe_hold_clocks,
+                      probe_hold_tables));
+    if (probe_hold_tables != changed)
+      tb_error($sformatf("%s: %0d table requests at the commit point, %0d links changed", label,
+                         probe_hold_tables, changed));
+    if (probe_hold_clocks > hold_fixed + hold_per_link * changed)
+      tb_error($sformatf("%s: hold %0d clocks, above %0d", label, probe_hold_clocks,
+                         hold_fixed + hold_per_link * changed));
+  endtask
+
+  task automatic body();
+    kd_link_entry_t entry;
+    sw.set_param(`KD_GP_RTT_MIN, 80);
+    sw.set_param(`KD_GP_RTT_MAX, 320);
+    sw.set_param(`KD_GP_GATE_LEAD, 128);
+    sw.set_param(`KD_GP_GMAX, 125000 / 256);
+    setup_links(256, 2, 100, 300, KD_SRC_SILENT);
+    enable();
+    commit_ok();
+    // Silent sources keep every window at 3 TQ, so a polling cycle, which a
+    // commit waits for, stays short.
+    wait_active(256, 4_000_000);
+    env.clocks(20_000);
+    if (model.active_links() != 256) tb_error($sformatf("%0d links active", model.active_links()));
+
+    entry = link_entry(5, 2);
+    entry.weight = 2;
+    sw.write_link(5, entry);
+    measure(1, "one link");
+    env.clocks(5_000);
+
+    for (int i = 16; i < 32; i++) begin
+      entry = link_entry(i, i / 2);
+      entry.weight = 3;
+      sw.write_link(i, entry);
+    end
+    measure(16, "16 links");
+    env.clocks(5_000);
+
+    sw.set_param(`KD_GP_MIN_GRANT, 4);
+    measure(256, "MIN_GRANT");
+    env.clocks(5_000);
+
+    // a commit that changes no entry input sends none
+    sw.set_param(`KD_GP_GMAX, 125000 / 256 - 8);
+    measure(0, "no entry change");
+    env.clocks(5_000);
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test(string name, kd_env env);
   case (name)
@@ -1696,6 +1768,7 @@ function automatic kd_test_base create_test(string name, kd_env env);
     "lookahead_cycle":   begin kd_test_lookahead_cycle t = new(env); return t; end
     "start_over_cancel": begin kd_test_start_over_cancel t = new(env); return t; end
     "commit_disabled":   begin kd_test_commit_disabled t = new(env); return t; end
+    "commit_rederive":   begin kd_test_commit_rederive t = new(env); return t; end
     default:         return null;
   endcase
 endfunction

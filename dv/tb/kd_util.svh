@@ -7,6 +7,13 @@ longint unsigned watchdog_cycles = 2_000_000;
 bit          test_done = 0;
 bit          trace = 0;     // +TRACE prints every record handshake
 
+// COMMIT PROBE
+// Set by kd_tb at every commit release: clocks from the swap to the release
+// and table requests the intake sent in between.
+int unsigned probe_hold_clocks = 0;
+int unsigned probe_hold_tables = 0;
+int unsigned probe_releases = 0;
+
 function automatic void tb_error(string msg);
   error_count++;
   if (error_count == 1) first_error = msg;

@@ -1,0 +1,162 @@
+// Level-table bookkeeping of kd_rpt: live bits, commit re-derivation set and the table request pick.
+`include "kd_defs.vh"
+
+module kd_rpt_table #(
+    parameter NLINK = `KD_NLINK
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // COMMIT
+    input wire commit_swap,
+    input wire [NLINK-1:0] lc_dirty_vec,
+    input wire entry_params_changed,  // MODE or MIN_GRANT, valid in the clock after the swap
+    output wire rederive_busy,
+
+    // LINK STATE
+    input wire [NLINK-1:0] active_vec,
+    input wire [NLINK-1:0] busy_vec,
+
+    // GRANTING REQUESTS
+    input wire                  grant_valid,
+    input wire [`KD_LINK_W-1:0] grant_link,
+
+    // TABLE REQUEST CANDIDATE
+    input  wire                  take,
+    input  wire                  take_inflight,  // a taken request is still ahead of the decision
+    output wire                  cand_valid,
+    output wire [`KD_LINK_W-1:0] cand_link,
+    output wire                  cand_rederive,
+    output wire                  cand_live
+);
+
+  localparam NPAD = 1 << `KD_LINK_W;
+  localparam GROUP = 16;
+  localparam NGROUP = NPAD / GROUP;
+
+  reg  [     NLINK-1:0] live_reg;
+  reg  [     NLINK-1:0] rederive_reg;
+  reg                   swap_seen_reg;
+
+  reg                   cand_valid_reg;
+  reg  [`KD_LINK_W-1:0] cand_link_reg;
+  reg  [`KD_LINK_W-1:0] last_reg;  // last link taken
+
+  wire [     NLINK-1:0] zero_vec = live_reg & ~active_vec & ~busy_vec;
+  wire [     NLINK-1:0] want = zero_vec | rederive_reg;
+
+  // LIVE BITS AND RE-DERIVATION SET
+  // A table request sets the live bit to what it writes, which is decided at
+  // issue, so a taken link drops out of the pick in the next clock.
+  genvar l;
+  generate
+    for (l = 0; l < NLINK; l = l + 1) begin : g_link
+      wire take_hit = take & (cand_link_reg == l);
+      wire grant_hit = grant_valid & (grant_link == l);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          live_reg[l]     <= 1'b0;
+          rederive_reg[l] <= 1'b0;
+        end else begin
+          if (grant_hit) begin
+            live_reg[l] <= 1'b1;
+          end else if (take_hit) begin
+            live_reg[l] <= active_vec[l];
+          end
+
+          // A link taken in the swap clock read its state before the commit, so it
+          // is re-derived again.
+          if (live_reg[l] & ((commit_swap & lc_dirty_vec[l]) |
+                             (swap_seen_reg & entry_params_changed))) begin
+            rederive_reg[l] <= 1'b1;
+          end else if (take_hit) begin
+            rederive_reg[l] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      swap_seen_reg <= 1'b0;
+    end else begin
+      swap_seen_reg <= commit_swap;
+    end
+  end
+
+  assign rederive_busy = swap_seen_reg | (|rederive_reg) | take_inflight;
+
+  // ROUND-ROBIN PICK
+  // Commit re-derivations are picked ahead of zeroing, so the held request
+  // waits only for them.
+  function [3:0] first16;
+    input [GROUP-1:0] bits;
+    integer i;
+    begin
+      first16 = 4'd0;
+      for (i = GROUP - 1; i >= 0; i = i - 1) begin
+        if (bits[i]) begin
+          first16 = i[3:0];
+        end
+      end
+    end
+  endfunction
+
+  wire [  NPAD-1:0] want_pad;
+  wire [  NPAD-1:0] above_last;
+  wire [  NPAD-1:0] upper;
+  wire [  NPAD-1:0] search;
+  wire [NGROUP-1:0] group_any;
+  wire [       3:0] group_first;
+  wire [ GROUP-1:0] group_bits;
+  wire [       3:0] bit_first;
+  wire [ NLINK-1:0] pool = (|rederive_reg) ? rederive_reg : want;
+
+  generate
+    if (NLINK < NPAD) begin : g_pad
+      assign want_pad = {{(NPAD - NLINK) {1'b0}}, pool};
+    end else begin : g_nopad
+      assign want_pad = pool;
+    end
+  endgenerate
+
+  genvar b;
+  generate
+    assign above_last[0] = 1'b0;
+    for (b = 1; b < NPAD; b = b + 1) begin : g_above
+      assign above_last[b] = (b > last_reg);
+    end
+    for (b = 0; b < NGROUP; b = b + 1) begin : g_group
+      assign group_any[b] = |search[b*GROUP+:GROUP];
+    end
+  endgenerate
+
+  assign upper       = want_pad & above_last;
+  assign search      = (|upper) ? upper : want_pad;
+  assign group_first = first16(group_any);
+  assign group_bits  = search[group_first*GROUP+:GROUP];
+  assign bit_first   = first16(group_bits);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_reg <= 1'b0;
+      cand_link_reg  <= {`KD_LINK_W{1'b0}};
+      last_reg       <= {`KD_LINK_W{1'b1}};
+    end else begin
+      cand_valid_reg <= |group_any;
+      cand_link_reg  <= {group_first, bit_first};
+      if (take) begin
+        last_reg <= cand_link_reg;
+      end
+    end
+  end
+
+  // The candidate is a clock old, so it is checked against the current bits.
+  assign cand_valid    = cand_valid_reg & want[cand_link_reg];
+  assign cand_link     = cand_link_reg;
+  assign cand_rederive = rederive_reg[cand_link_reg];
+  assign cand_live     = active_vec[cand_link_reg];
+
+endmodule
