@@ -90,6 +90,7 @@ module kd_top_poll #(
   wire                          commit_sw;
   wire                          commit_req;
   wire                          commit_hold;
+  wire                          rederive_busy;
   wire                          commit_release;
   wire                          commit_swap;
   wire                          cfg_pending;
@@ -103,11 +104,8 @@ module kd_top_poll #(
   wire [       `KD_EPOCH_W-1:0] rq_start_epoch;
   wire                          rq_end_valid;
   wire [       `KD_EPOCH_W-1:0] rq_end_epoch;
-  // The table-request count in kd_cfg is not in this build yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                          sync_end_valid;
   wire [       `KD_EPOCH_W-1:0] sync_end_epoch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // MAIN PATH
   wire                          req_valid;
@@ -461,11 +459,15 @@ module kd_top_poll #(
       .commit_req      (commit_req),
       .commit_hold     (commit_hold),
       .commit_release  (commit_release),
+      .commit_swap     (commit_swap),
+      .lc_dirty_vec    (lc_dirty_vec),
+      .rederive_busy   (rederive_busy),
       .rq_start_valid  (rq_start_valid),
       .rq_start_epoch  (rq_start_epoch),
       .evt_valid       (evt_valid[`KD_EVS_RPT]),
       .evt_ready       (evt_ready[`KD_EVS_RPT]),
       .evt_data        (evt_data[32*`KD_EVS_RPT+:32]),
+      .irq_quarantine  (irq_set[`KD_IRQ_QUARANTINE]),
       .cnt_inc         (cnt_inc_rpt)
   );
 
@@ -581,6 +583,7 @@ module kd_top_poll #(
       .commit_sw        (commit_sw),
       .commit_req       (commit_req),
       .commit_hold      (commit_hold),
+      .rederive_busy    (rederive_busy),
       .commit_release   (commit_release),
       .commit_swap      (commit_swap),
       .cfg_pending      (cfg_pending),
@@ -593,6 +596,8 @@ module kd_top_poll #(
       .rq_start_epoch   (rq_start_epoch),
       .rq_end_valid     (rq_end_valid),
       .rq_end_epoch     (rq_end_epoch),
+      .sync_end_valid   (sync_end_valid),
+      .sync_end_epoch   (sync_end_epoch),
       .old_inflight     (old_inflight),
       .st_vec           (st_vec),
       .await_vec        (await_vec),
@@ -633,7 +638,6 @@ module kd_top_poll #(
   assign irq_set[`KD_IRQ_OVERFLOW]   = 1'b0;
   assign irq_set[`KD_IRQ_TIME_LOAD]  = tl_restart;
   assign irq_set[`KD_IRQ_ROGUE]      = 1'b0;
-  assign irq_set[`KD_IRQ_QUARANTINE] = 1'b0;
 
   // DISCOVERY AND RANGING
   kd_disc #(
