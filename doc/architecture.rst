@@ -511,6 +511,16 @@ table commands, commit validation, ranging) wait a few clocks.
      - 32 x 179 flops
      - register array
      - kd_tl
+   * - share carries
+     - kd_alloc
+     - 256 x 16 flops
+     - register array
+     - kd_alloc, on every share
+   * - operation, wait and level queues
+     - kd_alloc
+     - 4 x 91, 8 x 274 and 8 x 72 flops
+     - register arrays
+     - kd_alloc, kd_fair
    * - event and registration FIFOs
      - kd_reg
      - 32 x 32 and 16 x 96 flops
