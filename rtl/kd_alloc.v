@@ -55,7 +55,7 @@ module kd_alloc #(
   localparam RESERVE_W = `KD_Q_W + UNSERVED_W;
   localparam FL_RESERVE_W = 32;
 
-  // GRANT TICKET, the request fields that reach the grant record
+  // GRANT TICKET, the request fields that reach the ledger and the grant record
   localparam TK_LINK = 0;
   localparam TK_ONU = TK_LINK + `KD_LINK_W;
   localparam TK_LLID = TK_ONU + `KD_ONU_W;
