@@ -641,7 +641,9 @@ factor of 1.3 in hand. kd_fair runs one operation at a time (update, then a
 multiway search of about 16 clocks), and its one divide per operation
 overlaps the next update. Fan-out from kd_fair to its 256 entries is
 registered and replicated. In limited mode the grant does not wait for
-kd_fair, so the path is shorter than the table shows.
+kd_fair, so the path is shorter than the table shows. With 256 active links
+and one REPORT every 23 clocks, the latency test measured 25 clocks from
+REPORT to GATE in limited mode and 54 clocks in weighted and tiered mode.
 
 The full design is expected to exceed 40,000 cells, most of them in the
 kd_fair table. ``make synth`` times the full size, and ``make pnr`` lays out a
