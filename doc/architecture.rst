@@ -55,11 +55,13 @@ Units
    * - kd_rpt
      - yes
      - intake of REPORTs and re-polls, token and window checks, RTT update,
-       bytes to quanta, polling cycle, commit hold
+       bytes to quanta, polling cycle, commit hold, live bits and level-table
+       requests
    * - kd_alloc
      - yes
-     - allocation modes, base amounts, Gmax and peak caps, the per-cycle
-       ledger, bundle candidates
+     - allocation modes, base amounts, Gmax and peak caps, level
+       operations, weighted shares and carries, the per-cycle ledger, bundle
+       candidates
    * - kd_tl
      - yes
      - local time, SEI, RTT-compensated placement, shared guard, deadlines,
@@ -91,8 +93,7 @@ Units
      - framed build only, replaces kd_gq and emits the per-frame map
 
 RAMs sit behind ``kd_ram_sp`` (one port) and ``kd_ram_1r1w`` (one read and
-one write port). Until kd_fair is built, the weighted and tiered modes grant
-each link its base amount with a share of zero. Until kd_bmon is built,
+one write port). Until kd_bmon is built,
 ``s_burst`` is accepted, discarded and counted, so no window retires and no
 rogue is detected. Discovery windows and reranging after quarantine come with
 kd_bmon. The framed build comes last.
@@ -110,11 +111,52 @@ bitmap and the 16-bit cycle number, and stamps each request with its cycle,
 the new-cycle flag, its epoch and the number of active links not yet served.
 REGISTER_REQ and REGISTER_ACK records pass unchanged to kd_disc.
 
+kd_rpt also keeps the level table in kd_fair in step with the link states.
+It holds a live bit per link, set by every granting request, and sends table
+requests (``KD_RQ_SYNC``) as a third source beside ``s_rpt`` and the re-polls:
+
+* a zeroing request for every live link that is neither active nor busy,
+* at a commit, one request for every live link whose entry inputs changed.
+
+A table request reads the link's entry and dynamic word like any request but
+skips the decision queue. It is pushed into the back half from front stage 3,
+so its request-queue slot is promised when it is issued. It takes no token,
+changes no served bit and gives no grant, and kd_alloc ends it with a
+``sync_end`` pulse instead of passing it to kd_tl. The pick is a round-robin
+priority search over the bit vector of links that want a table request
+(kd_rpt_table), registered once, and the picked link is checked again against
+the current bits in the clock of issue.
+
 kd_alloc computes the grant for the request's mode and caps it with the
 ledger, which holds the sum of the grants given in the current cycle. It
 marks a grant as a bundle candidate when the previous grant it sent went to
-the same ONU. kd_fair will join here. In limited mode the grant never waits
-for the water level, although the table is still updated.
+the same ONU. Its pipeline has three parts:
+
+* Four front stages read the parameters of the request's epoch and derive
+  the limited grant, the base amount, the excess demand ``D`` and the
+  reserve ``unserved * MIN_GRANT``. The last of them issues the request: its
+  level operation goes into a four-entry queue towards kd_fair, and a
+  granting request goes into an eight-entry wait queue. A table request ends
+  there with a ``sync_end`` pulse, because it gives no grant.
+* Level results from kd_fair go into a queue as deep as the wait queue, so
+  ``s_lv_ready`` never falls and a stalled kd_tl cannot lose a result. The
+  head of the wait queue leaves when its level is there (weighted and
+  tiered) or at once (limited), in order.
+* A request with a level passes four share stages (kd_alloc_share). The
+  8 x 40 product ``w * L`` is formed as three 8 x 16 pieces, added with the
+  carry in two steps, and compared with ``D``. The link's 16-bit carry is
+  read on entry and written three stages later, which is safe because a
+  link has at most one granting request in flight. A limited request skips
+  these stages while they are empty, so the limited path keeps its length.
+  The ledger stage follows, with ``FL_RESERVE`` as the reserve in tiered
+  mode.
+
+Every stage after the wait queue moves with the output handshake, and the
+front stages move while the two queues have room. The carry store (256 x 16
+bits) is in flops with a per-link written bit, so a carry reads as zero
+until its link's first share. A START or RETIRE has a demand of zero, so its
+share equals ``D`` and it clears the carry, which is how a link that is added
+again starts from zero.
 
 kd_tl places one window at a time. It takes ``s_disc`` from kd_disc ahead of
 ``s_grant`` from kd_alloc. The SEI update is a loop-carried chain, so kd_tl
@@ -313,6 +355,16 @@ taken in the clock it is valid.
      - kd_alloc
      - ``KD_RQ_``
      - valid/ready
+   * - ``fair_op``
+     - kd_alloc
+     - kd_fair
+     - ``KD_FO_``
+     - valid/ready, one per request
+   * - ``fair_lv``
+     - kd_fair
+     - kd_alloc
+     - ``KD_FL_``
+     - valid/ready, one per operation with ``FO_SEARCH``, in order
    * - ``grant``
      - kd_alloc
      - kd_tl
@@ -398,11 +450,17 @@ taken in the clock it is valid.
      - kd_rpt, kd_cfg, kd_ctx, kd_reg
      - none
      - level and pulse, see Epochs and banks
-   * - ``rq_start``, ``rq_end``
-     - kd_rpt, kd_tl
+   * - ``rq_start``, ``rq_end``, ``sync_end``
+     - kd_rpt, kd_tl, kd_alloc
      - kd_cfg
      - epoch
-     - pulse, one per request
+     - pulse, one start per request, one end per grant placed or table
+       request ended, both ends may come in one clock
+   * - ``rederive_busy``
+     - kd_rpt
+     - kd_cfg
+     - none
+     - level, commit re-derivation in progress
    * - ``cnt_inc``, ``irq_set``
      - every unit
      - kd_reg
@@ -449,7 +507,8 @@ table commands, commit validation, ranging) wait a few clocks.
      - kd_ctx
      - 256 x 48
      - one port
-     - kd_rpt on an accepted REPORT, kd_disc after ranging
+     - kd_rpt on an accepted REPORT and on a RETIRE or START that goes to
+       allocation, kd_disc after ranging
    * - link window (S, E)
      - kd_ctx
      - 256 x 64
@@ -460,6 +519,16 @@ table commands, commit validation, ranging) wait a few clocks.
      - 32 x 179 flops
      - register array
      - kd_tl
+   * - share carries
+     - kd_alloc
+     - 256 x 16 flops
+     - register array
+     - kd_alloc, on every share
+   * - operation, wait and level queues
+     - kd_alloc
+     - 4 x 91, 8 x 274 and 8 x 72 flops
+     - register arrays
+     - kd_alloc, kd_fair
    * - event and registration FIFOs
      - kd_reg
      - 32 x 32 and 16 x 96 flops
@@ -536,10 +605,21 @@ The commit sequence is:
    ``commit_swap``. kd_ctx applies the commit's state changes in the same
    step (FREE and enabled goes to RANGING, not FREE and disabled goes to
    DRAINING).
-#. kd_fair re-derives the entries whose inputs changed (later build). In
-   this build kd_cfg goes straight on.
+#. In the swap clock kd_rpt marks every live link whose link entry flipped,
+   and in the next clock every live link if ``MODE`` or ``MIN_GRANT`` differs
+   between the two banks. It sends a table request for each marked link
+   ahead of every other source and holds ``rederive_busy`` until the last one
+   has left front stage 3. kd_cfg waits for ``rederive_busy`` to fall.
 #. kd_cfg pulses ``commit_release`` and kd_rpt checks the held request again
    against the new state.
+
+A re-derivation request may pass a request of its own link that waits behind
+the held request. That request has not been decided, has not touched the
+token or the dynamic word, and is decided only after the release, so it still
+reaches kd_alloc after the table request. The re-derivation therefore checks
+its link only against the back-half stages and the other table requests in
+the front stages. Every other request keeps the rule of one request per link
+between the table reads and the dynamic word write.
 
 In normal traffic a commit lands at the first cycle boundary after
 validation, well within the two polling cycles that the requirements allow.
@@ -556,11 +636,11 @@ split over two stages, and no loop searches a RAM.
 unit                               latency (clocks)  new operation at least
 =================================  ================  ======================
 kd_rpt, record to request          12                every 16 clocks
-kd_alloc, without kd_fair          14                every 16 clocks
+kd_alloc, besides kd_fair          12                every 16 clocks
 kd_fair, update and level          36                every 16 clocks
 kd_tl                              12                every 16 clocks
 kd_gq to ``m_gate``                6                 every 16 clocks
-margin                             12
+margin                             20
 total, REPORT to GATE              96
 =================================  ================  ======================
 
@@ -569,7 +649,9 @@ factor of 1.3 in hand. kd_fair runs one operation at a time (update, then a
 multiway search of about 16 clocks), and its one divide per operation
 overlaps the next update. Fan-out from kd_fair to its 256 entries is
 registered and replicated. In limited mode the grant does not wait for
-kd_fair, so the path is shorter than the table shows.
+kd_fair, so the path is shorter than the table shows. With 256 active links
+and one REPORT every 23 clocks, the latency test measured 25 clocks from
+REPORT to GATE in limited mode and 54 clocks in weighted and tiered mode.
 
 The full design is expected to exceed 40,000 cells, most of them in the
 kd_fair table. ``make synth`` times the full size, and ``make pnr`` lays out a

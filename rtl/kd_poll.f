@@ -6,6 +6,7 @@ rtl/kd_reg_tbl.v
 rtl/kd_reg.v
 rtl/kd_ctx.v
 rtl/kd_rpt_pend.v
+rtl/kd_rpt_table.v
 rtl/kd_rpt_out.v
 rtl/kd_rpt.v
 rtl/kd_fair_recip.v
@@ -13,6 +14,7 @@ rtl/kd_fair_table.v
 rtl/kd_fair_search.v
 rtl/kd_fair_div.v
 rtl/kd_fair.v
+rtl/kd_alloc_share.v
 rtl/kd_alloc.v
 rtl/kd_tl.v
 rtl/kd_gq.v
