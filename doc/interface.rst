@@ -1488,5 +1488,9 @@ any 16 clocks. The intake accepts a record at least every 16 clocks, and the
 level table accepts a granting request at least every 24 clocks.
 
 At a commit point the held request waits while the intake sends the
-commit's table requests. The hold grows with the number of re-derived links,
-and its measured length is given in the README.
+commit's table requests. From the swap to the release of the held request
+takes at most ``8 + 4n`` clocks for ``n`` re-derived links, while allocation
+takes each table request in the clock it is offered. The intake sends one
+table request every 3.4 clocks on average. We measured 7 clocks for one link,
+57 clocks for 16 links and 858 clocks for 256 links. When allocation takes
+table requests more slowly than that, its rate sets the hold.

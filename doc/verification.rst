@@ -112,6 +112,14 @@ Bring-up and steady state
        value.
      - reset rule
      - built
+   * - ``commit_rederive``
+     - 256 live links in limited mode. Commits change the weight of one link,
+       the weight of 16 links, ``MIN_GRANT``, and then only ``GMAX``. Each
+       must send one table request per changed live link between the swap
+       and the release (1, 16, 256 and none) within the hold given under
+       Latency and throughput in the interface specification.
+     - level table, commit point
+     - built
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,4 +1,4 @@
-// REPORT and re-poll intake: token, state, window and drift checks, polling cycle and commit point.
+// REPORT, re-poll and level-table intake: token and window checks, polling cycle and commit point.
 `include "kd_defs.vh"
 
 module kd_rpt #(

@@ -113,6 +113,15 @@ module kd_tb;
     end
   end
 
+  wire [`KD_RQ_W-1:0] rpt_request = u_dut.u_rpt.m_req_data;
+
+  always @(posedge clk) begin
+    if (tb.rst_n && u_dut.u_rpt.m_req_valid && u_dut.u_rpt.m_req_ready && rpt_request[`KD_RQ_SYNC]) begin
+      if (rpt_request[`KD_RQ_LIVE]) probe_table_live[rpt_request[`KD_RQ_LINK]]++;
+      else probe_table_zero[rpt_request[`KD_RQ_LINK]]++;
+    end
+  end
+
   // WATCHDOG
   always @(posedge clk)
     if (tb.cycle > watchdog_cycles) tb_finish($sformatf("watchdog after %0d clocks", tb.cycle));

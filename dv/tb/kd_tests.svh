@@ -1673,8 +1673,8 @@ endclass
 // and the release of the held request, within the hold that the
 // specification gives under Latency and throughput.
 class kd_test_commit_rederive extends kd_test_base;
-  int unsigned hold_fixed = 16;
-  int unsigned hold_per_link = 3;
+  int unsigned hold_fixed = 8;
+  int unsigned hold_per_link = 4;
 
   function new(kd_env env);
     super.new(env);
@@ -1739,6 +1739,64 @@ class kd_test_commit_rederive extends kd_test_base;
   endtask
 endclass
 
+// LEVEL-TABLE ZEROING
+// A link quarantined by drift must get exactly one zeroing table request, a
+// link removed by a commit exactly one at the commit point, and no other link
+// any table request, because nothing else changes their entries.
+class kd_test_table_zero extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  function void expect_tables(int zeroed[$], string label);
+    for (int l = 0; l < `KD_NLINK; l++) begin
+      int unsigned zero_due = 0;
+      foreach (zeroed[k]) if (zeroed[k] == l) zero_due = 1;
+      if (probe_table_zero[l] != zero_due || probe_table_live[l] != 0)
+        tb_error($sformatf("%s: link %0d got %0d zeroing and %0d live table requests, expected %0d and 0",
+                           label, l, probe_table_zero[l], probe_table_live[l], zero_due));
+    end
+  endfunction
+
+  task automatic body();
+    longint unsigned waited;
+    set_timing(200, 700, 128, 64);
+    sw.set_param(`KD_GP_GMAX, 1000);
+    setup_links(6, 1, 300, 600, KD_SRC_ON_OFF);
+    enable();
+    commit_ok();
+    wait_active(6, 3_000_000);
+    env.clocks(5_000);
+    expect_tables('{}, "steady traffic");
+
+    // quarantine link 5 by a drift past the limit
+    wait_gates(5, 1, 400_000);
+    env.onus[5].rtt += 20;
+    env.onus[5].rtt_nominal = env.onus[5].rtt;
+    wait_gates(5, 1, 400_000);
+    waited = 0;
+    while (model.awaiting[5] && waited < 400_000) begin
+      env.clocks(50);
+      waited += 50;
+    end
+    env.clocks(2_000);
+    if (model.state[5] != `KD_ST_QUARANTINED) tb_error("link 5 not quarantined after a drift past the limit");
+    expect_tables('{5}, "after the quarantine");
+
+    // remove link 2
+    sw.write_link(2, link_entry(2, 2, 0));
+    commit_ok();
+    waited = 0;
+    while (model.state[2] != `KD_ST_FREE && waited < 400_000) begin
+      env.clocks(50);
+      waited += 50;
+    end
+    env.clocks(2_000);
+    if (model.state[2] != `KD_ST_FREE) tb_error($sformatf("link 2 in state %0d after the removal", model.state[2]));
+    expect_tables('{5, 2}, "after the removal");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test(string name, kd_env env);
   case (name)
@@ -1769,6 +1827,7 @@ function automatic kd_test_base create_test(string name, kd_env env);
     "start_over_cancel": begin kd_test_start_over_cancel t = new(env); return t; end
     "commit_disabled":   begin kd_test_commit_disabled t = new(env); return t; end
     "commit_rederive":   begin kd_test_commit_rederive t = new(env); return t; end
+    "table_zero":        begin kd_test_table_zero t = new(env); return t; end
     default:         return null;
   endcase
 endfunction

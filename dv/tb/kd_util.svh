@@ -13,6 +13,9 @@ bit          trace = 0;     // +TRACE prints every record handshake
 int unsigned probe_hold_clocks = 0;
 int unsigned probe_hold_tables = 0;
 int unsigned probe_releases = 0;
+// Table requests leaving the intake, per link, by the entry they write
+int unsigned probe_table_live[`KD_NLINK];
+int unsigned probe_table_zero[`KD_NLINK];
 
 function automatic void tb_error(string msg);
   error_count++;
