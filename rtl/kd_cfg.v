@@ -131,25 +131,31 @@ module kd_cfg #(
   );
 
   // IN-FLIGHT COUNTS
-  reg [`KD_EPOCH_W-1:0] epoch_reg;
-  reg [COUNT_W-1:0] current_count_reg;
-  reg [COUNT_W-1:0] previous_count_reg;
-  reg old_inflight_reg;
-  reg commit_swap_reg;
+  reg  [`KD_EPOCH_W-1:0] epoch_reg;
+  reg  [    COUNT_W-1:0] current_count_reg;
+  reg  [    COUNT_W-1:0] previous_count_reg;
+  reg                    old_inflight_reg;
+  reg                    commit_swap_reg;
 
   wire [`KD_EPOCH_W-1:0] previous_epoch = epoch_reg - 1'b1;
-  wire start_current = rq_start_valid & (rq_start_epoch == epoch_reg);
-  wire start_previous = rq_start_valid & (rq_start_epoch == previous_epoch);
-  wire end_current = rq_end_valid & (rq_end_epoch == epoch_reg);
-  wire end_previous = rq_end_valid & (rq_end_epoch == previous_epoch);
-  wire sync_current = sync_end_valid & (sync_end_epoch == epoch_reg);
-  wire sync_previous = sync_end_valid & (sync_end_epoch == previous_epoch);
+  wire                   start_current = rq_start_valid & (rq_start_epoch == epoch_reg);
+  wire                   start_previous = rq_start_valid & (rq_start_epoch == previous_epoch);
+  wire                   end_current = rq_end_valid & (rq_end_epoch == epoch_reg);
+  wire                   end_previous = rq_end_valid & (rq_end_epoch == previous_epoch);
+  wire                   sync_current = sync_end_valid & (sync_end_epoch == epoch_reg);
+  wire                   sync_previous = sync_end_valid & (sync_end_epoch == previous_epoch);
 
-  // A grant placed by the timeline and a table request ended in allocation can
-  // both end in one clock.
-  wire [COUNT_W-1:0] current_next = current_count_reg + start_current - end_current - sync_current;
-  wire [    COUNT_W-1:0] previous_next = previous_count_reg + start_previous - end_previous -
-      sync_previous;
+  // A grant placed by the timeline and a table request ended in allocation
+  // can both end in one clock.
+  wire [    COUNT_W-1:0] ends_current;
+  wire [    COUNT_W-1:0] ends_previous;
+  wire [    COUNT_W-1:0] current_next;
+  wire [    COUNT_W-1:0] previous_next;
+
+  assign ends_current  = {{(COUNT_W - 1) {1'b0}}, end_current} + sync_current;
+  assign ends_previous = {{(COUNT_W - 1) {1'b0}}, end_previous} + sync_previous;
+  assign current_next  = current_count_reg + start_current - ends_current;
+  assign previous_next = previous_count_reg + start_previous - ends_previous;
 
   // In the swap clock the current count becomes the previous one, as the epoch moves on.
   always @(posedge clk) begin

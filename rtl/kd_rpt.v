@@ -132,29 +132,27 @@ module kd_rpt #(
 
   // PARAMETERS OF THE CURRENT EPOCH
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`KD_GP_VW-1:0] gp_current = epoch[0] ? gp_bank1 : gp_bank0;
-  wire [TOL_W-1:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, TOL_W);
-  wire [TOL_W-1:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, TOL_W);
-  wire [SCALE_W-1:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, SCALE_W);
+  wire [ `KD_GP_VW-1:0] gp_current = epoch[0] ? gp_bank1 : gp_bank0;
+  wire [     TOL_W-1:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, TOL_W);
+  wire [     TOL_W-1:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, TOL_W);
+  wire [   SCALE_W-1:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, SCALE_W);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Level-table inputs of every entry. In the clock after a swap the two banks
   // hold the old and the new epoch.
-  wire entry_params_changed = (
-  `KD_GP(gp_bank0, `KD_GP_MODE, `KD_MODE_W)
-  !=
-  `KD_GP(gp_bank1, `KD_GP_MODE, `KD_MODE_W)
-  ) | (
-  `KD_GP(gp_bank0, `KD_GP_MIN_GRANT, `KD_Q_W)
-  !=
-  `KD_GP(gp_bank1, `KD_GP_MIN_GRANT, `KD_Q_W)
-  );
+  wire [`KD_MODE_W-1:0] mode_bank0 = `KD_GP(gp_bank0, `KD_GP_MODE, `KD_MODE_W);
+  wire [`KD_MODE_W-1:0] mode_bank1 = `KD_GP(gp_bank1, `KD_GP_MODE, `KD_MODE_W);
+  wire [   `KD_Q_W-1:0] min_grant_bank0 = `KD_GP(gp_bank0, `KD_GP_MIN_GRANT, `KD_Q_W);
+  wire [   `KD_Q_W-1:0] min_grant_bank1 = `KD_GP(gp_bank1, `KD_GP_MIN_GRANT, `KD_Q_W);
+  wire                  entry_params_changed;
+
+  assign entry_params_changed = (mode_bank0 != mode_bank1) | (min_grant_bank0 != min_grant_bank1);
 
   // INPUT REGISTER
-  reg ready_en_reg;
-  reg in_valid_reg;
-  reg [`KD_REC_W-1:0] in_data_reg;
-  wire in_take;
+  reg                  ready_en_reg;
+  reg                  in_valid_reg;
+  reg  [`KD_REC_W-1:0] in_data_reg;
+  wire                 in_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -534,6 +532,7 @@ module kd_rpt #(
       f3_measured_reg    <= f2_measured_reg;
     end
   end
+
   // Differences that do not depend on the epoch are taken here, so that a
   // request held across a commit is judged with the new parameters.
   wire [`KD_RTT_W-1:0] ld_rtt = rd_ld_data[`KD_LD_RTT];
@@ -548,13 +547,15 @@ module kd_rpt #(
       `KD_SERIAL_W + `KD_SERIAL_W + 32 + `KD_RTT_W + `KD_RTT_W + `KD_Q_W + 1 + `KD_RTT_W + 32 + 32 +
       DIFF_W;
 
-  reg  [    DQ_W-1:0] dq_mem                                 [0:DQ_DEPTH-1];
+  reg  [    DQ_W-1:0] dq_mem        [0:DQ_DEPTH-1];
   reg  [DQ_PTR_W-1:0] dq_wr_ptr_reg;
   reg  [DQ_PTR_W-1:0] dq_rd_ptr_reg;
   reg  [DQ_CNT_W-1:0] dq_count_reg;
   wire                dq_pop;
+  wire                dq_push;
 
-  wire                dq_push = f3_valid_reg & ~f3_table_reg;
+  // Table requests leave from stage 3 and never enter the queue.
+  assign dq_push = f3_valid_reg & ~f3_table_reg;
 
   always @(posedge clk) begin
     if (dq_push) begin

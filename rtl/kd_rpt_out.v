@@ -254,16 +254,18 @@ module kd_rpt_out #(
   end
 
   // Field views
-  wire [`KD_LINK_W-1:0] s2_link = s2_fields_reg[P_LINK+:`KD_LINK_W];
-  wire [`KD_ONU_W-1:0] s2_onu = s2_fields_reg[P_ONU+:`KD_ONU_W];
+  wire [ `KD_LINK_W-1:0] s2_link = s2_fields_reg[P_LINK+:`KD_LINK_W];
+  wire [  `KD_ONU_W-1:0] s2_onu = s2_fields_reg[P_ONU+:`KD_ONU_W];
   wire [`KD_EPOCH_W-1:0] s2_epoch = s2_fields_reg[P_EPOCH+:`KD_EPOCH_W];
-  wire s4_sync = s4_fields_reg[P_SYNC];
-  wire [`KD_KIND_W-1:0] s4_kind = s4_fields_reg[P_KIND+:`KD_KIND_W];
-  wire s4_rtt_valid = s4_fields_reg[P_RTT_VALID];
-  wire s3_writes = ~s3_fields_reg[P_SYNC] & (s3_fields_reg[P_KIND+:`KD_KIND_W] != `KD_KIND_CANCEL);
-  wire s4_writes = ~s4_sync & (s4_kind != `KD_KIND_CANCEL);
-  wire [`KD_LINK_W-1:0] s4_link = s4_fields_reg[P_LINK+:`KD_LINK_W];
-  wire [`KD_RTT_W-1:0] s4_rtt = s4_fields_reg[P_RTT+:`KD_RTT_W];
+  wire                   s3_sync = s3_fields_reg[P_SYNC];
+  wire [ `KD_KIND_W-1:0] s3_kind = s3_fields_reg[P_KIND+:`KD_KIND_W];
+  wire                   s4_sync = s4_fields_reg[P_SYNC];
+  wire [ `KD_KIND_W-1:0] s4_kind = s4_fields_reg[P_KIND+:`KD_KIND_W];
+  wire                   s4_rtt_valid = s4_fields_reg[P_RTT_VALID];
+  wire [ `KD_LINK_W-1:0] s4_link = s4_fields_reg[P_LINK+:`KD_LINK_W];
+  wire [  `KD_RTT_W-1:0] s4_rtt = s4_fields_reg[P_RTT+:`KD_RTT_W];
+  wire                   s3_writes = ~s3_sync & (s3_kind != `KD_KIND_CANCEL);
+  wire                   s4_writes = ~s4_sync & (s4_kind != `KD_KIND_CANCEL);
 
   // Reads leave from stage 2 so that their data lands in stage 4
   assign rd_lc_valid = s2_valid_reg;

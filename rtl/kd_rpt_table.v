@@ -1,4 +1,4 @@
-// Level-table bookkeeping of kd_rpt: live bits, commit re-derivation set and the table request pick.
+// Level-table bookkeeping of kd_rpt: live bits, commit re-derivation set and table request pick.
 `include "kd_defs.vh"
 
 module kd_rpt_table #(
@@ -8,10 +8,10 @@ module kd_rpt_table #(
     input wire rst_n,
 
     // COMMIT
-    input wire commit_swap,
-    input wire [NLINK-1:0] lc_dirty_vec,
-    input wire entry_params_changed,  // MODE or MIN_GRANT, valid in the clock after the swap
-    output wire rederive_busy,
+    input  wire             commit_swap,
+    input  wire [NLINK-1:0] lc_dirty_vec,
+    input  wire             entry_params_changed,  // MODE or MIN_GRANT, after the swap
+    output wire             rederive_busy,
 
     // LINK STATE
     input wire [NLINK-1:0] active_vec,
