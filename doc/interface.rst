@@ -528,9 +528,11 @@ anything else. Whether a table request writes a live or a zero entry is
 decided when the intake sends it: live if the link is active at that moment,
 zero otherwise, and the link's live bit takes the same value. Table requests
 are also sent while ``CTRL.ENABLE`` is 0, so a commit can land while the
-block is disabled. The stored demand of a link is the demand of its last granting
-request: the converted queue length of a REPORT, the stored demand for a
-CANCEL, and zero for RETIRE and START. It reads back in ``LINK_DYN``.
+block is disabled.
+
+The stored demand of a link is the demand of its last granting request: the
+converted queue length of a REPORT, the stored demand for a CANCEL, and zero
+for RETIRE and START. It reads back in ``LINK_DYN``.
 
 The table is kept in every mode. In limited mode the grant does not wait for
 the level.
@@ -1488,9 +1490,10 @@ any 16 clocks. The intake accepts a record at least every 16 clocks, and the
 level table accepts a granting request at least every 24 clocks.
 
 At a commit point the held request waits while the intake sends the
-commit's table requests. From the swap to the release of the held request
-takes at most ``8 + 4n`` clocks for ``n`` re-derived links, while allocation
-takes each table request in the clock it is offered. The intake sends one
-table request every 3.4 clocks on average. We measured 7 clocks for one link,
-57 clocks for 16 links and 858 clocks for 256 links. When allocation takes
-table requests more slowly than that, its rate sets the hold.
+commit's table requests. From the clock in which the commit lands to the
+release of the held request takes at most ``8 + 4n`` clocks for ``n``
+re-derived links, while allocation takes each table request in the clock it
+is offered. The intake sends one table request every 3.4 clocks on average.
+We measured 7 clocks for one link, 57 clocks for 16 links and 858 clocks for
+256 links. When allocation takes table requests more slowly than that, its
+rate sets the hold.

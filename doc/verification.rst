@@ -120,6 +120,13 @@ Bring-up and steady state
        Latency and throughput in the interface specification.
      - level table, commit point
      - built
+   * - ``table_zero``
+     - Six links in limited mode. A drift quarantine must send exactly one
+       zeroing table request for its link and raise
+       ``IRQ_STATUS.QUARANTINE``, a removal by commit exactly one table
+       request at the commit point, and no other link may get any.
+     - level table, quarantine
+     - built
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

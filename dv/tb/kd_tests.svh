@@ -1740,9 +1740,10 @@ class kd_test_commit_rederive extends kd_test_base;
 endclass
 
 // LEVEL-TABLE ZEROING
-// A link quarantined by drift must get exactly one zeroing table request, a
-// link removed by a commit exactly one at the commit point, and no other link
-// any table request, because nothing else changes their entries.
+// A link quarantined by drift must get exactly one zeroing table request and
+// raise IRQ_STATUS.QUARANTINE, a link removed by a commit exactly one table
+// request at the commit point, and no other link any, because nothing else
+// changes their entries.
 class kd_test_table_zero extends kd_test_base;
   function new(kd_env env);
     super.new(env);
@@ -1768,6 +1769,7 @@ class kd_test_table_zero extends kd_test_base;
     wait_active(6, 3_000_000);
     env.clocks(5_000);
     expect_tables('{}, "steady traffic");
+    if (sw.irq_seen[`KD_IRQ_QUARANTINE] != 0) tb_error("IRQ_STATUS.QUARANTINE set before any quarantine");
 
     // quarantine link 5 by a drift past the limit
     wait_gates(5, 1, 400_000);
@@ -1782,6 +1784,9 @@ class kd_test_table_zero extends kd_test_base;
     env.clocks(2_000);
     if (model.state[5] != `KD_ST_QUARANTINED) tb_error("link 5 not quarantined after a drift past the limit");
     expect_tables('{5}, "after the quarantine");
+    if (sw.irq_seen[`KD_IRQ_QUARANTINE] != 1)
+      tb_error($sformatf("IRQ_STATUS.QUARANTINE seen %0d times after one quarantine",
+                         sw.irq_seen[`KD_IRQ_QUARANTINE]));
 
     // remove link 2
     sw.write_link(2, link_entry(2, 2, 0));
