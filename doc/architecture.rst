@@ -29,7 +29,7 @@ Units
                   |  |      kd_fair         |  |        | cancel (cx)
                   |  v       (later)        |  |        v
                   | kd_disc ----------------+  |   kd_tl, kd_alloc,
-                  |    ranging windows         |   kd_rpt re-poll
+                  |    discovery and ranging   |   kd_rpt re-poll
                   |                            |
                   +-- re-poll entries          +--> placed windows (pw)
                                                     kd_ctx, kd_disc
@@ -74,7 +74,8 @@ Units
        ONU unblock
    * - kd_disc
      - yes
-     - registration, ranging, RTT measurement, deregistration
+     - discovery windows, registration, ranging and reranging, RTT
+       measurement, deregistration
    * - kd_fair
      - later
      - ordered demand table with prefix sums and the weighted max-min water
@@ -94,8 +95,8 @@ RAMs sit behind ``kd_ram_sp`` (one port) and ``kd_ram_1r1w`` (one read and
 one write port). Until kd_fair is built, the weighted and tiered modes grant
 each link its base amount with a share of zero. Until kd_bmon is built,
 ``s_burst`` is accepted, discarded and counted, so no window retires and no
-rogue is detected. Discovery windows and reranging after quarantine come with
-kd_bmon. The framed build comes last.
+rogue is detected, and no discovery collision delays the next discovery
+window. The framed build comes last.
 
 Main pipeline
 -------------
@@ -147,7 +148,21 @@ Ranging
    window's placement, and checks the REGISTER_ACK that kd_rpt forwards. A
    valid answer writes the RTT into the dynamic word, moves the link to
    ACTIVE and sets a START re-poll. Failed attempts retry after an LFSR
-   backoff.
+   backoff. A QUARANTINED link joins the same queue once it holds no token,
+   no busy request and no pending re-poll. kd_disc then writes it to RANGING,
+   naming QUARANTINED as the old state, and ranges it like a new link.
+
+Discovery
+   kd_disc_win keeps the discovery schedule. The due time is the last request
+   time plus the period times a factor of 1, or of 2 to 5 after a collision,
+   and it is built in a three-stage pipeline, so every change to its inputs
+   (a request, a collision, a commit, a time load) masks the compare for four
+   clocks. A due request takes the ``dgrant`` port ahead of a DEREGISTER and
+   of ranging, with its fields frozen until kd_tl takes it. kd_tl gives a
+   discovery window the placement ``now`` as its deadline and kd_gq never
+   cancels it. kd_disc_win also keeps ``S`` and ``E + RX_TOLERANCE`` of the
+   last discovery window on ``pw``, and kd_disc_rec checks every REGISTER_REQ
+   against them before the registration FIFO push.
 
 Commit
    kd_cfg validates the shadow set through its own kd_ctx port, then asks
@@ -289,6 +304,11 @@ taken in the clock it is valid.
      - kd_disc
      - link index
      - valid/ready
+   * - ``disc_coll``
+     - kd_bmon
+     - kd_disc
+     - none
+     - pulse, tied low until kd_bmon exists
    * - ``commit_req``, ``commit_hold``, ``commit_release``, ``commit_swap``
      - kd_cfg, kd_rpt
      - kd_rpt, kd_cfg, kd_ctx, kd_reg
@@ -310,6 +330,12 @@ Global parameters reach every unit as three flat vectors (``gp_shadow``,
 ``KD_GP``. The link vectors from kd_ctx (``st_vec``, ``active_vec``,
 ``await_vec``, ``busy_vec``, ``serial_vec``, ``blocked_vec`` and the bank
 bits) are plain levels.
+
+The counter strobes of all units are ORed into kd_reg, so two units must
+never strobe one counter in the same clock. kd_disc and kd_rpt share
+``DROP_WINDOW`` and ``DROP_MALF``. kd_disc_rec therefore keeps a small count
+of owed drops for each and emits one only in a clock in which kd_rpt's strobe
+for that counter is low.
 
 Memories
 --------

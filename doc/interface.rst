@@ -903,26 +903,37 @@ after a collision. A discovery window is placed as a leader with
 no ONU overheads, and its discovery GATE carries link 0, ONU 0, the broadcast
 LLID and serial 0. ``DISC_OPEN`` counts the windows placed. A discovery window
 is never cancelled for a late deadline: like REGISTER records it takes the
-``now`` at which the timeline placed it as its deadline.
+``now`` at which the timeline placed it as its deadline. Its ONU field names
+no ONU, so a blocked ONU 0 does not cancel it either.
 
-A REGISTER_REQ is taken when its receive time lies in ``[S, E +
-RX_TOLERANCE]`` of the last discovery window placed, and while
-``DISC_PERIOD`` is zero it is always taken. A REGISTER_REQ that is not taken
-is dropped as ``DROP_WINDOW``. A REGISTER_REQ whose receive time is earlier
-than its timestamp is dropped as ``DROP_MALF``, because its round-trip time
-would be negative. Every REGISTER_REQ counts ``REG_REQ``. A taken
-REGISTER_REQ is pushed into the registration FIFO as stated under
-Registration and ranging.
+A request is made in the clock in which the timeline takes it, and the next
+period is counted from that clock. A request that falls due while
+``CTRL.ENABLE`` is 0 is made once ``CTRL.ENABLE`` is 1 again. A time load restarts the
+period, so the next discovery window is requested at once. A gap of
+``k * DISC_PERIOD`` above 2^31 - 1 TQ is cut to 2^31 - 1 TQ, which keeps the
+wrap-safe time compare valid.
+
+A REGISTER_REQ whose receive time is earlier than its timestamp is dropped as
+``DROP_MALF``, because its round-trip time would be negative. Otherwise it is
+taken when its receive time lies in ``[S, E + RX_TOLERANCE]`` of the last
+discovery window placed, and while ``DISC_PERIOD`` is zero it is always
+taken. A REGISTER_REQ that is not taken is dropped as ``DROP_WINDOW``, also
+when no discovery window has been placed yet. Every REGISTER_REQ counts
+``REG_REQ``. A taken REGISTER_REQ is pushed into the registration FIFO as
+stated under Registration and ranging.
 
 Two ONUs that answer one discovery window can collide. The receiver then
 reports a segment with status collision or errored, the burst monitor counts
 ``DISC_COLL`` and tells the ranging unit, and the next discovery window opens
 ``k * DISC_PERIOD`` TQ later than it would have, with ``k`` from 1 to 4 taken
-from two bits of the 16-bit LFSR. ONUs apply their own random skip count, so
+from two bits of the 16-bit LFSR. Only the first collision reported after a
+request delays the next window. ONUs apply their own random skip count, so
 every ONU registers after a few windows.
 
 A commit that lands while a discovery window is placed neither moves nor
-drops it, and the window period continues from the previous request.
+drops it, and the window period continues from the previous request. When
+the commit changes ``DISC_PERIOD``, the next window is requested the new
+period after the previous request.
 
 Reranging
 ---------
@@ -933,7 +944,9 @@ re-poll. It moves the link to RANGING and runs the ranging attempts of
 Registration and ranging, REGISTER record first, so the ONU registers the
 link again. A reranged link that succeeds becomes ACTIVE with its new RTT and
 gets a START re-poll, and one that fails after its retries gets a DEREGISTER
-and becomes FREE.
+and becomes FREE. Events and counters are those of a first ranging
+(``RANGE_OK`` and RANGED, or ``RANGE_FAIL`` and RANGE_FAIL). While
+``CTRL.ENABLE`` is 0 no reranging starts.
 
 Registers
 ---------

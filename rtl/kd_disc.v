@@ -1,4 +1,4 @@
-// Registration, ranging and deregistration handshakes with the ONUs.
+// Discovery, registration, ranging, reranging and deregistration handshakes with the ONUs.
 `include "kd_defs.vh"
 
 module kd_disc #(
@@ -14,6 +14,12 @@ module kd_disc #(
     input wire [  `KD_GP_VW-1:0] gp_bank1,
 
     input wire [NLINK*`KD_ST_W-1:0] st_vec,
+    input wire [         NLINK-1:0] await_vec,
+    input wire [         NLINK-1:0] busy_vec,
+    input wire [         NLINK-1:0] pending_vec,
+
+    // COLLISION IN A DISCOVERY WINDOW
+    input wire disc_coll,
 
     // REGISTRATION RECORDS
     input  wire                 s_drec_valid,
@@ -67,6 +73,8 @@ module kd_disc #(
     input  wire        evt_ready,
     output wire [31:0] evt_data,
 
+    // DROP_WINDOW and DROP_MALF strobes of the intake in this clock
+    input  wire [         1:0] cnt_shared,
     output wire [`KD_NCNT-1:0] cnt_inc
 );
 
@@ -90,6 +98,7 @@ module kd_disc #(
   localparam [RS_W-1:0] RS_FAIL_EVT = 5'd15;
   localparam [RS_W-1:0] RS_DEREG_WAIT = 5'd16;
   localparam [RS_W-1:0] RS_SEND_DEREG = 5'd17;
+  localparam [RS_W-1:0] RS_RERANGE = 5'd18;
 
   // DEREGISTRATION STATES
   localparam DS_W = 2;
@@ -113,6 +122,10 @@ module kd_disc #(
   wire [15:0] miss_timeout = `KD_GP(gp, `KD_GP_MISS_TMO, 16);
   wire [3:0] range_retries = `KD_GP(gp, `KD_GP_RETRIES, 4);
   wire [4:0] backoff_log2 = `KD_GP(gp, `KD_GP_BACKOFF, 5);
+  wire [`KD_TIME_W-1:0] disc_period = `KD_GP(gp, `KD_GP_DISC_PERIOD, `KD_TIME_W);
+  wire [15:0] disc_oh = `KD_GP(gp, `KD_GP_DISC_OH, 16);
+  wire [15:0] disc_spread = `KD_GP(gp, `KD_GP_DISC_SPREAD, 16);
+  wire disc_on = |disc_period;
 
   reg [RS_W-1:0] rng_state_reg;
   reg [RS_W-1:0] rng_state_next;
@@ -144,19 +157,23 @@ module kd_disc #(
   reg [`KD_ONU_W-1:0] drain_onu_reg;
 
   // LINK STATE VIEW
-  reg [NLINK-1:0] ranging_vec_reg;
+  // A QUARANTINED link waits for reranging until it holds no token, no request
+  // and no pending re-poll.
+  reg [NLINK-1:0] waiting_vec_reg;
   reg [`KD_TIME_W-1:0] now_prev_reg;
   reg time_jump_reg;
 
   genvar g;
 
   generate
-    for (g = 0; g < NLINK; g = g + 1) begin : g_ranging
+    for (g = 0; g < NLINK; g = g + 1) begin : g_waiting
       always @(posedge clk) begin
         if (!rst_n) begin
-          ranging_vec_reg[g] <= 1'b0;
+          waiting_vec_reg[g] <= 1'b0;
         end else begin
-          ranging_vec_reg[g] <= st_vec[g*`KD_ST_W+:`KD_ST_W] == `KD_ST_RANGING;
+          waiting_vec_reg[g] <= st_vec[g*`KD_ST_W+:`KD_ST_W] == `KD_ST_RANGING ||
+              (st_vec[g*`KD_ST_W+:`KD_ST_W] == `KD_ST_QUARANTINED &&
+               !await_vec[g] && !busy_vec[g] && !pending_vec[g]);
         end
       end
     end
@@ -164,16 +181,19 @@ module kd_disc #(
 
   wire [`KD_ST_W-1:0] link_state = st_vec[link_reg*`KD_ST_W+:`KD_ST_W];
   wire link_ranging = link_state == `KD_ST_RANGING;
+  wire link_quarantined = link_state == `KD_ST_QUARANTINED;
+  wire link_idle = !await_vec[link_reg] && !busy_vec[link_reg] && !pending_vec[link_reg];
+  wire rerange_ok = ctrl_enable && link_quarantined && link_idle;
 
   // Lowest waiting link first
-  reg [`KD_LINK_W-1:0] first_ranging;
+  reg [`KD_LINK_W-1:0] first_waiting;
   integer i;
 
   always @(*) begin
-    first_ranging = {`KD_LINK_W{1'b0}};
+    first_waiting = {`KD_LINK_W{1'b0}};
     for (i = NLINK - 1; i >= 0; i = i - 1) begin
-      if (ranging_vec_reg[i]) begin
-        first_ranging = i[`KD_LINK_W-1:0];
+      if (waiting_vec_reg[i]) begin
+        first_waiting = i[`KD_LINK_W-1:0];
       end
     end
   end
@@ -214,62 +234,78 @@ module kd_disc #(
 
   wire [`KD_TIME_W-1:0] backoff_end = now + {16'd0, lfsr_reg & backoff_mask};
 
+  // DISCOVERY WINDOWS
+  wire disc_port_free;
+  wire disc_start;
+  wire disc_req_valid;
+  wire [`KD_EPOCH_W-1:0] disc_req_epoch;
+  wire [`KD_Q_W-1:0] disc_req_grant;
+  wire [`KD_RTT_W-1:0] disc_req_rtt;
+  wire disc_win_valid;
+  wire [`KD_TIME_W-1:0] disc_win_start;
+  wire [`KD_TIME_W-1:0] disc_win_end_tol;
+  wire disc_placed;
+
+  kd_disc_win u_win (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now         (now),
+      .time_jump   (time_jump_reg),
+      .epoch       (epoch),
+      .ctrl_enable (ctrl_enable),
+      .disc_period (disc_period),
+      .rtt_min     (rtt_min),
+      .rtt_max     (rtt_max),
+      .disc_oh     (disc_oh),
+      .disc_spread (disc_spread),
+      .rx_tolerance(rx_tolerance),
+      .disc_coll   (disc_coll),
+      .backoff_bits(lfsr_reg[15:14]),
+      .port_free   (disc_port_free),
+      .req_start   (disc_start),
+      .req_valid   (disc_req_valid),
+      .req_ready   (m_grant_ready),
+      .req_epoch   (disc_req_epoch),
+      .req_grant   (disc_req_grant),
+      .req_rtt     (disc_req_rtt),
+      .pw_valid    (pw_valid),
+      .pw_data     (pw_data),
+      .win_valid   (disc_win_valid),
+      .win_start   (disc_win_start),
+      .win_end_tol (disc_win_end_tol),
+      .win_placed  (disc_placed)
+  );
+
   // RECORD INTAKE
-  reg                   drec_ready_reg;
-  reg                   drec_valid_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Flag bits other than NACK are reserved
-  reg  [ `KD_REC_W-1:0] drec_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  rec_ack;
+  wire [`KD_LINK_W-1:0] rec_link;
+  wire [`KD_LLID_W-1:0] rec_llid;
+  wire                  rec_nack;
+  wire [`KD_TIME_W-1:0] rec_rx;
+  wire [`KD_TIME_W-1:0] rec_meas;
+  wire [  `KD_NCNT-1:0] rec_cnt_inc;
 
-  wire                  drec_take = s_drec_valid & s_drec_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drec_ready_reg <= 1'b0;
-      drec_valid_reg <= 1'b0;
-    end else begin
-      drec_ready_reg <= 1'b1;
-      drec_valid_reg <= drec_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (drec_take) begin
-      drec_reg <= s_drec_data;
-    end
-  end
-
-  assign s_drec_ready = drec_ready_reg & rst_n;
-
-  wire [  `KD_RT_W-1:0] drec_type = drec_reg[`KD_R_TYPE];
-  wire [`KD_TIME_W-1:0] drec_rx = drec_reg[`KD_R_RXTIME];
-  wire [`KD_TIME_W-1:0] drec_meas = drec_rx - drec_reg[`KD_R_TSTAMP];
-  wire                  drec_is_req = drec_valid_reg && drec_type == `KD_RT_REG_REQ;
-  wire                  drec_is_ack = drec_valid_reg && drec_type == `KD_RT_REG_ACK;
-
-  // REGISTRATION FIFO PUSH
-  reg                   regf_valid_reg;
-  reg  [          95:0] regf_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      regf_valid_reg <= 1'b0;
-    end else begin
-      regf_valid_reg <= drec_is_req;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (drec_is_req) begin
-      regf_data_reg[47:0]  <= drec_reg[`KD_R_MAC];
-      regf_data_reg[63:48] <= |drec_meas[31:16] ? 16'hffff : drec_meas[15:0];
-      regf_data_reg[95:64] <= drec_rx;
-    end
-  end
-
-  assign regf_valid = regf_valid_reg;
-  assign regf_data  = regf_data_reg;
+  kd_disc_rec u_rec (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_drec_valid(s_drec_valid),
+      .s_drec_ready(s_drec_ready),
+      .s_drec_data (s_drec_data),
+      .disc_on     (disc_on),
+      .win_valid   (disc_win_valid),
+      .win_start   (disc_win_start),
+      .win_end_tol (disc_win_end_tol),
+      .ack_valid   (rec_ack),
+      .ack_link    (rec_link),
+      .ack_llid    (rec_llid),
+      .ack_nack    (rec_nack),
+      .ack_rx      (rec_rx),
+      .ack_meas    (rec_meas),
+      .regf_valid  (regf_valid),
+      .regf_data   (regf_data),
+      .cnt_shared  (cnt_shared),
+      .cnt_inc     (rec_cnt_inc)
+  );
 
   // ACK CHECK, FIRST STAGE
   reg                   ack_valid_reg;
@@ -280,23 +316,23 @@ module kd_disc #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Wrap-safe compares use only the sign of the difference
-  wire [`KD_TIME_W-1:0] rx_from_start = drec_rx - win_start_reg;
-  wire [`KD_TIME_W-1:0] rx_to_end = win_end_tol_reg - drec_rx;
+  wire [`KD_TIME_W-1:0] rx_from_start = rec_rx - win_start_reg;
+  wire [`KD_TIME_W-1:0] rx_to_end = win_end_tol_reg - rec_rx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ack_valid_reg <= 1'b0;
     end else begin
-      ack_valid_reg <= drec_is_ack && drec_reg[`KD_R_LINK] == link_reg;
+      ack_valid_reg <= rec_ack && rec_link == link_reg;
     end
   end
 
   always @(posedge clk) begin
-    ack_fields_ok_reg   <= drec_reg[`KD_R_LLID] == llid_reg && !drec_reg[`KD_R_FLAG_NACK];
+    ack_fields_ok_reg   <= rec_llid == llid_reg && !rec_nack;
     ack_after_start_reg <= !rx_from_start[`KD_TIME_W-1];
     ack_before_end_reg  <= !rx_to_end[`KD_TIME_W-1];
-    ack_meas_reg        <= drec_meas;
+    ack_meas_reg        <= rec_meas;
   end
 
   // ACK CHECK, SECOND STAGE
@@ -315,12 +351,14 @@ module kd_disc #(
                        rng_state_reg == RS_SEND_DEREG || rng_state_reg == RS_WR_DYN;
   wire drg_idle = drg_state_reg == DS_IDLE;
 
-  assign drain_ready = drg_idle && ctrl_enable && !rng_uses_port;
+  // A discovery window request goes first, then a drain, then ranging
+  assign disc_port_free = drg_idle && !rng_uses_port;
+  assign drain_ready = drg_idle && ctrl_enable && !rng_uses_port && !disc_start && !disc_req_valid;
 
   wire drain_take = drain_valid && drain_ready;
 
-  // Ranging may start a port access only when no deregistration owns the ports
-  wire rng_port_free = drg_idle && !drain_take;
+  // Ranging may start a port access only when no deregistration or discovery owns the ports
+  wire rng_port_free = drg_idle && !drain_take && !disc_start && !disc_req_valid;
 
   // RANGING STATE MACHINE
   wire attempts_left = attempts_reg + 1'b1 < {1'b0, range_retries} + 1'b1;
@@ -329,17 +367,22 @@ module kd_disc #(
     rng_state_next = rng_state_reg;
     case (rng_state_reg)
       RS_IDLE: begin
-        // Discovery windows and reranging after quarantine join here when they are built
-        if (ctrl_enable && |ranging_vec_reg) begin
+        if (ctrl_enable && |waiting_vec_reg) begin
           rng_state_next = RS_START;
         end
       end
       RS_START: begin
-        if (!link_ranging) begin
+        if (link_quarantined) begin
+          rng_state_next = rerange_ok ? RS_RERANGE : RS_IDLE;
+        end else if (!link_ranging) begin
           rng_state_next = RS_IDLE;
         end else if (rng_port_free) begin
           rng_state_next = RS_RD_LC;
         end
+      end
+      // The state write names QUARANTINED, so RS_START sees whether it took
+      RS_RERANGE: begin
+        rng_state_next = RS_START;
       end
       RS_RD_LC: begin
         if (aux_ready) begin
@@ -461,7 +504,7 @@ module kd_disc #(
       ack_bad_reg      <= 1'b0;
     end else begin
       if (rng_state_reg == RS_IDLE && rng_state_next == RS_START) begin
-        link_reg     <= first_ranging;
+        link_reg     <= first_waiting;
         attempts_reg <= {ATTEMPT_W{1'b0}};
       end
 
@@ -614,6 +657,12 @@ module kd_disc #(
       grant_word[`KD_GR_LINK] = drain_link_reg;
       grant_word[`KD_GR_ONU]  = drain_onu_reg;
       grant_word[`KD_GR_LLID] = drain_llid_reg;
+    end else if (disc_req_valid) begin
+      grant_word[`KD_GR_TYPE]  = `KD_GT_DISC;
+      grant_word[`KD_GR_EPOCH] = disc_req_epoch;
+      grant_word[`KD_GR_LLID]  = `KD_LLID_BCAST;
+      grant_word[`KD_GR_GRANT] = disc_req_grant;
+      grant_word[`KD_GR_RTT]   = disc_req_rtt;
     end else begin
       grant_word[`KD_GR_LINK]   = link_reg;
       grant_word[`KD_GR_ONU]    = onu_reg;
@@ -633,18 +682,19 @@ module kd_disc #(
     end
   end
 
-  assign m_grant_valid = drg_state_reg == DS_SEND || rng_state_reg == RS_SEND_REG ||
+  assign m_grant_valid = drg_state_reg == DS_SEND || disc_req_valid || rng_state_reg == RS_SEND_REG ||
                          rng_state_reg == RS_SEND_RANGE || rng_state_reg == RS_SEND_DEREG;
   assign m_grant_data = grant_word;
 
   // STATE WRITE AND RE-POLL
   wire ranged_now = rng_state_reg == RS_RANGED && link_ranging;
   wire give_up_now = rng_state_reg == RS_GIVE_UP && link_ranging;
+  wire rerange_now = rng_state_reg == RS_RERANGE && rerange_ok;
 
-  assign st_wr_valid = ranged_now || give_up_now;
+  assign st_wr_valid = ranged_now || give_up_now || rerange_now;
   assign st_wr_link = link_reg;
-  assign st_wr_from = `KD_ST_RANGING;
-  assign st_wr_to = ranged_now ? `KD_ST_ACTIVE : `KD_ST_FREE;
+  assign st_wr_from = rerange_now ? `KD_ST_QUARANTINED : `KD_ST_RANGING;
+  assign st_wr_to = rerange_now ? `KD_ST_RANGING : ranged_now ? `KD_ST_ACTIVE : `KD_ST_FREE;
 
   assign rp_start_valid = ranged_now;
   assign rp_start_link = link_reg;
@@ -665,10 +715,10 @@ module kd_disc #(
       cnt_inc_reg                   <= {`KD_NCNT{1'b0}};
       cnt_inc_reg[`KD_C_RANGE_OK]   <= ranged_now;
       cnt_inc_reg[`KD_C_RANGE_FAIL] <= give_up_now;
-      cnt_inc_reg[`KD_C_REG_REQ]    <= drec_is_req;
+      cnt_inc_reg[`KD_C_DISC_OPEN]  <= disc_placed;
     end
   end
 
-  assign cnt_inc = cnt_inc_reg;
+  assign cnt_inc = cnt_inc_reg | rec_cnt_inc;
 
 endmodule

@@ -90,7 +90,8 @@ module kd_gq #(
       (head[`KD_QG_ONU] == lead_onu_reg) & (head[`KD_QG_DEADLINE] == lead_deadline_reg);
   wire [TW-1:0] head_slack = head[`KD_QG_DEADLINE] - now;
   wire [TW-1:0] own_slack = head_own - now;
-  wire head_late = (head_after_lead ? own_slack[TW-1] : head_slack[TW-1]) & ~head_message;
+  wire head_late = (head_after_lead ? own_slack[TW-1] : head_slack[TW-1]) & ~head_message &
+      (head_type != `KD_GT_DISC);
   wire cancel = pop & ~head_stale & head_late;
   wire present = pop & ~head_stale & ~head_late;
 

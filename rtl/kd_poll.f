@@ -13,5 +13,7 @@ rtl/kd_tl.v
 rtl/kd_gq.v
 rtl/kd_cfg_check.v
 rtl/kd_cfg.v
+rtl/kd_disc_rec.v
+rtl/kd_disc_win.v
 rtl/kd_disc.v
 rtl/kd_top_poll.v

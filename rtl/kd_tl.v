@@ -465,7 +465,7 @@ module kd_tl (
       qg_reg[`KD_QG_BUNDLE] <= follower_reg;
       qg_reg[`KD_QG_START] <= xmit_reg;
       qg_reg[`KD_QG_LENGTH] <= end_reg - start_reg;
-      qg_reg[`KD_QG_DEADLINE] <= deadline;
+      qg_reg[`KD_QG_DEADLINE] <= (req_type_reg == `KD_GT_DISC) ? now_reg : deadline;
 
       pw_reg[`KD_PW_TYPE] <= req_type_reg;
       pw_reg[`KD_PW_LINK] <= req_link_reg;

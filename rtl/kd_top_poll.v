@@ -614,6 +614,10 @@ module kd_top_poll #(
       .gp_bank0      (gp_bank0),
       .gp_bank1      (gp_bank1),
       .st_vec        (st_vec),
+      .await_vec     (await_vec),
+      .busy_vec      (busy_vec),
+      .pending_vec   (pending_vec),
+      .disc_coll     (1'b0),
       .s_drec_valid  (drec_valid),
       .s_drec_ready  (drec_ready),
       .s_drec_data   (drec_data),
@@ -645,6 +649,7 @@ module kd_top_poll #(
       .evt_valid     (evt_valid[`KD_EVS_DISC]),
       .evt_ready     (evt_ready[`KD_EVS_DISC]),
       .evt_data      (evt_data[32*`KD_EVS_DISC+:32]),
+      .cnt_shared    ({cnt_inc_rpt[`KD_C_DROP_WINDOW], cnt_inc_rpt[`KD_C_DROP_MALF]}),
       .cnt_inc       (cnt_inc_disc)
   );
 

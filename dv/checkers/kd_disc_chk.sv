@@ -1,13 +1,21 @@
 `include "kd_defs.vh"
 
-module kd_disc_chk (
+module kd_disc_chk #(
+    parameter NLINK = `KD_NLINK
+) (
     input wire clk,
     input wire rst_n,
+
+    input wire [`KD_TIME_W-1:0] now,
 
     input wire                 epoch_odd,
     input wire                 ctrl_enable,
     input wire [`KD_GP_VW-1:0] gp_bank0,
     input wire [`KD_GP_VW-1:0] gp_bank1,
+
+    input wire [NLINK-1:0] await_vec,
+    input wire [NLINK-1:0] busy_vec,
+    input wire [NLINK-1:0] pending_vec,
 
     input wire s_drec_valid,
     input wire s_drec_ready,
@@ -42,12 +50,16 @@ module kd_disc_chk (
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the RTT bounds are checked here
+  // Only the RTT bounds and the discovery parameters are checked here
   wire [`KD_GP_VW-1:0] gp = epoch_odd ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`KD_RTT_W-1:0] rtt_min = `KD_GP(gp, `KD_GP_RTT_MIN, `KD_RTT_W);
   wire [`KD_RTT_W-1:0] rtt_max = `KD_GP(gp, `KD_GP_RTT_MAX, `KD_RTT_W);
+  wire [`KD_TIME_W-1:0] disc_period = `KD_GP(gp, `KD_GP_DISC_PERIOD, `KD_TIME_W);
+  wire [15:0] disc_oh = `KD_GP(gp, `KD_GP_DISC_OH, 16);
+  wire [15:0] disc_spread = `KD_GP(gp, `KD_GP_DISC_SPREAD, 16);
   wire [`KD_GT_W-1:0] grant_type = m_grant_data[`KD_GR_TYPE];
+  wire disc_valid = m_grant_valid && grant_type == `KD_GT_DISC;
 
   // TRACKERS
   reg reads_open_reg;
@@ -57,6 +69,45 @@ module kd_disc_chk (
   reg rst_past_reg;
 
   wire grant_take = m_grant_valid && m_grant_ready;
+
+  // DISCOVERY TRACKERS
+  // A discovery request is judged in its first clock against the parameters of the
+  // clock before, because its fields are frozen from there on.
+  reg grant_wait_reg;
+  reg enable_past_reg;
+  reg [`KD_TIME_W-1:0] period_past_reg;
+  reg [`KD_Q_W-1:0] disc_grant_past_reg;
+  reg [`KD_RTT_W-1:0] rtt_min_past_reg;
+  reg [`KD_TIME_W-1:0] now_prev_reg;
+  reg disc_last_valid_reg;
+  reg [`KD_TIME_W-1:0] disc_last_reg;
+  reg [`KD_TIME_W-1:0] disc_last_period_reg;
+
+  wire disc_first = disc_valid && !grant_wait_reg;
+  wire disc_take = grant_take && grant_type == `KD_GT_DISC;
+  wire now_jumped = now != now_prev_reg && now != now_prev_reg + 1'b1;
+  wire [`KD_TIME_W-1:0] disc_since = now - disc_last_reg;
+  wire [`KD_TIME_W-1:0] disc_gap_min = disc_period < disc_last_period_reg ? disc_period :
+      disc_last_period_reg;
+
+  always @(posedge clk) begin
+    grant_wait_reg <= rst_n && m_grant_valid && !m_grant_ready;
+    enable_past_reg <= ctrl_enable;
+    period_past_reg <= disc_period;
+    disc_grant_past_reg <= {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, rtt_max - rtt_min} +
+        {{(`KD_Q_W - 16) {1'b0}}, disc_oh} + {{(`KD_Q_W - 16) {1'b0}}, disc_spread};
+    rtt_min_past_reg <= rtt_min;
+    now_prev_reg <= now;
+    if (!rst_n || disc_period == '0 || now_jumped) begin
+      disc_last_valid_reg <= 1'b0;
+    end else if (disc_take) begin
+      disc_last_valid_reg <= 1'b1;
+    end
+    if (disc_take) begin
+      disc_last_reg <= now;
+      disc_last_period_reg <= disc_period;
+    end
+  end
 
   always @(posedge clk) begin
     rst_past_reg <= rst_n;
@@ -125,7 +176,7 @@ module kd_disc_chk (
   a_grant_type :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_grant_valid |-> grant_type == `KD_GT_REGISTER || grant_type == `KD_GT_RANGE ||
-      grant_type == `KD_GT_DEREGISTER);
+      grant_type == `KD_GT_DEREGISTER || grant_type == `KD_GT_DISC);
   a_range_after_register :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_grant_valid && grant_type == `KD_GT_RANGE |->
@@ -138,13 +189,38 @@ module kd_disc_chk (
       !m_grant_data[`KD_GR_BUNDLE]);
   a_no_grant_in_messages :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_grant_valid && grant_type != `KD_GT_RANGE |-> m_grant_data[`KD_GR_GRANT] == '0);
+      m_grant_valid && grant_type != `KD_GT_RANGE && grant_type != `KD_GT_DISC |->
+      m_grant_data[`KD_GR_GRANT] == '0);
+
+  // DISCOVERY WINDOWS
+  a_disc_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disc_valid |-> m_grant_data[`KD_GR_LINK] == '0 && m_grant_data[`KD_GR_ONU] == '0 &&
+      m_grant_data[`KD_GR_LLID] == `KD_LLID_BCAST && m_grant_data[`KD_GR_SERIAL] == '0 &&
+      m_grant_data[`KD_GR_CYCLE] == '0 && !m_grant_data[`KD_GR_BUNDLE] &&
+      m_grant_data[`KD_GR_OP] == '0);
+  a_disc_sizes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disc_first |-> m_grant_data[`KD_GR_RTT] == rtt_min_past_reg &&
+      m_grant_data[`KD_GR_GRANT] == disc_grant_past_reg);
+  a_disc_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disc_first |-> enable_past_reg && period_past_reg != '0);
+  a_disc_once_per_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disc_take && disc_last_valid_reg && !now_jumped |->
+      !disc_since[`KD_TIME_W-1] && disc_since >= disc_gap_min);
 
   // STATE WRITES
   a_state_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       st_wr_valid |-> st_wr_from == `KD_ST_RANGING &&
-      (st_wr_to == `KD_ST_ACTIVE || st_wr_to == `KD_ST_FREE));
+      (st_wr_to == `KD_ST_ACTIVE || st_wr_to == `KD_ST_FREE) ||
+      st_wr_from == `KD_ST_QUARANTINED && st_wr_to == `KD_ST_RANGING);
+  a_rerange_without_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_wr_valid && st_wr_from == `KD_ST_QUARANTINED |-> ctrl_enable &&
+      !await_vec[st_wr_link] && !busy_vec[st_wr_link] && !pending_vec[st_wr_link]);
   a_deregister_before_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       st_wr_valid && st_wr_to == `KD_ST_FREE |->
@@ -173,16 +249,29 @@ module kd_disc_chk (
   cover property (@(posedge clk) s_drec_valid && !s_drec_ready);
   c_drain :
   cover property (@(posedge clk) disable iff (!rst_n) drain_valid && drain_ready);
+  c_disc_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) disc_take);
+  c_disc_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) disc_valid && !m_grant_ready);
+  c_rerange :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      st_wr_valid && st_wr_from == `KD_ST_QUARANTINED);
 
 endmodule
 
-bind kd_disc kd_disc_chk u_chk (
+bind kd_disc kd_disc_chk #(
+    .NLINK(NLINK)
+) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .now           (now),
     .epoch_odd     (epoch[0]),
     .ctrl_enable   (ctrl_enable),
     .gp_bank0      (gp_bank0),
     .gp_bank1      (gp_bank1),
+    .await_vec     (await_vec),
+    .busy_vec      (busy_vec),
+    .pending_vec   (pending_vec),
     .s_drec_valid  (s_drec_valid),
     .s_drec_ready  (s_drec_ready),
     .m_grant_valid (m_grant_valid),

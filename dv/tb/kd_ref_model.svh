@@ -464,6 +464,7 @@ class kd_ref_model;
     request = null;
     if (kind == `KD_RT_REG_REQ) begin
       bump(`KD_C_REG_REQ);
+      if ($signed(measured) < 0) bump(`KD_C_DROP_MALF);
       return -1;
     end
     if (kind == `KD_RT_REG_ACK) begin
@@ -505,6 +506,7 @@ class kd_ref_model;
       awaiting[link] = 0;
       push_event(`KD_EVC_QUARANTINE, measured[15:0], link);
       bump(`KD_C_DROP_DRIFT);
+      range_next(now);
       return `KD_C_DROP_DRIFT;
     end
 
@@ -765,10 +767,13 @@ class kd_ref_model;
   endfunction
 
   // RANGING
+  // A QUARANTINED link is reranged once it holds no token and no request.
   function void range_next(bit [31:0] now);
     if (range_link >= 0) return;
     foreach (state[i])
-      if (state[i] == `KD_ST_RANGING) begin
+      if (state[i] == `KD_ST_RANGING ||
+          (state[i] == `KD_ST_QUARANTINED && !awaiting[i] && !busy[i])) begin
+        state[i] = `KD_ST_RANGING;
         range_link = i;
         range_attempts = 0;
         range_register_seen = 0;

@@ -641,7 +641,7 @@ class kd_test_regmap extends kd_test_base;
                    register_request(48'hfedc_ba98_7654, 32'hffff_ff00, 32'h0000_0100),
                    register_request(48'h8000_0000_0001, 32'h0001_0000, 32'h0001_ffff),
                    register_request(48'h0123_4567_89ab, 32'h0000_0000, 32'h0001_0000),
-                   register_request(48'h7fff_ffff_fffe, 32'h1234_5678, 32'h9abc_def0)};
+                   register_request(48'h7fff_ffff_fffe, 32'h1234_5678, 32'h5abc_def0)};
       batch = expected;
       batch.insert(1, report);
       send_raw(batch);
@@ -656,6 +656,13 @@ class kd_test_regmap extends kd_test_base;
       expect_read(`KD_A_REGF_STATUS, 0, "REGF_STATUS after a REPORT");
       expect_read(`KD_A_IRQ_STATUS, 0, "IRQ_STATUS after a REPORT");
       expect_read(`KD_A_COUNTER + 4 * `KD_C_REG_REQ, requests, "REG_REQ after a REPORT");
+
+      // a receive time before the timestamp is malformed
+      send_raw('{register_request(48'h0000_0000_0bad, 32'h0000_2000, 32'h0000_1000)});
+      requests++;
+      expect_read(`KD_A_REGF_STATUS, 0, "REGF_STATUS after a negative round-trip time");
+      expect_read(`KD_A_COUNTER + 4 * `KD_C_REG_REQ, requests, "REG_REQ after a negative round-trip time");
+      expect_read(`KD_A_COUNTER + 4 * `KD_C_DROP_MALF, 1, "DROP_MALF after a negative round-trip time");
 
       // overflow keeps the oldest entries
       expected.delete();
@@ -902,16 +909,28 @@ class kd_test_drift_after_grant extends kd_test_base;
       waited += 50;
     end
     env.clocks(200);
-    if (model.state[5] != `KD_ST_QUARANTINED) tb_error("link 5 not quarantined after a drift past the limit");
     read_counter(`KD_C_DROP_DRIFT, value);
     if (value != 1) tb_error($sformatf("DROP_DRIFT reads %0d", value));
+
+    // the quarantined link is reranged and comes back with the new RTT
+    waited = 0;
+    while (model.state[5] != `KD_ST_ACTIVE && waited < 400_000) begin
+      env.clocks(50);
+      waited += 50;
+    end
+    if (model.state[5] != `KD_ST_ACTIVE) tb_error("link 5 not reranged after its quarantine");
+    if (model.rtt[5] != env.onus[5].rtt) tb_error($sformatf("link 5 reranged to RTT %0d, ONU RTT %0d", model.rtt[5], env.onus[5].rtt));
+    read_counter(`KD_C_RANGE_OK, value);
+    if (value != 7) tb_error($sformatf("RANGE_OK reads %0d after the reranging, expected 7", value));
     begin
       bit [31:0] words[4];
       bit [31:0] status;
       bit [31:0] dynamic;
       sw.read_link(5, 1, words, status, dynamic);
-      if (status[2:0] != `KD_ST_QUARANTINED) tb_error($sformatf("LINK_STATUS of link 5 shows state %0d", status[2:0]));
+      if (status[2:0] != `KD_ST_ACTIVE) tb_error($sformatf("LINK_STATUS of link 5 shows state %0d", status[2:0]));
+      if (status[31:16] != env.onus[5].rtt) tb_error($sformatf("LINK_STATUS of link 5 shows RTT %0d", status[31:16]));
     end
+    wait_gates(5, 2, 400_000);
     env.clocks(10_000);
   endtask
 endclass

@@ -38,6 +38,7 @@ class kd_gq_model;
   int n_full;
   int n_flush_kept;
   int n_late_message;
+  int n_late_disc;
   int n_quiet_present;  // non-GATE records sent without a presentation report
   int n_tie;
   int n_stall_cancel;
@@ -62,6 +63,11 @@ class kd_gq_model;
 
   static function bit is_message(qg_t q);
     return q[`KD_QG_TYPE] == `KD_GT_REGISTER || q[`KD_QG_TYPE] == `KD_GT_DEREGISTER;
+  endfunction
+
+  // Discovery windows, like messages, are never cancelled for a late deadline.
+  static function bit never_late(qg_t q);
+    return is_message(q) || q[`KD_QG_TYPE] == `KD_GT_DISC;
   endfunction
 
   // Earliest deadline, first arrival among equals.
@@ -151,7 +157,7 @@ class kd_gq_model;
         if (slack[31] && !own_slack[31]) n_follower_kept++;
         slack = own_slack;
       end
-      if (!is_message(q) && slack[31]) begin
+      if (!never_late(q) && slack[31]) begin
         if (follower) n_bundle_cancel++;
         cx_due = 1;
         cx_expect = '0;
@@ -165,6 +171,7 @@ class kd_gq_model;
         if (out_fire) out_valid = 0;
       end else begin
         if (is_message(q) && slack[31]) n_late_message++;
+        if (!is_message(q) && never_late(q) && slack[31]) n_late_disc++;
         out_valid = 1;
         out_data = gate_of(q);
         // only GATE records report their presentation to the timeline
@@ -489,8 +496,8 @@ module kd_gq_tb;
 
     $display("sent %0d cancelled %0d (under stall %0d) full %0d flushed while presented %0d",
              model.n_sent, model.n_cancel, model.n_stall_cancel, model.n_full, model.n_flush_kept);
-    $display("late messages sent %0d equal deadlines %0d latency from empty %0d",
-             model.n_late_message, model.n_tie, latency_max);
+    $display("late messages sent %0d late discovery windows sent %0d equal deadlines %0d latency from empty %0d",
+             model.n_late_message, model.n_late_disc, model.n_tie, latency_max);
     $display("records sent without a presentation report %0d", model.n_quiet_present);
     $display("messages kept over a flush %0d stale drops %0d", model.n_message_kept,
              model.n_stale_drop);
@@ -502,6 +509,7 @@ module kd_gq_tb;
       if (model.n_full == 0) fail("queue never full");
       if (model.n_flush_kept == 0) fail("no flush with a presented record");
       if (model.n_late_message == 0) fail("no late message");
+      if (model.n_late_disc == 0) fail("no late discovery window");
       if (model.n_tie == 0) fail("no equal deadlines");
       if (model.n_quiet_present == 0) fail("no ranging, discovery or message record presented");
       if (model.n_message_kept == 0) fail("no message kept over a flush");

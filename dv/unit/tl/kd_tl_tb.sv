@@ -64,6 +64,7 @@ class kd_tl_model;
   place_t expect_place;
   bit announced;
   bit [`KD_QG_W-1:0] expect_qg;
+  tq_t place_now;  // now in the placement clock
   int release_wait;
 
   // coverage
@@ -142,7 +143,8 @@ class kd_tl_model;
       q[`KD_QG_BUNDLE] = p.follower;
       q[`KD_QG_START] = p.xmit;
       q[`KD_QG_LENGTH] = p.end_time - p.start;
-      q[`KD_QG_DEADLINE] = p.deadline;
+      // a discovery window is never cancelled and takes the now of its placement
+      q[`KD_QG_DEADLINE] = req[`KD_GR_TYPE] == `KD_GT_DISC ? place_now : p.deadline;
     end
     return q;
   endfunction
@@ -371,6 +373,7 @@ module kd_tl_tb;
   int errors = 0;
   string first_error = "";
   bit load_prev = 0;
+  bit pw_valid_prev = 0;
   bit overlap_allowed = 0;
   bit load_request = 0;
   tq_t load_value;
@@ -461,6 +464,7 @@ module kd_tl_tb;
     if (!rst_n) begin
       model.reset();
       load_prev = 0;
+      pw_valid_prev = 0;
     end else begin
       now_hist[cycle] = model.now;
       if (now_hist.exists(cycle - 70000)) now_hist.delete(cycle - 70000);
@@ -496,6 +500,10 @@ module kd_tl_tb;
             pr_data[`KD_PR_SERIAL] == model.saved.lead_serial)
           model.saved.lead_pres = 1;
       end
+
+      // The window is announced from the clock after its placement on.
+      if (pw_valid && !pw_valid_prev) model.place_now = now_hist[cycle-1];
+      pw_valid_prev = pw_valid;
 
       // placed window
       if (pw_fire) begin

@@ -1,0 +1,196 @@
+// Discovery window schedule, collision backoff and the last discovery window placed.
+`include "kd_defs.vh"
+
+module kd_disc_win (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [ `KD_TIME_W-1:0] now,
+    input wire                   time_jump,
+    input wire [`KD_EPOCH_W-1:0] epoch,
+    input wire                   ctrl_enable,
+
+    // PARAMETERS OF THE CURRENT EPOCH
+    input wire [`KD_TIME_W-1:0] disc_period,
+    input wire [ `KD_RTT_W-1:0] rtt_min,
+    input wire [ `KD_RTT_W-1:0] rtt_max,
+    input wire [          15:0] disc_oh,
+    input wire [          15:0] disc_spread,
+    input wire [          15:0] rx_tolerance,
+
+    // COLLISIONS
+    input wire       disc_coll,
+    input wire [1:0] backoff_bits,
+
+    // WINDOW REQUEST
+    input  wire                   port_free,
+    output wire                   req_start,
+    output wire                   req_valid,
+    input  wire                   req_ready,
+    output wire [`KD_EPOCH_W-1:0] req_epoch,
+    output wire [    `KD_Q_W-1:0] req_grant,
+    output wire [  `KD_RTT_W-1:0] req_rtt,
+
+    // PLACED WINDOWS
+    input wire pw_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Link, ONU, serial and bundle fields of placed windows are not needed here
+    input wire [`KD_PW_W-1:0] pw_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output wire                  win_valid,
+    output wire [`KD_TIME_W-1:0] win_start,
+    output wire [`KD_TIME_W-1:0] win_end_tol,
+    output wire                  win_placed
+);
+
+  localparam TW = `KD_TIME_W;
+  localparam GAP_W = TW + 3;  // period times a factor of at most 5
+  localparam SETTLE_W = 3;
+  localparam [SETTLE_W-1:0] SETTLE = 3'd4;  // clocks from a schedule change to a valid due time
+  localparam [TW-1:0] GAP_MAX = 32'h7fff_ffff;
+
+  wire period_on = |disc_period;
+
+  // SCHEDULE STATE
+  reg [TW-1:0] last_req_reg;
+  reg [2:0] factor_reg;  // next gap in periods, 1 or 2 to 5 after a collision
+  reg coll_seen_reg;
+  reg period_on_reg;
+  reg [`KD_EPOCH_W-1:0] epoch_prev_reg;
+  reg [SETTLE_W-1:0] settle_reg;
+  reg [GAP_W-1:0] gap_part_reg;
+  reg [TW-1:0] gap_reg;
+  reg [TW-1:0] due_time_reg;
+  reg due_reg;
+  reg send_reg;
+
+  wire sent = send_reg & req_ready;
+  wire coll_take = disc_coll & ~coll_seen_reg;
+  wire [2:0] coll_factor = {1'b0, backoff_bits} + 3'd2;
+
+  wire epoch_moved = epoch != epoch_prev_reg;
+  wire period_started = period_on & ~period_on_reg;
+  wire restart = sent | coll_take | epoch_moved | time_jump | period_started;
+
+  // GAP AND DUE TIME
+  // A gap is the period times the factor, cut to 2^31 - 1 TQ so that the
+  // wrap-safe compare against now stays valid.
+  wire [GAP_W-1:0] period_wide = {3'd0, disc_period};
+  wire [GAP_W-1:0] gap_full = gap_part_reg + (factor_reg[0] ? period_wide : {GAP_W{1'b0}});
+  wire [TW-1:0] due_left = now - due_time_reg;
+
+  always @(posedge clk) begin
+    gap_part_reg <= (factor_reg[2] ? {period_wide[GAP_W-3:0], 2'b00} : {GAP_W{1'b0}}) +
+        (factor_reg[1] ? {period_wide[GAP_W-2:0], 1'b0} : {GAP_W{1'b0}});
+    gap_reg <= |gap_full[GAP_W-1:TW-1] ? GAP_MAX : gap_full[TW-1:0];
+    due_time_reg <= last_req_reg + gap_reg;
+  end
+
+  // SCHEDULE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_req_reg   <= {TW{1'b0}};
+      factor_reg     <= 3'd1;
+      coll_seen_reg  <= 1'b0;
+      period_on_reg  <= 1'b0;
+      epoch_prev_reg <= {`KD_EPOCH_W{1'b0}};
+      settle_reg     <= SETTLE;
+      due_reg        <= 1'b0;
+    end else begin
+      period_on_reg  <= period_on;
+      epoch_prev_reg <= epoch;
+
+      if (restart) begin
+        settle_reg <= SETTLE;
+      end else if (|settle_reg) begin
+        settle_reg <= settle_reg - 1'b1;
+      end
+
+      // A collision reported in the clock of a request applies to the request after it
+      if (sent) begin
+        last_req_reg  <= now;
+        coll_seen_reg <= disc_coll;
+        factor_reg    <= disc_coll ? coll_factor : 3'd1;
+      end else if (coll_take) begin
+        coll_seen_reg <= 1'b1;
+        factor_reg    <= coll_factor;
+      end
+
+      if (!(|settle_reg) && !due_left[TW-1]) begin
+        due_reg <= 1'b1;
+      end
+      if (sent || coll_take || !period_on) begin
+        due_reg <= 1'b0;
+      end
+      if (period_started || (time_jump && period_on)) begin
+        due_reg <= 1'b1;
+      end
+    end
+  end
+
+  // REQUEST
+  // The request fields are frozen while it is offered to the timeline.
+  reg [`KD_EPOCH_W-1:0] epoch_reg;
+  reg [`KD_Q_W-1:0] grant_reg;
+  reg [`KD_RTT_W-1:0] rtt_reg;
+
+  assign req_start = due_reg & period_on & ctrl_enable & ~send_reg & port_free;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      send_reg <= 1'b0;
+    end else if (req_start) begin
+      send_reg <= 1'b1;
+    end else if (sent) begin
+      send_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!send_reg) begin
+      epoch_reg <= epoch;
+      grant_reg <= {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, rtt_max - rtt_min} +
+          {{(`KD_Q_W - 16) {1'b0}}, disc_oh} + {{(`KD_Q_W - 16) {1'b0}}, disc_spread};
+      rtt_reg <= rtt_min;
+    end
+  end
+
+  assign req_valid = send_reg;
+  assign req_epoch = epoch_reg;
+  assign req_grant = grant_reg;
+  assign req_rtt   = rtt_reg;
+
+  // LAST DISCOVERY WINDOW PLACED
+  reg win_valid_reg;
+  reg [TW-1:0] win_start_reg;
+  reg [TW-1:0] win_end_tol_reg;  // E + RX_TOLERANCE
+  reg placed_reg;
+
+  wire pw_disc = pw_valid && pw_data[`KD_PW_TYPE] == `KD_GT_DISC;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_valid_reg <= 1'b0;
+      placed_reg    <= 1'b0;
+    end else begin
+      placed_reg <= pw_disc;
+      if (pw_disc) begin
+        win_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pw_disc) begin
+      win_start_reg   <= pw_data[`KD_PW_START];
+      win_end_tol_reg <= pw_data[`KD_PW_END] + {16'd0, rx_tolerance};
+    end
+  end
+
+  assign win_valid   = win_valid_reg;
+  assign win_start   = win_start_reg;
+  assign win_end_tol = win_end_tol_reg;
+  assign win_placed  = placed_reg;
+
+endmodule
