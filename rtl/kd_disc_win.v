@@ -130,12 +130,16 @@ module kd_disc_win (
   end
 
   // REQUEST
-  // The request fields are frozen while it is offered to the timeline.
+  // The window length is summed over two clocks, so a request starts only while the
+  // parameters have been steady, and its fields are frozen until the timeline takes it.
   reg [`KD_EPOCH_W-1:0] epoch_reg;
+  reg [`KD_RTT_W-1:0] span_reg;  // RTT_MAX - RTT_MIN
+  reg [16:0] overhead_reg;  // DISC_OH + DISC_SPREAD
   reg [`KD_Q_W-1:0] grant_reg;
   reg [`KD_RTT_W-1:0] rtt_reg;
 
-  assign req_start = due_reg & period_on & ctrl_enable & ~send_reg & port_free;
+  assign req_start = due_reg & period_on & ctrl_enable & ~send_reg & port_free &
+      ~(|settle_reg) & ~epoch_moved;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -148,10 +152,12 @@ module kd_disc_win (
   end
 
   always @(posedge clk) begin
+    span_reg <= rtt_max - rtt_min;
+    overhead_reg <= {1'b0, disc_oh} + {1'b0, disc_spread};
     if (!send_reg) begin
       epoch_reg <= epoch;
-      grant_reg <= {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, rtt_max - rtt_min} +
-          {{(`KD_Q_W - 16) {1'b0}}, disc_oh} + {{(`KD_Q_W - 16) {1'b0}}, disc_spread};
+      grant_reg <= {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, span_reg} +
+          {{(`KD_Q_W - 17) {1'b0}}, overhead_reg};
       rtt_reg <= rtt_min;
     end
   end

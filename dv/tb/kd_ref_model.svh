@@ -150,6 +150,14 @@ class kd_ref_model;
   bit [31:0]       range_e;
   bit [31:0]       range_low;
 
+  // DISCOVERY
+  // The last discovery window is taken from m_gate, a few clocks after its placement,
+  // so a REGISTER_REQ that arrives between the two is judged against the one before.
+  bit              disc_valid;
+  bit [31:0]       disc_s;
+  bit [31:0]       disc_e;
+  bit [31:0]       disc_last_now;
+
   // COMMIT IN FLIGHT
   bit              commit_open;
   int              commit_cycle;
@@ -205,6 +213,8 @@ class kd_ref_model;
     range_link = -1;
     range_register_seen = 0;
     range_window_valid = 0;
+    disc_valid = 0;
+    disc_last_now = 0;
     foreach (count[i]) count[i] = 0;
     events.delete();
     two_cycle_misses = 0;
@@ -465,6 +475,9 @@ class kd_ref_model;
     if (kind == `KD_RT_REG_REQ) begin
       bump(`KD_C_REG_REQ);
       if ($signed(measured) < 0) bump(`KD_C_DROP_MALF);
+      else if (gp(`KD_GP_DISC_PERIOD) != 0 &&
+               (!disc_valid || tdiff(receive, disc_s) < 0 || tdiff(receive, disc_e + tolerance) > 0))
+        bump(`KD_C_DROP_WINDOW);
       return -1;
     end
     if (kind == `KD_RT_REG_ACK) begin
@@ -717,6 +730,8 @@ class kd_ref_model;
     string error = "";
 
     if (w.request != null) w.grant = w.request.grant;
+    // a discovery window pays no ONU overheads
+    if (w.kind == `KD_GT_DISC) o = '{default: 0};
     if (w.bundle) begin
       if (!possible)
         error = "bundle follower flag where the follower conditions cannot hold";

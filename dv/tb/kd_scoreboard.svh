@@ -15,6 +15,8 @@ class kd_scoreboard;
   int unsigned       followers;
   int unsigned       sei_starts;
   int unsigned       deregisters;
+  int unsigned       disc_windows;
+  bit [31:0]         disc_times[$];    // now at each discovery GATE
   int unsigned       gates_per_link[`KD_NLINK];
   longint unsigned   last_gate_clock[`KD_NLINK];
   longint unsigned   presented_clock;  // set by the sink before each gate() call
@@ -95,7 +97,33 @@ class kd_scoreboard;
     gates_seen++;
     model.bump(`KD_C_GATE_SENT);
     if (kind == `KD_GT_DISC) begin
-      tb_error("discovery GATE with discovery windows off");
+      if (model.gp(`KD_GP_DISC_PERIOD) == 0) tb_error("discovery GATE with discovery windows off");
+      if (link != 0 || onu != 0 || record[`KD_G_LLID] != `KD_LLID_BCAST || record[`KD_G_SERIAL] != 0 ||
+          record[`KD_G_BUNDLE])
+        tb_error($sformatf("%s: discovery GATE fields 0x%032x", where, record));
+      window = new();
+      window.kind = kind;
+      window.link = 0;
+      window.onu = 0;
+      window.start = record[`KD_G_START];
+      window.length = record[`KD_G_LENGTH];
+      window.rtt = model.gp(`KD_GP_RTT_MIN);
+      window.grant = model.gp(`KD_GP_RTT_MAX) - model.gp(`KD_GP_RTT_MIN) + model.gp(`KD_GP_DISC_OH) +
+          model.gp(`KD_GP_DISC_SPREAD);
+      window.s = window.start + window.rtt;
+      window.e = window.s + window.length;
+      window.presented = presented;
+      window.now_low = model.disc_last_now;
+      window.now_high = now;
+      window.cycle = -1;
+      model.disc_valid = 1;
+      model.disc_s = window.s;
+      model.disc_e = window.e;
+      model.disc_last_now = now;
+      model.bump(`KD_C_DISC_OPEN);
+      disc_windows++;
+      disc_times.push_back(now);
+      insert(window);
       return;
     end
     if (kind == `KD_GT_DEREGISTER) begin

@@ -1686,6 +1686,86 @@ class kd_test_commit_disabled extends kd_test_base;
   endtask
 endclass
 
+// DISCOVERY WINDOWS
+// Discovery windows open every DISC_PERIOD under traffic, and REGISTER_REQs
+// are taken only inside the last one. The model judges every window on the
+// timeline and every REGISTER_REQ, and the counters are compared at the end.
+// The register-map test lends its registration FIFO helpers.
+class kd_test_disc_window extends kd_test_regmap;
+  localparam int unsigned PERIOD = 6000;
+
+  function new(kd_env env);
+    super.new(env);
+    use_isr = 1;
+    check_counters_at_end = 1;
+  endfunction
+
+  task automatic body();
+    bit [31:0] value;
+    bit [31:0] t0;
+    int unsigned from;
+    int unsigned seen;
+    int unsigned tolerance;
+    bit [31:0] s;
+    bit [31:0] e;
+    kd_upstream batch[$];
+    kd_upstream expected[$];
+
+    set_timing(200, 700, 256, 64);
+    sw.set_param(`KD_GP_GMAX, 1000);
+    sw.set_param(`KD_GP_DISC_SPREAD, 100);
+    setup_links(4, 1, 300, 600, KD_SRC_ON_OFF);
+    enable();
+    commit_ok();
+    wait_active(4, 3_000_000);
+
+    // The first window follows the commit, and each next one leaves a period
+    // after the one before, give or take the few TQ from request to m_gate.
+    from = env.scoreboard.disc_windows;
+    sw.set_param(`KD_GP_DISC_PERIOD, PERIOD);
+    commit_ok();
+    t0 = env.tb.now;
+    while (tdiff(env.tb.now, t0) < 10 * PERIOD) env.clocks(100);
+    seen = env.scoreboard.disc_windows - from;
+    if (seen < 10 || seen > 11) tb_error($sformatf("%0d discovery windows in 10 periods", seen));
+    else if (tdiff(env.scoreboard.disc_times[from], t0) > 200)
+      tb_error("first discovery window late after the commit");
+    for (int i = from + 1; i < env.scoreboard.disc_windows; i++) begin
+      int gap = tdiff(env.scoreboard.disc_times[i], env.scoreboard.disc_times[i-1]);
+      if (gap < PERIOD - 64 || gap > PERIOD + 64) tb_error($sformatf("discovery windows %0d TQ apart", gap));
+    end
+    for (int i = 0; i < 4; i++) wait_gates(i, 2, 400_000);
+
+    // REGISTER_REQs against the window just sent
+    from = env.scoreboard.disc_windows;
+    while (env.scoreboard.disc_windows == from) env.clocks(10);
+    s = model.disc_s;
+    e = model.disc_e;
+    tolerance = model.gp(`KD_GP_RX_TOL);
+    batch = '{register_request(48'h0200_0000_0001, s - 300, s),
+              register_request(48'h0200_0000_0002, s - 301, s - 1),
+              register_request(48'h0200_0000_0003, e + tolerance - 400, e + tolerance),
+              register_request(48'h0200_0000_0004, e + tolerance - 401, e + tolerance + 1)};
+    expected = '{batch[0], batch[2]};
+    send_raw(batch);
+    if (env.scoreboard.disc_windows != from + 1) tb_error("a discovery window opened during the REGISTER_REQs");
+    drain_regfifo(expected, "inside the discovery window");
+
+    // off again: no more windows, and every REGISTER_REQ is taken
+    sw.set_param(`KD_GP_DISC_PERIOD, 0);
+    commit_ok();
+    env.clocks(200);
+    from = env.scoreboard.disc_windows;
+    t0 = env.tb.now;
+    while (tdiff(env.tb.now, t0) < 3 * PERIOD) env.clocks(100);
+    if (env.scoreboard.disc_windows != from) tb_error("discovery window with DISC_PERIOD zero");
+    send_raw('{batch[1]});
+    drain_regfifo('{batch[1]}, "with discovery off");
+    read_counter(`KD_C_DISC_OPEN, value);
+    if (value != env.scoreboard.disc_windows) tb_error($sformatf("DISC_OPEN reads %0d, %0d windows sent", value, env.scoreboard.disc_windows));
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test(string name, kd_env env);
   case (name)
@@ -1715,6 +1795,8 @@ function automatic kd_test_base create_test(string name, kd_env env);
     "lookahead_cycle":   begin kd_test_lookahead_cycle t = new(env); return t; end
     "start_over_cancel": begin kd_test_start_over_cancel t = new(env); return t; end
     "commit_disabled":   begin kd_test_commit_disabled t = new(env); return t; end
+    "disc_window":       begin kd_test_disc_window t = new(env); return t; end
     default:         return null;
   endcase
 endfunction
+
