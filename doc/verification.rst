@@ -2,8 +2,8 @@ Kaltern-DBA verification
 ========================
 
 We sign off the block with one class-based SystemVerilog testbench around
-``kd_top_poll``, run in Verilator 5.052, two unit benches for the hardest
-units (kd_tl and kd_gq), bound SVA checkers in every unit, SymbiYosys proofs
+``kd_top_poll``, run in Verilator 5.052, three unit benches (kd_tl, kd_gq
+and the discovery schedule kd_disc_win), bound SVA checkers in every unit, SymbiYosys proofs
 of kd_tl and kd_gq at 4 links, two Murphi models of the protocols, and a set
 of RTL mutants. Expected values come from a transaction-level reference model
 written from the interface specification, never from the RTL. Where the model
@@ -103,6 +103,9 @@ Bring-up and steady state
        commit error cause in its order. LIMITED_SUM is checked with 16 links,
        ``GMAX`` 7812 and ``B`` 31248. BASE_SUM is checked with a tiered set
        one TQ over ``B`` (rejected) and one exactly at ``B`` (accepted).
+       The registration FIFO keeps its order and its oldest entries on
+       overflow, and a REGISTER_REQ with a negative round-trip time counts
+       ``DROP_MALF`` and is not pushed.
      - registers, DR-6, DR-12, DR-13
      - built
    * - ``reset_traffic``
@@ -143,8 +146,9 @@ Corner cases of the requirements
    * - ``drift_after_grant``
      - The RTT changes by less than ``DRIFT_LIMIT`` after a grant has been
        issued. The outstanding window keeps its placement and the next one
-       uses the new RTT. A step past the limit quarantines the link.
-     - RTT drift after a grant
+       uses the new RTT. A step past the limit quarantines the link, which
+       is then reranged and comes back ACTIVE with the new RTT.
+     - RTT drift after a grant, reranging
      - built
    * - ``all_zero``
      - Every link reports zero. Each still gets a zero grant and a window of
@@ -162,6 +166,16 @@ Corner cases of the requirements
        commit during a ranging window.
      - commit during a discovery window
      - planned
+   * - ``disc_window``
+     - Discovery is turned on by a commit under traffic. The first window
+       follows the commit and each next one leaves ``DISC_PERIOD`` after the
+       one before, within 64 TQ. Every discovery window is judged on the
+       timeline by the model. REGISTER_REQs at ``S - 1``, ``S``,
+       ``E + RX_TOLERANCE`` and one TQ later are taken or dropped as the
+       window says. With ``DISC_PERIOD`` back at zero no window opens and every
+       REGISTER_REQ is taken.
+     - discovery windows, REGISTER_REQ intake
+     - built
 
 Review findings
 ~~~~~~~~~~~~~~~
@@ -231,7 +245,12 @@ covers SEI behind ``now + RTT``, wrap inside a window, followers and their
 deadlines, the lookahead hold, reclaim and time load (DR-3, DR-4, DR-11). The
 kd_gq bench covers order, cancellation at the deadline, a stall across the
 head's deadline and flush (DR-5). Both run with backpressure and a reset in
-mid-traffic. kd_fair will get a bench of its own with back-to-back operations
+mid-traffic. The kd_disc_win bench (``dv/unit/disc_win``) checks that no
+discovery request comes before it is due, that a due one starts within 10
+clocks while the port is free, the collision factor ``1 + k``, the restart
+at a time load and at a period change, and the frozen request fields. The
+collision input is tied low in the top until kd_bmon exists, so this bench
+is the only one that exercises it. kd_fair will get a bench of its own with back-to-back operations
 (DR-7).
 
 Performance tests

@@ -496,8 +496,9 @@ module kd_gq_tb;
 
     $display("sent %0d cancelled %0d (under stall %0d) full %0d flushed while presented %0d",
              model.n_sent, model.n_cancel, model.n_stall_cancel, model.n_full, model.n_flush_kept);
-    $display("late messages sent %0d late discovery windows sent %0d equal deadlines %0d latency from empty %0d",
-             model.n_late_message, model.n_late_disc, model.n_tie, latency_max);
+    $display("late messages sent %0d equal deadlines %0d latency from empty %0d",
+             model.n_late_message, model.n_tie, latency_max);
+    $display("late discovery windows sent %0d", model.n_late_disc);
     $display("records sent without a presentation report %0d", model.n_quiet_present);
     $display("messages kept over a flush %0d stale drops %0d", model.n_message_kept,
              model.n_stale_drop);
