@@ -82,7 +82,8 @@ module kd_gq #(
   wire pop = valid_reg[0] & (out_free | head_stale) & ~flush;
   wire [`KD_GT_W-1:0] head_type = head[`KD_QG_TYPE];
   wire head_gate = (head_type == `KD_GT_GATE);
-  wire head_message = (head_type == `KD_GT_REGISTER) | (head_type == `KD_GT_DEREGISTER);
+  wire head_message = (head_type == `KD_GT_REGISTER) | (head_type == `KD_GT_DEREGISTER) |
+      (head_type == `KD_GT_DISC);  // never cancelled at its deadline
 
   // A follower queued with its leader's deadline is judged by its own deadline once
   // that leader has been presented, so the two are never split by a stall.
@@ -90,8 +91,7 @@ module kd_gq #(
       (head[`KD_QG_ONU] == lead_onu_reg) & (head[`KD_QG_DEADLINE] == lead_deadline_reg);
   wire [TW-1:0] head_slack = head[`KD_QG_DEADLINE] - now;
   wire [TW-1:0] own_slack = head_own - now;
-  wire head_late = (head_after_lead ? own_slack[TW-1] : head_slack[TW-1]) & ~head_message &
-      (head_type != `KD_GT_DISC);
+  wire head_late = (head_after_lead ? own_slack[TW-1] : head_slack[TW-1]) & ~head_message;
   wire cancel = pop & ~head_stale & head_late;
   wire present = pop & ~head_stale & ~head_late;
 
