@@ -157,7 +157,8 @@ Discovery
    time plus the period times a factor of 1, or of 2 to 5 after a collision,
    and it is built in a three-stage pipeline, so every change to its inputs
    (a request, a collision, a commit, a time load) masks the compare for four
-   clocks. A due request takes the ``dgrant`` port ahead of a DEREGISTER and
+   clocks. A time load sets the last request time to the new ``now``, so no
+   due time is left on the old timeline. A due request takes the ``dgrant`` port ahead of a DEREGISTER and
    of ranging, with its fields frozen until kd_tl takes it. kd_tl gives a
    discovery window the placement ``now`` as its deadline and kd_gq never
    cancels it. kd_disc_win also keeps ``S`` and ``E + RX_TOLERANCE`` of the

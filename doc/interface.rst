@@ -907,10 +907,10 @@ is never cancelled for a late deadline: like REGISTER records it takes the
 no ONU, so a blocked ONU 0 does not cancel it either.
 
 A request is made in the clock in which the timeline takes it, and the next
-period is counted from that clock. A request that falls due while
-``CTRL.ENABLE`` is 0 is made once ``CTRL.ENABLE`` is 1 again. A time load restarts the
-period, so the next discovery window is requested at once. A gap of
-``k * DISC_PERIOD`` above 2^31 - 1 TQ is cut to 2^31 - 1 TQ, which keeps the
+period is counted from ``now`` in that clock. A request that falls due while
+``CTRL.ENABLE`` is 0 is made once ``CTRL.ENABLE`` is 1 again. A time load
+counts as a request and makes the next discovery window due at once. A gap
+between requests above 2^31 - 1 TQ is cut to 2^31 - 1 TQ, which keeps the
 wrap-safe time compare valid.
 
 A REGISTER_REQ whose receive time is earlier than its timestamp is dropped as
@@ -927,8 +927,9 @@ reports a segment with status collision or errored, the burst monitor counts
 ``DISC_COLL`` and tells the ranging unit, and the next discovery window opens
 ``k * DISC_PERIOD`` TQ later than it would have, with ``k`` from 1 to 4 taken
 from two bits of the 16-bit LFSR. Only the first collision reported after a
-request delays the next window. ONUs apply their own random skip count, so
-every ONU registers after a few windows.
+request counts. If the next request has already started when it is reported,
+the request after it is delayed instead. ONUs apply their own random skip
+count, so every ONU registers after a few windows.
 
 A commit that lands while a discovery window is placed neither moves nor
 drops it, and the window period continues from the previous request. When

@@ -56,6 +56,7 @@ module kd_disc_win (
   reg [TW-1:0] last_req_reg;
   reg [2:0] factor_reg;  // next gap in periods, 1 or 2 to 5 after a collision
   reg coll_seen_reg;
+  reg coll_sending_reg;  // collision taken once the next request has started
   reg period_on_reg;
   reg [`KD_EPOCH_W-1:0] epoch_prev_reg;
   reg [SETTLE_W-1:0] settle_reg;
@@ -90,13 +91,14 @@ module kd_disc_win (
   // SCHEDULE
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_req_reg   <= {TW{1'b0}};
-      factor_reg     <= 3'd1;
-      coll_seen_reg  <= 1'b0;
-      period_on_reg  <= 1'b0;
-      epoch_prev_reg <= {`KD_EPOCH_W{1'b0}};
-      settle_reg     <= SETTLE;
-      due_reg        <= 1'b0;
+      last_req_reg     <= {TW{1'b0}};
+      factor_reg       <= 3'd1;
+      coll_seen_reg    <= 1'b0;
+      coll_sending_reg <= 1'b0;
+      period_on_reg    <= 1'b0;
+      epoch_prev_reg   <= {`KD_EPOCH_W{1'b0}};
+      settle_reg       <= SETTLE;
+      due_reg          <= 1'b0;
     end else begin
       period_on_reg  <= period_on;
       epoch_prev_reg <= epoch;
@@ -107,14 +109,25 @@ module kd_disc_win (
         settle_reg <= settle_reg - 1'b1;
       end
 
-      // A collision reported in the clock of a request applies to the request after it
+      // A request that has started cannot be delayed, so a collision reported from
+      // its start to the clock the timeline takes it delays the next one.
+      // A time load counts as a request, so no due time is left on the old timeline
+      if (sent || time_jump) begin
+        last_req_reg <= now;
+      end
+
       if (sent) begin
-        last_req_reg  <= now;
-        coll_seen_reg <= disc_coll;
-        factor_reg    <= disc_coll ? coll_factor : 3'd1;
+        coll_seen_reg    <= disc_coll | coll_sending_reg;
+        coll_sending_reg <= 1'b0;
+        if (disc_coll) begin
+          factor_reg <= coll_factor;
+        end else if (!coll_sending_reg) begin
+          factor_reg <= 3'd1;
+        end
       end else if (coll_take) begin
-        coll_seen_reg <= 1'b1;
-        factor_reg    <= coll_factor;
+        coll_seen_reg    <= 1'b1;
+        coll_sending_reg <= send_reg | req_start;
+        factor_reg       <= coll_factor;
       end
 
       if (!(|settle_reg) && !due_left[TW-1]) begin

@@ -90,10 +90,12 @@ module kd_disc_win_tb;
   tq_t last_now;
   int factor;
   bit coll_seen;
+  bit coll_offered;  // collision taken while a request was offered
   bit due_now;  // a request is due: first period, time load, or the due time reached
   int owed;  // clocks a due request has waited with everything free
   int n_requests;
   int n_collided;
+  int n_coll_offered;
   int n_loads;
   int n_firsts;
   int n_late_ready;
@@ -128,6 +130,7 @@ module kd_disc_win_tb;
       have_last = 0;
       factor = 1;
       coll_seen = 0;
+      coll_offered = 0;
       due_now = 0;
       owed = 0;
       valid_prev = 0;
@@ -143,12 +146,13 @@ module kd_disc_win_tb;
     if (req_valid && !wait_prev) begin
       if (!enable_prev) fail("discovery request while CTRL.ENABLE is 0");
       if (period_prev == 0) fail("discovery request while DISC_PERIOD is 0");
-      if (!due_now) fail($sformatf("request before it is due (factor %0d)", factor));
       if (req_grant != grant_prev)
         fail($sformatf("discovery grant %0d, expected %0d", req_grant, grant_prev));
       if (req_rtt != rtt_min_prev) fail("discovery RTT is not RTT_MIN");
       if (req_epoch != epoch_prev) fail("discovery request epoch");
     end
+
+    if (req_start && !due_now) fail($sformatf("request before it is due (factor %0d)", factor));
 
     // due tracking, with the period of this clock
     if (have_last && !due_now && disc_period != 0 && tdiff(
@@ -163,15 +167,26 @@ module kd_disc_win_tb;
     if (sent) begin
       n_requests++;
       have_last = 1;
-      last_now = now;
-      due_now = 0;
-      factor = disc_coll ? int'(backoff_bits) + 2 : 1;
-      coll_seen = disc_coll;
+      last_now  = now;
+      due_now   = 0;
+      // a collision reported while this request was offered delays the next one
+      if (disc_coll) factor = int'(backoff_bits) + 2;
+      else if (!coll_offered) factor = 1;
+      coll_seen = disc_coll || coll_offered;
+      if (coll_offered) n_coll_offered++;
+      coll_offered = 0;
     end else if (disc_coll && !coll_seen) begin
       coll_seen = 1;
+      coll_offered = req_valid || req_start;
       factor = int'(backoff_bits) + 2;
       due_now = 0;
       n_collided++;
+    end
+    // a time load counts as a request and makes the next one due at once
+    if (time_jump) begin
+      have_last = 1;
+      last_now  = now;
+      due_now   = disc_period != 0;
     end
     if (disc_period == 0) due_now = 0;
 
@@ -205,6 +220,7 @@ module kd_disc_win_tb;
   // DRIVERS
   int tick_phase = 0;
   int coll_pct = 0;
+  bit coll_offered_only = 0;  // collisions only while a request is offered
   int free_pct = 70;
   int ready_pct = 40;
   int load_permille = 0;
@@ -219,8 +235,6 @@ module kd_disc_win_tb;
     if (load_permille > 0 && $urandom_range(999, 0) < load_permille) begin
       now <= now + 32'($urandom_range(1 << 20, 2));
       jump_next = 1;
-      due_now   = disc_period != 0;
-      have_last = 0;
       n_loads++;
     end else if (tick_phase == 0 || tick_phase == 5 || tick_phase == 10) begin
       now <= now + 1;
@@ -228,7 +242,9 @@ module kd_disc_win_tb;
 
     port_free <= $urandom_range(99, 0) < free_pct;
     req_ready <= $urandom_range(99, 0) < ready_pct;
-    disc_coll <= coll_pct > 0 && $urandom_range(999, 0) < coll_pct;
+    disc_coll <= coll_pct > 0 && $urandom_range(
+        999, 0
+    ) < coll_pct && (!coll_offered_only || req_valid);
     backoff_bits <= 2'($urandom);
     rx_tolerance <= 16'($urandom_range(20, 0));
 
@@ -291,6 +307,15 @@ module kd_disc_win_tb;
     run_phase("collisions", 80000);
     coll_pct = 0;
 
+    // collisions while a request waits for a slow timeline
+    coll_pct = 100;
+    coll_offered_only = 1;
+    ready_pct = 3;
+    run_phase("slow timeline", 40000);
+    coll_pct = 0;
+    coll_offered_only = 0;
+    ready_pct = 40;
+
     // CTRL.ENABLE toggles
     disable_permille = 2;
     run_phase("enable", 60000);
@@ -311,7 +336,9 @@ module kd_disc_win_tb;
 
     $display("requests %0d collisions applied %0d time loads %0d windows %0d", n_requests,
              n_collided, n_loads, n_windows);
+    $display("collisions while a request was offered %0d", n_coll_offered);
     if (n_collided == 0) fail("no collision applied");
+    if (n_coll_offered == 0) fail("no collision while a request was offered");
     if (n_loads == 0) fail("no time load");
     if (n_windows == 0) fail("no discovery window placed");
     if (errors == 0) $display("TEST PASSED kd_disc_win_unit");
