@@ -3,7 +3,8 @@ Kaltern-DBA verification
 
 We sign off the block with one class-based SystemVerilog testbench around
 ``kd_top_poll``, run in Verilator 5.052, unit benches for the hardest
-units (kd_tl, kd_gq and kd_fair), bound SVA checkers in every unit, SymbiYosys proofs
+units (kd_tl, kd_gq and kd_fair) and for the discovery schedule
+(kd_disc_win), bound SVA checkers in every unit, SymbiYosys proofs
 of kd_tl and kd_gq at 4 links, two Murphi models of the protocols, and a set
 of RTL mutants. Expected values come from a transaction-level reference model
 written from the interface specification, never from the RTL. Where the model
@@ -103,6 +104,9 @@ Bring-up and steady state
        commit error cause in its order. LIMITED_SUM is checked with 16 links,
        ``GMAX`` 7812 and ``B`` 31248. BASE_SUM is checked with a tiered set
        one TQ over ``B`` (rejected) and one exactly at ``B`` (accepted).
+       The registration FIFO keeps its order and its oldest entries on
+       overflow, and a REGISTER_REQ with a negative round-trip time counts
+       ``DROP_MALF`` and is not pushed.
      - registers, DR-6, DR-12, DR-13
      - built
    * - ``reset_traffic``
@@ -158,8 +162,9 @@ Corner cases of the requirements
    * - ``drift_after_grant``
      - The RTT changes by less than ``DRIFT_LIMIT`` after a grant has been
        issued. The outstanding window keeps its placement and the next one
-       uses the new RTT. A step past the limit quarantines the link.
-     - RTT drift after a grant
+       uses the new RTT. A step past the limit quarantines the link, which
+       is then reranged and comes back ACTIVE with the new RTT.
+     - RTT drift after a grant, reranging
      - built
    * - ``all_zero``
      - Every link reports zero. Each still gets a zero grant and a window of
@@ -177,6 +182,16 @@ Corner cases of the requirements
        commit during a ranging window.
      - commit during a discovery window
      - planned
+   * - ``disc_window``
+     - Discovery is turned on by a commit under traffic. The first window
+       follows the commit and each next one leaves ``DISC_PERIOD`` after the
+       one before, within 64 TQ. Every discovery window is judged on the
+       timeline by the model. REGISTER_REQs at ``S - 1``, ``S``,
+       ``E + RX_TOLERANCE`` and one TQ later are taken or dropped as the
+       window says. With ``DISC_PERIOD`` back at zero no window opens and every
+       REGISTER_REQ is taken.
+     - discovery windows, REGISTER_REQ intake
+     - built
 
 Review findings
 ~~~~~~~~~~~~~~~
@@ -352,6 +367,13 @@ interval counts only when the next operation was offered in the clock after
 the previous handshake. A bench that measures nothing fails as well. The
 bench prints the largest latency, the shortest and longest interval after a
 SEARCH operation and the longest after another.
+mid-traffic. The kd_disc_win bench (``dv/unit/disc_win``) checks that no
+discovery request comes before it is due, that a due one starts within 10
+clocks while the port is free, the collision factor ``1 + k``, the restart
+at a time load and at a period change, and the frozen request fields. The
+collision input is tied low in the top until kd_bmon exists, so this bench
+is the only one that exercises it. kd_fair will get a bench of its own with back-to-back operations
+(DR-7).
 
 Performance tests
 -----------------
