@@ -1818,6 +1818,9 @@ class kd_test_table_zero extends kd_test_base;
     env.clocks(2_000);
     if (model.state[2] != `KD_ST_FREE) tb_error($sformatf("link 2 in state %0d after the removal", model.state[2]));
     expect_tables('{5, 2}, "after the removal");
+  endtask
+endclass
+
 // DISCOVERY WINDOWS
 // Discovery windows open every DISC_PERIOD under traffic, and REGISTER_REQs
 // are taken only inside the last one. The model judges every window on the
