@@ -5,8 +5,8 @@ Kaltern-DBA computes the upstream grants of one 10G-EPON port. Every accepted
 REPORT, and every internal re-poll, travels down one in-order pipeline of four
 stages: intake (kd_rpt), allocation (kd_alloc), timeline (kd_tl) and issue
 (kd_gq). The other units sit beside that pipeline. They hold the per-link
-context, change parameters between polling cycles, range new links and, in a
-later build, check bursts and collect statistics.
+context, change parameters between polling cycles, range new links, check
+bursts and, in a later build, collect statistics.
 
 The block runs on one clock (``clk``, 333 MHz) with one synchronous
 active-low reset (``rst_n``). There is no second clock domain. What is seen at
@@ -32,10 +32,11 @@ Units
                   |    ranging windows         |   kd_rpt re-poll
                   |                            |
                   +-- re-poll entries          +--> placed windows (pw)
-                                                    kd_ctx, kd_disc
+                  |                                 kd_ctx, kd_disc, kd_bmon
+                  |
+                  +-- RETIRE ------ kd_bmon <--- s_burst
 
       kd_ctx holds link state, tokens and the context RAMs for every unit.
-      s_burst goes to a sink and the BURST_DROP counter until kd_bmon exists.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +81,7 @@ Units
      - ordered demand table with prefix sums and the weighted max-min water
        level
    * - kd_bmon
-     - later
+     - yes
      - expected-window list, burst matching, misses, retirement, rogue
        detection
    * - kd_stat
@@ -92,10 +93,9 @@ Units
 
 RAMs sit behind ``kd_ram_sp`` (one port) and ``kd_ram_1r1w`` (one read and
 one write port). Until kd_fair is built, the weighted and tiered modes grant
-each link its base amount with a share of zero. Until kd_bmon is built,
-``s_burst`` is accepted, discarded and counted, so no window retires and no
-rogue is detected. Discovery windows and reranging after quarantine come with
-kd_bmon. The framed build comes last.
+each link its base amount with a share of zero. Discovery windows and
+reranging after quarantine come with the next kd_disc. The framed build comes
+last.
 
 Main pipeline
 -------------
@@ -134,7 +134,7 @@ leader has been presented.
 Backpressure runs from ``m_gate`` through kd_gq, kd_tl, kd_alloc and kd_rpt to
 ``s_rpt``. Anything that would close a loop back into kd_rpt (cancellations
 from kd_gq, ranging done from kd_disc, unblock from kd_cfg, retirement from
-kd_bmon later) sets a per-link pending re-poll entry instead of entering a
+kd_bmon) sets a per-link pending re-poll entry instead of entering a
 queue, so it can never block its sender.
 
 Side paths
@@ -174,8 +174,46 @@ Re-polls
 Time load
    ``mpcp_load`` makes kd_tl reset SEI and the tail and pulse
    ``tl_restart``. That pulse clears every awaiting token in kd_ctx, flushes
-   kd_gq except the presented record, and sets a START entry for every link
-   in kd_rpt.
+   kd_gq except the presented record, empties the kd_bmon list and sets a
+   START entry for every link in kd_rpt.
+
+Burst monitoring
+   kd_bmon keeps the expected windows in a FIFO of 512 entries in one
+   ``kd_ram_1r1w``. It holds three entries in flops: the head, which
+   retires, and a cursor pair, against which segments are judged. Segments
+   arrive in receive order, so the cursor only moves forward. It passes every
+   window whose ``E + RX_TOLERANCE`` lies before the segment start, and the
+   segment is then judged against the cursor window and the one after it. No
+   loop searches the RAM. One read per clock refills whichever of the three
+   registers lost its entry, and a register that takes over its neighbour's
+   entry copies it instead of reading.
+
+   A judgement takes about eight clocks: a cursor compare and step for each
+   window passed, one clock each for the differences against ``S`` and
+   ``E``, the tolerance compares and the outcome, and one for the actions.
+   The head's age ``now - E`` is registered every clock and compared with
+   ``MISS_TIMEOUT`` in the next, and a due head retires between two
+   segments. At 256 links with one REPORT every 32 clocks a segment arrives
+   every 16 clocks at most on average, and the unit handles one every 10
+   clocks or so, including the retirements.
+
+   The matched and cancelled flags live in two 512-bit flop vectors indexed
+   by list slot, and are cleared when the slot is written. A cancellation
+   finds its slot through a 256-entry tag RAM, written at every push with the
+   link's list position, serial and type. Discovery windows are not tagged,
+   because they share link 0 and are never cancelled. When kd_tl reclaims its
+   last window it pulses ``rc``, and kd_bmon drops the tail entry wherever it
+   is held, including a read still in flight.
+
+   Misses are counted in 256 8-bit flop counters, held at zero while the link
+   is not ACTIVE. A miss past ``MISS_LIMIT`` writes QUARANTINED through
+   kd_ctx's burst-monitor state port, and the count, event and interrupt
+   follow only when kd_ctx reports that the write was taken. A decoded rogue
+   source is mapped to its ONU through ``onu_vec``, which kd_ctx already keeps
+   in flops for the blocked copies, so the rare path needs no RAM read. Events
+   go through a four-entry queue, and a segment or retirement starts only
+   while the queue has room for every event the operations in flight can
+   raise.
 
 Inter-unit buses
 ----------------
@@ -226,14 +264,19 @@ taken in the clock it is valid.
      - valid/ready, ready low when kd_gq is full
    * - ``pw``
      - kd_tl
-     - kd_ctx, kd_disc (kd_bmon later)
+     - kd_ctx, kd_disc, kd_bmon
      - ``KD_PW_``
-     - valid with ``pw_ready``, tied high until kd_bmon exists
+     - valid with ``pw_ready``, low while the kd_bmon list is full
    * - ``cx``
      - kd_gq
-     - kd_tl, kd_alloc, kd_rpt (kd_bmon later)
+     - kd_tl, kd_alloc, kd_rpt, kd_bmon
      - ``KD_CX_``
      - pulse
+   * - ``rc``
+     - kd_tl
+     - kd_bmon
+     - ``KD_CX_``
+     - pulse, one clock after the reclaim
    * - ``pr``
      - kd_gq
      - kd_tl
@@ -246,9 +289,29 @@ taken in the clock it is valid.
      - AXI4-Stream
    * - ``s_burst``
      - MAC
-     - top-level sink (kd_bmon later)
+     - kd_bmon
      - ``KD_B_``
      - AXI4-Stream
+   * - ``rp_retire``
+     - kd_bmon
+     - kd_rpt
+     - link index and serial
+     - pulse
+   * - ``disc_coll``
+     - kd_bmon
+     - kd_disc (joined by the next kd_disc)
+     - none
+     - pulse
+   * - ``used``
+     - kd_bmon
+     - kd_stat (later, open in this build)
+     - link index and 24-bit quanta
+     - pulse
+   * - ``block``
+     - kd_bmon
+     - kd_ctx
+     - ONU index
+     - pulse
    * - ``rd_lc``, ``rd_op``, ``rd_ld``, ``rd_lw``
      - kd_rpt
      - kd_ctx
@@ -260,17 +323,18 @@ taken in the clock it is valid.
      - ``KD_LD_``
      - pulse
    * - ``*_st_wr``
-     - kd_rpt, kd_disc, kd_cfg
+     - kd_rpt, kd_bmon, kd_disc, kd_cfg
      - kd_ctx
      - ``KD_ST_``
-     - pulse with the expected old state
+     - pulse with the expected old state, and ``bmn_st_taken`` back to
+       kd_bmon
    * - ``*_aux``
      - kd_reg, kd_cfg, kd_disc
      - kd_ctx
      - ``KD_TGT_`` and the word formats
      - valid/ready request, one ``rvalid`` answer per request, in order
    * - ``evt``
-     - kd_rpt, kd_disc, kd_cfg, kd_tl (kd_bmon later)
+     - kd_rpt, kd_disc, kd_cfg, kd_tl, kd_bmon
      - kd_reg
      - ``KD_EV_``
      - valid/ready, round-robin
@@ -308,8 +372,9 @@ taken in the clock it is valid.
 Global parameters reach every unit as three flat vectors (``gp_shadow``,
 ``gp_bank0``, ``gp_bank1``), one 32-bit slot per parameter, read with
 ``KD_GP``. The link vectors from kd_ctx (``st_vec``, ``active_vec``,
-``await_vec``, ``busy_vec``, ``serial_vec``, ``blocked_vec`` and the bank
-bits) are plain levels.
+``await_vec``, ``busy_vec``, ``serial_vec``, ``blocked_vec``, ``onu_vec``
+and the bank bits) are plain levels. kd_gq reads ``blocked_vec`` to cancel
+the GATE of a blocked ONU at its output stage.
 
 Memories
 --------
@@ -366,11 +431,16 @@ table commands, commit validation, ranging) wait a few clocks.
      - 256 entries in flops
      - parallel compare
      - kd_fair
-   * - expected windows (later)
+   * - expected windows
      - kd_bmon
-     - at least 512 x about 90
-     - one port
-     - kd_tl placements
+     - 512 x 92
+     - one read, one write
+     - kd_tl placements (``pw``)
+   * - window tags
+     - kd_bmon
+     - 256 x 22
+     - one read, one write
+     - kd_tl placements, read by cancellations
    * - statistics (later)
      - kd_stat
      - 256 x 3 counters

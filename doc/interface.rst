@@ -864,6 +864,20 @@ segment, and a later segment for it is judged as if the window were not
 there. A bundle follower is matched by its own segment, which carries the
 continuation flag.
 
+Some cases need a closer rule:
+
+* A ranging window expects its segment anywhere in the window, because the
+  ONU's RTT is not known yet. A segment from its link is on time when ``bs``
+  lies in ``[S - RX_TOLERANCE, E + RX_TOLERANCE]``, early before that and
+  late after it.
+* A segment overlaps a window when ``bs < E`` and ``be > S``. Only the two
+  windows judged count, and a cancelled window counts as no window, because
+  its GATE never left.
+* A link index that is not below the number of links counts as undecoded.
+* A segment still being judged when a time load arrives is dropped without
+  counting anything. ``s_burst_tready`` is low in the clock of the load and
+  the clock after it.
+
 Retirement. A window retires when ``now`` passes ``E + MISS_TIMEOUT``.
 Windows retire in list order. A GATE window that was not cancelled gives its
 link a RETIRE re-poll with the window's serial, whatever its outcome, and the
@@ -883,10 +897,12 @@ reranges it.
 Blocking. A blocked ONU gets no grant. The intake treats its links as not
 active, so their REPORTs are dropped as ``DROP_STATE`` and their windows
 close without a grant. A GATE record of a blocked ONU that reaches the output
-register stage of the GATE queue is cancelled there as if late, without
-``IRQ_STATUS.DEADLINE``. A record already presented still leaves. Software
-clears the block by writing ``ONU_UNBLOCK``, and every link then gets a START
-re-poll.
+register stage of the GATE queue is cancelled there as if late, and counts
+``GATE_CANCEL``, but does not set ``IRQ_STATUS.DEADLINE``. A record already
+presented still leaves. Software clears the block by writing
+``ONU_UNBLOCK``, and every link then gets a START re-poll. When a rogue alarm
+blocks an ONU in the clock in which software unblocks it, the ONU stays
+blocked.
 
 Used quanta. The data quanta of every on-time segment are passed to the
 statistics unit.
@@ -1462,7 +1478,8 @@ Requests that meet
      - as stated under Time load; nothing placed before the load is
        retired, missed or reclaimed afterwards
    * - two units changing one link's state
-     - commit, then intake, then ranging, then drain check
+     - commit, then intake, then burst monitor, then ranging, then drain
+       check
    * - AXI4-Lite read and write in the same clock
      - both served; the read sees the value before the write
    * - interrupt cause and its W1C clear in the same clock

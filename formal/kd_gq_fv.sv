@@ -6,6 +6,7 @@ module kd_gq_fv (
     input wire                rst_n,
     input wire                tick,
     input wire                flush,
+    input wire                blocked,        // ONU 0, the only ONU the records name
     input wire                s_gq_valid,
     input wire [`KD_QG_W-1:0] s_gq_data,
     input wire                m_gate_tready
@@ -33,6 +34,7 @@ module kd_gq_fv (
       .rst_n        (rst_n),
       .now          (now_reg),
       .flush        (flush),
+      .blocked_vec  ({{(`KD_NONU - 1) {1'b0}}, blocked}),
       .s_gq_valid   (s_gq_valid),
       .s_gq_ready   (s_gq_ready),
       .s_gq_data    (s_gq_data),
@@ -175,6 +177,7 @@ module kd_gq_fv (
       if (shown) assert (state[out_serial[2:0]] == 2'd1);
       if (m_gate_tvalid && m_gate_tready) assert (state[out_serial[2:0]] == 2'd2 || shown);
       assert (!(cx_valid && shown));
+      if (irq_deadline) assert (cx_valid);
 
       // presentation is reported for GATE records only
       assert (pr_valid == (shown && m_gate_tdata[`KD_G_TYPE] == `KD_GT_GATE));

@@ -47,6 +47,8 @@ module kd_tl_fv (
   wire evt_valid;
   wire [31:0] evt_data;
   wire irq_overlap;
+  wire rc_valid;
+  wire [`KD_CX_W-1:0] rc_data;
   wire [`KD_NCNT-1:0] cnt_inc;
 
   kd_tl dut (
@@ -75,6 +77,8 @@ module kd_tl_fv (
       .cx_data       (cx_data),
       .pr_valid      (pr_valid),
       .pr_data       (pr_data),
+      .rc_valid      (rc_valid),
+      .rc_data       (rc_data),
       .tl_restart    (tl_restart),
       .rq_end_valid  (rq_end_valid),
       .rq_end_epoch  (rq_end_epoch),
@@ -193,9 +197,18 @@ module kd_tl_fv (
     end
   end
 
+  // A reclaim notice names the window the previous clock rolled back.
+  reg rollback_past;
+  reg [`KD_CX_W-1:0] rollback_data;
+  always @(posedge clk) begin
+    rollback_past <= rst_n & rollback & ~mpcp_load & ~tl_restart & ~pw_fire;
+    rollback_data <= cx_data;
+  end
+
   // PROPERTIES
   always @(posedge clk) begin
     if (rst_n && started) begin
+      if (rc_valid) assert (rollback_past && rc_data == rollback_data);
       if (pw_fire && prev_valid)
         assert (!gap_clear[TW-1] || (pw_data[`KD_PW_BUNDLE] && !gap_end[TW-1]));
       assert (!irq_overlap);

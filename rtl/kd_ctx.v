@@ -23,6 +23,7 @@ module kd_ctx #(
     output wire [             NLINK-1:0] lc_dirty_vec,
     output wire [             NLINK-1:0] lc_bank_vec,
     output wire [             NLINK-1:0] en_shadow_vec,
+    output wire [   NLINK*`KD_ONU_W-1:0] onu_vec,
 
     // MAIN PATH READS AND WRITES
     input  wire                  rd_lc_valid,
@@ -52,20 +53,27 @@ module kd_ctx #(
     input wire                  tl_restart,
 
     // STATE WRITES
-    input wire                  rpt_st_valid,
-    input wire [`KD_LINK_W-1:0] rpt_st_link,
-    input wire [  `KD_ST_W-1:0] rpt_st_from,
-    input wire [  `KD_ST_W-1:0] rpt_st_to,
-    input wire                  dsc_st_valid,
-    input wire [`KD_LINK_W-1:0] dsc_st_link,
-    input wire [  `KD_ST_W-1:0] dsc_st_from,
-    input wire [  `KD_ST_W-1:0] dsc_st_to,
-    input wire                  cfg_st_valid,
-    input wire [`KD_LINK_W-1:0] cfg_st_link,
-    input wire [  `KD_ST_W-1:0] cfg_st_from,
-    input wire [  `KD_ST_W-1:0] cfg_st_to,
-    input wire                  unblock_valid,
-    input wire [ `KD_ONU_W-1:0] unblock_onu,
+    input  wire                  rpt_st_valid,
+    input  wire [`KD_LINK_W-1:0] rpt_st_link,
+    input  wire [  `KD_ST_W-1:0] rpt_st_from,
+    input  wire [  `KD_ST_W-1:0] rpt_st_to,
+    input  wire                  bmn_st_valid,
+    input  wire [`KD_LINK_W-1:0] bmn_st_link,
+    input  wire [  `KD_ST_W-1:0] bmn_st_from,
+    input  wire [  `KD_ST_W-1:0] bmn_st_to,
+    output wire                  bmn_st_taken,
+    input  wire                  dsc_st_valid,
+    input  wire [`KD_LINK_W-1:0] dsc_st_link,
+    input  wire [  `KD_ST_W-1:0] dsc_st_from,
+    input  wire [  `KD_ST_W-1:0] dsc_st_to,
+    input  wire                  cfg_st_valid,
+    input  wire [`KD_LINK_W-1:0] cfg_st_link,
+    input  wire [  `KD_ST_W-1:0] cfg_st_from,
+    input  wire [  `KD_ST_W-1:0] cfg_st_to,
+    input  wire                  unblock_valid,
+    input  wire [ `KD_ONU_W-1:0] unblock_onu,
+    input  wire                  block_valid,
+    input  wire [ `KD_ONU_W-1:0] block_onu,
 
     // AUX, REGISTER FILE
     input  wire                  reg_aux_valid,
@@ -153,6 +161,7 @@ module kd_ctx #(
   wire [           NONU-1:0] op_dirty_w;
   wire [           NONU-1:0] op_flip_w;
   wire [           NONU-1:0] blocked_w;
+  wire [          NLINK-1:0] bmn_taken_w;
 
   wire                       place_valid = pw_valid && pw_data[`KD_PW_TYPE] == `KD_GT_GATE;
   wire [     `KD_LINK_W-1:0] place_link = pw_data[`KD_PW_LINK];
@@ -190,6 +199,7 @@ module kd_ctx #(
 
       // Named transitions
       wire rpt_hit = rpt_st_valid && rpt_st_link == LINK_ID && rpt_st_from == state_reg;
+      wire bmn_hit = bmn_st_valid && bmn_st_link == LINK_ID && bmn_st_from == state_reg;
       wire dsc_hit = dsc_st_valid && dsc_st_link == LINK_ID && dsc_st_from == state_reg;
       wire cfg_hit = cfg_st_valid && cfg_st_link == LINK_ID && cfg_st_from == state_reg;
 
@@ -198,6 +208,8 @@ module kd_ctx #(
       wire lc_write_hit = aux_lc_write && slot_index_reg == LINK_ID;
       wire unblock0 = unblock_valid && unblock_onu == onu0_reg;
       wire unblock1 = unblock_valid && unblock_onu == onu1_reg;
+      wire block0 = block_valid && block_onu == onu0_reg;
+      wire block1 = block_valid && block_onu == onu1_reg;
 
       // One state change per link and clock, the first that applies in priority order
       always @(*) begin
@@ -208,6 +220,8 @@ module kd_ctx #(
           state_next = `KD_ST_DRAINING;
         end else if (rpt_hit) begin
           state_next = rpt_st_to;
+        end else if (bmn_hit) begin
+          state_next = bmn_st_to;
         end else if (dsc_hit) begin
           state_next = dsc_st_to;
         end else if (cfg_hit) begin
@@ -216,8 +230,8 @@ module kd_ctx #(
       end
 
       always @(*) begin
-        blk0_next = blk0_reg && !unblock0;
-        blk1_next = blk1_reg && !unblock1;
+        blk0_next = (blk0_reg && !unblock0) || block0;
+        blk1_next = (blk1_reg && !unblock1) || block1;
         if (lc_write_hit && !bank_reg) begin
           blk1_next = slot_wr_onu_blocked;
         end
@@ -283,6 +297,8 @@ module kd_ctx #(
       assign busy_vec[l] = busy_reg;
       assign serial_vec[`KD_SERIAL_W*l+:`KD_SERIAL_W] = serial_reg;
       assign en_shadow_vec[l] = (bank_reg ^ dirty_reg) ? en1_reg : en0_reg;
+      assign onu_vec[`KD_ONU_W*l+:`KD_ONU_W] = bank_reg ? onu1_reg : onu0_reg;
+      assign bmn_taken_w[l] = bmn_hit && !to_ranging && !to_draining && !rpt_hit;
       assign lc_bank_w[l] = bank_reg;
       assign lc_dirty_w[l] = dirty_reg;
       assign lc_flip_w[l] = flip_reg;
@@ -306,8 +322,7 @@ module kd_ctx #(
 
       wire op_write_hit = aux_op_write && slot_onu == ONU_ID[ONU_AW-1:0];
 
-      // No unit sets a block yet. The bit, its clear and its per-link copies are kept so that
-      // the rogue alarm only has to add the set.
+      // A rogue block and an unblock of one ONU in the same clock leave the ONU blocked
       always @(posedge clk) begin
         if (!rst_n) begin
           blocked_reg <= 1'b0;
@@ -315,7 +330,9 @@ module kd_ctx #(
           dirty_reg   <= 1'b0;
           flip_reg    <= 1'b0;
         end else begin
-          if (unblock_valid && unblock_onu == ONU_ID) begin
+          if (block_valid && block_onu == ONU_ID) begin
+            blocked_reg <= 1'b1;
+          end else if (unblock_valid && unblock_onu == ONU_ID) begin
             blocked_reg <= 1'b0;
           end
 
@@ -337,11 +354,13 @@ module kd_ctx #(
   endgenerate
 
   assign blocked_vec = blocked_w;
+  assign bmn_st_taken = |bmn_taken_w;
   assign lc_dirty_vec = lc_dirty_w;
   assign lc_bank_vec = lc_bank_w;
 
-  assign slot_wr_onu_blocked = blocked_w[slot_wr_onu[ONU_AW-1:0]] &&
-                               !(unblock_valid && unblock_onu == slot_wr_onu);
+  assign slot_wr_onu_blocked = (blocked_w[slot_wr_onu[ONU_AW-1:0]] &&
+                                !(unblock_valid && unblock_onu == slot_wr_onu)) ||
+                               (block_valid && block_onu == slot_wr_onu);
 
   // BANK SELECTION
   wire [LINK_AW-1:0] lc_rd_link = rd_lc_link[LINK_AW-1:0];

@@ -3,12 +3,14 @@
 
 module kd_gq #(
     parameter DEPTH   = 32,
+    parameter NONU    = `KD_NONU,
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
     input wire                  clk,
     input wire                  rst_n,
     input wire [`KD_TIME_W-1:0] now,
     input wire                  flush,
+    input wire [      NONU-1:0] blocked_vec,
 
     // QUEUED GATES FROM THE TIMELINE
     input  wire                s_gq_valid,
@@ -47,6 +49,7 @@ module kd_gq #(
   reg out_valid_reg;
   reg [`KD_REC_W-1:0] out_reg;
   reg cx_valid_reg;
+  reg cx_late_reg;
   reg [`KD_CX_W-1:0] cx_reg;
   reg pr_valid_reg;
   reg [`KD_PR_W-1:0] pr_reg;
@@ -91,8 +94,12 @@ module kd_gq #(
   wire [TW-1:0] head_slack = head[`KD_QG_DEADLINE] - now;
   wire [TW-1:0] own_slack = head_own - now;
   wire head_late = (head_after_lead ? own_slack[TW-1] : head_slack[TW-1]) & ~head_message;
-  wire cancel = pop & ~head_stale & head_late;
-  wire present = pop & ~head_stale & ~head_late;
+
+  // A GATE of a blocked ONU is cancelled like a late one, without the deadline interrupt.
+  wire [`KD_NONU-1:0] blocked_all = {{(`KD_NONU - NONU) {1'b0}}, blocked_vec};
+  wire head_blocked = head_gate & blocked_all[head[`KD_QG_ONU]];
+  wire cancel = pop & ~head_stale & (head_late | head_blocked);
+  wire present = pop & ~head_stale & ~head_late & ~head_blocked;
 
   // Ranging windows carry the ranging unit's own serials, which can equal a GATE
   // serial of the same link, so only GATE records are reported as presented.
@@ -192,6 +199,7 @@ module kd_gq #(
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
       cx_valid_reg <= 1'b0;
+      cx_late_reg <= 1'b0;
       pr_valid_reg <= 1'b0;
       sent_reg <= 1'b0;
       lead_shown_reg <= 1'b0;
@@ -212,6 +220,7 @@ module kd_gq #(
       if (present) out_valid_reg <= 1'b1;
       else if (out_fire) out_valid_reg <= 1'b0;
       cx_valid_reg <= cancel;
+      cx_late_reg <= cancel & head_late;
       pr_valid_reg <= present_gate;
       sent_reg <= out_fire;
     end
@@ -246,7 +255,7 @@ module kd_gq #(
   assign cx_data = cx_reg;
   assign pr_valid = pr_valid_reg;
   assign pr_data = pr_reg;
-  assign irq_deadline = cx_valid_reg;
+  assign irq_deadline = cx_late_reg;
 
   reg [`KD_NCNT-1:0] cnt_inc_w;
   always @(*) begin

@@ -14,4 +14,6 @@ rtl/kd_gq.v
 rtl/kd_cfg_check.v
 rtl/kd_cfg.v
 rtl/kd_disc.v
+rtl/kd_bmon_list.v
+rtl/kd_bmon.v
 rtl/kd_top_poll.v

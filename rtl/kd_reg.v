@@ -275,6 +275,8 @@ module kd_reg #(
   wire                 onu_start = wr_ok & w_is_onu_cmd;
   wire [          1:0] stage_word = waddr[3:2] - 2'd1;  // DATA0 sits at offset 4 of its group
 
+  wire [`KD_IRQ_W-1:0] irq_lanes = strobe_mask[`KD_IRQ_W-1:0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_enable_reg   <= 1'b0;
@@ -295,8 +297,8 @@ module kd_reg #(
       if (wr_ok && w_is_ctrl && w_strb_reg[0]) begin
         ctrl_enable_reg <= w_data_reg[`KD_CTRL_ENABLE];
       end
-      if (wr_ok && w_is_irq_enable && w_strb_reg[0]) begin
-        irq_enable_reg <= w_data_reg[`KD_IRQ_W-1:0];
+      if (wr_ok && w_is_irq_enable) begin
+        irq_enable_reg <= (irq_enable_reg & ~irq_lanes) | (w_data_reg[`KD_IRQ_W-1:0] & irq_lanes);
       end
       if (link_start) begin
         link_cmd_reg <= w_data_reg[9:0];
@@ -484,7 +486,7 @@ module kd_reg #(
   assign irq_internal = ({{(`KD_IRQ_W - 1) {1'b0}}, evt_pushed} << `KD_IRQ_EVENT) |
       ({{(`KD_IRQ_W - 1) {1'b0}}, regf_pushed} << `KD_IRQ_REGFIFO) |
       ({{(`KD_IRQ_W - 1) {1'b0}}, evt_lost | regf_lost} << `KD_IRQ_OVERFLOW);
-  assign irq_clear = (wr_ok && w_is_irq_status && w_strb_reg[0]) ? w_data_reg[`KD_IRQ_W-1:0] :
+  assign irq_clear = (wr_ok && w_is_irq_status) ? w_data_reg[`KD_IRQ_W-1:0] & irq_lanes :
       {`KD_IRQ_W{1'b0}};
 
   // A cause that is set in the clock of its clear stays set

@@ -39,11 +39,13 @@ module kd_tl (
 
     // FROM THE GATE QUEUE
     input wire                cx_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`KD_CX_W-1:0] cx_data,   // type, link and serial only
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`KD_CX_W-1:0] cx_data,
     input wire                pr_valid,
     input wire [`KD_PR_W-1:0] pr_data,
+
+    // RECLAIMED WINDOWS
+    output wire                rc_valid,
+    output wire [`KD_CX_W-1:0] rc_data,
 
     // STATUS
     output wire                   tl_restart,
@@ -160,6 +162,8 @@ module kd_tl (
   reg overlap_pulse_reg;
   reg evt_valid_reg;
   reg [`KD_LINK_W-1:0] evt_link_reg;
+  reg rc_valid_reg;
+  reg [`KD_CX_W-1:0] rc_reg;
 
   // PARAMETER BANKS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -241,7 +245,11 @@ module kd_tl (
   wire [TW-1:0] own_deadline = xmit_reg - {16'd0, mac_margin_reg};
   wire [TW-1:0] deadline = (follower_reg & ~presented_reg) ? tail_lead_deadline_reg : own_deadline;
   wire place = (state_reg == ST_COMMIT) & ~hold_reg & ~overlap_reg & ~mpcp_load;
-  wire guard_fire = (state_reg == ST_COMMIT) & ~hold_reg & overlap_reg & ~mpcp_load;
+
+  // The guard waits while the previous OVERLAP event is still offered, so no event is lost.
+  wire guard_wait = (state_reg == ST_COMMIT) & ~hold_reg & overlap_reg & evt_valid_reg;
+  wire guard_fire = (state_reg == ST_COMMIT) & ~hold_reg & overlap_reg & ~evt_valid_reg &
+      ~mpcp_load;
 
   // SEQUENCER
   always @(posedge clk) begin
@@ -263,6 +271,7 @@ module kd_tl (
         ST_END:   state_reg <= mpcp_load ? ST_SNAP : ST_COMMIT;
         ST_COMMIT: begin
           if (mpcp_load | hold_reg) state_reg <= ST_SNAP;
+          else if (guard_wait) state_reg <= ST_COMMIT;
           else if (overlap_reg) state_reg <= ST_END;
           else state_reg <= ST_EMIT;
         end
@@ -489,12 +498,23 @@ module kd_tl (
     end else begin
       restart_reg <= mpcp_load;
       overlap_pulse_reg <= guard_fire;
-      if (guard_fire & ~evt_valid_reg) evt_valid_reg <= 1'b1;
+      if (guard_fire) evt_valid_reg <= 1'b1;
       else if (evt_ready) evt_valid_reg <= 1'b0;
     end
     if (!rst_n) evt_link_reg <= {`KD_LINK_W{1'b0}};
-    else if (guard_fire & ~evt_valid_reg) evt_link_reg <= req_link_reg;
+    else if (guard_fire) evt_link_reg <= req_link_reg;
   end
+
+  // RECLAIM NOTICE
+  // The burst monitor drops the reclaimed window from the tail of its list.
+  always @(posedge clk) begin
+    if (!rst_n) rc_valid_reg <= 1'b0;
+    else rc_valid_reg <= reclaim & ~mpcp_load;
+    if (reclaim) rc_reg <= cx_data;
+  end
+
+  assign rc_valid = rc_valid_reg;
+  assign rc_data = rc_reg;
 
   // The restart is also raised in the load clock itself, so that the GATE queue holds its
   // head there and no cancel from the old timeline arrives after the load.

@@ -71,13 +71,14 @@ module kd_top_poll #(
   wire [             NLINK-1:0] lc_bank_vec;
   wire [             NLINK-1:0] en_shadow_vec;
   wire [             NLINK-1:0] pending_vec;
+  wire [   NLINK*`KD_ONU_W-1:0] onu_vec;
 
   wire [          `KD_NCNT-1:0] cnt_inc_rpt;
   wire [          `KD_NCNT-1:0] cnt_inc_tl;
   wire [          `KD_NCNT-1:0] cnt_inc_gq;
   wire [          `KD_NCNT-1:0] cnt_inc_cfg;
   wire [          `KD_NCNT-1:0] cnt_inc_disc;
-  wire [          `KD_NCNT-1:0] cnt_inc_top;
+  wire [          `KD_NCNT-1:0] cnt_inc_bmon;
   wire [          `KD_NCNT-1:0] cnt_inc;
   wire [         `KD_IRQ_W-1:0] irq_set;
 
@@ -118,17 +119,23 @@ module kd_top_poll #(
   wire                          qg_ready;
   wire [          `KD_QG_W-1:0] qg_data;
   wire                          pw_valid;
+  wire                          pw_ready;
   wire [          `KD_PW_W-1:0] pw_data;
   wire                          cx_valid;
   wire [          `KD_CX_W-1:0] cx_data;
   wire                          pr_valid;
   wire [          `KD_PR_W-1:0] pr_data;
   wire                          tl_restart;
+  wire                          rc_valid;
+  wire [          `KD_CX_W-1:0] rc_data;
 
   // RE-POLLS
   wire                          rp_start_valid;
   wire [        `KD_LINK_W-1:0] rp_start_link;
   wire                          rp_start_all;
+  wire                          rp_retire_valid;
+  wire [        `KD_LINK_W-1:0] rp_retire_link;
+  wire [      `KD_SERIAL_W-1:0] rp_retire_serial;
 
   // REGISTRATION RECORDS
   wire                          drec_valid;
@@ -145,6 +152,8 @@ module kd_top_poll #(
   wire [         `KD_ONU_W-1:0] unblock_onu;
   wire                          ctx_unblock_valid;
   wire [         `KD_ONU_W-1:0] ctx_unblock_onu;
+  wire                          block_valid;
+  wire [         `KD_ONU_W-1:0] block_onu;
 
   // CONTEXT PORTS, kd_rpt
   wire                          rd_lc_valid;
@@ -181,6 +190,22 @@ module kd_top_poll #(
   wire [        `KD_LINK_W-1:0] cfg_st_link;
   wire [          `KD_ST_W-1:0] cfg_st_from;
   wire [          `KD_ST_W-1:0] cfg_st_to;
+  wire                          bmn_st_valid;
+  wire [        `KD_LINK_W-1:0] bmn_st_link;
+  wire [          `KD_ST_W-1:0] bmn_st_from;
+  wire [          `KD_ST_W-1:0] bmn_st_to;
+  wire                          bmn_st_taken;
+
+  // BURST MONITOR SIDE OUTPUTS
+  // The collision notice goes to ranging and the used quanta to the statistics unit, and
+  // neither is joined in this build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                          disc_coll;
+  wire                          used_valid;
+  wire [        `KD_LINK_W-1:0] used_link;
+  wire [           `KD_Q_W-1:0] used_quanta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                          irq_bmon_quarantine;
 
   // AUXILIARY CONTEXT ACCESS
   wire                          reg_aux_valid;
@@ -211,31 +236,7 @@ module kd_top_poll #(
   wire                          dsc_aux_rvalid;
   wire [        `KD_AUX_DW-1:0] dsc_aux_rdata;
 
-  // BURST SINK
-  // Bursts are consumed and counted until the burst monitor is in place.
-  reg                           burst_ready_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      burst_ready_reg <= 1'b0;
-    end else begin
-      burst_ready_reg <= 1'b1;
-    end
-  end
-
-  // Gated so that the port is closed from the first clock of a reset.
-  assign s_burst_tready = burst_ready_reg & rst_n;
-
-  assign cnt_inc_top = {
-    {(`KD_NCNT - `KD_C_BURST_DROP - 1) {1'b0}},
-    s_burst_tvalid & s_burst_tready,
-    {`KD_C_BURST_DROP{1'b0}}
-  };
-  assign cnt_inc = cnt_inc_rpt | cnt_inc_tl | cnt_inc_gq | cnt_inc_cfg | cnt_inc_disc | cnt_inc_top;
-
-  // Kinds of event source that this build does not have yet
-  assign evt_valid[`KD_EVS_BMON] = 1'b0;
-  assign evt_data[32*`KD_EVS_BMON+:32] = 32'd0;
+  assign cnt_inc = cnt_inc_rpt | cnt_inc_tl | cnt_inc_gq | cnt_inc_cfg | cnt_inc_disc | cnt_inc_bmon;
 
   // REGISTER FILE
   kd_reg #(
@@ -322,6 +323,7 @@ module kd_top_poll #(
       .lc_dirty_vec   (lc_dirty_vec),
       .lc_bank_vec    (lc_bank_vec),
       .en_shadow_vec  (en_shadow_vec),
+      .onu_vec        (onu_vec),
       .rd_lc_valid    (rd_lc_valid),
       .rd_lc_link     (rd_lc_link),
       .rd_lc_old      (rd_lc_old),
@@ -349,6 +351,11 @@ module kd_top_poll #(
       .rpt_st_link    (rpt_st_link),
       .rpt_st_from    (rpt_st_from),
       .rpt_st_to      (rpt_st_to),
+      .bmn_st_valid   (bmn_st_valid),
+      .bmn_st_link    (bmn_st_link),
+      .bmn_st_from    (bmn_st_from),
+      .bmn_st_to      (bmn_st_to),
+      .bmn_st_taken   (bmn_st_taken),
       .dsc_st_valid   (dsc_st_valid),
       .dsc_st_link    (dsc_st_link),
       .dsc_st_from    (dsc_st_from),
@@ -359,6 +366,8 @@ module kd_top_poll #(
       .cfg_st_to      (cfg_st_to),
       .unblock_valid  (ctx_unblock_valid),
       .unblock_onu    (ctx_unblock_onu),
+      .block_valid    (block_valid),
+      .block_onu      (block_onu),
       .reg_aux_valid  (reg_aux_valid),
       .reg_aux_ready  (reg_aux_ready),
       .reg_aux_tgt    (reg_aux_tgt),
@@ -412,9 +421,9 @@ module kd_top_poll #(
       .cx_data         (cx_data),
       .rp_start_valid  (rp_start_valid),
       .rp_start_link   (rp_start_link),
-      .rp_retire_valid (1'b0),
-      .rp_retire_link  ({`KD_LINK_W{1'b0}}),
-      .rp_retire_serial({`KD_SERIAL_W{1'b0}}),
+      .rp_retire_valid (rp_retire_valid),
+      .rp_retire_link  (rp_retire_link),
+      .rp_retire_serial(rp_retire_serial),
       .rp_start_all    (rp_start_all),
       .tl_restart      (tl_restart),
       .pending_vec     (pending_vec),
@@ -497,12 +506,14 @@ module kd_top_poll #(
       .m_gq_ready    (qg_ready),
       .m_gq_data     (qg_data),
       .pw_valid      (pw_valid),
-      .pw_ready      (1'b1),
+      .pw_ready      (pw_ready),
       .pw_data       (pw_data),
       .cx_valid      (cx_valid),
       .cx_data       (cx_data),
       .pr_valid      (pr_valid),
       .pr_data       (pr_data),
+      .rc_valid      (rc_valid),
+      .rc_data       (rc_data),
       .tl_restart    (tl_restart),
       .rq_end_valid  (rq_end_valid),
       .rq_end_epoch  (rq_end_epoch),
@@ -515,12 +526,14 @@ module kd_top_poll #(
 
   // GATE QUEUE
   kd_gq #(
-      .DEPTH(GQ_DEPTH)
+      .DEPTH(GQ_DEPTH),
+      .NONU (NONU)
   ) u_gq (
       .clk          (clk),
       .rst_n        (rst_n),
       .now          (now),
       .flush        (tl_restart),
+      .blocked_vec  (blocked_vec),
       .s_gq_valid   (qg_valid),
       .s_gq_ready   (qg_ready),
       .s_gq_data    (qg_data),
@@ -599,8 +612,55 @@ module kd_top_poll #(
   assign irq_set[`KD_IRQ_REGFIFO]    = 1'b0;
   assign irq_set[`KD_IRQ_OVERFLOW]   = 1'b0;
   assign irq_set[`KD_IRQ_TIME_LOAD]  = tl_restart;
-  assign irq_set[`KD_IRQ_ROGUE]      = 1'b0;
-  assign irq_set[`KD_IRQ_QUARANTINE] = 1'b0;
+
+  // A drift quarantine is the only cause of DROP_DRIFT, so its count strobe sets the cause too.
+  assign irq_set[`KD_IRQ_QUARANTINE] = irq_bmon_quarantine | cnt_inc_rpt[`KD_C_DROP_DRIFT];
+
+  // BURST MONITOR
+  kd_bmon #(
+      .NLINK(NLINK)
+  ) u_bmon (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now),
+      .ctrl_enable     (ctrl_enable),
+      .epoch           (epoch),
+      .gp_bank0        (gp_bank0),
+      .gp_bank1        (gp_bank1),
+      .s_burst_tvalid  (s_burst_tvalid),
+      .s_burst_tready  (s_burst_tready),
+      .s_burst_tdata   (s_burst_tdata),
+      .pw_valid        (pw_valid),
+      .pw_ready        (pw_ready),
+      .pw_data         (pw_data),
+      .cx_valid        (cx_valid),
+      .cx_data         (cx_data),
+      .rc_valid        (rc_valid),
+      .rc_data         (rc_data),
+      .tl_restart      (tl_restart),
+      .st_vec          (st_vec),
+      .onu_vec         (onu_vec),
+      .st_wr_valid     (bmn_st_valid),
+      .st_wr_link      (bmn_st_link),
+      .st_wr_from      (bmn_st_from),
+      .st_wr_to        (bmn_st_to),
+      .st_wr_taken     (bmn_st_taken),
+      .block_valid     (block_valid),
+      .block_onu       (block_onu),
+      .rp_retire_valid (rp_retire_valid),
+      .rp_retire_link  (rp_retire_link),
+      .rp_retire_serial(rp_retire_serial),
+      .disc_coll       (disc_coll),
+      .used_valid      (used_valid),
+      .used_link       (used_link),
+      .used_quanta     (used_quanta),
+      .evt_valid       (evt_valid[`KD_EVS_BMON]),
+      .evt_ready       (evt_ready[`KD_EVS_BMON]),
+      .evt_data        (evt_data[32*`KD_EVS_BMON+:32]),
+      .irq_rogue       (irq_set[`KD_IRQ_ROGUE]),
+      .irq_quarantine  (irq_bmon_quarantine),
+      .cnt_inc         (cnt_inc_bmon)
+  );
 
   // DISCOVERY AND RANGING
   kd_disc #(

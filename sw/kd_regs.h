@@ -9,9 +9,10 @@
 #define KD_NLINK               256u
 #define KD_NONU                128u
 #define KD_NGP                 21u
-#define KD_NCNT                24u
+#define KD_NCNT                32u
 #define KD_REGF_DEPTH          16u
 #define KD_EVT_DEPTH           32u
+#define KD_BMON_DEPTH          512u /* expected windows */
 #define KD_LLID_BCAST          0x7fffu
 #define KD_GATE_STALL_MAX      128u /* clocks */
 #define KD_TL_OUT_LAT_TQ       8u
@@ -102,7 +103,9 @@
 #define KD_IRQ_DEADLINE        5u
 #define KD_IRQ_OVERFLOW        6u
 #define KD_IRQ_TIME_LOAD       7u
-#define KD_IRQ_MASK_ALL        0xffu
+#define KD_IRQ_ROGUE           8u
+#define KD_IRQ_QUARANTINE      9u
+#define KD_IRQ_MASK_ALL        0x3ffu
 
 /* LINK_CMD AND ONU_CMD */
 #define KD_CMD_INDEX_MASK      0xffu
@@ -259,6 +262,14 @@
 #define KD_C_EVT_OVF           21u
 #define KD_C_REGF_OVF          22u
 #define KD_C_TIME_LOAD         23u
+#define KD_C_BURST_OK          24u
+#define KD_C_BURST_EARLY       25u
+#define KD_C_BURST_LATE        26u
+#define KD_C_BURST_MISS        27u
+#define KD_C_ROGUE             28u
+#define KD_C_MISS_QUAR         29u
+#define KD_C_DISC_OPEN         30u
+#define KD_C_DISC_COLL         31u
 
 /* EVENT FIFO ENTRY */
 #define KD_EV_CODE_SHIFT       28
@@ -276,6 +287,7 @@
 #define KD_EVC_DRAIN_DONE      4u
 #define KD_EVC_RANGED          5u
 #define KD_EVC_OVERLAP         6u
+#define KD_EVC_MISS_QUAR       7u /* info is the miss count */
 
 /* REGISTRATION FIFO ENTRY */
 #define KD_REGF_COUNT_MASK     0x1fu

@@ -3,12 +3,14 @@
 
 module kd_gq_chk #(
     parameter DEPTH   = 32,
+    parameter NONU    = `KD_NONU,
     parameter COUNT_W = $clog2(DEPTH + 1),
     parameter SW      = `KD_QG_W + 1 + `KD_TIME_W
 ) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 flush,
+    input logic [     NONU-1:0] blocked_vec,
     input logic                 s_gq_valid,
     input logic                 s_gq_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -19,6 +21,7 @@ module kd_gq_chk #(
     input logic [`KD_REC_W-1:0] m_gate_tdata,
     input logic                 cx_valid,
     input logic                 pr_valid,
+    input logic                 irq_deadline,
     input logic [    DEPTH-1:0] valid_reg,
     input logic [  COUNT_W-1:0] count_reg,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -57,6 +60,17 @@ module kd_gq_chk #(
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) !(cx_valid && pr_valid));
+
+  a_deadline_irq_cancels :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_deadline |-> cx_valid);
+
+  // A GATE of an ONU blocked when it would move to the output register is never presented.
+  logic [`KD_NONU-1:0] blocked_past;
+  always_ff @(posedge clk) blocked_past <= {{(`KD_NONU - NONU) {1'b0}}, blocked_vec};
+
+  a_blocked_not_presented :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pr_valid && past_valid |-> !blocked_past[m_gate_tdata[`KD_G_ONU]]);
 
   a_presented_is_sent :
   assert property (@(posedge clk) disable iff (!rst_n) pr_valid |-> m_gate_tvalid);
@@ -154,12 +168,14 @@ endmodule
 
 bind kd_gq kd_gq_chk #(
     .DEPTH  (DEPTH),
+    .NONU   (NONU),
     .COUNT_W(COUNT_W),
     .SW     (SW)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .flush        (flush),
+    .blocked_vec  (blocked_vec),
     .s_gq_valid   (s_gq_valid),
     .s_gq_ready   (s_gq_ready),
     .s_gq_data    (s_gq_data),
@@ -168,6 +184,7 @@ bind kd_gq kd_gq_chk #(
     .m_gate_tdata (m_gate_tdata),
     .cx_valid     (cx_valid),
     .pr_valid     (pr_valid),
+    .irq_deadline (irq_deadline),
     .valid_reg    (valid_reg),
     .count_reg    (count_reg),
     .entry_reg    (entry_reg)

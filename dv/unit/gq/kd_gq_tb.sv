@@ -28,6 +28,7 @@ class kd_gq_model;
 
   // outcomes of the previous clock
   bit cx_due;
+  bit cx_late_due;
   bit [`KD_CX_W-1:0] cx_expect;
   bit pr_due;
   bit [`KD_PR_W-1:0] pr_expect;
@@ -45,6 +46,7 @@ class kd_gq_model;
   int n_stale_drop;
   int n_follower_kept;  // followers sent after their leader's deadline, inside their own
   int n_bundle_cancel;
+  int n_block_cancel;  // GATEs of a blocked ONU cancelled before their deadline
 
   function new(int d);
     depth = d;
@@ -56,6 +58,7 @@ class kd_gq_model;
     out_valid = 0;
     lead_shown = 0;
     cx_due = 0;
+    cx_late_due = 0;
     pr_due = 0;
     sent_due = 0;
   endfunction
@@ -110,9 +113,11 @@ class kd_gq_model;
   endfunction
 
   // One clock of the rule, given the inputs seen at the clock edge.
-  function void step(tq_t now, bit flush, bit push, qg_t push_data, bit tready, bit stalled);
+  function void step(tq_t now, bit flush, bit push, qg_t push_data, bit tready, bit stalled,
+                     bit [`KD_NONU-1:0] blocked);
     bit out_fire = out_valid && tready;
     cx_due   = 0;
+    cx_late_due = 0;
     pr_due   = 0;
     sent_due = out_fire;
     if (out_fire) n_sent++;
@@ -151,9 +156,11 @@ class kd_gq_model;
         if (slack[31] && !own_slack[31]) n_follower_kept++;
         slack = own_slack;
       end
-      if (!is_message(q) && slack[31]) begin
+      if ((!is_message(q) && slack[31]) || (gate && blocked[q[`KD_QG_ONU]])) begin
         if (follower) n_bundle_cancel++;
         cx_due = 1;
+        cx_late_due = !is_message(q) && slack[31];
+        if (!cx_late_due) n_block_cancel++;
         cx_expect = '0;
         cx_expect[`KD_CX_TYPE] = q[`KD_QG_TYPE];
         cx_expect[`KD_CX_LINK] = q[`KD_QG_LINK];
@@ -200,6 +207,8 @@ class kd_gq_stim;
   int late_max = 400;
   int tick_num = 3;
   int follower_pct = 30;
+  int block_pct = 0;
+  int onu_span = 127;
   tq_t last_deadline;
   bit [7:0] serial;
   bit leader_valid;  // a follower can join the last GATE leader
@@ -216,7 +225,7 @@ class kd_gq_stim;
     else if (kind < message_pct + 10) q[`KD_QG_TYPE] = `KD_GT_RANGE;
     else q[`KD_QG_TYPE] = `KD_GT_GATE;
     q[`KD_QG_LINK] = 8'($urandom_range(255, 0));
-    q[`KD_QG_ONU] = 7'($urandom);
+    q[`KD_QG_ONU] = 7'($urandom_range(onu_span, 0));
     q[`KD_QG_LLID] = 15'($urandom);
     q[`KD_QG_SERIAL] = serial;
     q[`KD_QG_CYCLE] = 16'($urandom);
@@ -261,6 +270,7 @@ module kd_gq_tb;
   logic rst_n = 0;
   logic [31:0] now = 0;
   logic flush = 0;
+  logic [`KD_NONU-1:0] blocked_vec = '0;
   logic s_gq_valid = 0;
   wire s_gq_ready;
   logic [`KD_QG_W-1:0] s_gq_data = '0;
@@ -281,6 +291,7 @@ module kd_gq_tb;
       .rst_n        (rst_n),
       .now          (now),
       .flush        (flush),
+      .blocked_vec  (blocked_vec),
       .s_gq_valid   (s_gq_valid),
       .s_gq_ready   (s_gq_ready),
       .s_gq_data    (s_gq_data),
@@ -336,7 +347,7 @@ module kd_gq_tb;
     if (cx_valid !== model.cx_due) fail("cx_valid differs from the model");
     else if (cx_valid && cx_data !== model.cx_expect)
       fail($sformatf("cx_data %h expected %h", cx_data, model.cx_expect));
-    if (irq_deadline !== model.cx_due) fail("irq_deadline differs from the model");
+    if (irq_deadline !== model.cx_late_due) fail("irq_deadline differs from the model");
     if (cnt_inc[`KD_C_GATE_CANCEL] !== model.cx_due) fail("GATE_CANCEL count wrong");
     if (cnt_inc[`KD_C_GATE_SENT] !== model.sent_due) fail("GATE_SENT count wrong");
     if (pr_valid !== model.pr_due) fail("pr_valid differs from the model");
@@ -354,11 +365,11 @@ module kd_gq_tb;
     if (push && model.entries.size() == 0 && !model.out_valid) begin
       push_clock = cycle;
       timing_latency = 1;
-    end else if (m_gate_tvalid) begin
+    end else if (m_gate_tvalid || cx_valid) begin
       timing_latency = 0;
     end
 
-    model.step(now, flush, push, s_gq_data, m_gate_tready, stall_run > 0);
+    model.step(now, flush, push, s_gq_data, m_gate_tready, stall_run > 0, blocked_vec);
     first_after_reset = 0;
   endtask
 
@@ -398,6 +409,12 @@ module kd_gq_tb;
     end
 
     flush <= $urandom_range(999, 0) < stim.flush_pct;
+
+    // Blocks come and go on a few ONUs
+    if ($urandom_range(999, 0) < stim.block_pct) begin
+      int onu = $urandom_range(7, 0);
+      blocked_vec[onu] <= ~blocked_vec[onu];
+    end
 
     tick_phase = (tick_phase + 1) % 16;
     if (tick_phase < stim.tick_num) now <= now + 1;
@@ -481,6 +498,19 @@ module kd_gq_tb;
       stim.tick_num = 3;
     end
 
+    // GATEs of blocked ONUs are cancelled at the output stage, without the deadline interrupt.
+    if (only == "" || only == "blocked") begin
+      stim.onu_span  = 7;
+      stim.block_pct = 20;
+      stim.late_min  = 100;
+      run_phase("blocked", 2000);
+      @(negedge clk);
+      blocked_vec <= '0;
+      stim.onu_span  = 127;
+      stim.block_pct = 0;
+      stim.late_min  = -40;
+    end
+
     if (only == "" || only == "reset") begin
       stim.reset_pct = 20;
       run_phase("reset", 2000);
@@ -496,6 +526,7 @@ module kd_gq_tb;
              model.n_stale_drop);
     $display("followers sent past their leader's deadline %0d, followers cancelled %0d",
              model.n_follower_kept, model.n_bundle_cancel);
+    $display("GATEs of blocked ONUs cancelled %0d", model.n_block_cancel);
     if (latency_max > 6) fail("latency from an empty queue above 6 clocks");
     if (only == "") begin
       if (model.n_cancel == 0 || model.n_stall_cancel == 0) fail("no cancellation under stall");
@@ -507,6 +538,7 @@ module kd_gq_tb;
       if (model.n_message_kept == 0) fail("no message kept over a flush");
       if (model.n_follower_kept == 0) fail("no follower judged by its own deadline");
       if (model.n_bundle_cancel == 0) fail("no follower cancelled");
+      if (model.n_block_cancel == 0) fail("no GATE of a blocked ONU cancelled");
     end
 
     if (errors == 0) $display("TEST PASSED kd_gq_unit");

@@ -323,6 +323,10 @@ module kd_tl_tb;
   logic evt_ready = 1;
   wire [31:0] evt_data;
   wire irq_overlap;
+  wire rc_valid;
+  wire [`KD_CX_W-1:0] rc_data;
+  bit rc_due = 0;
+  bit [`KD_CX_W-1:0] rc_expect;
   wire [`KD_NCNT-1:0] cnt_inc;
 
   kd_tl dut (
@@ -351,6 +355,8 @@ module kd_tl_tb;
       .cx_data       (cx_data),
       .pr_valid      (pr_valid),
       .pr_data       (pr_data),
+      .rc_valid      (rc_valid),
+      .rc_data       (rc_data),
       .tl_restart    (tl_restart),
       .rq_end_valid  (rq_end_valid),
       .rq_end_epoch  (rq_end_epoch),
@@ -461,6 +467,7 @@ module kd_tl_tb;
     if (!rst_n) begin
       model.reset();
       load_prev = 0;
+      rc_due = 0;
     end else begin
       now_hist[cycle] = model.now;
       if (now_hist.exists(cycle - 70000)) now_hist.delete(cycle - 70000);
@@ -468,6 +475,8 @@ module kd_tl_tb;
       if (now !== model.now) fail($sformatf("now %h expected %h", now, model.now));
       if (tl_restart !== (load_prev || mpcp_load))
         fail("tl_restart not raised in the load clock and the clock after it");
+      if (rc_valid !== rc_due) fail("rc_valid differs from the reclaims of the model");
+      else if (rc_valid && rc_data !== rc_expect) fail("rc_data does not name the reclaimed window");
       if (cnt_inc[`KD_C_TIME_LOAD] !== load_prev) fail("TIME_LOAD count does not follow the load");
       if (grant_fire && disc_fire) fail("both request inputs taken in one clock");
       if (!idle && (grant_fire || disc_fire)) fail("request taken while busy");
@@ -591,7 +600,9 @@ module kd_tl_tb;
         model.last_valid = 0;
         model.n_reclaims++;
         reclaimed = 1;
+        rc_expect = cx_data;
       end
+      rc_due = reclaimed;
 
       if (idle && !reclaimed && !mpcp_load) model.age(bank_lead(epoch[0]));
 

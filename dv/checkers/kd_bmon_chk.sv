@@ -1,0 +1,212 @@
+// Bound checker of the burst monitor: handshakes, list order and occupancy, retirement and reclaim.
+`include "kd_defs.vh"
+
+module kd_bmon_chk #(
+    parameter DEPTH = `KD_BMON_DEPTH,
+    parameter PW    = $clog2(DEPTH) + 1
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [`KD_TIME_W-1:0] now,
+    input logic                  tl_restart,
+    input logic [          15:0] timeout,
+
+    input logic                 s_burst_tvalid,
+    input logic                 s_burst_tready,
+    input logic [`KD_REC_W-1:0] s_burst_tdata,
+
+    input logic                pw_valid,
+    input logic                pw_ready,
+    input logic [`KD_PW_W-1:0] pw_data,
+    input logic                rc_valid,
+    input logic [`KD_CX_W-1:0] rc_data,
+
+    input logic [PW-1:0] head,
+    input logic [PW-1:0] cur,
+    input logic [PW-1:0] tail,
+    input logic [PW-1:0] count,
+
+    input logic                head_pop,
+    input logic                h_valid,
+    input logic [`KD_PW_W-1:0] h_data,
+    input logic                h_cancelled,
+    input logic                c0_valid,
+    input logic [`KD_PW_W-1:0] c0_data,
+    input logic                c1_valid,
+    input logic [`KD_PW_W-1:0] c1_data,
+
+    input logic                    rp_retire_valid,
+    input logic [  `KD_LINK_W-1:0] rp_retire_link,
+    input logic [`KD_SERIAL_W-1:0] rp_retire_serial,
+
+    input logic        evq_push,
+    input logic        evq_full,
+    input logic        evt_valid,
+    input logic        evt_ready,
+    input logic [31:0] evt_data
+);
+
+  localparam TW = `KD_TIME_W;
+  localparam [PW:0] FULL = DEPTH;
+
+  logic past_valid;
+  always_ff @(posedge clk) past_valid <= rst_n;
+
+  // HANDSHAKES
+  a_burst_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_burst_tready);
+
+  a_burst_quiet_after_reset :
+  assert property (@(posedge clk) rst_n && !past_valid |-> !s_burst_tready && !pw_ready);
+
+  a_burst_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_burst_tvalid && !s_burst_tready |=> s_burst_tvalid && $stable(
+      s_burst_tdata
+  ));
+
+  a_pw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_valid && !pw_ready && !tl_restart |=> pw_valid && $stable(
+      pw_data
+  ));
+
+  a_evt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && !evt_ready |=> evt_valid && $stable(
+      evt_data
+  ));
+
+  // Every event raised finds room in the unit's own queue.
+  a_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) evq_push |-> !evq_full);
+
+  // OCCUPANCY
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, count} <= FULL);
+
+  a_count_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) count == PW'(tail - head));
+
+  a_full_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, count} == FULL |-> !pw_ready);
+
+  a_cursor_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) PW'(cur - head) <= count);
+
+  // LIST ORDER
+  // The last two pushes are kept so that a reclaimed tail can be rolled back.
+  logic last_valid;
+  logic [TW-1:0] last_start;
+  logic [`KD_GT_W-1:0] last_type;
+  logic [`KD_LINK_W-1:0] last_link;
+  logic [`KD_SERIAL_W-1:0] last_serial;
+  logic older_valid;
+  logic [TW-1:0] older_start;
+  wire pw_fire = pw_valid && pw_ready;
+  wire [TW-1:0] start_step = pw_data[`KD_PW_START] - last_start;
+  wire rc_names_last = last_valid && rc_data[`KD_CX_TYPE] == last_type &&
+      rc_data[`KD_CX_LINK] == last_link && rc_data[`KD_CX_SERIAL] == last_serial;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart) begin
+      last_valid  <= 1'b0;
+      older_valid <= 1'b0;
+    end else if (pw_fire) begin
+      last_valid <= 1'b1;
+      last_start <= pw_data[`KD_PW_START];
+      last_type <= pw_data[`KD_PW_TYPE];
+      last_link <= pw_data[`KD_PW_LINK];
+      last_serial <= pw_data[`KD_PW_SERIAL];
+      older_valid <= last_valid && count != 0;
+      older_start <= last_start;
+    end else if (rc_valid) begin
+      last_valid  <= 1'b0;
+      older_valid <= 1'b0;
+      if (older_valid) last_start <= older_start;
+    end
+  end
+
+  a_start_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire && last_valid && count != 0 |-> !start_step[TW-1]);
+
+  // The timeline reclaims only the window it announced last, once.
+  a_reclaim_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid && !tl_restart |-> rc_names_last);
+
+  a_reclaim_pops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_valid && !tl_restart && !pw_fire && count != 0 && !head_pop |=> count == $past(
+      count
+  ) - 1'b1);
+
+  wire [TW-1:0] cursor_step = c1_data[`KD_PW_START] - c0_data[`KD_PW_START];
+
+  a_cursor_order :
+  assert property (@(posedge clk) disable iff (!rst_n) c0_valid && c1_valid |-> !cursor_step[TW-1]);
+
+  // RETIREMENT
+  wire [TW-1:0] head_age = now - h_data[`KD_PW_END];
+  wire head_gate = h_data[`KD_PW_TYPE] == `KD_GT_GATE;
+
+  a_retire_known :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> h_valid && count != 0);
+
+  a_retire_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_pop |-> $signed(head_age) > $signed({16'd0, timeout}));
+
+  a_retire_repoll :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_pop && head_gate && !h_cancelled |=> rp_retire_valid &&
+      rp_retire_link == $past(
+      h_data[`KD_PW_LINK]
+  ) && rp_retire_serial == $past(
+      h_data[`KD_PW_SERIAL]
+  ));
+
+  a_repoll_retired :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_retire_valid |-> $past(
+      head_pop && head_gate && !h_cancelled
+  ));
+
+endmodule
+
+bind kd_bmon kd_bmon_chk #(
+    .DEPTH(DEPTH)
+) u_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .now             (now),
+    .tl_restart      (tl_restart),
+    .timeout         (timeout_reg),
+    .s_burst_tvalid  (s_burst_tvalid),
+    .s_burst_tready  (s_burst_tready),
+    .s_burst_tdata   (s_burst_tdata),
+    .pw_valid        (pw_valid),
+    .pw_ready        (pw_ready),
+    .pw_data         (pw_data),
+    .rc_valid        (rc_valid),
+    .rc_data         (rc_data),
+    .head            (u_list.head_reg),
+    .cur             (u_list.cur_reg),
+    .tail            (u_list.tail_reg),
+    .count           (list_count),
+    .head_pop        (head_pop),
+    .h_valid         (h_valid),
+    .h_data          (h_data),
+    .h_cancelled     (h_cancelled),
+    .c0_valid        (c0_valid),
+    .c0_data         (c0_data),
+    .c1_valid        (c1_valid),
+    .c1_data         (c1_data),
+    .rp_retire_valid (rp_retire_valid),
+    .rp_retire_link  (rp_retire_link),
+    .rp_retire_serial(rp_retire_serial),
+    .evq_push        (evq_push),
+    .evq_full        (evq_full),
+    .evt_valid       (evt_valid),
+    .evt_ready       (evt_ready),
+    .evt_data        (evt_data)
+);
