@@ -208,7 +208,7 @@ module kd_bmon #(
       .rst_n    (rst_n),
       .push     (evq_push),
       .push_data(evq_push_data),
-      .pop      (evt_ready),
+      .pop      (evt_ready & ~evq_empty),
       .head_data(evt_data),
       .count    (evq_count),
       .full     (evq_full),

@@ -1,0 +1,636 @@
+// Unit testbench of kd_bmon against a model of the expected-window list.
+`include "kd_defs.vh"
+
+// The model lives in the bench file, and lint does not follow class members through handles.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+
+typedef bit [31:0] tq_t;
+
+// Outcome a window is given by the stimulus
+typedef enum int {
+  SEG_ONTIME,
+  SEG_EARLY,
+  SEG_LATE,
+  SEG_NONE,
+  SEG_ROGUE,      // a link of another ONU sends inside the window
+  SEG_UNKNOWN,    // an undecoded source sends inside the window
+  SEG_SIBLING,    // the other link of the window's ONU sends inside it
+  SEG_COLLISION,  // the window's link sends with a bad status
+  SEG_PROMPT      // on time and not before S, for short windows
+} seg_kind_t;
+
+class kd_bmon_window;
+  bit [3:0] kind;
+  int link;
+  int onu;
+  bit [7:0] serial;
+  tq_t s;
+  tq_t e;
+  bit matched;
+  bit cancelled;
+  bit retired;
+  seg_kind_t plan;
+endclass
+
+class kd_bmon_segment;
+  bit [127:0] record;
+  tq_t due;
+  kd_bmon_window owner;
+endclass
+
+// MODEL
+// The model judges every segment by the table of the specification, against the windows the
+// stimulus placed, and retires windows in list order.
+class kd_bmon_model;
+  int tolerance;
+  int timeout;
+  int limit;
+  kd_bmon_window list[$];
+  int miss[int];
+  bit quarantined[int];
+  int count[`KD_NCNT];
+  int retires[string];
+  int events[int];
+  bit blocked[int];
+  longint used_sum;
+
+  function int onu_of(int link);
+    return link >> 1;
+  endfunction
+
+  function void miss_one(int link);
+    if (quarantined.exists(link)) return;
+    if (!miss.exists(link)) miss[link] = 0;
+    if (miss[link] < 255) miss[link]++;
+    if (miss[link] > limit) begin
+      quarantined[link] = 1;
+      count[`KD_C_MISS_QUAR]++;
+      events[{`KD_EVC_MISS_QUAR, 4'd0, 8'd0, 8'(miss[link]), 8'(link)}]++;
+      miss[link] = 0;
+    end
+  endfunction
+
+  int outcomes[$];  // 0 none, 1 on time, 2 early, 3 late, 4 rogue, 5 undecoded, 6 collision
+  tq_t judged_at[$];
+
+  function void judge(bit [127:0] r);
+    int before_ok = count[`KD_C_BURST_OK];
+    int before_early = count[`KD_C_BURST_EARLY];
+    int before_late = count[`KD_C_BURST_LATE];
+    int before_rogue = count[`KD_C_ROGUE];
+    int before_coll = count[`KD_C_DISC_COLL];
+    bit undecoded = r[`KD_B_UNKNOWN];
+    judge_table(r);
+    if (count[`KD_C_BURST_OK] != before_ok) outcomes.push_back(1);
+    else if (count[`KD_C_BURST_EARLY] != before_early) outcomes.push_back(2);
+    else if (count[`KD_C_BURST_LATE] != before_late) outcomes.push_back(3);
+    else if (count[`KD_C_ROGUE] != before_rogue) outcomes.push_back(undecoded ? 5 : 4);
+    else if (count[`KD_C_DISC_COLL] != before_coll) outcomes.push_back(6);
+    else outcomes.push_back(0);
+    judged_at.push_back(r[`KD_B_START]);
+  endfunction
+
+  function void judge_table(bit [127:0] r);
+    int first = -1;
+    int pick = -1;
+    int link = r[`KD_B_LINK];
+    bit unknown = r[`KD_B_UNKNOWN];
+    bit good = r[`KD_B_STATUS] == `KD_BS_OK;
+    tq_t bs = r[`KD_B_START];
+    tq_t be = r[`KD_B_END];
+    int idx[2];
+    bit same_onu = 0;
+    for (int i = 0; i < list.size(); i++) begin
+      if (list[i].retired) continue;
+      if ($signed(bs - (list[i].e + tq_t'(tolerance))) <= 0) begin
+        first = i;
+        break;
+      end
+    end
+    idx[0] = first;
+    idx[1] = -1;
+    if (first >= 0) for (int i = first + 1; i < list.size(); i++) if (!list[i].retired) begin
+      idx[1] = i;
+      break;
+    end
+    foreach (idx[k]) begin
+      kd_bmon_window w;
+      if (idx[k] < 0) continue;
+      w = list[idx[k]];
+      if (w.kind == `KD_GT_DISC && $signed(bs - w.s) >= 0 && $signed(bs - w.e) <= 0) begin
+        if (!good) count[`KD_C_DISC_COLL]++;
+        return;
+      end
+    end
+    foreach (idx[k]) begin
+      kd_bmon_window w;
+      if (idx[k] < 0 || pick >= 0) continue;
+      w = list[idx[k]];
+      if (!unknown && w.kind != `KD_GT_DISC && w.link == link && !w.cancelled && !w.matched)
+        pick = idx[k];
+    end
+    if (pick >= 0) begin
+      kd_bmon_window w = list[pick];
+      int d = int'($signed(bs - w.s));
+      w.matched = 1;
+      if (d < -tolerance) begin
+        count[`KD_C_BURST_EARLY]++;
+        miss_one(link);
+      end else if (w.kind == `KD_GT_RANGE ? $signed(bs - w.e) > tolerance : d > tolerance) begin
+        count[`KD_C_BURST_LATE]++;
+        miss_one(link);
+      end else begin
+        count[`KD_C_BURST_OK]++;
+        if (!quarantined.exists(link)) miss[link] = 0;
+        used_sum += r[`KD_B_USED];
+      end
+      return;
+    end
+    if (unknown) begin
+      count[`KD_C_ROGUE]++;
+      events[{`KD_EVC_ROGUE, 20'd0, 8'hff}]++;
+      return;
+    end
+    if (!good) return;
+    foreach (idx[k]) begin
+      kd_bmon_window w;
+      if (idx[k] < 0) continue;
+      w = list[idx[k]];
+      if (!w.cancelled && $signed(bs - w.e) < 0 && $signed(be - w.s) > 0 && w.onu == onu_of(link))
+        same_onu = 1;
+    end
+    if (!same_onu) begin
+      count[`KD_C_ROGUE]++;
+      events[{`KD_EVC_ROGUE, 20'd0, 8'(onu_of(link))}]++;
+      blocked[onu_of(link)] = 1;
+    end
+  endfunction
+
+  // Retires every window whose E + MISS_TIMEOUT lies before now, oldest first.
+  function void retire(tq_t now);
+    while (list.size() > 0 && $signed(now - list[0].e) > timeout) begin
+      kd_bmon_window w = list.pop_front();
+      if (w.kind == `KD_GT_GATE && !w.cancelled) begin
+        string key = $sformatf("%0d/%0d", w.link, w.serial);
+        if (!retires.exists(key)) retires[key] = 0;
+        retires[key]++;
+        if (!w.matched) begin
+          count[`KD_C_BURST_MISS]++;
+          miss_one(w.link);
+        end
+      end
+    end
+  endfunction
+endclass
+
+module kd_bmon_tb;
+
+  localparam int NLINK = 256;
+  localparam longint WATCHDOG = 400000;
+  localparam int TOL = 8;
+  localparam int TMO = 1000;
+  localparam int LIMIT = 3;
+
+  logic clk;
+  logic rst_n = 0;
+  logic [31:0] now = 0;
+  logic ctrl_enable = 1;
+  logic [`KD_GP_VW-1:0] gp = '0;
+  logic s_burst_tvalid = 0;
+  wire s_burst_tready;
+  logic [`KD_REC_W-1:0] s_burst_tdata = '0;
+  logic pw_valid = 0;
+  wire pw_ready;
+  logic [`KD_PW_W-1:0] pw_data = '0;
+  logic cx_valid = 0;
+  logic [`KD_CX_W-1:0] cx_data = '0;
+  logic rc_valid = 0;
+  logic [`KD_CX_W-1:0] rc_data = '0;
+  logic tl_restart = 0;
+  logic [NLINK*`KD_ST_W-1:0] st_vec;
+  logic [NLINK*`KD_ONU_W-1:0] onu_vec;
+  wire st_wr_valid;
+  wire [`KD_LINK_W-1:0] st_wr_link;
+  wire [`KD_ST_W-1:0] st_wr_from;
+  wire [`KD_ST_W-1:0] st_wr_to;
+  wire st_wr_taken;
+  wire block_valid;
+  wire [`KD_ONU_W-1:0] block_onu;
+  wire rp_retire_valid;
+  wire [`KD_LINK_W-1:0] rp_retire_link;
+  wire [`KD_SERIAL_W-1:0] rp_retire_serial;
+  wire disc_coll;
+  wire used_valid;
+  wire [`KD_LINK_W-1:0] used_link;
+  wire [`KD_Q_W-1:0] used_quanta;
+  wire evt_valid;
+  logic evt_ready = 1;
+  wire [31:0] evt_data;
+  wire irq_rogue;
+  wire irq_quarantine;
+  wire [`KD_NCNT-1:0] cnt_inc;
+
+  logic [`KD_ST_W-1:0] state[NLINK];
+
+  kd_bmon #(
+      .NLINK(NLINK)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now),
+      .ctrl_enable     (ctrl_enable),
+      .epoch           (8'd0),
+      .gp_bank0        (gp),
+      .gp_bank1        (gp),
+      .s_burst_tvalid  (s_burst_tvalid),
+      .s_burst_tready  (s_burst_tready),
+      .s_burst_tdata   (s_burst_tdata),
+      .pw_valid        (pw_valid),
+      .pw_ready        (pw_ready),
+      .pw_data         (pw_data),
+      .cx_valid        (cx_valid),
+      .cx_data         (cx_data),
+      .rc_valid        (rc_valid),
+      .rc_data         (rc_data),
+      .tl_restart      (tl_restart),
+      .st_vec          (st_vec),
+      .onu_vec         (onu_vec),
+      .st_wr_valid     (st_wr_valid),
+      .st_wr_link      (st_wr_link),
+      .st_wr_from      (st_wr_from),
+      .st_wr_to        (st_wr_to),
+      .st_wr_taken     (st_wr_taken),
+      .block_valid     (block_valid),
+      .block_onu       (block_onu),
+      .rp_retire_valid (rp_retire_valid),
+      .rp_retire_link  (rp_retire_link),
+      .rp_retire_serial(rp_retire_serial),
+      .disc_coll       (disc_coll),
+      .used_valid      (used_valid),
+      .used_link       (used_link),
+      .used_quanta     (used_quanta),
+      .evt_valid       (evt_valid),
+      .evt_ready       (evt_ready),
+      .evt_data        (evt_data),
+      .irq_rogue       (irq_rogue),
+      .irq_quarantine  (irq_quarantine),
+      .cnt_inc         (cnt_inc)
+  );
+
+  initial clk = 0;
+  always #5 clk = ~clk;
+
+  // LINK CONTEXT
+  // Link l belongs to ONU l / 2, and a quarantine write is taken while the link is ACTIVE.
+  always @(*) begin
+    for (int l = 0; l < NLINK; l++) begin
+      st_vec[l*`KD_ST_W+:`KD_ST_W] = state[l];
+      onu_vec[l*`KD_ONU_W+:`KD_ONU_W] = 7'(l >> 1);
+    end
+  end
+  assign st_wr_taken = st_wr_valid && state[st_wr_link] == st_wr_from;
+
+  kd_bmon_model model = new;
+  kd_bmon_window placed[$];  // pushed or still to push, in start order
+  kd_bmon_segment due[$];
+  int next_push = 0;
+  int errors = 0;
+  string first_error = "";
+  longint cycle = 0;
+  int seen[`KD_NCNT];
+  int seen_retires[string];
+  int seen_events[int];
+  bit seen_blocked[int];
+  longint seen_used = 0;
+  int backlog_max = 0;
+  int accepted = 0;
+  bit burst_fired = 0;  // transfers at the last rising edge
+  bit pw_fired = 0;
+  bit [7:0] serial[NLINK];
+  int planned[seg_kind_t];
+  int n_cancel = 0;
+  int n_reclaim = 0;
+
+  task automatic fail(string why);
+    errors++;
+    if (first_error == "") first_error = why;
+    $display("%0t ERROR %s", $time, why);
+  endtask
+
+  // MONITOR
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      for (int i = 0; i < `KD_NCNT; i++) if (cnt_inc[i]) seen[i]++;
+      if (rp_retire_valid) begin
+        string key;
+        key = $sformatf("%0d/%0d", rp_retire_link, rp_retire_serial);
+        if (!seen_retires.exists(key)) seen_retires[key] = 0;
+        seen_retires[key]++;
+      end
+      if (evt_valid && evt_ready) begin
+        if (!seen_events.exists(evt_data)) seen_events[evt_data] = 0;
+        seen_events[evt_data]++;
+      end
+      if (block_valid) seen_blocked[block_onu] = 1;
+      if (used_valid) seen_used += used_quanta;
+      if (irq_rogue !== cnt_inc[`KD_C_ROGUE]) fail("irq_rogue differs from the ROGUE count");
+      if (irq_quarantine !== cnt_inc[`KD_C_MISS_QUAR]) fail("irq_quarantine differs from MISS_QUAR");
+      if (st_wr_taken) state[st_wr_link] <= st_wr_to;
+      if (st_wr_valid && (st_wr_from != `KD_ST_ACTIVE || st_wr_to != `KD_ST_QUARANTINED))
+        fail("state write other than ACTIVE to QUARANTINED");
+      if (s_burst_tvalid && s_burst_tready) accepted++;
+      if (dut.state_reg == 3'd6) begin
+        if (model.outcomes.size() == 0) fail("segment judged that the model does not know");
+        else begin
+          int expect_outcome;
+          tq_t bs;
+          expect_outcome = model.outcomes.pop_front();
+          bs = model.judged_at.pop_front();
+          if (dut.outcome_reg != 3'(expect_outcome))
+            fail($sformatf("segment at %0d judged %0d, model %0d", bs, dut.outcome_reg,
+                           expect_outcome));
+        end
+      end
+      burst_fired = s_burst_tvalid && s_burst_tready;
+      pw_fired = pw_valid && pw_ready;
+    end
+  end
+
+  // STIMULUS
+  // Windows are placed well ahead of their start, and each window's segment is sent once the
+  // window has ended, so the model sees segments in receive order.
+  function automatic bit [127:0] segment(int link, tq_t bs, tq_t be, bit unknown, bit [1:0] status);
+    bit [127:0] r = '0;
+    r[`KD_B_TYPE] = `KD_BT_BURST;
+    r[`KD_B_UNKNOWN] = unknown;
+    r[`KD_B_STATUS] = status;
+    r[`KD_B_LINK] = 8'(link);
+    r[`KD_B_USED] = 24'($urandom_range(1000, 0));
+    r[`KD_B_START] = bs;
+    r[`KD_B_END] = be;
+    return r;
+  endfunction
+
+  function automatic void plan_segments(kd_bmon_window w);
+    kd_bmon_segment g = new;
+    tq_t bs;
+    int other;
+    g.due = w.e + 2;
+    g.owner = w;
+    case (w.plan)
+      SEG_ONTIME: bs = w.s + tq_t'($urandom_range(2 * TOL, 0) - TOL);
+      SEG_PROMPT: bs = w.s + tq_t'($urandom_range(TOL, 0));
+      SEG_EARLY: bs = w.s - tq_t'(TOL + 1 + $urandom_range(3, 0));
+      SEG_LATE: bs = w.s + tq_t'(TOL + 1 + $urandom_range(3, 0));
+      default: bs = w.s + 1;
+    endcase
+    case (w.plan)
+      SEG_NONE: return;
+      SEG_ROGUE: begin
+        other = (w.link + 2 + 2 * $urandom_range(20, 0)) % NLINK;
+        g.record = segment(other, bs, w.e - 1, 0, `KD_BS_OK);
+      end
+      SEG_UNKNOWN: g.record = segment($urandom_range(255, 0), bs, w.e - 1, 1, `KD_BS_OK);
+      SEG_SIBLING: g.record = segment(w.link ^ 1, bs, w.e - 1, 0, `KD_BS_OK);
+      SEG_COLLISION: g.record = segment(w.link ^ 1, bs, w.e - 1, 0, `KD_BS_COLLISION);
+      default: g.record = segment(w.link, bs, w.e, 0, `KD_BS_OK);
+    endcase
+    due.push_back(g);
+  endfunction
+
+  // Builds n windows from `from` on, for links in [link_lo, link_hi], each len TQ long.
+  function automatic void build(int n, tq_t from, int link_lo, int link_hi, int len_lo, int len_hi,
+                                int mix);
+    tq_t t = from;
+    for (int i = 0; i < n; i++) begin
+      kd_bmon_window w = new;
+      int roll = $urandom_range(99, 0);
+      w.kind = `KD_GT_GATE;
+      w.link = link_lo + (i % (link_hi - link_lo + 1));
+      w.onu = w.link >> 1;
+      serial[w.link]++;
+      w.serial = serial[w.link];
+      w.s = t;
+      w.e = t + tq_t'($urandom_range(len_hi, len_lo));
+      if (mix == 0) w.plan = SEG_PROMPT;
+      else if (mix != 1 || roll < 50) w.plan = SEG_ONTIME;
+      else if (roll < 58) w.plan = SEG_EARLY;
+      else if (roll < 66) w.plan = SEG_LATE;
+      else if (roll < 74) w.plan = SEG_NONE;
+      else if (roll < 80) w.plan = SEG_ROGUE;
+      else if (roll < 86) w.plan = SEG_UNKNOWN;
+      else if (roll < 93) w.plan = SEG_SIBLING;
+      else w.plan = SEG_COLLISION;
+      if (mix == 2 && w.link == link_lo) w.plan = SEG_NONE;
+      planned[w.plan]++;
+      placed.push_back(w);
+      t = w.e + tq_t'($urandom_range(4, mix == 0 ? 2 : 0));
+    end
+  endfunction
+
+  int cancel_pct = 0;
+  int reclaim_pct = 0;
+  bit reclaim_next = 0;
+  bit can_reclaim = 0;
+  kd_bmon_window last_of[int];  // window pushed last for each link  // the timeline keeps the state before its last window only
+
+  // One clock of stimulus, at the falling edge.
+  task automatic drive_step();
+    cx_valid <= 0;
+    rc_valid <= 0;
+    now <= now + 1;
+    model.retire(now);
+
+    if (pw_fired) pw_valid <= 0;
+    if (reclaim_next) begin
+      // the timeline reclaims the window it placed last, one clock after the cancel
+      kd_bmon_window w = model.list[$];
+      rc_valid <= 1;
+      rc_data <= '0;
+      rc_data[`KD_CX_TYPE] <= w.kind;
+      rc_data[`KD_CX_LINK] <= 8'(w.link);
+      rc_data[`KD_CX_SERIAL] <= w.serial;
+      void'(model.list.pop_back());
+      for (int i = due.size() - 1; i >= 0; i--) if (due[i].owner == w) due.delete(i);
+      reclaim_next = 0;
+      n_reclaim++;
+    end else if ((!pw_valid || pw_fired) && next_push < placed.size() &&
+        $signed(placed[next_push].s - now) < 3000) begin
+      kd_bmon_window w = placed[next_push];
+      if (can_reclaim && model.list.size() > 0 && $urandom_range(99, 0) < reclaim_pct &&
+          $signed(model.list[$].s - now) > 200 && (!pw_valid || pw_fired)) begin
+        // the GATE queue cancels the last window and the timeline reclaims it
+        kd_bmon_window last = model.list[$];
+        cx_valid <= 1;
+        cx_data <= '0;
+        cx_data[`KD_CX_TYPE] <= last.kind;
+        cx_data[`KD_CX_LINK] <= 8'(last.link);
+        cx_data[`KD_CX_SERIAL] <= last.serial;
+        reclaim_next = 1;
+        can_reclaim = 0;
+      end else begin
+        pw_valid <= 1;
+        pw_data <= '0;
+        pw_data[`KD_PW_TYPE] <= w.kind;
+        pw_data[`KD_PW_LINK] <= 8'(w.link);
+        pw_data[`KD_PW_ONU] <= 7'(w.onu);
+        pw_data[`KD_PW_SERIAL] <= w.serial;
+        pw_data[`KD_PW_START] <= w.s;
+        pw_data[`KD_PW_END] <= w.e;
+        model.list.push_back(w);
+        next_push++;
+        can_reclaim = 1;
+        last_of[w.link] = w;
+        plan_segments(w);
+      end
+    end else if (model.list.size() > 2 && $urandom_range(99, 0) < cancel_pct) begin
+      // The GATE queue cancels a window that has not started yet, which is always the last
+      // window of its link, and its ONU then sends nothing.
+      int i = $urandom_range(model.list.size() - 2, 0);
+      kd_bmon_window w = model.list[i];
+      if (!w.cancelled && !w.matched && $signed(w.s - now) > 100 && last_of[w.link] == w) begin
+        w.cancelled = 1;
+        for (int j = due.size() - 1; j >= 0; j--) if (due[j].owner == w) due.delete(j);
+        cx_valid <= 1;
+        cx_data <= '0;
+        cx_data[`KD_CX_TYPE] <= w.kind;
+        cx_data[`KD_CX_LINK] <= 8'(w.link);
+        cx_data[`KD_CX_SERIAL] <= w.serial;
+        n_cancel++;
+      end
+    end
+
+    if (burst_fired) s_burst_tvalid <= 0;
+    if (!s_burst_tvalid || burst_fired) begin
+      int ready = 0;
+      foreach (due[i]) if ($signed(now - due[i].due) >= 0) ready++;
+      if (ready > backlog_max) backlog_max = ready;
+      if (due.size() > 0 && $signed(now - due[0].due) >= 0) begin
+        kd_bmon_segment g = due.pop_front();
+        s_burst_tvalid <= 1;
+        s_burst_tdata  <= g.record;
+        model.judge(g.record);
+      end
+    end
+  endtask
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (rst_n) drive_step();
+    end
+
+  task automatic run_phase(string name, int n, int link_lo, int link_hi, int len_lo, int len_hi,
+                           int mix);
+    longint start = cycle;
+    int taken_before = accepted;
+    build(n, now + 500, link_lo, link_hi, len_lo, len_hi, mix);
+    while (next_push < placed.size() || due.size() > 0 || s_burst_tvalid || model.list.size() > 0)
+    begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) begin
+        fail($sformatf("watchdog in phase %s", name));
+        return;
+      end
+    end
+    repeat (20) @(posedge clk);
+    $display("phase %s done after %0d clocks, %0d segments, largest backlog %0d", name,
+             cycle - start, accepted - taken_before, backlog_max);
+  endtask
+
+  task automatic compare(string name);
+    int checked[] = '{`KD_C_BURST_OK, `KD_C_BURST_EARLY, `KD_C_BURST_LATE, `KD_C_BURST_MISS,
+                   `KD_C_ROGUE, `KD_C_MISS_QUAR, `KD_C_DISC_COLL, `KD_C_BURST_DROP};
+    foreach (checked[i])
+      if (seen[checked[i]] != model.count[checked[i]])
+        fail($sformatf("%s: counter %0d counted %0d, model %0d", name, checked[i], seen[checked[i]],
+                       model.count[checked[i]]));
+    foreach (model.retires[k])
+      if (!seen_retires.exists(k) || seen_retires[k] != model.retires[k])
+        fail($sformatf("%s: RETIRE re-poll %s missing", name, k));
+    if (seen_retires.size() != model.retires.size())
+      fail($sformatf("%s: %0d RETIRE re-polls, model %0d", name, seen_retires.size(),
+                     model.retires.size()));
+    foreach (model.events[k])
+      if (!seen_events.exists(k) || seen_events[k] != model.events[k])
+        fail($sformatf("%s: event 0x%08x seen %0d times, model %0d", name, k,
+                       seen_events.exists(k) ? seen_events[k] : 0, model.events[k]));
+    if (seen_events.size() != model.events.size())
+      fail($sformatf("%s: %0d event kinds, model %0d", name, seen_events.size(),
+                     model.events.size()));
+    if (seen_blocked.size() != model.blocked.size())
+      fail($sformatf("%s: %0d ONUs blocked, model %0d", name, seen_blocked.size(),
+                     model.blocked.size()));
+    if (seen_used != model.used_sum) fail($sformatf("%s: used quanta %0d, model %0d", name, seen_used,
+                                                    model.used_sum));
+  endtask
+
+  initial begin
+    string only;
+    if (!$value$plusargs("test=%s", only)) only = "";
+    for (int l = 0; l < NLINK; l++) state[l] = `KD_ST_ACTIVE;
+    gp[32*`KD_GP_RX_TOL+:32] = TOL;
+    gp[32*`KD_GP_MISS_TMO+:32] = TMO;
+    gp[32*`KD_GP_MISS_LIMIT+:32] = LIMIT;
+    model.tolerance = TOL;
+    model.timeout = TMO;
+    model.limit = LIMIT;
+    repeat (4) @(negedge clk);
+    rst_n <= 1;
+    repeat (2) @(negedge clk);
+
+    // One on-time segment per window, windows of 12 TQ, so one segment every 12 clocks.
+    if (only == "" || only == "rate") begin
+      run_phase("rate", 1500, 0, 255, 9, 10, 0);
+      if (backlog_max > 2) fail($sformatf("segments backed up to %0d at one per 12 clocks", backlog_max));
+      backlog_max = 0;
+      compare("rate");
+    end
+
+    // Every outcome of the table, with cancellations and reclaims of the tail.
+    if (only == "" || only == "mixed") begin
+      cancel_pct  = 1;
+      reclaim_pct = 5;
+      run_phase("mixed", 1500, 0, 63, 20, 60, 1);
+      cancel_pct  = 0;
+      reclaim_pct = 0;
+      compare("mixed");
+    end
+
+    // Link 64 misses every window and is quarantined once.
+    if (only == "" || only == "quarantine") begin
+      run_phase("quarantine", 200, 64, 71, 20, 40, 2);
+      compare("quarantine");
+      if (model.count[`KD_C_MISS_QUAR] == 0) fail("no quarantine after misses");
+    end
+
+    $display("plans: ontime %0d early %0d late %0d none %0d rogue %0d unknown %0d sibling %0d collision %0d",
+             planned[SEG_ONTIME], planned[SEG_EARLY], planned[SEG_LATE], planned[SEG_NONE],
+             planned[SEG_ROGUE], planned[SEG_UNKNOWN], planned[SEG_SIBLING], planned[SEG_COLLISION]);
+    $display("cancels %0d reclaims %0d ok %0d early %0d late %0d miss %0d rogue %0d quarantines %0d",
+             n_cancel, n_reclaim, seen[`KD_C_BURST_OK], seen[`KD_C_BURST_EARLY],
+             seen[`KD_C_BURST_LATE], seen[`KD_C_BURST_MISS], seen[`KD_C_ROGUE],
+             seen[`KD_C_MISS_QUAR]);
+    if (only == "") begin
+      if (n_cancel == 0) fail("no cancellation");
+      if (n_reclaim == 0) fail("no reclaim");
+      if (seen[`KD_C_BURST_EARLY] == 0 || seen[`KD_C_BURST_LATE] == 0) fail("no early or late segment");
+      if (seen[`KD_C_ROGUE] == 0) fail("no rogue segment");
+    end
+
+    if (errors == 0) $display("TEST PASSED kd_bmon_unit");
+    else $display("TEST FAILED kd_bmon_unit: %s", first_error);
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+  initial begin
+    #(64'd10 * WATCHDOG * 10);
+    $display("TEST FAILED kd_bmon_unit: watchdog");
+    $fatal(1);
+  end
+
+endmodule
