@@ -870,6 +870,10 @@ Some cases need a closer rule:
   ONU's RTT is not known yet. A segment from its link is on time when ``bs``
   lies in ``[S - RX_TOLERANCE, E + RX_TOLERANCE]``, early before that and
   late after it.
+* A matched or cancelled window that ends at or before ``bs`` is passed over
+  when the first window is chosen. Without this rule a bundle follower
+  shorter than ``RX_TOLERANCE`` would fall behind its leader and the window
+  before it, and its own segment would be judged rogue.
 * A segment overlaps a window when ``bs < E`` and ``be > S``. Only the two
   windows judged count, and a cancelled window counts as no window, because
   its GATE never left.

@@ -254,10 +254,13 @@ module kd_bmon #(
   end
 
   // CURSOR SEEK
-  // The cursor passes every window whose E + RX_TOLERANCE lies before the segment start.
+  // The cursor passes every window whose E + RX_TOLERANCE lies before the segment start, and
+  // every matched or cancelled window that has ended by then. The second rule keeps a short
+  // bundle follower within the two windows judged.
   wire [TW-1:0] c0_end = c0_data[`KD_PW_END];
   wire [TW-1:0] past_end = seg_start_reg - c0_end;
-  wire c0_behind = $signed(past_end) > $signed({16'd0, tolerance_reg});
+  wire c0_done = (c0_matched | c0_cancelled) & ~past_end[TW-1];
+  wire c0_behind = ($signed(past_end) > $signed({16'd0, tolerance_reg})) | c0_done;
   wire c0_known = ~c0_exists | c0_valid;
   wire c1_known = ~c1_exists | c1_valid;
   reg seek_pass_reg;

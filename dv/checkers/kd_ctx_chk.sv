@@ -27,6 +27,12 @@ module kd_ctx_chk #(
     input logic [  `KD_PW_W-1:0] pw_data,          // type and link only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                  tl_restart,
+    input logic                  block_valid,
+    input logic [ `KD_ONU_W-1:0] block_onu,
+    input logic                  bmn_st_valid,
+    input logic [`KD_LINK_W-1:0] bmn_st_link,
+    input logic [  `KD_ST_W-1:0] bmn_st_to,
+    input logic                  bmn_st_taken,
     input logic                  rd_ld_valid,
     input logic                  wr_ld_valid,
 
@@ -185,6 +191,31 @@ module kd_ctx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) &blk_copy_ok)
   else $error("kd_ctx_chk: per-link blocked copy out of step with the ONU bit");
 
+  // ROGUE BLOCK AND BURST-MONITOR STATE WRITE
+  logic [`KD_ONU_W:0] block_index;
+  always_comb block_index = {1'b0, block_onu};
+
+  a_block_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_valid && block_index < NONU |=> blocked_vec[$past(
+      block_onu
+  )])
+  else $error("kd_ctx_chk: a rogue block did not set the ONU's blocked bit");
+
+  // A taken write lands unless the commit or the intake wins the link in the same clock.
+  a_bmn_taken_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bmn_st_taken |=> st_vec[`KD_ST_W*$past(
+      bmn_st_link
+  )+:`KD_ST_W] == $past(
+      bmn_st_to
+  ))
+  else $error("kd_ctx_chk: a taken burst-monitor state write did not land");
+
+  a_bmn_taken_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bmn_st_taken |-> bmn_st_valid)
+  else $error("kd_ctx_chk: burst-monitor write taken without a request");
+
 endmodule
 
 bind kd_ctx kd_ctx_chk #(
@@ -209,6 +240,12 @@ bind kd_ctx kd_ctx_chk #(
     .pw_valid       (pw_valid),
     .pw_data        (pw_data),
     .tl_restart     (tl_restart),
+    .block_valid    (block_valid),
+    .block_onu      (block_onu),
+    .bmn_st_valid   (bmn_st_valid),
+    .bmn_st_link    (bmn_st_link),
+    .bmn_st_to      (bmn_st_to),
+    .bmn_st_taken   (bmn_st_taken),
     .rd_ld_valid    (rd_ld_valid),
     .wr_ld_valid    (wr_ld_valid),
     .reg_aux_valid  (reg_aux_valid),

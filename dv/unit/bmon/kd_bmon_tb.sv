@@ -18,7 +18,8 @@ typedef enum int {
   SEG_UNKNOWN,    // an undecoded source sends inside the window
   SEG_SIBLING,    // the other link of the window's ONU sends inside it
   SEG_COLLISION,  // the window's link sends with a bad status
-  SEG_PROMPT      // on time and not before S, for short windows
+  SEG_PROMPT,     // on time and not before S, for short windows
+  SEG_EXACT       // at S exactly
 } seg_kind_t;
 
 class kd_bmon_window;
@@ -104,6 +105,7 @@ class kd_bmon_model;
     bit same_onu = 0;
     for (int i = 0; i < list.size(); i++) begin
       if (list[i].retired) continue;
+      if ((list[i].matched || list[i].cancelled) && $signed(bs - list[i].e) >= 0) continue;
       if ($signed(bs - (list[i].e + tq_t'(tolerance))) <= 0) begin
         first = i;
         break;
@@ -383,6 +385,7 @@ module kd_bmon_tb;
     case (w.plan)
       SEG_ONTIME: bs = w.s + tq_t'($urandom_range(2 * TOL, 0) - TOL);
       SEG_PROMPT: bs = w.s + tq_t'($urandom_range(TOL, 0));
+      SEG_EXACT: bs = w.s;
       SEG_EARLY: bs = w.s - tq_t'(TOL + 1 + $urandom_range(3, 0));
       SEG_LATE: bs = w.s + tq_t'(TOL + 1 + $urandom_range(3, 0));
       default: bs = w.s + 1;
@@ -415,7 +418,8 @@ module kd_bmon_tb;
       w.serial = serial[w.link];
       w.s = t;
       w.e = t + tq_t'($urandom_range(len_hi, len_lo));
-      if (mix == 0) w.plan = SEG_PROMPT;
+      if (mix == 3) w.plan = SEG_EXACT;
+      else if (mix == 0) w.plan = SEG_PROMPT;
       else if (mix != 1 || roll < 50) w.plan = SEG_ONTIME;
       else if (roll < 58) w.plan = SEG_EARLY;
       else if (roll < 66) w.plan = SEG_LATE;
@@ -427,11 +431,13 @@ module kd_bmon_tb;
       if (mix == 2 && w.link == link_lo) w.plan = SEG_NONE;
       planned[w.plan]++;
       placed.push_back(w);
-      t = w.e + tq_t'($urandom_range(4, mix == 0 ? 2 : 0));
+      if (mix == 3) t = w.e + ((i % 2 == 0) ? 0 : 3);
+      else t = w.e + tq_t'($urandom_range(4, mix == 0 ? 2 : 0));
     end
   endfunction
 
   int cancel_pct = 0;
+  int tick_div = 1;  // clocks per TQ
   int reclaim_pct = 0;
   bit reclaim_next = 0;
   bit can_reclaim = 0;
@@ -441,7 +447,7 @@ module kd_bmon_tb;
   task automatic drive_step();
     cx_valid <= 0;
     rc_valid <= 0;
-    now <= now + 1;
+    if (cycle % tick_div == 0) now <= now + 1;
     model.retire(now);
 
     if (pw_fired) pw_valid <= 0;
@@ -598,6 +604,18 @@ module kd_bmon_tb;
       cancel_pct  = 0;
       reclaim_pct = 0;
       compare("mixed");
+    end
+
+    // Bundles of two 3 TQ windows with a 3 TQ guard, shorter than the tolerance, as a silent
+    // ONU with two links gets them. Every segment is on time and none is rogue.
+    if (only == "" || only == "short") begin
+      int rogue_before;
+      rogue_before = model.count[`KD_C_ROGUE];
+      tick_div = 4;
+      run_phase("short", 600, 0, 255, 3, 3, 3);
+      tick_div = 1;
+      compare("short");
+      if (model.count[`KD_C_ROGUE] != rogue_before) fail("rogue alarm among short bundles");
     end
 
     // Link 64 misses every window and is quarantined once.
