@@ -884,8 +884,9 @@ Some cases need a closer rule:
 
 Retirement. A window retires when ``now`` passes ``E + MISS_TIMEOUT``.
 Windows retire in list order. A GATE window that was not cancelled gives its
-link a RETIRE re-poll with the window's serial, whatever its outcome, and the
-intake drops it as stale if the REPORT was already accepted. A GATE window
+link a RETIRE re-poll with the window's serial, whatever its outcome. When the
+link no longer awaits that window (its REPORT was accepted), the re-poll is not
+stored, as stated under Re-polls, so it is neither served nor counted. A GATE window
 that no segment matched counts ``BURST_MISS`` and one miss. Ranging and
 discovery windows retire without a re-poll or a miss, because the ranging
 unit times out its own windows. A cancelled window retires silently.
