@@ -23,4 +23,6 @@ rtl/kd_cfg.v
 rtl/kd_disc_rec.v
 rtl/kd_disc_win.v
 rtl/kd_disc.v
+rtl/kd_bmon_list.v
+rtl/kd_bmon.v
 rtl/kd_top_poll.v
