@@ -129,6 +129,7 @@ module kd_top_poll #(
   wire [          `KD_QG_W-1:0] qg_data;
   wire                          pw_valid;
   wire                          pw_ready;
+  wire                          pw_take;
   wire [          `KD_PW_W-1:0] pw_data;
   wire                          cx_valid;
   wire [          `KD_CX_W-1:0] cx_data;
@@ -354,7 +355,7 @@ module kd_top_poll #(
       .tk_accept_valid(tk_accept_valid),
       .tk_accept_link (tk_accept_link),
       .tk_accept_drain(tk_accept_drain),
-      .pw_valid       (pw_valid),
+      .pw_valid       (pw_take),
       .pw_data        (pw_data),
       .tl_restart     (tl_restart),
       .rpt_st_valid   (rpt_st_valid),
@@ -655,6 +656,10 @@ module kd_top_poll #(
   assign irq_set[`KD_IRQ_QUARANTINE] = irq_rpt_quarantine | irq_bmon_quarantine;
 
   // BURST MONITOR
+  // Every listener of the placed-window bus takes a window in the clock the
+  // burst monitor accepts it, because a full list holds the window on the bus.
+  assign pw_take = pw_valid & pw_ready;
+
   kd_bmon #(
       .NLINK(NLINK)
   ) u_bmon (
@@ -715,14 +720,14 @@ module kd_top_poll #(
       .await_vec     (await_vec),
       .busy_vec      (busy_vec),
       .pending_vec   (pending_vec),
-      .disc_coll     (1'b0),
+      .disc_coll     (disc_coll),
       .s_drec_valid  (drec_valid),
       .s_drec_ready  (drec_ready),
       .s_drec_data   (drec_data),
       .m_grant_valid (dgrant_valid),
       .m_grant_ready (dgrant_ready),
       .m_grant_data  (dgrant_data),
-      .pw_valid      (pw_valid),
+      .pw_valid      (pw_take),
       .pw_data       (pw_data),
       .st_wr_valid   (dsc_st_valid),
       .st_wr_link    (dsc_st_link),
