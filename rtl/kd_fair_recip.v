@@ -7,262 +7,343 @@ module kd_fair_recip (
 );
 
   always @(*) begin
-    case (weight)
-      8'd1: recip = 49'h1000000000000;
-      8'd2: recip = 49'h0800000000000;
-      8'd3: recip = 49'h0555555555556;
-      8'd4: recip = 49'h0400000000000;
-      8'd5: recip = 49'h0333333333334;
-      8'd6: recip = 49'h02aaaaaaaaaab;
-      8'd7: recip = 49'h024924924924a;
-      8'd8: recip = 49'h0200000000000;
-      8'd9: recip = 49'h01c71c71c71c8;
-      8'd10: recip = 49'h019999999999a;
-      8'd11: recip = 49'h01745d1745d18;
-      8'd12: recip = 49'h0155555555556;
-      8'd13: recip = 49'h013b13b13b13c;
-      8'd14: recip = 49'h0124924924925;
-      8'd15: recip = 49'h0111111111112;
-      8'd16: recip = 49'h0100000000000;
-      8'd17: recip = 49'h00f0f0f0f0f10;
-      8'd18: recip = 49'h00e38e38e38e4;
-      8'd19: recip = 49'h00d79435e50d8;
-      8'd20: recip = 49'h00ccccccccccd;
-      8'd21: recip = 49'h00c30c30c30c4;
-      8'd22: recip = 49'h00ba2e8ba2e8c;
-      8'd23: recip = 49'h00b21642c8591;
-      8'd24: recip = 49'h00aaaaaaaaaab;
-      8'd25: recip = 49'h00a3d70a3d70b;
-      8'd26: recip = 49'h009d89d89d89e;
-      8'd27: recip = 49'h0097b425ed098;
-      8'd28: recip = 49'h0092492492493;
-      8'd29: recip = 49'h008d3dcb08d3e;
-      8'd30: recip = 49'h0088888888889;
-      8'd31: recip = 49'h0084210842109;
-      8'd32: recip = 49'h0080000000000;
-      8'd33: recip = 49'h007c1f07c1f08;
-      8'd34: recip = 49'h0078787878788;
-      8'd35: recip = 49'h0075075075076;
-      8'd36: recip = 49'h0071c71c71c72;
-      8'd37: recip = 49'h006eb3e45306f;
-      8'd38: recip = 49'h006bca1af286c;
-      8'd39: recip = 49'h006906906906a;
-      8'd40: recip = 49'h0066666666667;
-      8'd41: recip = 49'h0063e7063e707;
-      8'd42: recip = 49'h0061861861862;
-      8'd43: recip = 49'h005f417d05f42;
-      8'd44: recip = 49'h005d1745d1746;
-      8'd45: recip = 49'h005b05b05b05c;
-      8'd46: recip = 49'h00590b21642c9;
-      8'd47: recip = 49'h00572620ae4c5;
-      8'd48: recip = 49'h0055555555556;
-      8'd49: recip = 49'h005397829cbc2;
-      8'd50: recip = 49'h0051eb851eb86;
-      8'd51: recip = 49'h0050505050506;
-      8'd52: recip = 49'h004ec4ec4ec4f;
-      8'd53: recip = 49'h004d4873ecadf;
-      8'd54: recip = 49'h004bda12f684c;
-      8'd55: recip = 49'h004a7904a7905;
-      8'd56: recip = 49'h004924924924a;
-      8'd57: recip = 49'h0047dc11f7048;
-      8'd58: recip = 49'h00469ee58469f;
-      8'd59: recip = 49'h00456c797dd4a;
-      8'd60: recip = 49'h0044444444445;
-      8'd61: recip = 49'h004325c53ef37;
-      8'd62: recip = 49'h0042108421085;
-      8'd63: recip = 49'h0041041041042;
-      8'd64: recip = 49'h0040000000000;
-      8'd65: recip = 49'h003f03f03f040;
-      8'd66: recip = 49'h003e0f83e0f84;
-      8'd67: recip = 49'h003d226357e17;
-      8'd68: recip = 49'h003c3c3c3c3c4;
-      8'd69: recip = 49'h003b5cc0ed731;
-      8'd70: recip = 49'h003a83a83a83b;
-      8'd71: recip = 49'h0039b0ad12074;
-      8'd72: recip = 49'h0038e38e38e39;
-      8'd73: recip = 49'h00381c0e07039;
-      8'd74: recip = 49'h003759f229838;
-      8'd75: recip = 49'h00369d0369d04;
-      8'd76: recip = 49'h0035e50d79436;
-      8'd77: recip = 49'h003531dec0d4d;
-      8'd78: recip = 49'h0034834834835;
-      8'd79: recip = 49'h0033d91d2a207;
-      8'd80: recip = 49'h0033333333334;
-      8'd81: recip = 49'h00329161f9ade;
-      8'd82: recip = 49'h0031f3831f384;
-      8'd83: recip = 49'h003159721ed7f;
-      8'd84: recip = 49'h0030c30c30c31;
-      8'd85: recip = 49'h0030303030304;
-      8'd86: recip = 49'h002fa0be82fa1;
-      8'd87: recip = 49'h002f149902f15;
-      8'd88: recip = 49'h002e8ba2e8ba3;
-      8'd89: recip = 49'h002e05c0b8171;
-      8'd90: recip = 49'h002d82d82d82e;
-      8'd91: recip = 49'h002d02d02d02e;
-      8'd92: recip = 49'h002c8590b2165;
-      8'd93: recip = 49'h002c0b02c0b03;
-      8'd94: recip = 49'h002b931057263;
-      8'd95: recip = 49'h002b1da46102c;
-      8'd96: recip = 49'h002aaaaaaaaab;
-      8'd97: recip = 49'h002a3a0fd5c60;
-      8'd98: recip = 49'h0029cbc14e5e1;
-      8'd99: recip = 49'h00295fad40a58;
-      8'd100: recip = 49'h0028f5c28f5c3;
-      8'd101: recip = 49'h00288df0cac5c;
-      8'd102: recip = 49'h0028282828283;
-      8'd103: recip = 49'h0027c45979c96;
-      8'd104: recip = 49'h0027627627628;
-      8'd105: recip = 49'h0027027027028;
-      8'd106: recip = 49'h0026a439f6570;
-      8'd107: recip = 49'h002647c694563;
-      8'd108: recip = 49'h0025ed097b426;
-      8'd109: recip = 49'h002593f69b026;
-      8'd110: recip = 49'h00253c8253c83;
-      8'd111: recip = 49'h0024e6a171025;
-      8'd112: recip = 49'h0024924924925;
-      8'd113: recip = 49'h00243f6f02440;
-      8'd114: recip = 49'h0023ee08fb824;
-      8'd115: recip = 49'h00239e0d5b451;
-      8'd116: recip = 49'h00234f72c2350;
-      8'd117: recip = 49'h0023023023024;
-      8'd118: recip = 49'h0022b63cbeea5;
-      8'd119: recip = 49'h00226b90226ba;
-      8'd120: recip = 49'h0022222222223;
-      8'd121: recip = 49'h0021d9ead7cd4;
-      8'd122: recip = 49'h002192e29f79c;
-      8'd123: recip = 49'h00214d0214d03;
-      8'd124: recip = 49'h0021084210843;
-      8'd125: recip = 49'h0020c49ba5e36;
-      8'd126: recip = 49'h0020820820821;
-      8'd127: recip = 49'h0020408102041;
-      8'd128: recip = 49'h0020000000000;
-      8'd129: recip = 49'h001fc07f01fc1;
-      8'd130: recip = 49'h001f81f81f820;
-      8'd131: recip = 49'h001f44659e4a5;
-      8'd132: recip = 49'h001f07c1f07c2;
-      8'd133: recip = 49'h001ecc07b301f;
-      8'd134: recip = 49'h001e9131abf0c;
-      8'd135: recip = 49'h001e573ac901f;
-      8'd136: recip = 49'h001e1e1e1e1e2;
-      8'd137: recip = 49'h001de5d6e3f89;
-      8'd138: recip = 49'h001dae6076b99;
-      8'd139: recip = 49'h001d77b654b83;
-      8'd140: recip = 49'h001d41d41d41e;
-      8'd141: recip = 49'h001d0cb58f6ed;
-      8'd142: recip = 49'h001cd8568903a;
-      8'd143: recip = 49'h001ca4b3055ef;
-      8'd144: recip = 49'h001c71c71c71d;
-      8'd145: recip = 49'h001c3f8f01c40;
-      8'd146: recip = 49'h001c0e070381d;
-      8'd147: recip = 49'h001bdd2b89941;
-      8'd148: recip = 49'h001bacf914c1c;
-      8'd149: recip = 49'h001b7d6c3dda4;
-      8'd150: recip = 49'h001b4e81b4e82;
-      8'd151: recip = 49'h001b2036406c9;
-      8'd152: recip = 49'h001af286bca1b;
-      8'd153: recip = 49'h001ac5701ac58;
-      8'd154: recip = 49'h001a98ef606a7;
-      8'd155: recip = 49'h001a6d01a6d02;
-      8'd156: recip = 49'h001a41a41a41b;
-      8'd157: recip = 49'h001a16d3f97a5;
-      8'd158: recip = 49'h0019ec8e95104;
-      8'd159: recip = 49'h0019c2d14ee4b;
-      8'd160: recip = 49'h001999999999a;
-      8'd161: recip = 49'h001970e4f80cc;
-      8'd162: recip = 49'h001948b0fcd6f;
-      8'd163: recip = 49'h001920fb49d0f;
-      8'd164: recip = 49'h0018f9c18f9c2;
-      8'd165: recip = 49'h0018d3018d302;
-      8'd166: recip = 49'h0018acb90f6c0;
-      8'd167: recip = 49'h001886e5f0abc;
-      8'd168: recip = 49'h0018618618619;
-      8'd169: recip = 49'h00183c977ab2c;
-      8'd170: recip = 49'h0018181818182;
-      8'd171: recip = 49'h0017f405fd018;
-      8'd172: recip = 49'h0017d05f417d1;
-      8'd173: recip = 49'h0017ad2208e0f;
-      8'd174: recip = 49'h00178a4c8178b;
-      8'd175: recip = 49'h001767dce434b;
-      8'd176: recip = 49'h001745d1745d2;
-      8'd177: recip = 49'h001724287f46e;
-      8'd178: recip = 49'h001702e05c0b9;
-      8'd179: recip = 49'h0016e1f76b434;
-      8'd180: recip = 49'h0016c16c16c17;
-      8'd181: recip = 49'h0016a13cd1538;
-      8'd182: recip = 49'h0016816816817;
-      8'd183: recip = 49'h001661ec6a513;
-      8'd184: recip = 49'h001642c8590b3;
-      8'd185: recip = 49'h001623fa77017;
-      8'd186: recip = 49'h0016058160582;
-      8'd187: recip = 49'h0015e75bb8d02;
-      8'd188: recip = 49'h0015c9882b932;
-      8'd189: recip = 49'h0015ac056b016;
-      8'd190: recip = 49'h00158ed230816;
-      8'd191: recip = 49'h001571ed3c507;
-      8'd192: recip = 49'h0015555555556;
-      8'd193: recip = 49'h0015390948f41;
-      8'd194: recip = 49'h00151d07eae30;
-      8'd195: recip = 49'h0015015015016;
-      8'd196: recip = 49'h0014e5e0a72f1;
-      8'd197: recip = 49'h0014cab88725b;
-      8'd198: recip = 49'h0014afd6a052c;
-      8'd199: recip = 49'h00149539e3b2e;
-      8'd200: recip = 49'h00147ae147ae2;
-      8'd201: recip = 49'h001460cbc7f5d;
-      8'd202: recip = 49'h001446f86562e;
-      8'd203: recip = 49'h00142d6625d52;
-      8'd204: recip = 49'h0014141414142;
-      8'd205: recip = 49'h0013fb013fb02;
-      8'd206: recip = 49'h0013e22cbce4b;
-      8'd207: recip = 49'h0013c995a47bb;
-      8'd208: recip = 49'h0013b13b13b14;
-      8'd209: recip = 49'h0013991c2c188;
-      8'd210: recip = 49'h0013813813814;
-      8'd211: recip = 49'h0013698df3de1;
-      8'd212: recip = 49'h0013521cfb2b8;
-      8'd213: recip = 49'h00133ae45b57c;
-      8'd214: recip = 49'h001323e34a2b2;
-      8'd215: recip = 49'h00130d190130e;
-      8'd216: recip = 49'h0012f684bda13;
-      8'd217: recip = 49'h0012e025c04b9;
-      8'd218: recip = 49'h0012c9fb4d813;
-      8'd219: recip = 49'h0012b404ad013;
-      8'd220: recip = 49'h00129e4129e42;
-      8'd221: recip = 49'h001288b01288c;
-      8'd222: recip = 49'h00127350b8813;
-      8'd223: recip = 49'h00125e227080a;
-      8'd224: recip = 49'h0012492492493;
-      8'd225: recip = 49'h00123456789ac;
-      8'd226: recip = 49'h00121fb781220;
-      8'd227: recip = 49'h00120b470c67d;
-      8'd228: recip = 49'h0011f7047dc12;
-      8'd229: recip = 49'h0011e2ef3b3fc;
-      8'd230: recip = 49'h0011cf06ada29;
-      8'd231: recip = 49'h0011bb4a4046f;
-      8'd232: recip = 49'h0011a7b9611a8;
-      8'd233: recip = 49'h00119453808cb;
-      8'd234: recip = 49'h0011811811812;
-      8'd235: recip = 49'h00116e0689428;
-      8'd236: recip = 49'h00115b1e5f753;
-      8'd237: recip = 49'h0011485f0e0ad;
-      8'd238: recip = 49'h001135c81135d;
-      8'd239: recip = 49'h00112358e75d4;
-      8'd240: recip = 49'h0011111111112;
-      8'd241: recip = 49'h0010fef010ff0;
-      8'd242: recip = 49'h0010ecf56be6a;
-      8'd243: recip = 49'h0010db20a88f5;
-      8'd244: recip = 49'h0010c9714fbce;
-      8'd245: recip = 49'h0010b7e6ec25a;
-      8'd246: recip = 49'h0010a6810a682;
-      8'd247: recip = 49'h0010953f39011;
-      8'd248: recip = 49'h0010842108422;
-      8'd249: recip = 49'h001073260a480;
-      8'd250: recip = 49'h0010624dd2f1b;
-      8'd251: recip = 49'h00105197f7d74;
-      8'd252: recip = 49'h0010410410411;
-      8'd253: recip = 49'h00103091b51f6;
-      8'd254: recip = 49'h0010204081021;
-      8'd255: recip = 49'h0010101010102;
+    case (weight[7:4])
+      4'd0: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0000000000000;
+          4'd1: recip = 49'h1000000000000;
+          4'd2: recip = 49'h0800000000000;
+          4'd3: recip = 49'h0555555555556;
+          4'd4: recip = 49'h0400000000000;
+          4'd5: recip = 49'h0333333333334;
+          4'd6: recip = 49'h02aaaaaaaaaab;
+          4'd7: recip = 49'h024924924924a;
+          4'd8: recip = 49'h0200000000000;
+          4'd9: recip = 49'h01c71c71c71c8;
+          4'd10: recip = 49'h019999999999a;
+          4'd11: recip = 49'h01745d1745d18;
+          4'd12: recip = 49'h0155555555556;
+          4'd13: recip = 49'h013b13b13b13c;
+          4'd14: recip = 49'h0124924924925;
+          4'd15: recip = 49'h0111111111112;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd1: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0100000000000;
+          4'd1: recip = 49'h00f0f0f0f0f10;
+          4'd2: recip = 49'h00e38e38e38e4;
+          4'd3: recip = 49'h00d79435e50d8;
+          4'd4: recip = 49'h00ccccccccccd;
+          4'd5: recip = 49'h00c30c30c30c4;
+          4'd6: recip = 49'h00ba2e8ba2e8c;
+          4'd7: recip = 49'h00b21642c8591;
+          4'd8: recip = 49'h00aaaaaaaaaab;
+          4'd9: recip = 49'h00a3d70a3d70b;
+          4'd10: recip = 49'h009d89d89d89e;
+          4'd11: recip = 49'h0097b425ed098;
+          4'd12: recip = 49'h0092492492493;
+          4'd13: recip = 49'h008d3dcb08d3e;
+          4'd14: recip = 49'h0088888888889;
+          4'd15: recip = 49'h0084210842109;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd2: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0080000000000;
+          4'd1: recip = 49'h007c1f07c1f08;
+          4'd2: recip = 49'h0078787878788;
+          4'd3: recip = 49'h0075075075076;
+          4'd4: recip = 49'h0071c71c71c72;
+          4'd5: recip = 49'h006eb3e45306f;
+          4'd6: recip = 49'h006bca1af286c;
+          4'd7: recip = 49'h006906906906a;
+          4'd8: recip = 49'h0066666666667;
+          4'd9: recip = 49'h0063e7063e707;
+          4'd10: recip = 49'h0061861861862;
+          4'd11: recip = 49'h005f417d05f42;
+          4'd12: recip = 49'h005d1745d1746;
+          4'd13: recip = 49'h005b05b05b05c;
+          4'd14: recip = 49'h00590b21642c9;
+          4'd15: recip = 49'h00572620ae4c5;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd3: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0055555555556;
+          4'd1: recip = 49'h005397829cbc2;
+          4'd2: recip = 49'h0051eb851eb86;
+          4'd3: recip = 49'h0050505050506;
+          4'd4: recip = 49'h004ec4ec4ec4f;
+          4'd5: recip = 49'h004d4873ecadf;
+          4'd6: recip = 49'h004bda12f684c;
+          4'd7: recip = 49'h004a7904a7905;
+          4'd8: recip = 49'h004924924924a;
+          4'd9: recip = 49'h0047dc11f7048;
+          4'd10: recip = 49'h00469ee58469f;
+          4'd11: recip = 49'h00456c797dd4a;
+          4'd12: recip = 49'h0044444444445;
+          4'd13: recip = 49'h004325c53ef37;
+          4'd14: recip = 49'h0042108421085;
+          4'd15: recip = 49'h0041041041042;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd4: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0040000000000;
+          4'd1: recip = 49'h003f03f03f040;
+          4'd2: recip = 49'h003e0f83e0f84;
+          4'd3: recip = 49'h003d226357e17;
+          4'd4: recip = 49'h003c3c3c3c3c4;
+          4'd5: recip = 49'h003b5cc0ed731;
+          4'd6: recip = 49'h003a83a83a83b;
+          4'd7: recip = 49'h0039b0ad12074;
+          4'd8: recip = 49'h0038e38e38e39;
+          4'd9: recip = 49'h00381c0e07039;
+          4'd10: recip = 49'h003759f229838;
+          4'd11: recip = 49'h00369d0369d04;
+          4'd12: recip = 49'h0035e50d79436;
+          4'd13: recip = 49'h003531dec0d4d;
+          4'd14: recip = 49'h0034834834835;
+          4'd15: recip = 49'h0033d91d2a207;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd5: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0033333333334;
+          4'd1: recip = 49'h00329161f9ade;
+          4'd2: recip = 49'h0031f3831f384;
+          4'd3: recip = 49'h003159721ed7f;
+          4'd4: recip = 49'h0030c30c30c31;
+          4'd5: recip = 49'h0030303030304;
+          4'd6: recip = 49'h002fa0be82fa1;
+          4'd7: recip = 49'h002f149902f15;
+          4'd8: recip = 49'h002e8ba2e8ba3;
+          4'd9: recip = 49'h002e05c0b8171;
+          4'd10: recip = 49'h002d82d82d82e;
+          4'd11: recip = 49'h002d02d02d02e;
+          4'd12: recip = 49'h002c8590b2165;
+          4'd13: recip = 49'h002c0b02c0b03;
+          4'd14: recip = 49'h002b931057263;
+          4'd15: recip = 49'h002b1da46102c;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd6: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h002aaaaaaaaab;
+          4'd1: recip = 49'h002a3a0fd5c60;
+          4'd2: recip = 49'h0029cbc14e5e1;
+          4'd3: recip = 49'h00295fad40a58;
+          4'd4: recip = 49'h0028f5c28f5c3;
+          4'd5: recip = 49'h00288df0cac5c;
+          4'd6: recip = 49'h0028282828283;
+          4'd7: recip = 49'h0027c45979c96;
+          4'd8: recip = 49'h0027627627628;
+          4'd9: recip = 49'h0027027027028;
+          4'd10: recip = 49'h0026a439f6570;
+          4'd11: recip = 49'h002647c694563;
+          4'd12: recip = 49'h0025ed097b426;
+          4'd13: recip = 49'h002593f69b026;
+          4'd14: recip = 49'h00253c8253c83;
+          4'd15: recip = 49'h0024e6a171025;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd7: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0024924924925;
+          4'd1: recip = 49'h00243f6f02440;
+          4'd2: recip = 49'h0023ee08fb824;
+          4'd3: recip = 49'h00239e0d5b451;
+          4'd4: recip = 49'h00234f72c2350;
+          4'd5: recip = 49'h0023023023024;
+          4'd6: recip = 49'h0022b63cbeea5;
+          4'd7: recip = 49'h00226b90226ba;
+          4'd8: recip = 49'h0022222222223;
+          4'd9: recip = 49'h0021d9ead7cd4;
+          4'd10: recip = 49'h002192e29f79c;
+          4'd11: recip = 49'h00214d0214d03;
+          4'd12: recip = 49'h0021084210843;
+          4'd13: recip = 49'h0020c49ba5e36;
+          4'd14: recip = 49'h0020820820821;
+          4'd15: recip = 49'h0020408102041;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd8: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0020000000000;
+          4'd1: recip = 49'h001fc07f01fc1;
+          4'd2: recip = 49'h001f81f81f820;
+          4'd3: recip = 49'h001f44659e4a5;
+          4'd4: recip = 49'h001f07c1f07c2;
+          4'd5: recip = 49'h001ecc07b301f;
+          4'd6: recip = 49'h001e9131abf0c;
+          4'd7: recip = 49'h001e573ac901f;
+          4'd8: recip = 49'h001e1e1e1e1e2;
+          4'd9: recip = 49'h001de5d6e3f89;
+          4'd10: recip = 49'h001dae6076b99;
+          4'd11: recip = 49'h001d77b654b83;
+          4'd12: recip = 49'h001d41d41d41e;
+          4'd13: recip = 49'h001d0cb58f6ed;
+          4'd14: recip = 49'h001cd8568903a;
+          4'd15: recip = 49'h001ca4b3055ef;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd9: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h001c71c71c71d;
+          4'd1: recip = 49'h001c3f8f01c40;
+          4'd2: recip = 49'h001c0e070381d;
+          4'd3: recip = 49'h001bdd2b89941;
+          4'd4: recip = 49'h001bacf914c1c;
+          4'd5: recip = 49'h001b7d6c3dda4;
+          4'd6: recip = 49'h001b4e81b4e82;
+          4'd7: recip = 49'h001b2036406c9;
+          4'd8: recip = 49'h001af286bca1b;
+          4'd9: recip = 49'h001ac5701ac58;
+          4'd10: recip = 49'h001a98ef606a7;
+          4'd11: recip = 49'h001a6d01a6d02;
+          4'd12: recip = 49'h001a41a41a41b;
+          4'd13: recip = 49'h001a16d3f97a5;
+          4'd14: recip = 49'h0019ec8e95104;
+          4'd15: recip = 49'h0019c2d14ee4b;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd10: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h001999999999a;
+          4'd1: recip = 49'h001970e4f80cc;
+          4'd2: recip = 49'h001948b0fcd6f;
+          4'd3: recip = 49'h001920fb49d0f;
+          4'd4: recip = 49'h0018f9c18f9c2;
+          4'd5: recip = 49'h0018d3018d302;
+          4'd6: recip = 49'h0018acb90f6c0;
+          4'd7: recip = 49'h001886e5f0abc;
+          4'd8: recip = 49'h0018618618619;
+          4'd9: recip = 49'h00183c977ab2c;
+          4'd10: recip = 49'h0018181818182;
+          4'd11: recip = 49'h0017f405fd018;
+          4'd12: recip = 49'h0017d05f417d1;
+          4'd13: recip = 49'h0017ad2208e0f;
+          4'd14: recip = 49'h00178a4c8178b;
+          4'd15: recip = 49'h001767dce434b;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd11: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h001745d1745d2;
+          4'd1: recip = 49'h001724287f46e;
+          4'd2: recip = 49'h001702e05c0b9;
+          4'd3: recip = 49'h0016e1f76b434;
+          4'd4: recip = 49'h0016c16c16c17;
+          4'd5: recip = 49'h0016a13cd1538;
+          4'd6: recip = 49'h0016816816817;
+          4'd7: recip = 49'h001661ec6a513;
+          4'd8: recip = 49'h001642c8590b3;
+          4'd9: recip = 49'h001623fa77017;
+          4'd10: recip = 49'h0016058160582;
+          4'd11: recip = 49'h0015e75bb8d02;
+          4'd12: recip = 49'h0015c9882b932;
+          4'd13: recip = 49'h0015ac056b016;
+          4'd14: recip = 49'h00158ed230816;
+          4'd15: recip = 49'h001571ed3c507;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd12: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0015555555556;
+          4'd1: recip = 49'h0015390948f41;
+          4'd2: recip = 49'h00151d07eae30;
+          4'd3: recip = 49'h0015015015016;
+          4'd4: recip = 49'h0014e5e0a72f1;
+          4'd5: recip = 49'h0014cab88725b;
+          4'd6: recip = 49'h0014afd6a052c;
+          4'd7: recip = 49'h00149539e3b2e;
+          4'd8: recip = 49'h00147ae147ae2;
+          4'd9: recip = 49'h001460cbc7f5d;
+          4'd10: recip = 49'h001446f86562e;
+          4'd11: recip = 49'h00142d6625d52;
+          4'd12: recip = 49'h0014141414142;
+          4'd13: recip = 49'h0013fb013fb02;
+          4'd14: recip = 49'h0013e22cbce4b;
+          4'd15: recip = 49'h0013c995a47bb;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd13: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0013b13b13b14;
+          4'd1: recip = 49'h0013991c2c188;
+          4'd2: recip = 49'h0013813813814;
+          4'd3: recip = 49'h0013698df3de1;
+          4'd4: recip = 49'h0013521cfb2b8;
+          4'd5: recip = 49'h00133ae45b57c;
+          4'd6: recip = 49'h001323e34a2b2;
+          4'd7: recip = 49'h00130d190130e;
+          4'd8: recip = 49'h0012f684bda13;
+          4'd9: recip = 49'h0012e025c04b9;
+          4'd10: recip = 49'h0012c9fb4d813;
+          4'd11: recip = 49'h0012b404ad013;
+          4'd12: recip = 49'h00129e4129e42;
+          4'd13: recip = 49'h001288b01288c;
+          4'd14: recip = 49'h00127350b8813;
+          4'd15: recip = 49'h00125e227080a;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd14: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0012492492493;
+          4'd1: recip = 49'h00123456789ac;
+          4'd2: recip = 49'h00121fb781220;
+          4'd3: recip = 49'h00120b470c67d;
+          4'd4: recip = 49'h0011f7047dc12;
+          4'd5: recip = 49'h0011e2ef3b3fc;
+          4'd6: recip = 49'h0011cf06ada29;
+          4'd7: recip = 49'h0011bb4a4046f;
+          4'd8: recip = 49'h0011a7b9611a8;
+          4'd9: recip = 49'h00119453808cb;
+          4'd10: recip = 49'h0011811811812;
+          4'd11: recip = 49'h00116e0689428;
+          4'd12: recip = 49'h00115b1e5f753;
+          4'd13: recip = 49'h0011485f0e0ad;
+          4'd14: recip = 49'h001135c81135d;
+          4'd15: recip = 49'h00112358e75d4;
+          default: recip = 49'h0;
+        endcase
+      end
+      4'd15: begin
+        case (weight[3:0])
+          4'd0: recip = 49'h0011111111112;
+          4'd1: recip = 49'h0010fef010ff0;
+          4'd2: recip = 49'h0010ecf56be6a;
+          4'd3: recip = 49'h0010db20a88f5;
+          4'd4: recip = 49'h0010c9714fbce;
+          4'd5: recip = 49'h0010b7e6ec25a;
+          4'd6: recip = 49'h0010a6810a682;
+          4'd7: recip = 49'h0010953f39011;
+          4'd8: recip = 49'h0010842108422;
+          4'd9: recip = 49'h001073260a480;
+          4'd10: recip = 49'h0010624dd2f1b;
+          4'd11: recip = 49'h00105197f7d74;
+          4'd12: recip = 49'h0010410410411;
+          4'd13: recip = 49'h00103091b51f6;
+          4'd14: recip = 49'h0010204081021;
+          4'd15: recip = 49'h0010101010102;
+          default: recip = 49'h0;
+        endcase
+      end
       default: recip = 49'h0;
     endcase
   end

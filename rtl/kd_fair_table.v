@@ -49,12 +49,6 @@ module kd_fair_table #(
   localparam [1:0] ADD_REMOVED = 2'd2;  // less the old entry, sum taken from above
   localparam [1:0] ADD_NEW = 2'd3;  // plus the new entry, sum taken from below
 
-  // STORAGE
-  reg [KW-1:0] key_reg[0:NLINK-1];
-  reg [LW-1:0] link_reg[0:NLINK-1];
-  reg [DW-1:0] demand_sum_reg[0:NLINK-1];
-  reg [WW-1:0] weight_sum_reg[0:NLINK-1];
-
   // BROADCAST COPIES
   // One copy per group of positions keeps the fan-out of every broadcast register at 16.
   reg [KW-1:0] new_key_reg[0:NGROUP-1];
@@ -110,8 +104,8 @@ module kd_fair_table #(
   genvar p;
   generate
     for (p = 0; p < NLINK; p = p + 1) begin : cmp
-      assign at_or_below[p] = key_reg[p] <= new_key_reg[p/GROUP];
-      assign match[p] = link_reg[p] == new_link_reg[p/GROUP];
+      assign at_or_below[p] = key_vec[p*KW+:KW] <= new_key_reg[p/GROUP];
+      assign match[p] = link_vec[p*LW+:LW] == new_link_reg[p/GROUP];
     end
   endgenerate
   assign at_or_below[NLINK] = 1'b0;
@@ -179,11 +173,17 @@ module kd_fair_table #(
     end
   endgenerate
 
-  // WRITE
+  // ENTRIES
+  // Every position keeps its entry in its own registers rather than in an array, so that
+  // synthesis does not infer a memory for a table that is read in parallel.
   // The sum is taken from below for ADD_NEW, from above for ADD_REMOVED and from the same
   // position otherwise, so one adder per field serves every case.
   generate
     for (p = 0; p < NLINK; p = p + 1) begin : slot
+      reg  [KW-1:0] key_reg;
+      reg  [LW-1:0] link_reg;
+      reg  [DW-1:0] demand_sum_reg;
+      reg  [WW-1:0] weight_sum_reg;
       wire [KW-1:0] below_key;
       wire [LW-1:0] below_link;
       wire [DW-1:0] below_demand_sum;
@@ -196,10 +196,10 @@ module kd_fair_table #(
       reg  [WW-1:0] base_weight_sum;
 
       if (p > 0) begin : has_below
-        assign below_key = key_reg[p-1];
-        assign below_link = link_reg[p-1];
-        assign below_demand_sum = demand_sum_reg[p-1];
-        assign below_weight_sum = weight_sum_reg[p-1];
+        assign below_key = key_vec[(p-1)*KW+:KW];
+        assign below_link = link_vec[(p-1)*LW+:LW];
+        assign below_demand_sum = demand_sum_vec[(p-1)*DW+:DW];
+        assign below_weight_sum = weight_sum_vec[(p-1)*WW+:WW];
       end else begin : bottom
         assign below_key = {KW{1'b0}};
         assign below_link = {LW{1'b0}};
@@ -208,15 +208,15 @@ module kd_fair_table #(
       end
 
       if (p + 1 < NLINK) begin : has_above
-        assign above_key = key_reg[p+1];
-        assign above_link = link_reg[p+1];
-        assign above_demand_sum = demand_sum_reg[p+1];
-        assign above_weight_sum = weight_sum_reg[p+1];
+        assign above_key = key_vec[(p+1)*KW+:KW];
+        assign above_link = link_vec[(p+1)*LW+:LW];
+        assign above_demand_sum = demand_sum_vec[(p+1)*DW+:DW];
+        assign above_weight_sum = weight_sum_vec[(p+1)*WW+:WW];
       end else begin : top
-        assign above_key = key_reg[p];
-        assign above_link = link_reg[p];
-        assign above_demand_sum = demand_sum_reg[p];
-        assign above_weight_sum = weight_sum_reg[p];
+        assign above_key = key_reg;
+        assign above_link = link_reg;
+        assign above_demand_sum = demand_sum_reg;
+        assign above_weight_sum = weight_sum_reg;
       end
 
       always @(*) begin
@@ -230,8 +230,8 @@ module kd_fair_table #(
             base_weight_sum = above_weight_sum;
           end
           default: begin
-            base_demand_sum = demand_sum_reg[p];
-            base_weight_sum = weight_sum_reg[p];
+            base_demand_sum = demand_sum_reg;
+            base_weight_sum = weight_sum_reg;
           end
         endcase
       end
@@ -240,35 +240,35 @@ module kd_fair_table #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          key_reg[p] <= {KW{1'b0}};
-          link_reg[p] <= INDEX;
-          demand_sum_reg[p] <= {DW{1'b0}};
-          weight_sum_reg[p] <= {WW{1'b0}};
+          key_reg <= {KW{1'b0}};
+          link_reg <= INDEX;
+          demand_sum_reg <= {DW{1'b0}};
+          weight_sum_reg <= {WW{1'b0}};
         end else if (write) begin
           case (src_reg[p])
             SRC_BELOW: begin
-              key_reg[p]  <= below_key;
-              link_reg[p] <= below_link;
+              key_reg  <= below_key;
+              link_reg <= below_link;
             end
             SRC_ABOVE: begin
-              key_reg[p]  <= above_key;
-              link_reg[p] <= above_link;
+              key_reg  <= above_key;
+              link_reg <= above_link;
             end
             SRC_NEW: begin
-              key_reg[p]  <= new_key_reg[p/GROUP];
-              link_reg[p] <= new_link_reg[p/GROUP];
+              key_reg  <= new_key_reg[p/GROUP];
+              link_reg <= new_link_reg[p/GROUP];
             end
             default: ;
           endcase
-          demand_sum_reg[p] <= base_demand_sum + add_demand_reg[p/GROUP][add_reg[p]];
-          weight_sum_reg[p] <= base_weight_sum + add_weight_reg[p/GROUP][add_reg[p]];
+          demand_sum_reg <= base_demand_sum + add_demand_reg[p/GROUP][add_reg[p]];
+          weight_sum_reg <= base_weight_sum + add_weight_reg[p/GROUP][add_reg[p]];
         end
       end
 
-      assign key_vec[p*KW+:KW] = key_reg[p];
-      assign link_vec[p*LW+:LW] = link_reg[p];
-      assign demand_sum_vec[p*DW+:DW] = demand_sum_reg[p];
-      assign weight_sum_vec[p*WW+:WW] = weight_sum_reg[p];
+      assign key_vec[p*KW+:KW] = key_reg;
+      assign link_vec[p*LW+:LW] = link_reg;
+      assign demand_sum_vec[p*DW+:DW] = demand_sum_reg;
+      assign weight_sum_vec[p*WW+:WW] = weight_sum_reg;
     end
   endgenerate
 
