@@ -238,8 +238,30 @@ and the divider sets the rate.
 The fullest clocks are the table compare (a 40-bit compare beside the prefix
 OR), the table write (a three-way select and a 32-bit add), the compare clock
 of the update slot (a three-input 32-bit add from the RAM output) and the
-rounded sum of the search (a four-input 34-bit add). None has been through
-synthesis timing yet.
+rounded sum of the search (a four-input 34-bit add).
+
+We synthesized kd_fair on its own at 256 links with ``make synth
+SYN_TOP=kd_fair`` and timed it at the slow corner before placement. It has
+407,162 cells (29,112 flops and two register-file tiles) and no failing
+endpoint at 3.0 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - setup slack (ps)
+   * - search step counter to ``s_op_ready``
+     - 1,210
+   * - store RAM to the unserved total, update slot compare
+     - 1,271
+   * - slot operation to the table's per-position decision, table compare
+     - 1,283
+   * - search block base to the probe read
+     - 1,360
+
+The table entries are kept in per-position registers and the reciprocal table
+is split on the high nibble of the weight, because synthesis would otherwise
+infer memories larger than the flow's memory limit.
 
 Side paths
 ----------
