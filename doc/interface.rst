@@ -547,6 +547,9 @@ report grant.
 The commit checks below make the ledger non-binding in steady state: in
 limited mode the sum of ``max(GMAX, MIN_GRANT)`` over enabled links is at most
 ``B``, and in the other modes the level is computed over ``B`` less every base.
+In weighted and tiered modes the carries can still lift the shares of one
+cycle above ``X`` by less than 1 TQ per link, so the ledger may trim the
+last grants of a cycle by that much. The reserve keeps every base whole.
 
 Bundling. A grant is a bundle candidate when the previous grant that left
 allocation went to the same ONU.

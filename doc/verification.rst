@@ -42,6 +42,29 @@ Each test ends with exactly one line, ``TEST PASSED <name>`` or
 ``dv/tests.list`` holds one test per line with its seed, and a test that
 fails and is kept as a known issue carries ``xfail`` and a reason.
 
+The model keeps the level table as the specification describes it: a live
+entry per link, written by every granting request in intake order and by
+the table requests of the intake, with the carry and the stored demand of
+each link. The scoreboard reads each grant back from the GATE length as the
+GATE leaves, in every mode, and compares it with the model. A commit is seen
+by software a few clocks after its commit point, so the model keeps a copy
+of the table at every request that could be the commit point and, once the
+commit has landed, re-derives the live entries with the new values and
+replays the requests from that point.
+
+Two internal events have a place in the intake order that the ports do not
+show. A START is known when the REGISTER_ACK passes ``s_rpt``, and a zero
+entry for a quarantined link when its REPORT does, but the intake serves
+both a little later, round-robin with ``s_rpt``. The model writes them at
+once and accepts, for the next two ``s_rpt`` requests, the grant computed
+with or without them. A CANCEL is learned only when the link's next GATE
+carries a later serial, so its grant is checked against ``[base, base + D]``
+under the ledger cap and its link's carry becomes a range. The model keeps
+every carry as a range, narrows it with each observed grant, and is exact
+again once the range closes. A carry range also starts at every change of
+``MODE``, because the specification does not say what the carry does in
+limited mode. Every other grant is checked exactly.
+
 Placement happens at an internal clock between the REPORT's ``s_rpt``
 transfer and the GATE's ``m_gate`` transfer. The model therefore predicts
 ``S`` exactly when SEI or the bundle tail sets the start. When ``t + RTT``
@@ -112,6 +135,64 @@ Bring-up and steady state
        value.
      - reset rule
      - built
+
+Weighted and tiered allocation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests need kd_fair and the level table in kd_alloc and kd_rpt. Until
+those are merged they fail at the first weighted or tiered grant, which the
+block gives as its base alone, and are listed as known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``alloc_model_check``
+     - The model alone on hand-worked cases: the level over one and two live
+       entries, four carry steps at weight 1 of 3 (33, 33, 33, 34), the
+       demand written by START and CANCEL, a quarantined link leaving the
+       table, tiered base, peak and MIN_GRANT, and the tiered reserve.
+     - reference model
+     - built
+   * - ``latency_modes_limited``, ``latency_modes_weighted``, ``latency_modes_tiered``
+     - 256 active links in two-link bundles, REPORTs one every 32 clocks on
+       average and never three within 16 clocks, START re-polls of two
+       re-added links mixed in, ``m_gate_tready`` high. Fails above 96
+       clocks from ``s_rpt`` to ``m_gate``, and also when the stimulus
+       misses its rate.
+     - latency in every mode, DR-7
+     - built (weighted and tiered need kd_fair)
+   * - ``fair_weighted``, ``fair_tiered``
+     - 32 links with weights 1 to 255, bursty on-off sources and RTTs up to
+       781 TQ at a time scale of 16. Each link's share over 64 cycles is
+       compared with its weighted max-min allocation, see Fairness.
+     - weighted max-min, carry, DR-9
+     - built, needs kd_fair
+   * - ``reconfig_weighted``, ``reconfig_tiered``
+     - Ten random commits during traffic changing weights, F, A, P, ``B``,
+       ``MODE``, ``MIN_GRANT`` and ``GMAX``, and adding or removing two
+       links. Every commit lands within two polling cycles and every grant
+       stays exact across the commits.
+     - commit re-derivation, DR-8
+     - built, needs kd_fair
+   * - ``commit_hold``
+     - 256 active links. Prints the time from ``s_rpt`` to ``m_gate`` of the
+       request held at commit points that change 1, 16 and 256 links and
+       ``MODE``. The figures are measured, not bounded.
+     - commit hold
+     - built, needs kd_fair
+   * - ``ledger_binds``
+     - 256 links: 56 backlogged and 200 idle with ``MIN_GRANT`` 4, where no
+       grant may be cut below its base; then the idle links turn bursty so
+       demands shift within a cycle and the ledger binds with the unserved
+       reserve in force; then tiered mode with F and A, where it must bind
+       with assured parts in the reserved bases.
+     - ledger, DR-6
+     - built, needs kd_fair
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -213,17 +294,20 @@ Review findings
      - 56 backlogged and 200 idle links with ``MIN_GRANT`` 4 and ``B``
        125000. The ledger does not bind after the first cycle.
      - DR-6
-     - limited part built, the rest needs kd_fair
+     - limited part built, the weighted part is in ``ledger_binds``
    * - ``bmon_reclaim``
      - A cancelled tail window is reclaimed. Its expected-window entry leaves
        the list and no ONU is called rogue.
      - DR-14
      - planned, needs kd_bmon
    * - ``fair_rederive``
-     - A weight change lands while old-epoch requests are stalled in
-       kd_fair. Every grant matches the model of its own epoch.
+     - Eight weight changes on 16 backlogged links, each committed while
+       ``m_gate_tready`` is held low for ``KD_GATE_STALL_MAX`` clocks again
+       and again, so old-epoch requests are still in flight at the commit
+       point. Every grant matches the model of its own epoch, and the test
+       fails if fewer old-epoch requests than commits were in flight.
      - DR-8, DR-15
-     - planned, needs kd_fair
+     - built, needs kd_fair
 
 The unit benches (``dv/unit/tl`` and ``dv/unit/gq``) compare kd_tl and kd_gq
 with a scalar model of the rule written inside each bench. The kd_tl bench
@@ -439,27 +523,47 @@ RTT + ``GATE_LEAD`` + 18 TQ below it, so SEI sets every start and the
 lookahead limit never holds a grant. No time scaling enters, since the
 figure is in clocks.
 
-``latency_commit`` (planned) measures the same latency for the REPORTs behind
-commits that change 1, 16 and 256 links and behind a mode change, and prints
-the four figures. Until kd_fair exists the re-derivation hold is zero.
+``latency_modes_<mode>`` runs the same measurement in each mode with
+non-zero grants. Two links share each ONU, so a follower's REPORT comes
+``r`` = 2 TQ (11 clocks) after its leader's, and three REPORTs within 16
+clocks (3 TQ) cannot occur. A pair costs laser-on 1, ``r`` twice and ``g``
+1, that is 6 TQ, and the grants add 3 TQ a link on average: ``B`` is 768 =
+256 x 3 in the weighted and tiered runs, and ``GMAX`` is 6 with half the
+sources on in the limited run. Each frame is under 1 TQ
+(``QUANTA_SCALE`` 40), so demands follow the on-off sources. The test
+checks from the receive times that the REPORTs came one every 30 to 40
+clocks and never three within 3 TQ, and fails otherwise, because the bound
+holds only at that rate.
+
+``commit_hold`` measures the latency of the request held at the commit
+point for commits that change 1, 16 and 256 links and one that changes
+``MODE``, and prints the four figures for the README.
 
 Fairness
 ~~~~~~~~
 
-``fairness_64`` (planned, needs kd_fair) runs 32 backlogged links in weighted
-mode with weights drawn from 1 to 255, some of them capped by a small demand
-so that the max-min split is not plain proportional. Demands stay constant,
-so the first cycle is the only one in which the ledger may bind. Over 64
-cycles after the warm-up, each link's total grant must be within 1 % of its
-ideal weighted max-min share from the model, computed in real numbers.
+``fair_weighted`` and ``fair_tiered`` scale time by 16: ``B`` is
+125000 / 16 = 7812 TQ and RTTs are drawn up to 12500 / 16 = 781 TQ. The
+overheads (laser 2 and 2, sync 2, ``r`` 4, ``g`` 8) do not enter the
+shares, and neither do the pipeline delay, ``GATE_LEAD`` or ``MAC_MARGIN``,
+because each share is computed from the table a request sees and not from
+time. Link 0 has weight 1 and links 1 to 15 weight 255, all backlogged,
+which puts the level near 1.5 to 2 TQ as in DR-9. Links 16 to 31 have
+random weights and on-off sources of random load, so some are held by the
+level and some by their own demand. In tiered mode links 1 to 31 get random
+F, A and P and ``MIN_GRANT`` is 8.
 
-The carry keeps each link within 1 TQ of its ideal total, and the 16-bit
-fraction of the level adds at most 255 x 64 / 2^16 = 0.25 TQ. The test
-therefore needs every ideal total to be at least 125 TQ, and it raises B from
-16384 TQ in steps of 4096 until the smallest ideal share is at least 4 TQ a
-cycle, which gives 256 TQ over 64 cycles and keeps the error under 0.5 %.
-Shares below 100 TQ a cycle are still present, as DR-9 asks. Guard and report
-time are 2 TQ each, because the overheads do not enter the shares.
+The measurement covers the 64 polling cycles after three cycles of
+warm-up. A link's share is the sum of its grants in those cycles. Its
+allocation is the sum, over the same requests, of ``base + min(D, w * L)``
+with ``L`` the exact real level of the table the request saw. The test
+fails a link whose share differs from its allocation by more than 1 % of
+the allocation, or by more than 1 TQ where 1 % is smaller, because grants
+are whole quanta and the carry can hold a sum to within 1 TQ and no closer.
+The 16-bit fraction of the level adds at most 255 x 64 / 2^16 = 0.25 TQ.
+The weighted run also fails if the weight-1 link's allocation is under
+100 TQ, or if rounding each share down without the carry would still pass
+for it, so a missing carry cannot go unseen.
 
 Cover points
 ------------

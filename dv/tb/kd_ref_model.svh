@@ -56,6 +56,8 @@ function automatic bit [31:0] gp_reset(int index);
   endcase
 endfunction
 
+typedef class kd_table_state;
+
 // One accepted request between the intake and its GATE record
 class kd_request;
   int                link;
@@ -74,6 +76,54 @@ class kd_request;
   bit                ledger_bound;
   kd_onu_entry_t     onu;           // ONU overheads of the request's epoch
   bit                after_load;    // accepted before a time load, not yet seen
+
+  // ALLOCATION
+  int                mode;
+  longint unsigned   base;
+  longint unsigned   excess;
+  longint unsigned   weight;
+  longint unsigned   levels[$];     // one per table order the intake may have seen
+  longint unsigned   caps[$];       // ledger cap under the same order
+  real               ideal;         // base plus the share at the exact real level
+  longint unsigned   reserve;
+  longint unsigned   floor_grant;     // grant without the carry, for comparison
+  bit                reserve_assured;  // an unserved base holds an assured part
+  longint unsigned   carry_low;     // carry before the request
+  longint unsigned   carry_high;
+  bit                loose;         // intake slot not visible, grant only bounded
+  bit                logged;        // kept for a commit that may move it
+  bit                before_point;  // a later request may be the commit point
+  bit                seen;
+  int unsigned       observed;
+  longint unsigned   gate_clock;
+  kd_table_state     saved;        // table as it was, for a commit point
+  int                pending_old;   // earlier requests whose GATE had not left
+  bit                served_at[`KD_NLINK];
+endclass
+
+// Level table, live bits, carries and stored demands at one request
+class kd_table_state;
+  longint unsigned demand[`KD_NLINK];
+  longint unsigned weight[`KD_NLINK];
+  longint unsigned base[`KD_NLINK];
+  bit              live[`KD_NLINK];
+  longint unsigned carry_low[`KD_NLINK];
+  longint unsigned carry_high[`KD_NLINK];
+  int unsigned     stored[`KD_NLINK];
+endclass
+
+// A table write whose place among the s_rpt requests is not visible
+class kd_table_write;
+  int              link;
+  longint unsigned demand;
+  longint unsigned weight;
+  longint unsigned base;
+  longint unsigned old_demand;
+  longint unsigned old_weight;
+  longint unsigned old_base;
+  bit              old_live;
+  bit              live;
+  int              left;          // later requests that may still precede it
 endclass
 
 // One placed window as seen on m_gate
@@ -121,9 +171,33 @@ class kd_ref_model;
   int unsigned     demand[`KD_NLINK];
   bit [31:0]       window_s[`KD_NLINK];
   bit [31:0]       window_e[`KD_NLINK];
-  longint unsigned carry[`KD_NLINK];
+  longint unsigned carry[`KD_NLINK];       // lowest carry the link may hold
+  longint unsigned carry_high[`KD_NLINK];  // highest, equal to carry once exact
   kd_request       inflight[`KD_NLINK];
   int              last_request_cycle[`KD_NLINK];
+
+  // LEVEL TABLE
+  kd_level_model   level_table;
+  bit              live[`KD_NLINK];
+  kd_table_write   floating[$];
+  int              float_depth = 2;
+  bit              replaying;
+  kd_request       deferred[$];      // GATEs seen while a commit may still move them
+  int unsigned     grants_checked;
+  int unsigned     grants_loose;
+  int unsigned     grants_ordered;   // matched only under the later table order
+  int unsigned     ledger_binds_reserve;
+  int unsigned     ledger_binds_assured;
+  int unsigned     ledger_cut_max;    // largest cut of a wanted grant
+  int unsigned     ledger_cut_base;   // cuts below the request's base
+  int unsigned     old_epoch_overlaps;  // old-epoch GATEs still queued at a commit point
+  kd_request       hold_request;     // request released at the last commit point
+  longint unsigned fair_from_cycle = 64'hffff_ffff;
+  longint unsigned fair_to_cycle;
+  longint unsigned fair_granted[`KD_NLINK];
+  real             fair_ideal[`KD_NLINK];
+  longint unsigned fair_floor[`KD_NLINK];   // the same grants rounded down without a carry
+  int unsigned     fair_requests;
 
   // POLLING CYCLE AND LEDGER
   bit              served[`KD_NLINK];
@@ -172,6 +246,7 @@ class kd_ref_model;
   bit              reports_held;     // the MAC holds REPORTs back
 
   function new();
+    level_table = new();
     reset();
   endfunction
 
@@ -189,6 +264,11 @@ class kd_ref_model;
       rtt[i] = 0;
       demand[i] = 0;
       carry[i] = 0;
+      carry_high[i] = 0;
+      live[i] = 0;
+      fair_granted[i] = 0;
+      fair_ideal[i] = 0;
+      fair_floor[i] = 0;
       inflight[i] = null;
       served[i] = 0;
       last_request_cycle[i] = 0;
@@ -216,6 +296,11 @@ class kd_ref_model;
     ledger_bind_cycle = -1;
     deregisters_due = 0;
     early_deregister.delete();
+    level_table.reset();
+    floating.delete();
+    deferred.delete();
+    replaying = 0;
+    hold_request = null;
   endfunction
 
   function bit [31:0] gp(int index);
@@ -303,6 +388,7 @@ class kd_ref_model;
       if (link_active[i].enable && state[i] == `KD_ST_FREE) begin
         state[i] = `KD_ST_RANGING;
         carry[i] = 0;
+        carry_high[i] = 0;
       end else if (!link_active[i].enable && state[i] != `KD_ST_FREE) begin
         state[i] = `KD_ST_DRAINING;
         drain_check(i);
@@ -341,6 +427,7 @@ class kd_ref_model;
     int first = commit_log.size();
     int unsigned run = 0;
     bit [31:0] old_gp[`KD_NGP] = gp_active;
+    kd_table_state saved = null;
     commit_open = 0;
     for (int i = commit_log.size() - 1; i >= 0; i--)
       if (commit_log[i].new_cycle) begin
@@ -348,7 +435,29 @@ class kd_ref_model;
         break;
       end
     if (cycle - commit_cycle > commit_cycles_max) commit_cycles_max = cycle - commit_cycle;
+    hold_request = null;
+    if (first == commit_log.size()) begin
+      foreach (deferred[i]) begin
+        string error = grant_seen(deferred[i], deferred[i].observed);
+        if (error != "") tb_error(error);
+      end
+      deferred.delete();
+    end else begin
+      hold_request = commit_log[first];
+      saved = hold_request.saved;
+      old_epoch_overlaps += hold_request.pending_old;
+      restore(saved);
+    end
     apply_commit(now);
+    if (old_gp[`KD_GP_MODE] != gp_active[`KD_GP_MODE]) begin
+      // the carry is not specified across limited mode, so any carry is accepted until seen
+      foreach (carry[i]) begin
+        carry[i] = 0;
+        carry_high[i] = 16'hffff;
+      end
+    end
+    replaying = 1;
+    rederive(saved);
     for (int i = first; i < commit_log.size(); i++) begin
       kd_request r = commit_log[i];
       r.epoch = epoch;
@@ -363,15 +472,34 @@ class kd_ref_model;
         continue;
       end
       cycle_sum[r.cycle] -= r.grant;
-      r.wanted = pre_ledger(r.link, r.demand);
-      ledger_cap(r, run, r.new_cycle || i == first);
+      allocate(r, run, r.new_cycle || i == first);
       run = ledger;
       cycle_sum[r.cycle] += r.grant;
+      if (r.seen) begin
+        string error = grant_seen(r, r.observed);
+        if (error != "") tb_error(error);
+      end
     end
+    replaying = 0;
+    deferred.delete();
     commit_log.delete();
     foreach (early_deregister[i]) deregister(early_deregister[i], now);
     early_deregister.delete();
     if (old_gp[`KD_GP_MODE] != gp_active[`KD_GP_MODE]) tb_info("commit changed the mode");
+  endfunction
+
+  // GATEs of requests before the last possible commit point are checked at
+  // once, and a new possible commit point takes a copy of the level_table.
+  function void commit_point(kd_request r);
+    foreach (deferred[i]) begin
+      string error = grant_seen(deferred[i], deferred[i].observed);
+      if (error != "") tb_error(error);
+    end
+    deferred.delete();
+    foreach (commit_log[i]) commit_log[i].before_point = 1;
+    r.saved = snapshot();
+    r.pending_old = 0;
+    foreach (inflight[i]) if (inflight[i] != null) r.pending_old++;
   endfunction
 
   // CANCEL AND TIME LOAD
@@ -406,7 +534,10 @@ class kd_ref_model;
     end
     if (!link_is_active(link)) return null;
     bump(`KD_C_REPOLL);
+    // The CANCEL is accepted at an intake slot the model does not see, so its
+    // grant is only bounded and its carry becomes a range.
     next = accept(link, `KD_KIND_CANCEL, r.now_low, 0);
+    next.loose = 1;
     return next;
   endfunction
 
@@ -505,6 +636,7 @@ class kd_ref_model;
       awaiting[link] = 0;
       push_event(`KD_EVC_QUARANTINE, measured[15:0], link);
       bump(`KD_C_DROP_DRIFT);
+      zero_entry(link);
       return `KD_C_DROP_DRIFT;
     end
 
@@ -557,9 +689,12 @@ class kd_ref_model;
     request.intake_clock = clock;
     request.unserved = unserved;
     request.onu = onu_active[link_active[link].onu];
-    request.wanted = pre_ledger(link, request.demand);
-    ledger_cap(request, ledger, request.new_cycle);
-    if (commit_open) commit_log.push_back(request);
+    if (commit_open && request.new_cycle) commit_point(request);
+    allocate(request, ledger, request.new_cycle);
+    if (commit_open) begin
+      request.logged = 1;
+      commit_log.push_back(request);
+    end
     busy[link] = 1;
     inflight[link] = request;
     last_request_cycle[link] = cycle;
@@ -598,8 +733,9 @@ class kd_ref_model;
     return (capped > base) ? capped - base : 0;
   endfunction
 
-  // Largest level with 16 fraction bits such that sum(min(D, w * L)) <= X.
-  // Returns all ones when every excess demand fits.
+  // Largest level with 16 fraction bits such that sum(min(D, w * L)) <= X over
+  // the active links' last demands. Returns all ones when every excess demand
+  // fits. The grant path uses the level table instead.
   function longint unsigned water_level(longint unsigned excess_budget);
     longint unsigned total = 0;
     longint unsigned low = 0;
@@ -620,62 +756,322 @@ class kd_ref_model;
     return low;
   endfunction
 
-  function int unsigned pre_ledger(int link, int unsigned r);
-    longint unsigned budget = gp(`KD_GP_BUDGET);
-    longint unsigned min_grant = gp(`KD_GP_MIN_GRANT);
-    longint unsigned grant;
-
-    if (gp(`KD_GP_MODE) == `KD_MODE_LIMITED) begin
-      grant = umax(umin(r, gp(`KD_GP_GMAX)), min_grant);
-    end else begin
-      longint unsigned base_sum = 0;
-      longint unsigned excess;
-      longint unsigned level;
-      longint unsigned d = excess_of(link, r);
-      foreach (state[i]) if (link_is_active(i)) base_sum += base_of(i, demand[i]);
-      excess = (budget > base_sum) ? budget - base_sum : 0;
-      level = water_level(excess);
-      if (level == 64'hffff_ffff_ffff_ffff) begin
-        grant = base_of(link, r) + d;
-        carry[link] = 0;
-      end else begin
-        longint unsigned product = longint'(link_active[link].weight) * level + carry[link];
-        if ((product >> 16) < d) begin
-          grant = base_of(link, r) + (product >> 16);
-          carry[link] = product & 16'hffff;
-        end else begin
-          grant = base_of(link, r) + d;
-          carry[link] = 0;
-        end
-      end
+  // LEVEL TABLE ENTRIES
+  // An entry is derived with the values of the current epoch. A link that is
+  // not active gets a zero entry and loses its live bit.
+  function void write_entry(int link, longint unsigned r);
+    if (!link_is_active(link)) begin
+      level_table.write(link, 0, 0, 0);
+      live[link] = 0;
+      return;
     end
-
-    return grant;
+    level_table.write(link, excess_of(link, r), link_active[link].weight, base_of(link, r));
+    live[link] = 1;
   endfunction
 
-  // LEDGER
-  // The reserve uses the unserved count taken at the intake, so a request
-  // moved to a new epoch keeps it.
-  function void ledger_cap(kd_request r, int unsigned used, bit new_cycle);
+  function kd_table_write entry_change(int link);
+    kd_table_write change = new();
+    change.link = link;
+    change.old_demand = level_table.demand[link];
+    change.old_weight = level_table.weight[link];
+    change.old_base = level_table.base[link];
+    change.old_live = live[link];
+    return change;
+  endfunction
+
+  function void entry_done(kd_table_write change);
+    change.demand = level_table.demand[change.link];
+    change.weight = level_table.weight[change.link];
+    change.base = level_table.base[change.link];
+    change.live = live[change.link];
+    change.left = float_depth;
+    if (!replaying) floating.push_back(change);
+  endfunction
+
+  // A live link that is no longer active and not busy gets a zero entry from
+  // a table request of the intake.
+  function void zero_entry(int link);
+    kd_table_write change;
+    if (!live[link] || link_is_active(link) || busy[link]) return;
+    change = entry_change(link);
+    level_table.write(link, 0, 0, 0);
+    live[link] = 0;
+    entry_done(change);
+  endfunction
+
+  // Every live link is derived again from its stored demand at a commit point.
+  // Rewriting an entry whose inputs did not change gives the same entry, so
+  // the model does not need to know which entries the commit touched.
+  function void rederive(kd_table_state from);
+    foreach (live[i])
+      if (from == null ? live[i] : from.live[i]) write_entry(i, (from == null) ? demand[i] : from.stored[i]);
+  endfunction
+
+  function kd_table_state snapshot();
+    kd_table_state s = new();
+    foreach (live[i]) begin
+      s.demand[i] = level_table.demand[i];
+      s.weight[i] = level_table.weight[i];
+      s.base[i] = level_table.base[i];
+      s.live[i] = live[i];
+      s.carry_low[i] = carry[i];
+      s.carry_high[i] = carry_high[i];
+      s.stored[i] = demand[i];
+    end
+    return s;
+  endfunction
+
+  function void restore(kd_table_state s);
+    foreach (live[i]) begin
+      level_table.demand[i] = s.demand[i];
+      level_table.weight[i] = s.weight[i];
+      level_table.base[i] = s.base[i];
+      live[i] = s.live[i];
+      carry[i] = s.carry_low[i];
+      carry_high[i] = s.carry_high[i];
+    end
+  endfunction
+
+  // TABLE ORDERS
+  // A START is known when its REGISTER_ACK passes s_rpt, and a zero entry when
+  // the REPORT that quarantined the link does. The intake serves both a few
+  // clocks later, round-robin with s_rpt, so up to float_depth later s_rpt
+  // requests may see the table without them. The model writes them at once
+  // and accepts, for each later request, the grant of either order. Every
+  // other request is checked against one order only.
+  function void revert_floating(int link);
+    for (int i = floating.size() - 1; i >= 0; i--)
+      if (floating[i].link != link) begin
+        level_table.write(floating[i].link, floating[i].old_demand, floating[i].old_weight, floating[i].old_base);
+        live[floating[i].link] = floating[i].old_live;
+      end
+  endfunction
+
+  function void apply_floating(int link);
+    foreach (floating[i])
+      if (floating[i].link != link) begin
+        level_table.write(floating[i].link, floating[i].demand, floating[i].weight, floating[i].base);
+        live[floating[i].link] = floating[i].live;
+      end
+  endfunction
+
+  function void age_floating();
+    for (int i = floating.size() - 1; i >= 0; i--)
+      if (--floating[i].left <= 0) floating.delete(i);
+  endfunction
+
+  // Level, exact real level and ledger cap for the table as it stands.
+  function void add_view(kd_request r, int unsigned used, ref bit served_now[`KD_NLINK]);
     longint unsigned budget = gp(`KD_GP_BUDGET);
     longint unsigned reserve = 0;
-    longint unsigned cap;
-    if (new_cycle) used = 0;
-    if (gp(`KD_GP_MODE) == `KD_MODE_TIERED) begin
-      foreach (served[i])
-        if (i != r.link && !served[i] && link_is_active(i)) reserve += base_of(i, demand[i]);
+    longint unsigned level = level_table.level(budget);
+    bit assured = 0;
+    r.levels.push_back(level);
+    if (r.mode == `KD_MODE_TIERED) begin
+      foreach (live[i])
+        if (i != r.link && live[i] && !served_now[i]) begin
+          reserve += level_table.base[i];
+          if (level_table.base[i] > umax(link_active[i].f, gp(`KD_GP_MIN_GRANT))) assured = 1;
+        end
     end else begin
       reserve = longint'(r.unserved) * gp(`KD_GP_MIN_GRANT);
     end
-    cap = (budget > used + reserve) ? budget - used - reserve : 0;
-    r.grant = r.wanted;
-    r.ledger_bound = r.wanted > cap;
+    r.caps.push_back((budget > used + reserve) ? budget - used - reserve : 0);
+    if (r.caps.size() == 1) begin
+      r.ideal = r.base + real_share(r, level, budget);
+      r.reserve = reserve;
+      r.reserve_assured = assured;
+    end
+  endfunction
+
+  // Share at the exact level, which the level code rounds down to 2^-16.
+  function real real_share(kd_request r, longint unsigned level, longint unsigned budget);
+    real room = real'(level_table.excess(budget));
+    real weights = 0;
+    real exact;
+    if (r.mode == `KD_MODE_LIMITED) return 0;
+    if (level == 64'(`KD_LEVEL_INF)) return r.excess;
+    foreach (live[i])
+      if (level_table.weight[i] != 0) begin
+        if ((level_table.demand[i] << 16) <= level_table.weight[i] * level) room -= level_table.demand[i];
+        else weights += level_table.weight[i];
+      end
+    exact = (weights > 0) ? room / weights : 0;
+    if (exact < level / 65536.0) exact = level / 65536.0;
+    if (exact > (level + 1) / 65536.0) exact = (level + 1) / 65536.0;
+    return (r.weight * exact < r.excess) ? r.weight * exact : r.excess;
+  endfunction
+
+  function longint unsigned share_of(longint unsigned level, longint unsigned weight, longint unsigned excess,
+                                     longint unsigned carry_in, output longint unsigned carry_out);
+    longint unsigned product;
+    carry_out = 0;
+    if (level == 64'(`KD_LEVEL_INF)) return excess;
+    product = weight * level + carry_in;
+    if ((product >> 16) >= excess) return excess;
+    carry_out = product & 16'hffff;
+    return product >> 16;
+  endfunction
+
+  // Writes the request's own entry, then finds its grant under every table
+  // order that the intake may have used.
+  function void allocate(kd_request r, int unsigned used, bit new_cycle);
+    longint unsigned carry_out;
+    kd_table_write change;
+    bit served_now[`KD_NLINK] = served;
+    if (replaying) served_now = r.served_at;
+    else r.served_at = served;
+    if (new_cycle) used = 0;
+
+    r.mode = gp(`KD_GP_MODE);
+    r.base = base_of(r.link, r.demand);
+    r.excess = excess_of(r.link, r.demand);
+    r.weight = link_active[r.link].weight;
+    r.carry_low = carry[r.link];
+    r.carry_high = carry_high[r.link];
+    r.levels.delete();
+    r.caps.delete();
+    change = entry_change(r.link);
+    write_entry(r.link, r.demand);
+    for (int i = floating.size() - 1; i >= 0; i--) if (floating[i].link == r.link) floating.delete(i);
+
+    add_view(r, used, served_now);
+    if (!replaying && floating.size() > 0) begin
+      revert_floating(r.link);
+      add_view(r, used, served_now);
+      apply_floating(r.link);
+      age_floating();
+    end
+    if (r.kind == `KD_KIND_START && !replaying) entry_done(change);
+
+    if (r.mode == `KD_MODE_LIMITED) begin
+      r.wanted = umax(umin(r.demand, gp(`KD_GP_GMAX)), gp(`KD_GP_MIN_GRANT));
+      r.ideal = r.wanted;
+      r.floor_grant = umin(r.wanted, r.caps[0]);
+    end else begin
+      longint unsigned unused;
+      r.floor_grant = umin(r.base + share_of(r.levels[0], r.weight, r.excess, 0, unused), r.caps[0]);
+      r.wanted = r.base + share_of(r.levels[0], r.weight, r.excess, r.carry_low, carry_out);
+      carry[r.link] = carry_out;
+      carry_high[r.link] = carry_out;
+      if (r.carry_low != r.carry_high) begin
+        carry[r.link] = 0;
+        carry_high[r.link] = 16'hffff;
+      end
+    end
+    r.grant = umin(r.wanted, r.caps[0]);
+    r.ledger_bound = r.wanted > r.caps[0];
     if (r.ledger_bound) begin
-      r.grant = cap;
       ledger_binds++;
       ledger_bind_cycle = r.cycle;
+      if (r.reserve > 0) ledger_binds_reserve++;
+      if (r.reserve_assured) ledger_binds_assured++;
+      if (r.wanted - r.grant > ledger_cut_max) ledger_cut_max = r.wanted - r.grant;
+      if (r.grant < r.base && r.mode != `KD_MODE_LIMITED) ledger_cut_base++;
     end
     ledger = used + r.grant;
+  endfunction
+
+  // GRANT CHECK
+  // Called with the grant a GATE carries. The carry may be known only as a
+  // range after a loose grant or a mode change, so every carry in the range
+  // and every table order is tried, and the range is narrowed to the carries
+  // that give the observed grant.
+  function string grant_seen(kd_request r, int unsigned g);
+    longint unsigned low = 64'hffff_ffff;
+    longint unsigned high = 0;
+    bit match = 0;
+    bit later_only = 1;
+    string expected = "";
+
+    grants_checked++;
+    foreach (r.levels[k]) begin
+      longint unsigned cap = r.caps[k];
+      if (r.mode == `KD_MODE_LIMITED) begin
+        if (umin(r.wanted, cap) == g) begin
+          match = 1;
+          if (k == 0) later_only = 0;
+        end
+        low = carry[r.link];
+        high = carry_high[r.link];
+      end else if (r.loose) begin
+        if (g >= umin(r.base, cap) && g <= umin(r.base + r.excess, cap)) begin
+          match = 1;
+          if (k == 0) later_only = 0;
+          low = 0;
+          high = (g == r.base + r.excess) ? umax(high, 0) : 16'hffff;
+        end
+      end else if (r.levels[k] == 64'(`KD_LEVEL_INF)) begin
+        if (umin(r.base + r.excess, cap) == g) begin
+          match = 1;
+          if (k == 0) later_only = 0;
+          low = 0;
+        end
+      end else begin
+        longint unsigned product_low = r.weight * r.levels[k] + r.carry_low;
+        longint unsigned product_high = r.weight * r.levels[k] + r.carry_high;
+        for (longint unsigned q = product_low >> 16; q <= product_high >> 16; q++) begin
+          longint unsigned from = umax(product_low, q << 16);
+          longint unsigned to = umin(product_high, (q << 16) + 16'hffff);
+          longint unsigned share = umin(q, r.excess);
+          if (umin(r.base + share, cap) != g) continue;
+          match = 1;
+          if (k == 0) later_only = 0;
+          if (q < r.excess) begin
+            low = umin(low, from & 16'hffff);
+            high = umax(high, to & 16'hffff);
+          end else begin
+            low = 0;
+          end
+        end
+      end
+      expected = {expected, $sformatf(" %0d", umin(r.wanted, cap))};
+    end
+    if (!match)
+      return $sformatf("link %0d %s request grants %0d, model expects%s (level %0d, base %0d, excess %0d, carry %0d to %0d)",
+                       r.link, kind_name(r.kind), g, expected, r.levels[0], r.base, r.excess,
+                       r.carry_low, r.carry_high);
+
+    if (r.loose) grants_loose++;
+    if (later_only) grants_ordered++;
+    if (r.mode != `KD_MODE_LIMITED) begin
+      carry[r.link] = (low > high) ? 0 : low;
+      carry_high[r.link] = (low > high) ? 0 : high;
+    end
+    if (g != r.grant) begin
+      if (r.cycle == cycle) ledger = ledger + g - r.grant;
+      cycle_sum[r.cycle] = cycle_sum[r.cycle] + g - r.grant;
+      r.grant = g;
+    end
+    if (r.cycle >= fair_from_cycle && r.cycle < fair_to_cycle) begin
+      fair_granted[r.link] += g;
+      fair_ideal[r.link] += r.ideal;
+      fair_floor[r.link] += r.floor_grant;
+      fair_requests++;
+    end
+    return "";
+  endfunction
+
+  function string kind_name(int kind);
+    case (kind)
+      `KD_KIND_REPORT: return "REPORT";
+      `KD_KIND_RETIRE: return "RETIRE";
+      `KD_KIND_CANCEL: return "CANCEL";
+      default:         return "START";
+    endcase
+  endfunction
+
+  // Checks the grant now, or after the commit in progress when the commit
+  // may still move the request to the new epoch.
+  function string gate_grant(kd_request r, int unsigned g, longint unsigned clock);
+    r.seen = 1;
+    r.observed = g;
+    r.gate_clock = clock;
+    if (commit_open && r.logged && !r.before_point) begin
+      deferred.push_back(r);
+      return "";
+    end
+    return grant_seen(r, g);
   endfunction
 
   // PLACEMENT

@@ -26,6 +26,8 @@ class kd_scoreboard;
   int unsigned       lead_rtt[`KD_NONU];  // RTT of each ONU's latest leader GATE
 
   // LATENCY
+  bit                keep_rx;          // keep the receive time of every REPORT
+  bit [31:0]         rx_times[$];
   int unsigned       latency_max;
   longint unsigned   latency_sum;
   int unsigned       latency_count;
@@ -78,6 +80,7 @@ class kd_scoreboard;
   function void report(bit [127:0] record, bit [31:0] now, longint unsigned clock);
     kd_request request;
     reports_seen++;
+    if (keep_rx && record[`KD_R_TYPE] == `KD_RT_REPORT) rx_times.push_back(record[`KD_R_RXTIME]);
     void'(model.report(record, now, clock, request));
   endfunction
 
@@ -171,6 +174,7 @@ class kd_scoreboard;
       end
       if (window.serial != request.serial)
         tb_error($sformatf("%s: serial %0d, expected %0d", where, window.serial, request.serial));
+      check_grant(request, window, clock);
       window.rtt = request.rtt;
       window.grant = request.grant;
       window.now_low = request.now_low;
@@ -197,6 +201,20 @@ class kd_scoreboard;
     deliver(record, now, used);
     window.used_bytes = used;
     insert(window);
+  endfunction
+
+  // The grant is read back from the length, in every mode, as soon as the
+  // GATE leaves, because the link's next request may depend on its carry.
+  function void check_grant(kd_request request, kd_window window, longint unsigned clock);
+    kd_onu_entry_t o = request.onu;
+    bit [31:0] overhead = 32'(o.report) + (window.bundle ? 0 : 32'(o.laser_on) + o.sync);
+    string error;
+    if (window.length < overhead) begin
+      tb_error($sformatf("link %0d GATE length %0d below its overheads %0d", window.link, window.length, overhead));
+      return;
+    end
+    error = model.gate_grant(request, window.length - overhead, clock);
+    if (error != "") tb_error(error);
   endfunction
 
   function void deliver(bit [127:0] record, bit [31:0] now, output longint unsigned used);

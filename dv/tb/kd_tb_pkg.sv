@@ -14,6 +14,7 @@
 /* verilator lint_off UNDRIVEN */
 package kd_tb_pkg;
   `include "kd_util.svh"
+  `include "kd_level_model.svh"
   `include "kd_ref_model.svh"
   `include "kd_axil_sw.svh"
   `include "kd_onu.svh"
