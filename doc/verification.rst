@@ -529,7 +529,7 @@ non-zero grants. Two links share each ONU, so a follower's REPORT comes
 clocks (3 TQ) cannot occur. A pair costs laser-on 1, ``r`` twice and ``g``
 1, that is 6 TQ, and the grants add 3 TQ a link on average: ``B`` is 768 =
 256 x 3 in the weighted and tiered runs, and ``GMAX`` is 6 with half the
-sources on in the limited run. Each frame is under 1 TQ
+sources on in the limited run (with ``B`` 256 x 6 to pass LIMITED_SUM). Each frame is under 1 TQ
 (``QUANTA_SCALE`` 40), so demands follow the on-off sources. The test
 checks from the receive times that the REPORTs came one every 30 to 40
 clocks and never three within 3 TQ, and fails otherwise, because the bound
@@ -556,7 +556,9 @@ F, A and P and ``MIN_GRANT`` is 8.
 The measurement covers the 64 polling cycles after three cycles of
 warm-up. A link's share is the sum of its grants in those cycles. Its
 allocation is the sum, over the same requests, of ``base + min(D, w * L)``
-with ``L`` the exact real level of the table the request saw. The test
+with ``L`` the exact real level of the table the request saw, capped by the
+ledger as the specification caps the grant. Bursty demands shift the level
+within a cycle, so the ledger does bind now and then in these runs. The test
 fails a link whose share differs from its allocation by more than 1 % of
 the allocation, or by more than 1 TQ where 1 % is smaller, because grants
 are whole quanta and the carry can hold a sum to within 1 TQ and no closer.

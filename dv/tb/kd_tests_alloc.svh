@@ -8,6 +8,13 @@ class kd_test_alloc extends kd_test_base;
     pick = rand_stream(test_seed, 5000);
   endfunction
 
+  // +ALLOC_MODE=<n> runs a test in another mode, to try its stimulus in limited mode.
+  function int chosen_mode(int wanted);
+    int forced;
+    if ($value$plusargs("ALLOC_MODE=%d", forced)) return forced;
+    return wanted;
+  endfunction
+
   function kd_link_entry_t sla_entry(int link, int onu, int weight, int fixed = 0, int assured = 0,
                                      int peak = 0, bit enable = 1);
     kd_link_entry_t entry = link_entry(link, onu, enable);
@@ -70,7 +77,7 @@ endclass
 class kd_test_latency_modes extends kd_test_alloc;
   function new(kd_env env, int mode);
     super.new(env);
-    this.mode = mode;
+    this.mode = chosen_mode(mode);
     onu_params = '{guard: 1, report: 2, laser_on: 1, laser_off: 0, sync: 0};
     watchdog_cycles = 3_000_000;
   endfunction
@@ -83,7 +90,7 @@ class kd_test_latency_modes extends kd_test_alloc;
 
     set_timing(30, 110, 100, 64);
     sw.set_param(`KD_GP_MODE, mode);
-    sw.set_param(`KD_GP_BUDGET, 768);
+    sw.set_param(`KD_GP_BUDGET, (mode == `KD_MODE_LIMITED) ? 256 * 6 : 768);
     sw.set_param(`KD_GP_GMAX, 6);
     sw.set_param(`KD_GP_QSCALE, 40);
     setup_links(256, 2, 40, 100, KD_SRC_SILENT);
@@ -231,7 +238,7 @@ class kd_test_reconfig extends kd_test_alloc;
 
   function new(kd_env env, int mode);
     super.new(env);
-    this.mode = mode;
+    this.mode = chosen_mode(mode);
     watchdog_cycles = 6_000_000;
   endfunction
 
@@ -325,9 +332,11 @@ class kd_test_fair_rederive extends kd_test_alloc;
 
   task automatic body();
     int commits = 8;
+    mode = chosen_mode(`KD_MODE_WEIGHTED);
     set_timing(100, 600, 128, 64);
-    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    sw.set_param(`KD_GP_MODE, mode);
     sw.set_param(`KD_GP_BUDGET, 3000);
+    sw.set_param(`KD_GP_GMAX, 150);
     setup_links(16, 2, 150, 550, KD_SRC_BACKLOG);
     for (int l = 0; l < 16; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
     enable();
@@ -371,9 +380,11 @@ class kd_test_commit_hold extends kd_test_alloc;
 
   task automatic body();
     int sizes[3] = '{1, 16, 256};
+    mode = chosen_mode(`KD_MODE_WEIGHTED);
     set_timing(30, 110, 100, 64);
-    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    sw.set_param(`KD_GP_MODE, mode);
     sw.set_param(`KD_GP_BUDGET, 768);
+    sw.set_param(`KD_GP_GMAX, 3);
     sw.set_param(`KD_GP_QSCALE, 40);
     setup_links(256, 2, 40, 100, KD_SRC_BACKLOG);
     for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
@@ -387,7 +398,7 @@ class kd_test_commit_hold extends kd_test_alloc;
       for (int l = first; l < first + sizes[k]; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
       measure($sformatf("%0d links changed", sizes[k]));
     end
-    sw.set_param(`KD_GP_MODE, `KD_MODE_TIERED);
+    sw.set_param(`KD_GP_MODE, (mode == `KD_MODE_TIERED) ? `KD_MODE_WEIGHTED : `KD_MODE_TIERED);
     measure("mode change");
     grant_summary("commit_hold");
   endtask
