@@ -456,6 +456,9 @@ class kd_ref_model;
         carry_high[i] = 16'hffff;
       end
     end
+    // Table writes of unknown order before the landing are settled by the
+    // replay, because the commit-point table requests go first.
+    floating.delete();
     replaying = 1;
     rederive(saved);
     for (int i = first; i < commit_log.size(); i++) begin
