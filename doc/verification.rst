@@ -186,7 +186,8 @@ block gives as its base alone, and are listed as known issues.
      - commit hold
      - built, needs kd_fair
    * - ``ledger_binds``
-     - 256 links: 56 backlogged and 200 idle with ``MIN_GRANT`` 4, where no
+     - 256 links and ``B`` 3906 (125000 / 32): 56 backlogged and 200 idle
+       with ``MIN_GRANT`` 4, where no
        grant may be cut below its base; then the idle links turn bursty so
        demands shift within a cycle and the ledger binds with the unserved
        reserve in force; then tiered mode with F and A, where it must bind
@@ -301,10 +302,10 @@ Review findings
      - DR-14
      - planned, needs kd_bmon
    * - ``fair_rederive``
-     - Eight weight changes on 16 backlogged links, each committed while
-       ``m_gate_tready`` is held low for ``KD_GATE_STALL_MAX`` clocks again
-       and again, so old-epoch requests are still in flight at the commit
-       point. Every grant matches the model of its own epoch, and the test
+     - Eight weight changes on 32 backlogged links with a REPORT about
+       every 32 clocks, each committed while ``m_gate_tready`` is held low
+       for ``KD_GATE_STALL_MAX`` clocks again and again, so old-epoch
+       requests are still in flight at the commit point. Every grant matches the model of its own epoch, and the test
        fails if fewer old-epoch requests than commits were in flight.
      - DR-8, DR-15
      - built, needs kd_fair
@@ -528,8 +529,9 @@ non-zero grants. Two links share each ONU, so a follower's REPORT comes
 ``r`` = 2 TQ (11 clocks) after its leader's, and three REPORTs within 16
 clocks (3 TQ) cannot occur. A pair costs laser-on 1, ``r`` twice and ``g``
 1, that is 6 TQ, and the grants add 3 TQ a link on average: ``B`` is 768 =
-256 x 3 in the weighted and tiered runs, and ``GMAX`` is 6 with half the
-sources on in the limited run (with ``B`` 256 x 6 to pass LIMITED_SUM). Each frame is under 1 TQ
+256 x 3 in the weighted and tiered runs, whose sources offer more than
+that. In the limited run ``GMAX`` is 6 (with ``B`` 256 x 6 to pass
+LIMITED_SUM) and each source offers about 3 TQ a cycle. Each frame is under 1 TQ
 (``QUANTA_SCALE`` 40), so demands follow the on-off sources. The test
 checks from the receive times that the REPORTs came one every 30 to 40
 clocks and never three within 3 TQ, and fails otherwise, because the bound

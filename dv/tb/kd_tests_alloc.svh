@@ -6,6 +6,8 @@ class kd_test_alloc extends kd_test_base;
   function new(kd_env env);
     super.new(env);
     pick = rand_stream(test_seed, 5000);
+    // a commit may wait two polling cycles, which are long in these tests
+    sw.commit_polls = 100_000;
   endfunction
 
   // +ALLOC_MODE=<n> runs a test in another mode, to try its stimulus in limited mode.
@@ -102,10 +104,12 @@ class kd_test_latency_modes extends kd_test_alloc;
     wait_active(256, 2_500_000);
 
     // Frames are at most 1538 bytes, under 1 TQ at this scale, so the demand
-    // follows the on-off source closely.
+    // follows the on-off source closely. In limited mode a frame every 130 TQ
+    // while on offers about 3 TQ a link per 1536-TQ cycle. The other modes
+    // offer more than B, so the level holds the grants to 3 TQ on average.
     for (int l = 0; l < 256; l++) begin
       kd_source source = source_of(l);
-      source.frame_gap = 24;
+      source.frame_gap = (mode == `KD_MODE_LIMITED) ? 130 : 24;
       source.on_mean = 1500;
       source.off_mean = 1500;
       source.mode = KD_SRC_ON_OFF;
@@ -239,6 +243,7 @@ class kd_test_reconfig extends kd_test_alloc;
   function new(kd_env env, int mode);
     super.new(env);
     this.mode = chosen_mode(mode);
+    onu_params = '{guard: 8, report: 4, laser_on: 2, laser_off: 2, sync: 2};
     watchdog_cycles = 6_000_000;
   endfunction
 
@@ -246,8 +251,8 @@ class kd_test_reconfig extends kd_test_alloc;
     int modes_seen[int];
     set_timing(100, 800, 128, 64);
     sw.set_param(`KD_GP_MODE, mode);
-    sw.set_param(`KD_GP_BUDGET, 4000);
-    sw.set_param(`KD_GP_GMAX, 200);
+    sw.set_param(`KD_GP_BUDGET, 1500);
+    sw.set_param(`KD_GP_GMAX, 60);
     sw.set_param(`KD_GP_LOOKAHEAD, 1 << 20);
     setup_links(links, 2, 150, 750, KD_SRC_ON_OFF);
     for (int l = 0; l < links; l++) sw.write_link(l, draw_entry(l, l < 16));
@@ -272,7 +277,7 @@ class kd_test_reconfig extends kd_test_alloc;
   endtask
 
   function kd_link_entry_t draw_entry(int link, bit enable);
-    kd_link_entry_t entry = (mode == `KD_MODE_TIERED) ? random_sla(link, link / 2, 60, 120, 500)
+    kd_link_entry_t entry = (mode == `KD_MODE_TIERED) ? random_sla(link, link / 2, 20, 40, 200)
                                                       : sla_entry(link, link / 2, pick.range(1, 255));
     entry.enable = enable;
     return entry;
@@ -283,7 +288,7 @@ class kd_test_reconfig extends kd_test_alloc;
     int enabled = 0;
     longint unsigned bases = 0;
     int next_mode = mode;
-    int budget = pick.range(3000, 6000);
+    int budget = pick.range(1000, 2000);
     int min_grant = pick.chance(300) ? pick.range(1, 20) : 0;
     string what = "";
 
@@ -322,30 +327,36 @@ class kd_test_reconfig extends kd_test_alloc;
 endclass
 
 // RE-DERIVATION AGAINST A STALLED OLD-EPOCH REQUEST
-// m_gate is held low for the longest legal stall while a weight change is
-// pending, so old-epoch requests queue up behind it at the commit point.
+// 32 backlogged links with short windows bring a REPORT about every 32
+// clocks. While a weight change is pending, m_gate is held low for the
+// longest legal stall with 20 ready clocks in between, so the commit point
+// almost always comes while earlier requests of the old epoch are still in
+// flight. GATE_LEAD 200 and MAC_MARGIN 64 leave 136 TQ (725 clocks) before a
+// deadline, so the stalls cancel nothing.
 class kd_test_fair_rederive extends kd_test_alloc;
   function new(kd_env env);
     super.new(env);
+    onu_params = '{guard: 1, report: 2, laser_on: 1, laser_off: 0, sync: 0};
     watchdog_cycles = 4_000_000;
   endfunction
 
   task automatic body();
     int commits = 8;
     mode = chosen_mode(`KD_MODE_WEIGHTED);
-    set_timing(100, 600, 128, 64);
+    set_timing(30, 110, 200, 64);
     sw.set_param(`KD_GP_MODE, mode);
-    sw.set_param(`KD_GP_BUDGET, 3000);
-    sw.set_param(`KD_GP_GMAX, 150);
-    setup_links(16, 2, 150, 550, KD_SRC_BACKLOG);
-    for (int l = 0; l < 16; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
+    sw.set_param(`KD_GP_BUDGET, 96);
+    sw.set_param(`KD_GP_GMAX, 3);
+    sw.set_param(`KD_GP_QSCALE, 40);
+    setup_links(32, 2, 40, 100, KD_SRC_BACKLOG);
+    for (int l = 0; l < 32; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
     enable();
     commit_ok();
-    wait_active(16, 2_000_000);
+    wait_active(32, 2_000_000);
     env.clocks(20_000);
 
     for (int c = 0; c < commits && !test_done; c++) begin
-      for (int l = 0; l < 16; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
+      for (int l = 0; l < 32; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
       commit_done = 0;
       fork
         begin
@@ -355,11 +366,11 @@ class kd_test_fair_rederive extends kd_test_alloc;
       join_none
       while (!commit_done && !test_done) begin
         stall_gate(`KD_GATE_STALL_MAX);
-        env.clocks(`KD_GATE_STALL_MAX + pick.range(100, 300));
+        env.clocks(`KD_GATE_STALL_MAX + 20);
       end
       env.clocks(pick.range(2_000, 8_000));
     end
-    env.clocks(20_000);
+    env.clocks(10_000);
 
     tb_info($sformatf("%0d commits, %0d old-epoch requests still before m_gate at their commit points, longest stall %0d clocks",
                       commits, model.old_epoch_overlaps, env.sink.longest_stall));
@@ -442,9 +453,9 @@ class kd_test_ledger_binds extends kd_test_alloc;
     int reserve_binds;
     set_timing(30, 110, 100, 64);
     sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
-    sw.set_param(`KD_GP_BUDGET, 7812);
+    sw.set_param(`KD_GP_BUDGET, 3906);
     sw.set_param(`KD_GP_MIN_GRANT, 4);
-    sw.set_param(`KD_GP_GMAX, 26);
+    sw.set_param(`KD_GP_GMAX, 15);
     setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
     enable();
@@ -476,18 +487,18 @@ class kd_test_ledger_binds extends kd_test_alloc;
     end
     binds = model.ledger_binds;
     reserve_binds = model.ledger_binds_reserve;
-    wait_cycles(6, 1_500_000);
+    wait_cycles(5, 1_000_000);
     tb_info($sformatf("weighted, shifting demands: %0d binds, %0d with a reserve", model.ledger_binds - binds,
                       model.ledger_binds_reserve - reserve_binds));
     if (model.ledger_binds_reserve - reserve_binds < 3) tb_error("the ledger did not bind with a reserve in weighted mode");
 
     // tiered with fixed and assured parts
-    for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255), pick.range(0, 8),
-                                                             pick.range(4, 16)));
+    for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255), pick.range(0, 4),
+                                                             pick.range(2, 8)));
     sw.set_param(`KD_GP_MODE, `KD_MODE_TIERED);
     commit_ok();
     binds = model.ledger_binds_assured;
-    wait_cycles(6, 1_500_000);
+    wait_cycles(5, 1_000_000);
     tb_info($sformatf("tiered: %0d binds with an assured part in the reserve", model.ledger_binds_assured - binds));
     if (model.ledger_binds_assured - binds < 3) tb_error("the ledger did not bind with assured bases in reserve");
     grant_summary("ledger_binds");
