@@ -74,6 +74,7 @@ class kd_fair_stim;
   int newcyc_pct = 3;
   int fit_pct = 15;  // budgets at or above every demand
   int starve_pct = 10;  // budgets at or below the bases
+  int near_pct = 25;  // budgets next to the level at which one link saturates
   longint unsigned base_max = 2000;
   longint unsigned tie_step = 3;  // demand per unit of weight shared by tied links
 
@@ -126,13 +127,39 @@ class kd_fair_stim;
     endcase
   endfunction
 
-  // Budgets are steered from the totals the table will hold after this write,
-  // so that most levels fall between zero and every demand.
+  // Lowest level code at which a live link takes its whole demand
+  static function longint unsigned breakpoint(kd_level_model model, int link);
+    return ((model.demand[link] << `KD_FRAC_W) + model.weight[link] - 1) / model.weight[link];
+  endfunction
+
+  // Budgets are steered from the table as it will be after this write, so that
+  // most levels fall between zero and every demand, and many land next to the
+  // level at which one link saturates.
   function longint unsigned budget_for(kd_level_model model, int link, longint unsigned demand,
-                                       longint unsigned base);
-    longint unsigned bases = model.base_sum() - model.base[link] + base;
-    longint unsigned demands = model.demand_sum() - model.demand[link] + demand;
+                                       longint unsigned weight, longint unsigned base);
+    longint unsigned old_demand = model.demand[link];
+    longint unsigned old_weight = model.weight[link];
+    longint unsigned old_base = model.base[link];
+    longint unsigned bases;
+    longint unsigned demands;
+    longint unsigned target = 0;
+    bit target_found = 0;
     int pick = $urandom_range(99, 0);
+
+    model.write(link, demand, weight, base);
+    bases   = model.base_sum();
+    demands = model.demand_sum();
+    for (int attempt = 0; attempt < 8 && !target_found; attempt++) begin
+      int other = pool[$urandom_range(pool.size()-1, 0)];
+      if (model.live(other) && model.demand[other] != 0) begin
+        longint unsigned level = breakpoint(model, other) + $urandom_range(2, 0) - 1;
+        target = (model.used(level) + (64'd1 << `KD_FRAC_W) - 1) >> `KD_FRAC_W;
+        target = bases + target + $urandom_range(2, 0) - 1;
+        target_found = 1;
+      end
+    end
+    model.write(link, old_demand, old_weight, old_base);
+
     if (pick < 5) return below(Q_MAX);
     pick -= 5;
     if (pick < starve_pct) return below(umin(bases, Q_MAX));
@@ -145,6 +172,8 @@ class kd_fair_stim;
         default: return (bases + demands > 0) ? umin(bases + demands - 1, Q_MAX) : 0;
       endcase
     end
+    pick -= fit_pct;
+    if (pick < near_pct && target_found) return umin(target, Q_MAX);
     if (bases >= Q_MAX) return Q_MAX;
     return bases + below(umin(demands, Q_MAX - bases));
   endfunction
@@ -159,7 +188,16 @@ class kd_fair_stim;
     longint unsigned base = 0;
     if ($urandom_range(99, 0) >= zero_pct) entry(demand, weight, base);
     return make_op(
-        link, demand, weight, base, budget_for(model, link, demand, base), search, serve, new_cycle
+        link,
+        demand,
+        weight,
+        base,
+        budget_for(
+            model, link, demand, weight, base
+        ),
+        search,
+        serve,
+        new_cycle
     );
   endfunction
 
@@ -257,6 +295,7 @@ module kd_fair_tb;
   int n_starved = 0;
   int n_interior = 0;
   int n_exact_fit = 0;
+  int n_edge = 0;  // levels that one more TQ of budget takes past a link's saturation point
   int n_tie = 0;
   int n_extreme = 0;
   int n_zero_demand = 0;
@@ -292,6 +331,7 @@ module kd_fair_tb;
       expect_t e;
       longint unsigned budget = op[`KD_FO_BUDGET];
       longint unsigned level = model.level(budget);
+      longint unsigned next_level;
       e.data = '0;
       e.data[`KD_FL_LEVEL] = `KD_LEVEL_W'(level);
       e.data[`KD_FL_RESERVE] = `KD_SUM_W'(model.reserve(link));
@@ -307,6 +347,15 @@ module kd_fair_tb;
       else if (model.excess(budget) == 0) n_starved++;
       else begin
         n_interior++;
+        next_level = model.level(budget + 1);
+        for (int i = 0; i < NLINK; i++)
+        if (model.live(i) && model.demand[i] != 0) begin
+          longint unsigned point = kd_fair_stim::breakpoint(model, i);
+          if (level < point && point <= next_level) begin
+            n_edge++;
+            break;
+          end
+        end
         if (profile_now == PROFILE_TIE) n_tie++;
         if (profile_now == PROFILE_EXTREME) n_extreme++;
       end
@@ -531,7 +580,9 @@ module kd_fair_tb;
 
   // Second derivation of the level for the self-check. Links saturate in order
   // of their breakpoint ceil(D * 2^16 / w), and between two breakpoints the
-  // water used is linear in the level.
+  // water used is linear in the level. The level can sit exactly on a
+  // breakpoint, so each breakpoint is tried with its links full before the
+  // segment below it is solved.
   function automatic longint unsigned level_by_breakpoints(kd_level_model m,
                                                            longint unsigned budget);
     longint unsigned room = m.excess(budget);
@@ -548,14 +599,22 @@ module kd_fair_tb;
       open_weight += m.weight[i];
     end
     while (point.size() > 0) begin
-      int first = 0;
-      longint unsigned candidate = (limit - full_sum) / open_weight;
-      foreach (point[j]) if (point[j] < point[first]) first = j;
-      if (candidate < point[first]) return candidate;
-      full_sum += m.demand[link[first]] << `KD_FRAC_W;
-      open_weight -= m.weight[link[first]];
-      point.delete(first);
-      link.delete(first);
+      longint unsigned lowest = point.min() [0];
+      longint unsigned next_sum = full_sum;
+      longint unsigned next_weight = open_weight;
+      foreach (point[j])
+      if (point[j] == lowest) begin
+        next_sum += m.demand[link[j]] << `KD_FRAC_W;
+        next_weight -= m.weight[link[j]];
+      end
+      if (next_sum + next_weight * lowest > limit) return (limit - full_sum) / open_weight;
+      for (int j = point.size() - 1; j >= 0; j--)
+      if (point[j] == lowest) begin
+        point.delete(j);
+        link.delete(j);
+      end
+      full_sum = next_sum;
+      open_weight = next_weight;
     end
     return `KD_LEVEL_INF;
   endfunction
@@ -607,9 +666,10 @@ module kd_fair_tb;
         fo_t op = stim.fill(stim.pool[i]);
         m.write(stim.pool[i], op[`KD_FO_DEMAND], op[`KD_FO_WEIGHT], op[`KD_FO_BASE]);
       end
-      for (int search = 0; search < 5; search++)
-      cross_check(m, stim.budget_for(m, stim.pool[0], m.demand[stim.pool[0]], m.base[stim.pool[0]]
-                  ));
+      for (int search = 0; search < 10; search++)
+      cross_check(
+          m, stim.budget_for(
+          m, stim.pool[0], m.demand[stim.pool[0]], m.weight[stim.pool[0]], m.base[stim.pool[0]]));
     end
     stim.profile = PROFILE_RANDOM;
   endtask
@@ -668,7 +728,8 @@ module kd_fair_tb;
     stim.profile = PROFILE_RANDOM;
 
     // Every link at the largest demand, then at weight 255 and weight 1, so
-    // that sums, products and the reserve reach their widths.
+    // that sums, products and the reserve reach their widths. Link 0 alone at
+    // weight 1 takes the level close to 2^40.
     if (only == "" || only == "largest") begin
       automatic longint unsigned budgets[$] = '{Q_MAX, Q_MAX - 1, Q_MAX / 2, 1, 0};
       for (int link = 0; link < NLINK; link++)
@@ -680,6 +741,8 @@ module kd_fair_tb;
       for (int link = 0; link < NLINK; link++)
       script.push_back(make_op(link, Q_MAX, 1, 0, 0, 0, 0, 0));
       foreach (budgets[i]) script.push_back(make_op(9, Q_MAX, 1, 0, budgets[i], 1, 0, 0));
+      for (int link = 1; link < NLINK; link++) script.push_back(make_op(link, 0, 0, 0, 0, 0, 0, 0));
+      foreach (budgets[i]) script.push_back(make_op(0, Q_MAX, 1, 0, budgets[i], 1, 0, 0));
       run_phase("largest", 0);
     end
 
@@ -711,6 +774,8 @@ module kd_fair_tb;
       ready_pct = 100;
       set_table(NLINK);
       run_phase("back_to_back", 1000);
+      set_table(4);
+      run_phase("back_to_back_4", 600);
     end
 
     if (only == "" || only == "backpressure") begin
@@ -729,6 +794,18 @@ module kd_fair_tb;
       set_table(128);
       run_phase("reset", 1500);
       reset_pct = 0;
+    end
+
+    // Long random run over changing table sizes
+    if (only == "" || only == "soak") begin
+      offer_pct = 90;
+      ready_pct = 80;
+      stim.search_pct = 80;
+      for (int round = 0; round < 8; round++) begin
+        set_table((round == 0) ? NLINK : $urandom_range(NLINK, 1));
+        run_phase($sformatf("soak_%0d", stim.pool.size()), 1200);
+      end
+      stim.search_pct = 50;
     end
 
     // Throughput and latency with every link live and m_lv_ready high
@@ -751,13 +828,14 @@ module kd_fair_tb;
 
     $display("operations %0d, results %0d: infinite %0d, starved %0d, between %0d", n_ops,
              n_results, n_inf, n_starved, n_interior);
+    $display("levels one TQ short of saturating a link %0d", n_edge);
     $display("exact fit %0d, ties %0d, extremes %0d, zero demand %0d, single %0d, all live %0d",
              n_exact_fit, n_tie, n_extreme, n_zero_demand, n_single, n_full);
     $display("nonzero reserve %0d, zeroed entries %0d, new cycles %0d, results held %0d",
              n_reserve, n_zeroed, n_newcyc, n_held);
     $display(
-        "resets with work pending %0d, operations taken after reset %0d, at most %0d clocks after the first",
-        n_reset_busy, n_reset_op, reset_accept_max);
+        "resets with work pending %0d, operations waiting over a reset %0d, taken by clock %0d after it",
+        n_reset_busy, n_reset_op, reset_accept_max + 1);
     $display("latency, handshake to m_lv_valid: at most %0d clocks over %0d results (limit %0d)",
              latency_max, n_latency, LATENCY_MAX);
     $display(
@@ -777,6 +855,7 @@ module kd_fair_tb;
     if (only == "") begin
       if (n_inf == 0 || n_starved == 0 || n_interior == 0) fail("a kind of level never seen");
       if (n_exact_fit == 0) fail("no budget exactly at the demands");
+      if (n_edge == 0) fail("no level next to a saturation point");
       if (n_tie == 0 || n_extreme == 0) fail("no tie or extreme level between the bounds");
       if (n_zero_demand == 0 || n_single == 0 || n_full == 0) fail("a table size never searched");
       if (n_reserve == 0 || n_zeroed == 0 || n_newcyc == 0)
