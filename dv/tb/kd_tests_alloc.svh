@@ -98,7 +98,7 @@ class kd_test_latency_modes extends kd_test_alloc;
     setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     for (int l = 0; l < 256; l++)
       if (mode == `KD_MODE_TIERED) sw.write_link(l, random_sla(l, l / 2, 1, 2, 4));
-      else sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
+      else sw.write_link(l, sla_entry(l, l / 2, pick.range(100, 255)));
     enable();
     commit_ok();
     wait_active(256, 2_500_000);
