@@ -499,7 +499,10 @@ demand. Link i keeps a carry ``c_i`` of 16 fraction bits, zero after reset and
 at link add. Its share is ``share_i = min(D_i, floor((w_i * L + c_i) /
 2^16))``, and its new carry is the low 16 bits of ``w_i * L + c_i`` when the
 share is below ``D_i``, and zero otherwise. A request whose grant the ledger
-cuts keeps the carry computed before the cut.
+cuts keeps the carry computed before the cut. A link's first granting request
+after it is added is its START, whose demand is zero, so its share equals
+``D_i = 0`` and its carry becomes zero. In limited mode the carry is
+left alone.
 
 Level table. The level is computed over a table with one entry per link. An
 entry is live or zero. A live entry holds the link's base amount, weight and
@@ -524,7 +527,11 @@ after its own entry has been written:
 A table request takes no token, opens no cycle, marks nothing served and
 gives no grant. The intake serves table requests round-robin with ``s_rpt``
 and the pending re-polls, and serves the commit-point table requests before
-anything else. The stored demand of a link is the demand of its last granting
+anything else. Whether a table request writes a live or a zero entry is
+decided when the intake sends it: live if the link is active at that moment,
+zero otherwise, and the link's live bit takes the same value. Table requests
+are also sent while ``CTRL.ENABLE`` is 0, so a commit can land while the
+block is disabled. The stored demand of a link is the demand of its last granting
 request: the converted queue length of a REPORT, the stored demand for a
 CANCEL, and zero for RETIRE and START. It reads back in ``LINK_DYN``.
 

@@ -90,6 +90,7 @@ module kd_top_poll #(
   wire                          commit_sw;
   wire                          commit_req;
   wire                          commit_hold;
+  wire                          rederive_busy;
   wire                          commit_release;
   wire                          commit_swap;
   wire                          cfg_pending;
@@ -103,6 +104,8 @@ module kd_top_poll #(
   wire [       `KD_EPOCH_W-1:0] rq_start_epoch;
   wire                          rq_end_valid;
   wire [       `KD_EPOCH_W-1:0] rq_end_epoch;
+  wire                          sync_end_valid;
+  wire [       `KD_EPOCH_W-1:0] sync_end_epoch;
 
   // MAIN PATH
   wire                          req_valid;
@@ -114,6 +117,12 @@ module kd_top_poll #(
   wire                          dgrant_valid;
   wire                          dgrant_ready;
   wire [          `KD_GR_W-1:0] dgrant_data;
+  wire                          fair_op_valid;
+  wire                          fair_op_ready;
+  wire [          `KD_FO_W-1:0] fair_op_data;
+  wire                          fair_lv_valid;
+  wire                          fair_lv_ready;
+  wire [          `KD_FL_W-1:0] fair_lv_data;
   wire                          qg_valid;
   wire                          qg_ready;
   wire [          `KD_QG_W-1:0] qg_data;
@@ -450,11 +459,15 @@ module kd_top_poll #(
       .commit_req      (commit_req),
       .commit_hold     (commit_hold),
       .commit_release  (commit_release),
+      .commit_swap     (commit_swap),
+      .lc_dirty_vec    (lc_dirty_vec),
+      .rederive_busy   (rederive_busy),
       .rq_start_valid  (rq_start_valid),
       .rq_start_epoch  (rq_start_epoch),
       .evt_valid       (evt_valid[`KD_EVS_RPT]),
       .evt_ready       (evt_ready[`KD_EVS_RPT]),
       .evt_data        (evt_data[32*`KD_EVS_RPT+:32]),
+      .irq_quarantine  (irq_set[`KD_IRQ_QUARANTINE]),
       .cnt_inc         (cnt_inc_rpt)
   );
 
@@ -462,18 +475,40 @@ module kd_top_poll #(
   kd_alloc #(
       .NLINK(NLINK)
   ) u_alloc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .gp_bank0     (gp_bank0),
-      .gp_bank1     (gp_bank1),
-      .s_req_valid  (req_valid),
-      .s_req_ready  (req_ready),
-      .s_req_data   (req_data),
-      .m_grant_valid(grant_valid),
-      .m_grant_ready(grant_ready),
-      .m_grant_data (grant_data),
-      .cx_valid     (cx_valid),
-      .cx_data      (cx_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .gp_bank0        (gp_bank0),
+      .gp_bank1        (gp_bank1),
+      .s_req_valid     (req_valid),
+      .s_req_ready     (req_ready),
+      .s_req_data      (req_data),
+      .m_op_valid      (fair_op_valid),
+      .m_op_ready      (fair_op_ready),
+      .m_op_data       (fair_op_data),
+      .s_lv_valid      (fair_lv_valid),
+      .s_lv_ready      (fair_lv_ready),
+      .s_lv_data       (fair_lv_data),
+      .m_grant_valid   (grant_valid),
+      .m_grant_ready   (grant_ready),
+      .m_grant_data    (grant_data),
+      .m_sync_end_valid(sync_end_valid),
+      .m_sync_end_epoch(sync_end_epoch),
+      .cx_valid        (cx_valid),
+      .cx_data         (cx_data)
+  );
+
+  // LEVEL TABLE
+  kd_fair #(
+      .NLINK(NLINK)
+  ) u_fair (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_op_valid(fair_op_valid),
+      .s_op_ready(fair_op_ready),
+      .s_op_data (fair_op_data),
+      .m_lv_valid(fair_lv_valid),
+      .m_lv_ready(fair_lv_ready),
+      .m_lv_data (fair_lv_data)
   );
 
   // TIMELINE
@@ -548,6 +583,7 @@ module kd_top_poll #(
       .commit_sw        (commit_sw),
       .commit_req       (commit_req),
       .commit_hold      (commit_hold),
+      .rederive_busy    (rederive_busy),
       .commit_release   (commit_release),
       .commit_swap      (commit_swap),
       .cfg_pending      (cfg_pending),
@@ -560,6 +596,8 @@ module kd_top_poll #(
       .rq_start_epoch   (rq_start_epoch),
       .rq_end_valid     (rq_end_valid),
       .rq_end_epoch     (rq_end_epoch),
+      .sync_end_valid   (sync_end_valid),
+      .sync_end_epoch   (sync_end_epoch),
       .old_inflight     (old_inflight),
       .st_vec           (st_vec),
       .await_vec        (await_vec),
@@ -600,7 +638,6 @@ module kd_top_poll #(
   assign irq_set[`KD_IRQ_OVERFLOW]   = 1'b0;
   assign irq_set[`KD_IRQ_TIME_LOAD]  = tl_restart;
   assign irq_set[`KD_IRQ_ROGUE]      = 1'b0;
-  assign irq_set[`KD_IRQ_QUARANTINE] = 1'b0;
 
   // DISCOVERY AND RANGING
   kd_disc #(
