@@ -204,6 +204,7 @@ class kd_ref_model;
   int              cycle;
   int unsigned     ledger;
   int unsigned     cycle_sum[int];
+  int unsigned     cycle_budget[int];  // B of the epoch of each cycle
 
   // TIMELINE
   bit [31:0]       sei;
@@ -279,6 +280,7 @@ class kd_ref_model;
     cycle = 0;
     ledger = 0;
     cycle_sum.delete();
+    cycle_budget.delete();
     sei = 0;
     tail_valid = 0;
     last_grant_valid = 0;
@@ -928,6 +930,7 @@ class kd_ref_model;
     if (new_cycle) used = 0;
 
     r.mode = gp(`KD_GP_MODE);
+    cycle_budget[r.cycle] = gp(`KD_GP_BUDGET);
     r.base = base_of(r.link, r.demand);
     r.excess = excess_of(r.link, r.demand);
     r.weight = link_active[r.link].weight;

@@ -272,8 +272,11 @@ class kd_scoreboard;
       tb_error($sformatf("window link %0d serial %0d S %0d: %s", w.link, w.serial, w.s, error));
     if (w.bundle) followers++;
     if (w.start_by_sei) sei_starts++;
-    if (w.cycle >= 0 && model.cycle_sum.exists(w.cycle) && model.cycle_sum[w.cycle] > model.gp(`KD_GP_BUDGET))
-      tb_error($sformatf("cycle %0d grants sum to %0d, above the budget", w.cycle, model.cycle_sum[w.cycle]));
+    // A cycle never spans two epochs, so it is held to the budget of its own.
+    if (w.cycle >= 0 && model.cycle_sum.exists(w.cycle) && model.cycle_budget.exists(w.cycle) &&
+        model.cycle_sum[w.cycle] > model.cycle_budget[w.cycle])
+      tb_error($sformatf("cycle %0d grants sum to %0d, above its budget %0d", w.cycle, model.cycle_sum[w.cycle],
+                         model.cycle_budget[w.cycle]));
 
     cov_kind = w.kind;
     cov_grant = (w.grant == 0) ? 0 : (w.grant < gmax) ? 1 : 2;
