@@ -61,9 +61,7 @@ with or without them. A CANCEL is learned only when the link's next GATE
 carries a later serial, so its grant is checked against ``[base, base + D]``
 under the ledger cap and its link's carry becomes a range. The model keeps
 every carry as a range, narrows it with each observed grant, and is exact
-again once the range closes. A carry range also starts at every change of
-``MODE``, because the specification does not say what the carry does in
-limited mode. Every other grant is checked exactly.
+again once the range closes. Every other grant is checked exactly.
 
 Placement happens at an internal clock between the REPORT's ``s_rpt``
 transfer and the GATE's ``m_gate`` transfer. The model therefore predicts

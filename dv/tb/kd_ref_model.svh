@@ -451,13 +451,6 @@ class kd_ref_model;
       restore(saved);
     end
     apply_commit(now);
-    if (old_gp[`KD_GP_MODE] != gp_active[`KD_GP_MODE]) begin
-      // the carry is not specified across limited mode, so any carry is accepted until seen
-      foreach (carry[i]) begin
-        carry[i] = 0;
-        carry_high[i] = 16'hffff;
-      end
-    end
     // Table writes of unknown order before the landing are settled by the
     // replay, because the commit-point table requests go first.
     floating.delete();
@@ -981,7 +974,7 @@ class kd_ref_model;
 
   // GRANT CHECK
   // Called with the grant a GATE carries. The carry may be known only as a
-  // range after a loose grant or a mode change, so every carry in the range
+  // range after a loose grant, so every carry in the range
   // and every table order is tried, and the range is narrowed to the carries
   // that give the observed grant.
   function string grant_seen(kd_request r, int unsigned g);
