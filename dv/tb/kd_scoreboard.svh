@@ -24,6 +24,8 @@ class kd_scoreboard;
   int unsigned       wrapped_windows;
   int unsigned       bad_gates;        // GATEs without a matching request
   int unsigned       lead_rtt[`KD_NONU];  // RTT of each ONU's latest leader GATE
+  bit [127:0]        early_records[$];    // ranging records ahead of the commit software has not seen land
+  bit [31:0]         early_presented[$];
 
   // LATENCY
   bit                keep_rx;          // keep the receive time of every REPORT
@@ -94,6 +96,15 @@ class kd_scoreboard;
     kd_request request;
     longint unsigned used;
     string where = $sformatf("m_gate type %0d link %0d", kind, link);
+
+    // Ranging starts in the clock the commit lands, and software sees the
+    // landing a few clocks later, so these records wait for the model.
+    if ((kind == `KD_GT_REGISTER || kind == `KD_GT_RANGE) && model.commit_open &&
+        (link != model.range_link || early_records.size() > 0)) begin
+      early_records.push_back(record);
+      early_presented.push_back(presented);
+      return;
+    end
 
     gates_seen++;
     model.bump(`KD_C_GATE_SENT);
@@ -257,6 +268,8 @@ class kd_scoreboard;
   // deadline, which is before S_w - MAC_MARGIN. Once now passes that, plus the
   // longest output stall, every predecessor of w has been seen.
   function void step(bit [31:0] now, bit flush = 0);
+    while (!model.commit_open && early_records.size() > 0)
+      gate(early_records.pop_front(), early_presented.pop_front(), now, tb.cycle);
     model.reports_held = mac.hold;
     model.advance(now);
     while (waiting.size() > 0 &&
