@@ -75,6 +75,8 @@ class kd_scoreboard;
 
   function void reset();
     waiting.delete();
+    early_records.delete();
+    early_presented.delete();
     util_started = 0;
   endfunction
 
