@@ -174,7 +174,7 @@ block gives as its base alone, and are listed as known issues.
      - built (weighted and tiered need kd_fair)
    * - ``fair_weighted``, ``fair_tiered``
      - 32 links with weights 1 to 255, bursty on-off sources and RTTs up to
-       781 TQ at a time scale of 16. Each link's share over 64 cycles is
+       390 TQ at a time scale of 32. Each link's share over 64 cycles is
        compared with its weighted max-min allocation, see Fairness.
      - weighted max-min, carry, DR-9
      - built, needs kd_fair
@@ -560,16 +560,16 @@ point for commits that change 1, 16 and 256 links and one that changes
 Fairness
 ~~~~~~~~
 
-``fair_weighted`` and ``fair_tiered`` scale time by 16: ``B`` is
-125000 / 16 = 7812 TQ and RTTs are drawn up to 12500 / 16 = 781 TQ. The
+``fair_weighted`` and ``fair_tiered`` scale time by 32: ``B`` is
+125000 / 32 = 3906 TQ and RTTs are drawn up to 12500 / 32 = 390 TQ. The
 overheads (laser 2 and 2, sync 2, ``r`` 4, ``g`` 8) do not enter the
 shares, and neither do the pipeline delay, ``GATE_LEAD`` or ``MAC_MARGIN``,
 because each share is computed from the table a request sees and not from
-time. Link 0 has weight 1 and links 1 to 15 weight 255, all backlogged,
-which puts the level near 1.5 to 2 TQ as in DR-9. Links 16 to 31 have
-random weights and on-off sources of random load, so some are held by the
-level and some by their own demand. In tiered mode links 1 to 31 get random
-F, A and P and ``MIN_GRANT`` is 8.
+time. Link 0 has weight 1 and links 1 to 7 weight 255, all backlogged,
+which puts the level near 1.9 TQ as in DR-9. Links 8 to 31 have random
+weights and on-off sources of random load, so some are held by the level
+and some by their own demand. In tiered mode links 1 to 31 get random F, A
+and P and ``MIN_GRANT`` is 4. A cycle is about 4500 TQ (24000 clocks).
 
 The measurement covers the 64 polling cycles after three cycles of
 warm-up. A link's share is the sum of its grants in those cycles. Its

@@ -151,9 +151,9 @@ class kd_test_latency_modes extends kd_test_alloc;
 endclass
 
 // FAIRNESS OVER 64 CYCLES
-// Time is scaled by 16: B is 125000 / 16 = 7812 TQ and RTTs reach
-// 12500 / 16 = 781 TQ. Link 0 has weight 1 among fifteen backlogged links of
-// weight 255. Links 16 to 31 carry on-off sources of random load and weight,
+// Time is scaled by 32: B is 125000 / 32 = 3906 TQ and RTTs reach
+// 12500 / 32 = 390 TQ. Link 0 has weight 1 among seven backlogged links of
+// weight 255. Links 8 to 31 carry on-off sources of random load and weight,
 // so some are held by the level and some by their own demand.
 class kd_test_fair extends kd_test_alloc;
   int links = 32;
@@ -171,20 +171,20 @@ class kd_test_fair extends kd_test_alloc;
     real worst = 0;
     real floor_error;
 
-    set_timing(40, 800, 128, 64);
+    set_timing(40, 400, 128, 64);
     sw.set_param(`KD_GP_MODE, mode);
-    sw.set_param(`KD_GP_BUDGET, 7812);
-    sw.set_param(`KD_GP_MIN_GRANT, (mode == `KD_MODE_TIERED) ? 8 : 0);
-    setup_links(links, 1, 50, 781, KD_SRC_SILENT);
+    sw.set_param(`KD_GP_BUDGET, 3906);
+    sw.set_param(`KD_GP_MIN_GRANT, (mode == `KD_MODE_TIERED) ? 4 : 0);
+    setup_links(links, 1, 50, 390, KD_SRC_SILENT);
     for (int l = 0; l < links; l++) begin
       kd_link_entry_t entry;
       if (l == 0) entry = sla_entry(0, 0, 1);
-      else if (l < 16) entry = sla_entry(l, l, 255);
+      else if (l < 8) entry = sla_entry(l, l, 255);
       else entry = sla_entry(l, l, pick.range(1, 255));
       if (mode == `KD_MODE_TIERED && l > 0) begin
-        entry.f = 24'(pick.range(0, 60));
-        entry.a = 24'(pick.range(0, 120));
-        entry.p = pick.chance(500) ? 24'd0 : 24'(entry.f + entry.a + pick.range(0, 600));
+        entry.f = 24'(pick.range(0, 30));
+        entry.a = 24'(pick.range(0, 60));
+        entry.p = pick.chance(500) ? 24'd0 : 24'(entry.f + entry.a + pick.range(0, 300));
       end
       sw.write_link(l, entry);
     end
@@ -194,12 +194,12 @@ class kd_test_fair extends kd_test_alloc;
     commit_ok();
     wait_active(links, 2_000_000);
 
-    set_sources(0, 15, KD_SRC_BACKLOG);
-    for (int l = 16; l < links; l++) begin
+    set_sources(0, 7, KD_SRC_BACKLOG);
+    for (int l = 8; l < links; l++) begin
       kd_source source = source_of(l);
       source.frame_gap = pick.range(40, 2000);
-      source.on_mean = pick.range(2000, 20000);
-      source.off_mean = pick.range(2000, 20000);
+      source.on_mean = pick.range(1000, 10000);
+      source.off_mean = pick.range(1000, 10000);
       source.mode = KD_SRC_ON_OFF;
     end
     wait_cycles(3, 1_000_000);
