@@ -174,6 +174,7 @@ class kd_test_fair extends kd_test_alloc;
     set_timing(40, 400, 128, 64);
     sw.set_param(`KD_GP_MODE, mode);
     sw.set_param(`KD_GP_BUDGET, 3906);
+    sw.set_param(`KD_GP_GMAX, 120);
     sw.set_param(`KD_GP_MIN_GRANT, (mode == `KD_MODE_TIERED) ? 4 : 0);
     setup_links(links, 1, 50, 390, KD_SRC_SILENT);
     for (int l = 0; l < links; l++) begin
