@@ -196,8 +196,8 @@ block gives as its base alone, and are listed as known issues.
        with ``MIN_GRANT`` 4, where no
        grant may be cut below its base; then the idle links turn bursty so
        demands shift within a cycle and the ledger binds with the unserved
-       reserve in force; then tiered mode with F and A, where it must bind
-       with assured parts in the reserved bases.
+       reserve in force; then tiered mode with F and A and ``MIN_GRANT`` 0,
+       where it must bind with assured parts in the reserved bases.
      - ledger, DR-6
      - built, needs kd_fair
 

@@ -494,9 +494,12 @@ class kd_test_ledger_binds extends kd_test_alloc;
     if (model.ledger_binds_reserve - reserve_binds < 3) tb_error("the ledger did not bind with a reserve in weighted mode");
 
     // tiered with fixed and assured parts
-    for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255), pick.range(0, 4),
-                                                             pick.range(2, 8)));
+    // MIN_GRANT 0 leaves F + a as the base, so a backlogged link's base holds
+    // its whole assured part.
+    for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255), pick.range(0, 2),
+                                                             pick.range(4, 12)));
     sw.set_param(`KD_GP_MODE, `KD_MODE_TIERED);
+    sw.set_param(`KD_GP_MIN_GRANT, 0);
     commit_ok();
     binds = model.ledger_binds_assured;
     wait_cycles(5, 1_000_000);
