@@ -145,9 +145,9 @@ Bring-up and steady state
 Weighted and tiered allocation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests need kd_fair and the level table in kd_alloc and kd_rpt. Until
-those are merged they fail at the first weighted or tiered grant, which the
-block gives as its base alone, and are listed as known issues.
+These tests need kd_fair and the level table in kd_alloc and kd_rpt. Without
+them they fail at the first weighted or tiered grant, which the block then
+gives as its base alone.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +171,7 @@ block gives as its base alone, and are listed as known issues.
        clocks from ``s_rpt`` to ``m_gate``, and also when the stimulus
        misses its rate.
      - latency in every mode, DR-7
-     - built (weighted and tiered need kd_fair)
+     - built
    * - ``fair_weighted``, ``fair_tiered``
      - 32 links with weights 1 to 255, bursty on-off sources and RTTs up to
        390 TQ at a time scale of 32. Each link's share over 64 cycles is
@@ -184,7 +184,7 @@ block gives as its base alone, and are listed as known issues.
        links. Every commit lands within two polling cycles and every grant
        stays exact across the commits.
      - commit re-derivation, DR-8
-     - built, needs kd_fair
+     - built
    * - ``commit_hold``
      - 256 active links. Prints the time from ``s_rpt`` to ``m_gate`` of the
        request held at commit points that change 1, 16 and 256 links and
@@ -314,7 +314,7 @@ Review findings
        requests are still in flight at the commit point. Every grant matches the model of its own epoch, and the test
        fails if fewer old-epoch requests than commits were in flight.
      - DR-8, DR-15
-     - built, needs kd_fair
+     - built
 
 The unit benches (``dv/unit/tl`` and ``dv/unit/gq``) compare kd_tl and kd_gq
 with a scalar model of the rule written inside each bench. The kd_tl bench
@@ -751,6 +751,26 @@ test                        target                  measured
 ``util_limited``            58.60% +- 0.5           58.60% granted, 56.90% used
 ``commit_traffic``          two polling cycles      every commit within one cycle
 ==========================  ======================  ===================================
+
+The allocation tests were run one at a time, not in a CI run, on the
+allocation branch with kd_fair, kd_alloc and kd_rpt merged and no burst
+monitor. On a heavily loaded machine the 256-link runs took 3 to 10 minutes
+of wall-clock time, most of it in ranging, and about 1 to 3 minutes of CPU
+time. Every grant in these runs matched the model exactly, none was checked
+loosely and no alternative table order was needed.
+
+===========================  ========================  ================================================
+test                         target                    measured
+===========================  ========================  ================================================
+``latency_modes_limited``    96 clocks at most         25 clocks at most, REPORT every 35.5 clocks
+``latency_modes_weighted``   96 clocks at most         70 at most, 64 mean, REPORT every 32.2 clocks
+``latency_modes_tiered``     96 clocks at most         70 at most, 64 mean, REPORT every 32.1 clocks
+``reconfig_weighted``        two polling cycles        10 commits, each within one cycle, 591 grants
+``reconfig_tiered``          two polling cycles        10 commits, each within two cycles, 595 grants
+``fair_rederive``            grants of own epoch       25 old-epoch requests in flight at 8 commits
+===========================  ========================  ================================================
+
+``latency_modes_limited`` ran before the level table was merged.
 
 ``make mutants`` ran the 21 rows of kd_ctx, kd_cfg, kd_disc, kd_rpt, kd_reg,
 kd_tl and kd_gq: 19 were killed and 2 are waived as equivalent in this build

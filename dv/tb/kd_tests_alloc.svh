@@ -398,11 +398,12 @@ class kd_test_commit_hold extends kd_test_alloc;
     sw.set_param(`KD_GP_BUDGET, 768);
     sw.set_param(`KD_GP_GMAX, 3);
     sw.set_param(`KD_GP_QSCALE, 40);
-    setup_links(256, 2, 40, 100, KD_SRC_BACKLOG);
+    setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
     enable();
     commit_ok();
     wait_active(256, 2_500_000);
+    set_sources(0, 255, KD_SRC_BACKLOG);
     env.clocks(20_000);
 
     foreach (sizes[k]) begin
