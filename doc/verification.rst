@@ -190,7 +190,7 @@ gives as its base alone.
        request held at commit points that change 1, 16 and 256 links and
        ``MODE``. The figures are measured, not bounded.
      - commit hold
-     - built, needs kd_fair
+     - built
    * - ``ledger_binds``
      - 256 links and ``B`` 3906 (125000 / 32): 56 backlogged and 200 idle
        with ``MIN_GRANT`` 4, where no
@@ -768,6 +768,7 @@ test                         target                    measured
 ``reconfig_weighted``        two polling cycles        10 commits, each within one cycle, 591 grants
 ``reconfig_tiered``          two polling cycles        10 commits, each within two cycles, 595 grants
 ``fair_rederive``            grants of own epoch       25 old-epoch requests in flight at 8 commits
+``commit_hold``              none, printed             74, 124, 924 clocks for 1, 16, 256 links, 925 for MODE
 ===========================  ========================  ================================================
 
 ``latency_modes_limited`` ran before the level table was merged.
