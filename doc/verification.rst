@@ -565,10 +565,11 @@ Fairness
 overheads (laser 2 and 2, sync 2, ``r`` 4, ``g`` 8) do not enter the
 shares, and neither do the pipeline delay, ``GATE_LEAD`` or ``MAC_MARGIN``,
 because each share is computed from the table a request sees and not from
-time. Link 0 has weight 1 and links 1 to 7 weight 255, all backlogged,
-which puts the level near 1.9 TQ as in DR-9. Links 8 to 31 have random
-weights and on-off sources of random load, so some are held by the level
-and some by their own demand. In tiered mode links 1 to 31 get random F, A
+time. Link 0 has weight 1 and links 1 to 7 (1 to 4 in the weighted run)
+weight 255, all backlogged, which puts the level near 2 TQ as in DR-9. The
+other links have random weights (1 to 64 in the weighted run) and on-off
+sources of random load, so some are held by the level and some by their own
+demand. In tiered mode links 1 to 31 get random F, A
 and P and ``MIN_GRANT`` is 4. A cycle is about 4500 TQ (24000 clocks).
 
 The measurement covers the 64 polling cycles after three cycles of

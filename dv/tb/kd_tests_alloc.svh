@@ -152,9 +152,10 @@ endclass
 
 // FAIRNESS OVER 64 CYCLES
 // Time is scaled by 32: B is 125000 / 32 = 3906 TQ and RTTs reach
-// 12500 / 32 = 390 TQ. Link 0 has weight 1 among seven backlogged links of
-// weight 255. Links 8 to 31 carry on-off sources of random load and weight,
-// so some are held by the level and some by their own demand.
+// 12500 / 32 = 390 TQ. Link 0 has weight 1 among backlogged links of weight
+// 255. The other links carry on-off sources of random load and weight, so
+// some are held by the level and some by their own demand. The weighted run
+// keeps fewer heavy links and lighter weights, so the level stays near 2.
 class kd_test_fair extends kd_test_alloc;
   int links = 32;
   int cycles = 64;
@@ -170,6 +171,8 @@ class kd_test_fair extends kd_test_alloc;
     int misses = 0;
     real worst = 0;
     real floor_error;
+    int heavy = (mode == `KD_MODE_WEIGHTED) ? 5 : 8;
+    int light_weight = (mode == `KD_MODE_WEIGHTED) ? 64 : 255;
 
     set_timing(40, 400, 128, 64);
     sw.set_param(`KD_GP_MODE, mode);
@@ -180,8 +183,8 @@ class kd_test_fair extends kd_test_alloc;
     for (int l = 0; l < links; l++) begin
       kd_link_entry_t entry;
       if (l == 0) entry = sla_entry(0, 0, 1);
-      else if (l < 8) entry = sla_entry(l, l, 255);
-      else entry = sla_entry(l, l, pick.range(1, 255));
+      else if (l < heavy) entry = sla_entry(l, l, 255);
+      else entry = sla_entry(l, l, pick.range(1, light_weight));
       if (mode == `KD_MODE_TIERED && l > 0) begin
         entry.f = 24'(pick.range(0, 30));
         entry.a = 24'(pick.range(0, 60));
@@ -195,8 +198,8 @@ class kd_test_fair extends kd_test_alloc;
     commit_ok();
     wait_active(links, 2_000_000);
 
-    set_sources(0, 7, KD_SRC_BACKLOG);
-    for (int l = 8; l < links; l++) begin
+    set_sources(0, heavy - 1, KD_SRC_BACKLOG);
+    for (int l = heavy; l < links; l++) begin
       kd_source source = source_of(l);
       source.frame_gap = pick.range(40, 2000);
       source.on_mean = pick.range(1000, 10000);
