@@ -82,7 +82,7 @@ First review
      - Every link has a base ``max(F + a, MIN_GRANT)``. The level splits
        ``B`` less every base, the ledger reserves the bases of unserved links,
        and BASE_SUM checks the sum of ``max(F + A, MIN_GRANT)``.
-     - ``min_grant`` and ``regmap`` (pass, limited part), the 56 plus 200 case (planned, needs kd_fair)
+     - ``min_grant`` and ``regmap`` (pass, limited part), ``ledger_binds`` (first two phases pass)
    * - DR-7
      - A serial binary search in kd_fair took about 50 clocks and accepted an
        operation only every 33 clocks, and overlapping operations read a
@@ -91,7 +91,7 @@ First review
      - kd_fair runs one operation at a time with a multiway search. It has a
        latency of at most 40 clocks and accepts an operation at least every
        24 clocks, and its divider overlaps the next update.
-     - kd_fair bench (planned), ``latency`` (pass, limited mode only)
+     - kd_fair bench (planned), ``latency``, ``latency_modes_weighted`` and ``latency_modes_tiered`` (pass)
    * - DR-8
      - Draining the pipeline at a commit held the next REPORT for about 46
        clocks, past the 96-clock bound. kd_fair kept entries derived from the
@@ -100,13 +100,13 @@ First review
      - No drain. Requests carry their epoch, old-epoch requests read the old
        bank, and kd_fair re-derives the changed entries before the held
        request goes on.
-     - ``commit_traffic``, ``commit_disabled`` (pass), ``latency_commit``, ``fair_rederive`` (planned)
+     - ``commit_traffic``, ``commit_disabled`` (pass), ``commit_hold``, ``fair_rederive``, ``reconfig_weighted``, ``reconfig_tiered`` (pass)
    * - DR-9
      - Rounding each share down left a weight-1 link among 255 links of
        weight 255 about 48 % short of its share.
      - medium
      - kd_alloc carries each link's fractional remainder into its next grant.
-     - ``fairness_64`` (planned, needs kd_fair)
+     - ``fair_tiered`` (pass), ``fair_weighted`` (retuned, not run again)
    * - DR-10
      - Pipeline delay, ``GATE_LEAD`` and ``MAC_MARGIN`` do not shrink with
        time scaling. At a scale of 32 they moved the knee by 0.035, past its
@@ -171,7 +171,7 @@ Second review
      - The re-derivation starts only after the last old-epoch request has
        finished its search, and the held request waits for it. The rule is in
        the specification, and kd_fair is not built yet.
-     - ``fair_rederive`` (planned, needs kd_fair)
+     - ``fair_rederive`` (pass)
    * - DR-16
      - A time load moves ``now`` but leaves the old windows and tokens in
        place. REPORTs no longer match their windows and every link stops.
