@@ -755,8 +755,8 @@ test                        target                  measured
 
 The allocation tests were run one at a time, not in a CI run, on the
 allocation branch with kd_fair, kd_alloc and kd_rpt merged and no burst
-monitor. On a heavily loaded machine the 256-link runs took 3 to 10 minutes
-of wall-clock time, most of it in ranging, and about 1 to 3 minutes of CPU
+monitor. On a heavily loaded machine the 256-link runs took 2 to 10 minutes
+of wall-clock time, most of it in ranging, and about 2 to 2.5 minutes of CPU
 time. Every grant in these runs matched the model exactly, none was checked
 loosely and no alternative table order was needed.
 
@@ -775,7 +775,8 @@ test                         target                    measured
 ``ledger_binds``             see the test              cut at most 8 TQ, 74 binds with a reserve
 ===========================  ========================  ================================================
 
-``latency_modes_limited`` ran before the level table was merged. Without
+``latency_modes_limited`` gave the same figures before and after the level
+table was merged. Without
 the carry the weight-1 link would have had 256 TQ in ``fair_tiered`` and
 44 TQ in ``fair_weighted``. That ``fair_weighted`` run failed its own guard,
 because the weight-1 allocation was under 100 TQ, and the retuned run has
