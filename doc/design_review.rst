@@ -106,7 +106,7 @@ First review
        weight 255 about 48 % short of its share.
      - medium
      - kd_alloc carries each link's fractional remainder into its next grant.
-     - ``fair_tiered`` (pass), ``fair_weighted`` (retuned, not run again)
+     - ``fair_weighted``, ``fair_tiered`` (pass)
    * - DR-10
      - Pipeline delay, ``GATE_LEAD`` and ``MAC_MARGIN`` do not shrink with
        time scaling. At a scale of 32 they moved the knee by 0.035, past its

@@ -771,20 +771,18 @@ test                         target                    measured
 ``fair_rederive``            grants of own epoch       25 old-epoch requests in flight at 8 commits
 ``commit_hold``              none, printed             74, 124, 924 clocks for 1, 16, 256 links, 925 for MODE
 ``fair_tiered``              1 % or 1 TQ               worst 0.24 %, weight-1 link 303 TQ of 303.7
-``fair_weighted``            1 % or 1 TQ               worst 0.56 %, weight-1 link 67 TQ of 66.6
+``fair_weighted``            1 % or 1 TQ               worst 0.07 %, weight-1 link 145 TQ of 145.1
 ``ledger_binds``             see the test              cut at most 8 TQ, 74 binds with a reserve
 ===========================  ========================  ================================================
 
 ``latency_modes_limited`` gave the same figures before and after the level
 table was merged. Without
 the carry the weight-1 link would have had 256 TQ in ``fair_tiered`` and
-44 TQ in ``fair_weighted``. That ``fair_weighted`` run failed its own guard,
-because the weight-1 allocation was under 100 TQ, and the retuned run has
-not been repeated. ``ledger_binds`` passed its first two phases (no cut
-below a base with 200 idle links, and 74 binds with the unserved reserve in
-force) and failed the third, where the tiered ledger bound only at the ends
-of cycles with no assured part in the reserve. Both stay listed as known
-issues.
+128 TQ in ``fair_weighted``. ``ledger_binds`` passed its first two phases
+(no cut below a base with 200 idle links, and 74 binds with the unserved
+reserve in force) and failed the third, where the tiered ledger bound only
+at the ends of cycles with no assured part in the reserve. It stays listed
+as a known issue until its stimulus is reworked.
 
 ``make mutants`` ran the 21 rows of kd_ctx, kd_cfg, kd_disc, kd_rpt, kd_reg,
 kd_tl and kd_gq: 19 were killed and 2 are waived as equivalent in this build
