@@ -757,7 +757,8 @@ The allocation tests were run one at a time, not in a CI run, on the
 allocation branch with kd_fair, kd_alloc and kd_rpt merged and no burst
 monitor. On a heavily loaded machine the 256-link runs took 2 to 10 minutes
 of wall-clock time, most of it in ranging, and about 2 to 2.5 minutes of CPU
-time. Every grant in these runs matched the model exactly, none was checked
+time. The two fairness runs took about 4 minutes of CPU time each, above the
+3 minutes we aim for. Every grant in these runs matched the model exactly, none was checked
 loosely and no alternative table order was needed.
 
 ===========================  ========================  ================================================
