@@ -26,8 +26,12 @@ class kd_scoreboard;
   int unsigned       wrapped_windows;
   int unsigned       bad_gates;        // GATEs without a matching request
   int unsigned       lead_rtt[`KD_NONU];  // RTT of each ONU's latest leader GATE
+  bit [127:0]        early_records[$];    // ranging records ahead of the commit software has not seen land
+  bit [31:0]         early_presented[$];
 
   // LATENCY
+  bit                keep_rx;          // keep the receive time of every REPORT
+  bit [31:0]         rx_times[$];
   int unsigned       latency_max;
   longint unsigned   latency_sum;
   int unsigned       latency_count;
@@ -73,6 +77,8 @@ class kd_scoreboard;
 
   function void reset();
     waiting.delete();
+    early_records.delete();
+    early_presented.delete();
     util_started = 0;
   endfunction
 
@@ -80,6 +86,7 @@ class kd_scoreboard;
   function void report(bit [127:0] record, bit [31:0] now, longint unsigned clock);
     kd_request request;
     reports_seen++;
+    if (keep_rx && record[`KD_R_TYPE] == `KD_RT_REPORT) rx_times.push_back(record[`KD_R_RXTIME]);
     void'(model.report(record, now, clock, request));
   endfunction
 
@@ -93,6 +100,15 @@ class kd_scoreboard;
     kd_request request;
     longint unsigned used;
     string where = $sformatf("m_gate type %0d link %0d", kind, link);
+
+    // Ranging starts in the clock the commit lands, and software sees the
+    // landing a few clocks later, so these records wait for the model.
+    if ((kind == `KD_GT_REGISTER || kind == `KD_GT_RANGE) && model.commit_open &&
+        (link != model.range_link || early_records.size() > 0)) begin
+      early_records.push_back(record);
+      early_presented.push_back(presented);
+      return;
+    end
 
     gates_seen++;
     model.bump(`KD_C_GATE_SENT);
@@ -199,6 +215,7 @@ class kd_scoreboard;
       end
       if (window.serial != request.serial)
         tb_error($sformatf("%s: serial %0d, expected %0d", where, window.serial, request.serial));
+      check_grant(request, window, clock);
       window.rtt = request.rtt;
       window.grant = request.grant;
       window.now_low = request.now_low;
@@ -225,6 +242,20 @@ class kd_scoreboard;
     deliver(record, now, used);
     window.used_bytes = used;
     insert(window);
+  endfunction
+
+  // The grant is read back from the length, in every mode, as soon as the
+  // GATE leaves, because the link's next request may depend on its carry.
+  function void check_grant(kd_request request, kd_window window, longint unsigned clock);
+    kd_onu_entry_t o = request.onu;
+    bit [31:0] overhead = 32'(o.report) + (window.bundle ? 0 : 32'(o.laser_on) + o.sync);
+    string error;
+    if (window.length < overhead) begin
+      tb_error($sformatf("link %0d GATE length %0d below its overheads %0d", window.link, window.length, overhead));
+      return;
+    end
+    error = model.gate_grant(request, window.length - overhead, clock);
+    if (error != "") tb_error(error);
   endfunction
 
   function void deliver(bit [127:0] record, bit [31:0] now, output longint unsigned used);
@@ -267,6 +298,8 @@ class kd_scoreboard;
   // deadline, which is before S_w - MAC_MARGIN. Once now passes that, plus the
   // longest output stall, every predecessor of w has been seen.
   function void step(bit [31:0] now, bit flush = 0);
+    while (!model.commit_open && early_records.size() > 0)
+      gate(early_records.pop_front(), early_presented.pop_front(), now, tb.cycle);
     model.reports_held = mac.hold;
     model.advance(now);
     while (waiting.size() > 0 &&
@@ -282,8 +315,11 @@ class kd_scoreboard;
       tb_error($sformatf("window link %0d serial %0d S %0d: %s", w.link, w.serial, w.s, error));
     if (w.bundle) followers++;
     if (w.start_by_sei) sei_starts++;
-    if (w.cycle >= 0 && model.cycle_sum.exists(w.cycle) && model.cycle_sum[w.cycle] > model.gp(`KD_GP_BUDGET))
-      tb_error($sformatf("cycle %0d grants sum to %0d, above the budget", w.cycle, model.cycle_sum[w.cycle]));
+    // A cycle never spans two epochs, so it is held to the budget of its own.
+    if (w.cycle >= 0 && model.cycle_sum.exists(w.cycle) && model.cycle_budget.exists(w.cycle) &&
+        model.cycle_sum[w.cycle] > model.cycle_budget[w.cycle])
+      tb_error($sformatf("cycle %0d grants sum to %0d, above its budget %0d", w.cycle, model.cycle_sum[w.cycle],
+                         model.cycle_budget[w.cycle]));
 
     cov_kind = w.kind;
     cov_grant = (w.grant == 0) ? 0 : (w.grant < gmax) ? 1 : 2;
