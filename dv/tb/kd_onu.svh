@@ -2,7 +2,8 @@
 typedef enum int {
   KD_SRC_SILENT,
   KD_SRC_ON_OFF,
-  KD_SRC_BACKLOG
+  KD_SRC_BACKLOG,
+  KD_SRC_RATE
 } kd_source_mode_e;
 
 // One link's upstream queue, fed by an on-off source. Frames are generated
@@ -15,6 +16,7 @@ class kd_source;
   int unsigned     off_mean = 6000;    // TQ
   longint unsigned limit_bytes = 400_000;
   int unsigned     overhead = 20;      // preamble and gap per frame, bytes
+  real             rate;               // rate mode, bytes per TQ with overhead
 
   bit              on;
   bit              started;
@@ -24,6 +26,8 @@ class kd_source;
   longint unsigned queued;             // bytes, overhead included
   longint unsigned offered;
   longint unsigned dropped;
+  real             credit;             // rate mode, bytes owed to the queue
+  bit [31:0]       last_advance;
 
   function new(kd_rand rng, kd_source_mode_e mode);
     this.rng = rng;
@@ -53,6 +57,10 @@ class kd_source;
       while (queued + 1538 + overhead <= limit_bytes) add_frame();
       return;
     end
+    if (mode == KD_SRC_RATE) begin
+      advance_rate(t);
+      return;
+    end
     if (!started) begin
       started = 1;
       on = rng.chance(500);
@@ -70,6 +78,24 @@ class kd_source;
       end else begin
         break;
       end
+    end
+  endfunction
+
+  // Constant byte rate with random frame sizes, so the load offered over any
+  // interval is exact to within one frame.
+  function void advance_rate(bit [31:0] t);
+    if (!started) begin
+      started = 1;
+      credit = -real'(rng.range(0, 1538));
+      last_advance = t;
+    end
+    if (tdiff(t, last_advance) <= 0) return;
+    credit += rate * tdiff(t, last_advance);
+    last_advance = t;
+    while (credit > 0) begin
+      longint unsigned offered_from = offered;
+      add_frame();
+      credit -= real'(offered - offered_from + overhead);
     end
   endfunction
 

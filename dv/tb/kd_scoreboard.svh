@@ -37,10 +37,13 @@ class kd_scoreboard;
   bit [31:0]         util_from;
   longint unsigned   util_grant_run;
   longint unsigned   util_used_run;
+  longint unsigned   util_own_run;
   longint unsigned   util_grant;
   longint unsigned   util_used;
+  longint unsigned   util_own;         // granted to util_link itself
   longint unsigned   util_time;
   int unsigned       util_cycles;
+  int unsigned       util_rtt_starts;  // measured windows of util_link set by t + RTT
 
   // COVERAGE
   int                cov_kind;
@@ -264,9 +267,11 @@ class kd_scoreboard;
     cg_window.sample();
 
     if (util_enable && w.kind == `KD_GT_GATE && w.link == util_link) begin
+      if (util_started && !w.start_by_sei) util_rtt_starts++;
       if (util_started) begin
         util_grant += util_grant_run;
         util_used += util_used_run;
+        util_own += util_own_run;
         util_time += tdiff(w.s, util_from);
         util_cycles++;
       end
@@ -274,9 +279,14 @@ class kd_scoreboard;
       util_from = w.s;
       util_grant_run = 0;
       util_used_run = 0;
+      util_own_run = 0;
     end
+    // Granted data time is taken from the window the design sent.
     if (util_started && w.kind == `KD_GT_GATE) begin
-      util_grant_run += w.grant;
+      kd_onu_entry_t o = (w.request != null) ? w.request.onu : model.onu_active[w.onu];
+      int data = int'(w.length) - o.report - (w.bundle ? 0 : o.laser_on + o.sync);
+      if (data > 0) util_grant_run += data;
+      if (data > 0 && w.link == util_link) util_own_run += data;
       util_used_run += w.used_bytes;
     end
   endfunction
