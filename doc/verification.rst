@@ -243,8 +243,9 @@ target is recomputed from the rounded values. The pipeline delay,
 ``GATE_LEAD`` and ``MAC_MARGIN`` do not shrink with ``s``, so each test
 either shows that they cannot reach its figure or chooses ``s`` so that they
 move the figure by less than a fifth of its tolerance. Utilization is
-measured as granted data time over elapsed time on the receive timeline, over
-whole polling cycles after a warm-up of four cycles. The used-data figure is
+measured as granted data time, read from the windows the block sent, over
+elapsed time on the receive timeline, over whole polling cycles after a
+warm-up. The used-data figure is
 printed beside it but not checked, because packing whole frames leaves part
 of every large grant unused.
 
@@ -282,53 +283,104 @@ be at least N x Gmax for the LIMITED_SUM check to pass.
 Utilization, P2 mode
 ~~~~~~~~~~~~~~~~~~~~
 
-``util_p2`` (planned, needs kd_fair) repeats the set-up in weighted mode with
-equal weights and ``CYCLE_BUDGET`` B = N x Gmax = 125008 TQ, which is the
-paper's N Gmax (section III-B). The backlogged link gets the whole budget.
-The target is B / (B + N(r + g)) = 125008 / 130528 = 95.77 %, within 0.5
-points. The argument for no scaling is the same as above, and a cycle lasts
-about 700,000 clocks, so the test measures four cycles.
+``util_p2`` (built, needs kd_fair) repeats the set-up in weighted mode with
+equal weights (one weight drawn per seed) and ``CYCLE_BUDGET`` B = N x Gmax,
+which is the paper's N Gmax (section III-B). The backlogged link gets the
+whole budget. A cycle lasts B + N(r + g), about 700,000 clocks unscaled, so
+we scale by s = 8.
+
+======================  ======================  ================
+parameter               value                   TQ at s = 8
+======================  ======================  ================
+Gmax                    125 us                  977
+guard g                 5 us                    39
+report time r           0.512 us                4
+B                       N x Gmax                15632
+RTT                     1.6 us to 6.4 us        100 to 400
+======================  ======================  ================
+
+The target is B / (B + N(r + g)) = 15632 / 16320 = 95.78 %, within 0.5
+points. The fixed delays cannot reach it. After the backlogged link's REPORT
+the 15 idle windows and the guards take 16 (r + g) = 688 TQ, while RTT plus
+``GATE_LEAD`` (72 TQ) plus the pipeline delay is at most 400 + 72 + 18 = 490
+TQ. SEI therefore sets every start, and the test fails if any start of the
+backlogged link in the measured cycles is set by ``t + RTT``. It measures five
+cycles after two of warm-up.
 
 Utilization knee
 ~~~~~~~~~~~~~~~~
 
-``knee_limited`` (planned) measures the RTT effect of section IV-C of the
-reference paper in limited mode. Link 1 is backlogged and links 2 to 16 offer
-a total load of rho at a constant rate. The paper's threshold is
+``knee_limited`` (built) measures the RTT effect of section IV-C of the
+reference paper in limited mode. Link 0 on ONU 0 plays the paper's ONU1 and
+is backlogged. Links 1 to 15, one per ONU, offer a total load rho at a
+constant byte rate with random frames of 64 to 1518 bytes, preamble and gap
+counted. Link 0 has RTT = 100 us and the others a random RTT between half
+that and 100 us, which leaves the paper's condition (14) unchanged. The
+paper's threshold, equation (18), is
 
    rho_th = (RTT - (N - 1) r - N g) / (Gmax + r + RTT)
 
 which is 0.338 for RTT = 100 us, g = 1 us and N = 16. Below rho_th the
 utilization is Gmax / (Gmax + r + RTT) + rho, and above it
-(Gmax + rho N (r + g)) / (Gmax + N (r + g)).
+(Gmax + rho N (r + g)) / (Gmax + N (r + g)), equation (19).
 
-The fixed delay ``d`` (pipeline delay from ``s_rpt`` to placement, plus
-``GATE_LEAD``) adds to every RTT, and the knee moves by
+In the block the cycle below the knee is Gmax + r + RTT + e. The extra delay
+e is the pipeline delay from ``s_rpt`` to placement plus ``GATE_LEAD``, less
+r, because the REPORT's receive time is the start of the REPORT. It does not
+shrink with s and moves the knee by
 
-   delta = d (Gmax + N r + N g) / ((Gmax + r + RTT) (Gmax + r + RTT + d))
+   delta = rho_th(RTT + e) - rho_th(RTT)
 
-in scaled TQ. We set ``MAC_MARGIN`` to 4 TQ and ``GATE_LEAD`` to 12 TQ (the
-smallest value that passes the MARGIN check with ``KD_TL_OUT_LAT_TQ`` = 8),
-and the GATE sink never stalls. The pipeline delay is bounded by the 96-clock
-latency target, 18 TQ. Counting ``MAC_MARGIN`` once more on top of
-``GATE_LEAD`` as slack gives d = 18 + 12 + 4 = 34 TQ. The shift must stay
-below 0.02 / 5 = 0.004.
+which must stay below 0.02 / 5 = 0.004. We set ``MAC_MARGIN`` to 2 TQ and
+``GATE_LEAD`` to 10 TQ, the smallest value that passes the MARGIN check with
+``KD_TL_OUT_LAT_TQ`` = 8, and the GATE sink stalls for at most 4 clocks. The
+pipeline delay is bounded by the 96-clock latency target, 18 TQ, so e is at
+most 28 - r TQ.
 
-=====  =====  ===  ==  =====  ======  ======
-s      Gmax   r    g   RTT    rho_th  delta
-=====  =====  ===  ==  =====  ======  ======
-1      7813   32   63  6250   0.3379  0.0016
-2      3906   16   31  3125   0.3390  0.0032
-3      2604   11   21  2083   0.3367  0.0048
-=====  =====  ===  ==  =====  ======  ======
+=====  =====  ===  ==  =====  ======  ===========  =============
+s      Gmax   r    g   RTT    rho_th  delta bound  delta, e = 13 - r
+=====  =====  ===  ==  =====  ======  ===========  =============
+1      7813   32   63  6250   0.3379  -0.0002      -0.0009
+2      3906   16   31  3125   0.3390  0.0011       -0.0003
+4      1953   8    16  1563   0.3368  0.0037       0.0009
+5      1563   6    13  1250   0.3377  0.0051       0.0016
+8      977    4    8   781    0.3365  0.0089       0.0034
+=====  =====  ===  ==  =====  ======  ===========  =============
 
-We use s = 2, the largest scale that passes, which halves the run time
-against s = 1. The target is rho_th = 2389 / 7047 = 0.3390, within 0.02.
-``CYCLE_BUDGET`` is 16 x 3906 = 62496 TQ. The test measures 11 points from
-rho = 0.24 to 0.44 in steps of 0.02, 16 cycles each after the warm-up, which
-is about 7 million clocks. It fits one straight line to the points at least
-0.04 below the target and one to the points at least 0.04 above, and takes
-their crossing as the measured knee.
+We use s = 4, the largest scale whose bound passes. The target is
+rho_th = 1187 / 3524 = 0.3368, within 0.02, and ``CYCLE_BUDGET`` is
+16 x 1953 = 31248 TQ. The test also measures e as the mean cycle length of
+the points below the knee less Gmax + r + RTT, and fails if the delta it
+gives exceeds 0.004. The last column uses the measured pipeline delay of
+3 TQ.
+
+The sweep runs rho = 0.60, 0.51, 0.42, 0.30, 0.22, 0.14 and 0.06, highest
+first, so that each source enters a point in steady state. Each point
+measures five cycles of link 0 after two cycles of warm-up (six at the first
+point, which starts from idle links). A point is plotted at its carried load,
+the data time granted to links 1 to 15 over the elapsed time, which equals
+the offered load in steady state but is free of the frame-size noise of a
+short window. The knee is located as follows:
+
+* for every split of the points, sorted by carried load, with at least three
+  points on each side, a least-squares line is fitted to each side,
+* the split with the smallest total squared residual is kept,
+* the knee is the carried load at which its two lines cross.
+
+The test fails if the knee is more than 0.02 from the target, if the slope
+below it is not within 0.15 of 1, or if the slope above it is not within 0.1
+of N(r + g) / (Gmax + N(r + g)) = 0.164.
+
+``knee_p2`` (built, needs kd_fair) runs the same sweep in weighted mode with
+equal weights and B = N x Gmax, at s = 32 because a cycle is N times longer
+(Gmax 244, B 3904, r 1, g 2, RTT 195 TQ). Equation (22) gives
+rho_th = 148 / 3952 = 0.037, and equation (23) gives
+B (1 + rho) / (B + r + RTT) below it and B / (B + N(r + g)) = 98.79 % above
+it. The test prints the measured curve beside equation (23) and the knee from
+the same two-line fit with at least two points a side, and fails if any point
+more than 0.02 above rho_th is more than 0.5 points from 98.79 %. Above the
+knee SEI sets every start, so the fixed delays cannot reach that branch. The
+points are rho = 0.48, 0.36, 0.24, 0.12, 0.06, 0.03, 0.015 and 0.
 
 Latency
 ~~~~~~~
