@@ -115,7 +115,7 @@ First review
      - Each performance test chooses its scale so that the fixed delay moves
        its figure by less than a fifth of the tolerance and shows the
        computation. Utilization counts granted data time.
-     - ``util_limited`` (pass), ``util_p2``, ``knee_limited`` (planned)
+     - ``util_limited``, ``util_p2``, ``knee_limited``, ``knee_p2`` (pass)
 
 Second review
 -------------

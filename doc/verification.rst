@@ -283,7 +283,7 @@ be at least N x Gmax for the LIMITED_SUM check to pass.
 Utilization, P2 mode
 ~~~~~~~~~~~~~~~~~~~~
 
-``util_p2`` (built, needs kd_fair) repeats the set-up in weighted mode with
+``util_p2`` (built) repeats the set-up in weighted mode with
 equal weights (one weight drawn per seed) and ``CYCLE_BUDGET`` B = N x Gmax,
 which is the paper's N Gmax (section III-B). The backlogged link gets the
 whole budget. A cycle lasts B + N(r + g), about 700,000 clocks unscaled, so
@@ -371,7 +371,7 @@ The test fails if the knee is more than 0.02 from the target, if the slope
 below it is not within 0.15 of 1, or if the slope above it is not within 0.1
 of N(r + g) / (Gmax + N(r + g)) = 0.164.
 
-``knee_p2`` (built, needs kd_fair) runs the same sweep in weighted mode with
+``knee_p2`` (built) runs the same sweep in weighted mode with
 equal weights and B = N x Gmax, at s = 32 because a cycle is N times longer
 (Gmax 244, B 3904, r 1, g 2, RTT 195 TQ). Equation (22) gives
 rho_th = 148 / 3952 = 0.037, and equation (23) gives
@@ -381,6 +381,35 @@ the same two-line fit with at least two points a side, and fails if any point
 more than 0.02 above rho_th is more than 0.5 points from 98.79 %. Above the
 knee SEI sets every start, so the fixed delays cannot reach that branch. The
 points are rho = 0.48, 0.36, 0.24, 0.12, 0.06, 0.03, 0.015 and 0.
+
+Single runs with seed 61, with kd_fair built but before the intake sent
+level-table requests, gave the curves below (utilization in percent, and the
+paper's value at the carried load). ``util_p2`` measured 95.78 % granted and
+93.26 % used against 95.78 %.
+
+=======  =======  ========  ==========  =======  =======  ========  ==========
+limited                                 P2
+--------------------------------------  --------------------------------------
+offered  carried  measured  paper (19)  offered  carried  measured  paper (23)
+=======  =======  ========  ==========  =======  =======  ========  ==========
+0.06     0.064    61.78     61.86       0        0        94.73     95.22
+0.14     0.136    68.93     69.01       0.015    0.014    96.02     96.52
+0.22     0.226    77.94     78.02       0.03     0.025    97.12     97.59
+0.30     0.312    86.58     86.66       0.06     0.066    98.30     98.79
+0.42     0.436    90.73     90.73       0.12     0.121    98.75     98.79
+0.51     0.531    92.29     92.29       0.24     0.239    98.74     98.79
+0.60     0.582    93.13     93.13       0.36     0.364    98.73     98.79
+\                                       0.48     0.562    98.62     98.79
+=======  =======  ========  ==========  =======  =======  ========  ==========
+
+The limited knee lies at 0.3379 against 0.3368, with branch slopes of 1.000
+and 0.164 and a measured e of 5 TQ. The P2 knee lies at 0.040 against 0.037.
+Below it the curve runs about 0.5 points under equation (23), because in
+weighted mode the level search lengthens the pipeline and the backlogged
+link's cycle by about 19 TQ at s = 32, and because the level is computed from
+the other links' last demands, one cycle old. The highest point of each sweep
+is carried at less or more than it is offered, because its sources are still
+filling or the previous point's queues are still draining.
 
 Latency
 ~~~~~~~
