@@ -354,9 +354,8 @@ either shows that they cannot reach its figure or chooses ``s`` so that they
 move the figure by less than a fifth of its tolerance. Utilization is
 measured as granted data time, read from the windows the block sent, over
 elapsed time on the receive timeline, over whole polling cycles after a
-warm-up. The used-data figure is
-printed beside it but not checked, because packing whole frames leaves part
-of every large grant unused.
+warm-up. The used-data figure is printed beside it but not checked, because
+packing whole frames leaves part of every large grant unused.
 
 Utilization, limited mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
