@@ -464,7 +464,7 @@ gives exceeds 0.004. The last column uses the measured pipeline delay of
 
 The sweep runs rho = 0.60, 0.51, 0.42, 0.30, 0.22, 0.14 and 0.06, highest
 first, so that each source enters a point in steady state. Each point
-measures five cycles of link 0 after two cycles of warm-up (six at the first
+measures four cycles of link 0 after two cycles of warm-up (five at the first
 point, which starts from idle links). A point is plotted at its carried load,
 the data time granted to links 1 to 15 over the elapsed time, which equals
 the offered load in steady state but is free of the frame-size noise of a
@@ -488,36 +488,38 @@ it. The test prints the measured curve beside equation (23) and the knee from
 the same two-line fit with at least two points a side, and fails if any point
 more than 0.02 above rho_th is more than 0.5 points from 98.79 %. Above the
 knee SEI sets every start, so the fixed delays cannot reach that branch. The
-points are rho = 0.48, 0.36, 0.24, 0.12, 0.06, 0.03, 0.015 and 0.
+points are rho = 0.48, 0.24, 0.12, 0.06, 0.03, 0.015 and 0.
 
-Single runs with seed 61, with kd_fair built but before the intake sent
-level-table requests, gave the curves below (utilization in percent, and the
-paper's value at the carried load). ``util_p2`` measured 95.78 % granted and
-93.26 % used against 95.78 %.
+Single runs with seed 61 gave the curves below (utilization in percent, and
+the paper's value at the carried load). ``util_p2`` measured 95.78 % granted
+and 93.26 % used against 95.78 %.
 
 =======  =======  ========  ==========  =======  =======  ========  ==========
 limited                                 P2
 --------------------------------------  --------------------------------------
 offered  carried  measured  paper (19)  offered  carried  measured  paper (23)
 =======  =======  ========  ==========  =======  =======  ========  ==========
-0.06     0.064    61.78     61.86       0        0        94.73     95.22
-0.14     0.136    68.93     69.01       0.015    0.014    96.02     96.52
-0.22     0.226    77.94     78.02       0.03     0.025    97.12     97.59
-0.30     0.312    86.58     86.66       0.06     0.066    98.30     98.79
-0.42     0.436    90.73     90.73       0.12     0.121    98.75     98.79
-0.51     0.531    92.29     92.29       0.24     0.239    98.74     98.79
-0.60     0.582    93.13     93.13       0.36     0.364    98.73     98.79
-\                                       0.48     0.562    98.62     98.79
+0.06     0.053    60.65     60.73       0        0        94.74     95.22
+0.14     0.142    69.52     69.60       0.015    0.002    94.93     95.44
+0.22     0.226    77.96     78.04       0.03     0.023    96.66     97.45
+0.30     0.298    85.09     85.17       0.06     0.056    98.77     98.79
+0.42     0.441    90.82     90.82       0.12     0.124    98.78     98.79
+0.51     0.536    92.37     92.37       0.24     0.227    98.75     98.79
+0.60     0.570    92.93     92.93       0.48     0.589    98.57     98.79
 =======  =======  ========  ==========  =======  =======  ========  ==========
 
-The limited knee lies at 0.3379 against 0.3368, with branch slopes of 1.000
-and 0.164 and a measured e of 5 TQ. The P2 knee lies at 0.040 against 0.037.
-Below it the curve runs about 0.5 points under equation (23), because in
-weighted mode the level search lengthens the pipeline and the backlogged
-link's cycle by about 19 TQ at s = 32, and because the level is computed from
-the other links' last demands, one cycle old. The highest point of each sweep
-is carried at less or more than it is offered, because its sources are still
-filling or the previous point's queues are still draining.
+The limited knee lies at 0.3378 against 0.3368, with branch slopes of 1.000
+and 0.164 and a measured e of 5 TQ. The P2 knee lies at 0.050 against 0.037,
+from only two points below it. Below the knee the P2 curve runs about 0.5
+points under equation (23), because in weighted mode the level search
+lengthens the pipeline and the backlogged link's cycle by about 19 TQ at
+s = 32, which alone moves the threshold to 0.042. The level is also computed
+from the other links' last demands, one cycle old. At the lowest loads a
+window of four cycles holds very few frames, so the carried load can differ
+much from the offered one. The highest point of each sweep is carried at less
+or more than it is offered, because its sources are still filling or the
+previous point's queues are still draining. The two sweeps took 173 s and
+159 s of processor time on a fully loaded machine.
 
 Latency
 ~~~~~~~

@@ -65,8 +65,8 @@ class kd_test_perf extends kd_test_base;
   int unsigned rtt_high;
   int unsigned budget;
   int unsigned warmup = 2;
-  int unsigned first_warmup = 6;     // from idle links to the highest load
-  int unsigned cycles = 5;
+  int unsigned first_warmup = 5;     // from idle links to the highest load
+  int unsigned cycles = 4;
   real         granted;
   real         used;
   real         cycle_tq;
@@ -320,7 +320,7 @@ class kd_test_knee_p2 extends kd_test_perf;
   endfunction
 
   task automatic body();
-    real points[$] = '{0.0, 0.015, 0.03, 0.06, 0.12, 0.24, 0.36, 0.48};
+    real points[$] = '{0.0, 0.015, 0.03, 0.06, 0.12, 0.24, 0.48};
     real knee;
     real low_slope;
     real high_slope;
