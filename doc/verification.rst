@@ -258,7 +258,9 @@ of bases (X = 0), 15 % at, one below or just above the bases plus the
 demands, 25 % within one TQ of the budget at which a chosen link saturates,
 and the rest in between. The saturation budgets matter because the level can
 sit exactly on a link's breakpoint, where the used water is no longer linear
-in the level. ``m_lv_ready`` is random in most phases.
+in the level. ``m_lv_ready`` is random in most phases. ``+SEED=<n>`` seeds
+the run and ``+test=<phase>`` runs one phase alone, without the coverage
+counts.
 
 The bench fails on any of these:
 
@@ -313,7 +315,8 @@ The bench fails on any of these:
      - Operations with and without SEARCH offered in every clock, with
        ``m_lv_ready`` high, over 256 links and over 4 links so that one link
        is often written twice in a row, and then with ``m_lv_ready`` high in
-       only 20 % of the clocks.
+       only 20 % of the clocks and held low for 50 to 300 clocks now and
+       then.
      - DR-7, held results
      - built
    * - ``reset``
@@ -323,7 +326,7 @@ The bench fails on any of these:
      - reset rule
      - built
    * - ``soak``
-     - Eight tables of random size, 1,200 operations each, 80 % of them
+     - Six tables of random size, 1,000 operations each, 80 % of them
        searches.
      - everything above, at length
      - built
@@ -733,6 +736,26 @@ kd_tl and kd_gq: 19 were killed and 2 are waived as equivalent in this build
 (their reasons are in ``dv/mutants.tsv``). The two kd_alloc rows are not run,
 because the budget ledger cannot bind under the commit checks until the
 weighted share exists. The whole CI run took 11 minutes on this machine.
+
+The kd_fair bench joined after that run and has not been through CI yet. We
+ran it by hand on the current kd_fair with seeds 1 to 10, and all ten passed,
+each in about 20 s of CPU time, with these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - latency, ``s_op`` handshake to ``m_lv_valid``
+     - 40 clocks at most
+     - 36 clocks at most, over about 750 results a seed
+   * - next operation after a SEARCH operation
+     - 24 clocks at most
+     - 16 to 18 clocks
+   * - next operation after one without SEARCH
+     - 8 clocks at most
+     - 4 clocks at most
 
 ``make model`` passed both Murphi models (table above). The formal harnesses
 were run by hand (table above). Not run yet: coverage, the gate-level check

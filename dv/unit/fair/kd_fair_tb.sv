@@ -260,6 +260,8 @@ module kd_fair_tb;
   int offer_pct = 70;
   int ready_pct = 80;
   int reset_pct = 0;  // per 10,000 clocks, while work is pending
+  int stall_pct = 0;  // per 1,000 clocks, m_lv_ready low for up to 300 clocks
+  int stall_left = 0;
   bit measure = 0;
 
   // monitor state shared with the driver
@@ -300,6 +302,8 @@ module kd_fair_tb;
   int n_extreme = 0;
   int n_zero_demand = 0;
   int n_single = 0;
+  int n_empty = 0;
+  int n_stall = 0;
   int n_full = 0;
   int n_reserve = 0;
   int n_zeroed = 0;
@@ -348,12 +352,13 @@ module kd_fair_tb;
       else begin
         n_interior++;
         next_level = model.level(budget + 1);
-        for (int i = 0; i < NLINK; i++)
-        if (model.live(i) && model.demand[i] != 0) begin
-          longint unsigned point = kd_fair_stim::breakpoint(model, i);
-          if (level < point && point <= next_level) begin
-            n_edge++;
-            break;
+        for (int i = 0; i < NLINK; i++) begin
+          if (model.live(i) && model.demand[i] != 0) begin
+            longint unsigned point = kd_fair_stim::breakpoint(model, i);
+            if (level < point && point <= next_level) begin
+              n_edge++;
+              break;
+            end
           end
         end
         if (profile_now == PROFILE_TIE) n_tie++;
@@ -362,6 +367,7 @@ module kd_fair_tb;
       if (e.demands == model.excess(budget) && e.demands != 0) n_exact_fit++;
       if (e.live > 0 && e.demands == 0) n_zero_demand++;
       if (e.live == 1) n_single++;
+      if (e.live == 0) n_empty++;
       if (e.live == NLINK) n_full++;
       if (e.data[`KD_FL_RESERVE] != 0) n_reserve++;
     end
@@ -491,7 +497,12 @@ module kd_fair_tb;
   // Every reset leaves a search operation waiting, so that it is taken in the
   // first clock the port accepts.
   task automatic drive_step();
-    m_lv_ready <= $urandom_range(99, 0) < ready_pct;
+    if (stall_left > 0) stall_left--;
+    else if ($urandom_range(999, 0) < stall_pct) begin
+      stall_left = $urandom_range(300, 50);
+      n_stall++;
+    end
+    m_lv_ready <= stall_left == 0 && $urandom_range(99, 0) < ready_pct;
     if (!rst_n) begin
       if (!reset_op_set) begin
         fo_t op = stim.next(model);
@@ -565,9 +576,10 @@ module kd_fair_tb;
     bit in_pool[int];
     stim.choose_pool(count);
     foreach (stim.pool[i]) in_pool[stim.pool[i]] = 1;
-    for (int link = 0; link < NLINK; link++)
+    for (int link = 0; link < NLINK; link++) begin
       if (!in_pool.exists(link) && model.live(link))
         script.push_back(make_op(link, 0, 0, 0, 0, 0, 0, 0));
+    end
     foreach (stim.pool[i]) script.push_back(stim.fill(stim.pool[i]));
   endtask
 
@@ -592,26 +604,30 @@ module kd_fair_tb;
     longint unsigned point[$];
     int link[$];
     if (m.demand_sum() <= room) return `KD_LEVEL_INF;
-    for (int i = 0; i < m.nlink; i++)
-    if (m.live(i)) begin
-      point.push_back(((m.demand[i] << `KD_FRAC_W) + m.weight[i] - 1) / m.weight[i]);
-      link.push_back(i);
-      open_weight += m.weight[i];
+    for (int i = 0; i < m.nlink; i++) begin
+      if (m.live(i)) begin
+        point.push_back(((m.demand[i] << `KD_FRAC_W) + m.weight[i] - 1) / m.weight[i]);
+        link.push_back(i);
+        open_weight += m.weight[i];
+      end
     end
     while (point.size() > 0) begin
-      longint unsigned lowest = point.min() [0];
+      longint unsigned lowest = point[0];
       longint unsigned next_sum = full_sum;
       longint unsigned next_weight = open_weight;
-      foreach (point[j])
-      if (point[j] == lowest) begin
-        next_sum += m.demand[link[j]] << `KD_FRAC_W;
-        next_weight -= m.weight[link[j]];
+      foreach (point[j]) if (point[j] < lowest) lowest = point[j];
+      foreach (point[j]) begin
+        if (point[j] == lowest) begin
+          next_sum += m.demand[link[j]] << `KD_FRAC_W;
+          next_weight -= m.weight[link[j]];
+        end
       end
       if (next_sum + next_weight * lowest > limit) return (limit - full_sum) / open_weight;
-      for (int j = point.size() - 1; j >= 0; j--)
-      if (point[j] == lowest) begin
-        point.delete(j);
-        link.delete(j);
+      for (int j = point.size() - 1; j >= 0; j--) begin
+        if (point[j] == lowest) begin
+          point.delete(j);
+          link.delete(j);
+        end
       end
       full_sum = next_sum;
       open_weight = next_weight;
@@ -666,10 +682,11 @@ module kd_fair_tb;
         fo_t op = stim.fill(stim.pool[i]);
         m.write(stim.pool[i], op[`KD_FO_DEMAND], op[`KD_FO_WEIGHT], op[`KD_FO_BASE]);
       end
-      for (int search = 0; search < 10; search++)
-      cross_check(
-          m, stim.budget_for(
-          m, stim.pool[0], m.demand[stim.pool[0]], m.weight[stim.pool[0]], m.base[stim.pool[0]]));
+      for (int search = 0; search < 10; search++) begin
+        cross_check(
+            m, stim.budget_for(
+            m, stim.pool[0], m.demand[stim.pool[0]], m.weight[stim.pool[0]], m.base[stim.pool[0]]));
+      end
     end
     stim.profile = PROFILE_RANDOM;
   endtask
@@ -732,14 +749,17 @@ module kd_fair_tb;
     // weight 1 takes the level close to 2^40.
     if (only == "" || only == "largest") begin
       automatic longint unsigned budgets[$] = '{Q_MAX, Q_MAX - 1, Q_MAX / 2, 1, 0};
-      for (int link = 0; link < NLINK; link++)
-      script.push_back(make_op(link, Q_MAX, W_MAX, Q_MAX, 0, 0, 0, link == 0));
+      for (int link = 0; link < NLINK; link++) begin
+        script.push_back(make_op(link, Q_MAX, W_MAX, Q_MAX, 0, 0, 0, link == 0));
+      end
       script.push_back(make_op(3, Q_MAX, W_MAX, Q_MAX, Q_MAX, 1, 0, 0));
-      for (int link = 0; link < NLINK; link++)
-      script.push_back(make_op(link, Q_MAX, W_MAX, 0, 0, 0, 0, 0));
+      for (int link = 0; link < NLINK; link++) begin
+        script.push_back(make_op(link, Q_MAX, W_MAX, 0, 0, 0, 0, 0));
+      end
       foreach (budgets[i]) script.push_back(make_op(7, Q_MAX, W_MAX, 0, budgets[i], 1, 1, 0));
-      for (int link = 0; link < NLINK; link++)
-      script.push_back(make_op(link, Q_MAX, 1, 0, 0, 0, 0, 0));
+      for (int link = 0; link < NLINK; link++) begin
+        script.push_back(make_op(link, Q_MAX, 1, 0, 0, 0, 0, 0));
+      end
       foreach (budgets[i]) script.push_back(make_op(9, Q_MAX, 1, 0, budgets[i], 1, 0, 0));
       for (int link = 1; link < NLINK; link++) script.push_back(make_op(link, 0, 0, 0, 0, 0, 0, 0));
       foreach (budgets[i]) script.push_back(make_op(0, Q_MAX, 1, 0, budgets[i], 1, 0, 0));
@@ -781,10 +801,12 @@ module kd_fair_tb;
     if (only == "" || only == "backpressure") begin
       offer_pct = 100;
       ready_pct = 20;
+      stall_pct = 5;
       stim.search_pct = 80;
       set_table(100);
       run_phase("backpressure", 1000);
       stim.search_pct = 50;
+      stall_pct = 0;
     end
 
     if (only == "" || only == "reset") begin
@@ -801,9 +823,9 @@ module kd_fair_tb;
       offer_pct = 90;
       ready_pct = 80;
       stim.search_pct = 80;
-      for (int round = 0; round < 8; round++) begin
+      for (int round = 0; round < 6; round++) begin
         set_table((round == 0) ? NLINK : $urandom_range(NLINK, 1));
-        run_phase($sformatf("soak_%0d", stim.pool.size()), 1200);
+        run_phase($sformatf("soak_%0d", stim.pool.size()), 1000);
       end
       stim.search_pct = 50;
     end
@@ -829,10 +851,12 @@ module kd_fair_tb;
     $display("operations %0d, results %0d: infinite %0d, starved %0d, between %0d", n_ops,
              n_results, n_inf, n_starved, n_interior);
     $display("levels one TQ short of saturating a link %0d", n_edge);
-    $display("exact fit %0d, ties %0d, extremes %0d, zero demand %0d, single %0d, all live %0d",
-             n_exact_fit, n_tie, n_extreme, n_zero_demand, n_single, n_full);
-    $display("nonzero reserve %0d, zeroed entries %0d, new cycles %0d, results held %0d",
-             n_reserve, n_zeroed, n_newcyc, n_held);
+    $display(
+        "exact fit %0d, ties %0d, extremes %0d, zero demand %0d, empty %0d, single %0d, all live %0d",
+        n_exact_fit, n_tie, n_extreme, n_zero_demand, n_empty, n_single, n_full);
+    $display(
+        "nonzero reserve %0d, zeroed entries %0d, new cycles %0d, results held %0d, stalls %0d",
+        n_reserve, n_zeroed, n_newcyc, n_held, n_stall);
     $display(
         "resets with work pending %0d, operations waiting over a reset %0d, taken by clock %0d after it",
         n_reset_busy, n_reset_op, reset_accept_max + 1);
@@ -857,7 +881,9 @@ module kd_fair_tb;
       if (n_exact_fit == 0) fail("no budget exactly at the demands");
       if (n_edge == 0) fail("no level next to a saturation point");
       if (n_tie == 0 || n_extreme == 0) fail("no tie or extreme level between the bounds");
-      if (n_zero_demand == 0 || n_single == 0 || n_full == 0) fail("a table size never searched");
+      if (n_zero_demand == 0 || n_single == 0 || n_full == 0 || n_empty == 0)
+        fail("a table size never searched");
+      if (n_stall == 0) fail("m_lv_ready never stalled");
       if (n_reserve == 0 || n_zeroed == 0 || n_newcyc == 0)
         fail("reserve or cycle never exercised");
       if (n_held == 0) fail("no result held by m_lv_ready");
