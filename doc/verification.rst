@@ -528,8 +528,8 @@ from the other links' last demands, one cycle old. At the lowest loads a
 window of four cycles holds very few frames, so the carried load can differ
 much from the offered one. The highest point of each sweep is carried at less
 or more than it is offered, because its sources are still filling or the
-previous point's queues are still draining. The two sweeps took 173 s and
-159 s of processor time on a fully loaded machine.
+previous point's queues are still draining. The two sweeps took 153 s and
+127 s of processor time on a loaded machine, and ``util_p2`` 64 s.
 
 Latency
 ~~~~~~~
