@@ -757,7 +757,7 @@ kd_alloc, besides kd_fair          12                every 16 clocks
 kd_fair, update and level          36                every 16 clocks
 kd_tl                              12                every 16 clocks
 kd_gq to ``m_gate``                6                 every 16 clocks
-margin                             20
+margin                             18
 total, REPORT to GATE              96
 =================================  ================  ======================
 
