@@ -15,6 +15,17 @@ LINT_BUILDS  := poll          # one rtl/kd_<build>.f and top kd_top_<build> each
 UNIT_BENCHES := tl gq fair bmon disc_win   # dv/unit/<unit>/ with top kd_<unit>_tb
 MUTANT_UNITS := kd_ctx kd_cfg kd_disc kd_rpt kd_reg kd_tl kd_gq  # units whose rows of dv/mutants.tsv run in CI
 
+# COMPILER CACHE
+# A mutant differs from the plain build in one line, so most of its generated C++ comes from the
+# cache. Every mutant folder lies under this one, which is why the base is kept from the first make.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE          := ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 TEST_TIMEOUT   ?= 900
 MUTANT_TIMEOUT ?= 600
 export TEST_TIMEOUT MUTANT_TIMEOUT
