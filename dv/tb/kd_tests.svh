@@ -1801,7 +1801,8 @@ class kd_test_table_zero extends kd_test_base;
       waited += 50;
     end
     env.clocks(2_000);
-    if (model.state[5] != `KD_ST_QUARANTINED) tb_error("link 5 not quarantined after a drift past the limit");
+    // The ranging unit may already have taken the quarantined link back to ranging.
+    if (model.count[`KD_C_DROP_DRIFT] != 1) tb_error("link 5 not quarantined after a drift past the limit");
     expect_tables('{5}, "after the quarantine");
     if (sw.irq_seen[`KD_IRQ_QUARANTINE] != 1)
       tb_error($sformatf("IRQ_STATUS.QUARANTINE seen %0d times after one quarantine",
