@@ -92,8 +92,26 @@ module kd_fair_chk #(
     for (int p = 0; p < NLINK; p++) seen[link_vec[p*LW+:LW]] = 1'b1;
   end
 
+  // The whole-table checks run only in a clock after the table changed, because a
+  // 256-entry pass every clock dominated the run time of the top-level tests.
+  logic [NLINK*`KD_LEVEL_W-1:0] key_seen;
+  logic [  NLINK*`KD_SUM_W-1:0] demand_sum_seen;
+  logic [ NLINK*`KD_WSUM_W-1:0] weight_sum_seen;
+  logic [ NLINK*`KD_LINK_W-1:0] link_seen;
+  logic                         table_checked;
+  wire table_moved = !table_checked || key_vec != key_seen || demand_sum_vec != demand_sum_seen ||
+      weight_sum_vec != weight_sum_seen || link_vec != link_seen;
+
   always_ff @(posedge clk) begin
-    if (rst_n && past_valid) begin
+    table_checked   <= rst_n && past_valid;
+    key_seen        <= key_vec;
+    demand_sum_seen <= demand_sum_vec;
+    weight_sum_seen <= weight_sum_vec;
+    link_seen       <= link_vec;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && past_valid && table_moved) begin
       for (int p = 0; p < NLINK; p++) begin
         logic [63:0] demand;
         logic [63:0] weight;
