@@ -150,6 +150,14 @@ class kd_ref_model;
   bit [31:0]       range_e;
   bit [31:0]       range_low;
 
+  // DISCOVERY
+  // The last discovery window is taken from m_gate, a few clocks after its placement,
+  // so a REGISTER_REQ that arrives between the two is judged against the one before.
+  bit              disc_valid;
+  bit [31:0]       disc_s;
+  bit [31:0]       disc_e;
+  bit [31:0]       disc_last_now;
+
   // COMMIT IN FLIGHT
   bit              commit_open;
   int              commit_cycle;
@@ -205,6 +213,8 @@ class kd_ref_model;
     range_link = -1;
     range_register_seen = 0;
     range_window_valid = 0;
+    disc_valid = 0;
+    disc_last_now = 0;
     foreach (count[i]) count[i] = 0;
     events.delete();
     two_cycle_misses = 0;
@@ -464,6 +474,10 @@ class kd_ref_model;
     request = null;
     if (kind == `KD_RT_REG_REQ) begin
       bump(`KD_C_REG_REQ);
+      if ($signed(measured) < 0) bump(`KD_C_DROP_MALF);
+      else if (gp(`KD_GP_DISC_PERIOD) != 0 &&
+               (!disc_valid || tdiff(receive, disc_s) < 0 || tdiff(receive, disc_e + tolerance) > 0))
+        bump(`KD_C_DROP_WINDOW);
       return -1;
     end
     if (kind == `KD_RT_REG_ACK) begin
@@ -505,6 +519,7 @@ class kd_ref_model;
       awaiting[link] = 0;
       push_event(`KD_EVC_QUARANTINE, measured[15:0], link);
       bump(`KD_C_DROP_DRIFT);
+      range_next(now);
       return `KD_C_DROP_DRIFT;
     end
 
@@ -715,6 +730,8 @@ class kd_ref_model;
     string error = "";
 
     if (w.request != null) w.grant = w.request.grant;
+    // a discovery window pays no ONU overheads
+    if (w.kind == `KD_GT_DISC) o = '{default: 0};
     if (w.bundle) begin
       if (!possible)
         error = "bundle follower flag where the follower conditions cannot hold";
@@ -765,10 +782,13 @@ class kd_ref_model;
   endfunction
 
   // RANGING
+  // A QUARANTINED link is reranged once it holds no token and no request.
   function void range_next(bit [31:0] now);
     if (range_link >= 0) return;
     foreach (state[i])
-      if (state[i] == `KD_ST_RANGING) begin
+      if (state[i] == `KD_ST_RANGING ||
+          (state[i] == `KD_ST_QUARANTINED && !awaiting[i] && !busy[i])) begin
+        state[i] = `KD_ST_RANGING;
         range_link = i;
         range_attempts = 0;
         range_register_seen = 0;
