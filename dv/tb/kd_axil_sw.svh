@@ -122,6 +122,7 @@ class kd_axil_sw;
     if (addr == `KD_A_CTRL) begin
       if (data[`KD_CTRL_ENABLE] && !model.enable) begin
         model.enable = 1;
+        model.flush_retires(tb.now);
         for (int i = 0; i < `KD_NLINK; i++) void'(model.repoll(i, `KD_KIND_START, tb.now));
       end else if (!data[`KD_CTRL_ENABLE]) begin
         model.enable = 0;

@@ -18,6 +18,9 @@ class kd_mac;
   bit [31:0]           last_burst_end;
   bit                  burst_seen;
   int unsigned         overlaps;
+  bit                  burst_hold;       // stop delivering segments
+  int                  drop_link = -1;   // lose this link's next REPORT
+  int unsigned         segments_sent;
 
   function new(virtual kd_stream_if rpt_bus, virtual kd_stream_if burst_bus,
                virtual kd_time_if tb, kd_rand rng);
@@ -43,6 +46,11 @@ class kd_mac;
   endfunction
 
   function void push_report(kd_upstream item);
+    if (item.record[`KD_R_TYPE] == `KD_RT_REPORT && item.record[`KD_R_LINK] == drop_link) begin
+      drop_link = -1;
+      dropped++;
+      return;
+    end
     if (item.record[`KD_R_TYPE] == `KD_RT_REPORT && drop_permille != 0 && rng.chance(drop_permille)) begin
       dropped++;
       return;
@@ -97,22 +105,33 @@ class kd_mac;
       @(negedge burst_bus.clk);
       if (fired || !tb.rst_n) burst_bus.tvalid = 0;
       fired = 0;
-      if (!burst_bus.tvalid && tb.rst_n && bursts.size() > 0 &&
+      if (!burst_bus.tvalid && tb.rst_n && !burst_hold && bursts.size() > 0 &&
           tdiff(tb.now, bursts[0].burst_end) >= 0) begin
         item = bursts.pop_front();
         // segments at the receiver never overlap unless a test injects it
-        if (burst_seen && tdiff(item.arrival, last_burst_end) < 0) begin
+        if (!item.injected && burst_seen && tdiff(item.arrival, last_burst_end) < 0) begin
           overlaps++;
           tb_error($sformatf("burst of link %0d at %0d overlaps the previous one ending at %0d",
                              item.record[`KD_B_LINK], item.arrival, last_burst_end));
         end
-        burst_seen = 1;
-        last_burst_end = item.burst_end;
+        if (!item.injected) begin
+          burst_seen = 1;
+          last_burst_end = item.burst_end;
+        end
         burst_bus.tvalid = 1;
         burst_bus.tdata = item.record;
       end
       #0.2;
-      if (burst_bus.tvalid && burst_bus.tready) fired = 1;
+      if (burst_bus.tvalid && burst_bus.tready) begin
+        if (trace)
+          tb_info($sformatf("s_burst link %0d status %0d unknown %0d cont %0d start %0d end %0d now %0d",
+                            burst_bus.tdata[`KD_B_LINK], burst_bus.tdata[`KD_B_STATUS],
+                            burst_bus.tdata[`KD_B_UNKNOWN], burst_bus.tdata[`KD_B_CONT],
+                            burst_bus.tdata[`KD_B_START], burst_bus.tdata[`KD_B_END], tb.now));
+        segments_sent++;
+        scoreboard.burst(burst_bus.tdata, tb.now);
+        fired = 1;
+      end
     end
   endtask
 endclass
@@ -175,6 +194,7 @@ class kd_gate_sink;
       if (bus.tvalid && !pending) begin
         pending = 1;
         pending_data = bus.tdata;
+        if (bus.tdata[`KD_G_TYPE] == `KD_GT_GATE) scoreboard.model.presented_link = bus.tdata[`KD_G_LINK];
         presented = tb.now;
         presented_clock = tb.cycle;
       end
@@ -185,6 +205,7 @@ class kd_gate_sink;
                             bus.tdata[`KD_G_BUNDLE], bus.tdata[`KD_G_START], bus.tdata[`KD_G_LENGTH],
                             presented, tb.now));
         pending = 0;
+        scoreboard.model.presented_link = -1;
         scoreboard.presented_clock = presented_clock;
         scoreboard.gate(bus.tdata, presented, tb.now, tb.cycle);
       end

@@ -93,6 +93,7 @@ class kd_upstream;
   bit [31:0]  arrival;
   bit [31:0]  burst_end;
   bit [127:0] record;
+  bit         injected;      // a test's fault, exempt from the receive-order check
 endclass
 
 // ONU MODEL
@@ -113,6 +114,22 @@ class kd_onu;
   longint unsigned used_bytes;
   int              late_gates;
   bit              late_ok;
+
+  // FAULTS
+  int unsigned     mute_windows;     // GATE windows left unanswered
+  int unsigned     garble_windows;   // bursts received errored, REPORT lost
+  int unsigned     shift_windows;    // windows sent tx_shift TQ off their start
+  int              tx_shift;         // ONU transmit error, TQ
+  int unsigned     answered;         // GATE windows answered
+  bit              range_mute;       // ranging GATEs left unanswered
+
+  // DISCOVERY
+  bit              discovering;
+  bit [47:0]       mac_address;
+  int unsigned     skip;             // discovery windows to let pass
+  int unsigned     skip_max = 3;
+  int unsigned     disc_answers;
+  int unsigned     disc_collisions;
 
   function new(int index, kd_rand rng);
     this.index = index;
@@ -166,6 +183,7 @@ class kd_onu;
     // A follower continues the leader's burst, which cannot drift within itself.
     if (!bundle) step_drift();
 
+    if (kind == `KD_GT_RANGE && range_mute) return;
     if (kind == `KD_GT_RANGE) begin
       if (!registered[link]) begin
         tb_error($sformatf("ranging GATE for link %0d without a REGISTER", link));
@@ -192,8 +210,15 @@ class kd_onu;
       return;
     end
 
+    if (mute_windows > 0) begin
+      mute_windows--;
+      return;
+    end
+    answered++;
     begin
       bit [31:0] overhead = bundle ? 0 : 32'(params.laser_on) + params.sync;
+      int shift = 0;
+      bit garble = 0;
       bit [31:0] data = length - overhead - params.report;
       bit [31:0] stamp = start + length - params.report;
       kd_source source = sources[link];
@@ -201,6 +226,14 @@ class kd_onu;
       used = source.fill((longint'(data) << 16) / quanta_scale);
       used_bytes += used;
       source.advance(stamp);
+      if (shift_windows > 0) begin
+        shift_windows--;
+        shift = tx_shift;
+      end
+      if (garble_windows > 0) begin
+        garble_windows--;
+        garble = 1;
+      end
 
       item = new();
       item.arrival = stamp + rtt;
@@ -210,12 +243,14 @@ class kd_onu;
       item.record[`KD_R_LLID] = 15'(llids[link]);
       item.record[`KD_R_QBYTES] = 32'(source.queued);
       item.record[`KD_R_TSTAMP] = stamp;
-      item.record[`KD_R_RXTIME] = stamp + rtt;
-      reports.push_back(item);
+      item.record[`KD_R_TSTAMP] = stamp + shift;
+      item.record[`KD_R_RXTIME] = stamp + rtt + shift;
+      item.arrival += shift;
+      if (!garble) reports.push_back(item);
 
       item = new();
-      item.arrival = start + rtt;
-      item.burst_end = start + rtt + length;
+      item.arrival = start + rtt + shift;
+      item.burst_end = item.arrival + length;
       item.record = 0;
       item.record[`KD_B_TYPE] = `KD_BT_BURST;
       item.record[`KD_B_CONT] = bundle;
@@ -223,7 +258,45 @@ class kd_onu;
       item.record[`KD_B_USED] = 24'((used * quanta_scale) >> 16);
       item.record[`KD_B_START] = item.arrival;
       item.record[`KD_B_END] = item.burst_end;
+      if (garble) item.record[`KD_B_STATUS] = `KD_BS_ERROR;
       bursts.push_back(item);
     end
+  endfunction
+
+  // Answers a discovery GATE with a REGISTER_REQ at a random offset within
+  // the spread. Sends nothing while registered or skipping.
+  function void discovery(bit [127:0] record, int unsigned spread, output kd_upstream request,
+                          output kd_upstream segment);
+    bit [31:0] send;
+    bit [31:0] length = 32'(params.laser_on) + params.sync + params.report;
+    request = null;
+    segment = null;
+    if (!discovering) return;
+    if (skip > 0) begin
+      skip--;
+      return;
+    end
+    disc_answers++;
+    send = record[`KD_G_START] + rng.range(0, spread);
+    request = new();
+    request.arrival = send + rtt + length;
+    request.record = 0;
+    request.record[`KD_R_TYPE] = `KD_RT_REG_REQ;
+    request.record[`KD_R_MAC] = mac_address;
+    request.record[`KD_R_TSTAMP] = send;
+    request.record[`KD_R_RXTIME] = send + rtt;
+    segment = new();
+    segment.arrival = send + rtt;
+    segment.burst_end = send + rtt + length;
+    segment.record = 0;
+    segment.record[`KD_B_TYPE] = `KD_BT_BURST;
+    segment.record[`KD_B_UNKNOWN] = 1;
+    segment.record[`KD_B_START] = segment.arrival;
+    segment.record[`KD_B_END] = segment.burst_end;
+  endfunction
+
+  function void collided();
+    disc_collisions++;
+    skip = rng.range(0, skip_max);
   endfunction
 endclass

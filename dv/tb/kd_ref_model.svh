@@ -179,6 +179,15 @@ class kd_ref_model;
   int              two_cycle_misses;
   bit              reports_held;     // the MAC holds REPORTs back
 
+  // BURST MONITOR
+  int unsigned     miss[`KD_NLINK];
+  int              retire_pending[`KD_NLINK];  // serial of a RETIRE waiting for enable, or -1
+  int              presented_link = -1;        // GATE on m_gate not yet taken
+  int unsigned     retires_served;
+  int unsigned     block_cancels;
+  bit              retire_wait;      // REPORTs can be lost, so an awaiting link waits for its retirement
+  bit [31:0]       last_now;
+
   function new();
     reset();
   endfunction
@@ -226,6 +235,11 @@ class kd_ref_model;
     ledger_bind_cycle = -1;
     deregisters_due = 0;
     early_deregister.delete();
+    foreach (miss[i]) begin
+      miss[i] = 0;
+      retire_pending[i] = -1;
+    end
+    presented_link = -1;
   endfunction
 
   function bit [31:0] gp(int index);
@@ -587,6 +601,8 @@ class kd_ref_model;
   function void check_two_cycles();
     foreach (state[i])
       if (reports_held && awaiting[i]) last_request_cycle[i] = cycle;
+      else if (retire_wait && awaiting[i] && tdiff(last_now, window_e[i] + gp(`KD_GP_MISS_TMO)) <= 0)
+        last_request_cycle[i] = cycle;
       else if (link_is_active(i) && cycle - last_request_cycle[i] > 2) begin
         two_cycle_misses++;
         tb_error($sformatf("link %0d not granted since cycle %0d, now cycle %0d", i,
@@ -807,6 +823,7 @@ class kd_ref_model;
       state[range_link] = `KD_ST_FREE;
       push_event(`KD_EVC_RANGE_FAIL, 0, range_link);
       bump(`KD_C_RANGE_FAIL);
+      deregisters_due++;
       range_link = -1;
       range_next(now);
     end
@@ -824,6 +841,7 @@ class kd_ref_model;
       return;
     end
     state[link] = `KD_ST_ACTIVE;
+    miss[link] = 0;
     rtt[link] = measured;
     demand[link] = 0;
     last_request_cycle[link] = cycle;
@@ -836,8 +854,81 @@ class kd_ref_model;
 
   // Time-driven rules: ranging timeout.
   function void advance(bit [31:0] now);
+    last_now = now;
     if (range_link >= 0 && range_window_valid &&
         tdiff(now, range_e + gp(`KD_GP_MISS_TMO)) > 0)
       range_failed(now);
+  endfunction
+
+  // BURST MONITOR: MISSES, RETIRE RE-POLLS, BLOCKS
+  function void add_miss(int link, bit [31:0] now);
+    if (miss[link] < 255) miss[link]++;
+    if (miss[link] > gp(`KD_GP_MISS_LIMIT) && state[link] == `KD_ST_ACTIVE) begin
+      state[link] = `KD_ST_QUARANTINED;
+      bump(`KD_C_MISS_QUAR);
+      push_event(`KD_EVC_MISS_QUAR, miss[link], link);
+    end
+  endfunction
+
+  // Pending re-polls wait while CTRL.ENABLE is 0.
+  function void retire(int link, int window_serial, bit [31:0] now);
+    if (!enable) retire_pending[link] = window_serial;
+    else serve_retire(link, window_serial, now);
+  endfunction
+
+  function void flush_retires(bit [31:0] now);
+    foreach (retire_pending[i])
+      if (retire_pending[i] >= 0) begin
+        serve_retire(i, retire_pending[i], now);
+        retire_pending[i] = -1;
+      end
+  endfunction
+
+  function void serve_retire(int link, int window_serial, bit [31:0] now);
+    if (state[link] != `KD_ST_ACTIVE && state[link] != `KD_ST_DRAINING && state[link] != `KD_ST_QUARANTINED) begin
+      bump(`KD_C_DROP_STATE);
+      return;
+    end
+    if (!awaiting[link] || serial[link] != window_serial) begin
+      bump(`KD_C_DROP_STALE);
+      return;
+    end
+    retires_served++;
+    bump(`KD_C_REPOLL);
+    awaiting[link] = 0;
+    if (state[link] == `KD_ST_DRAINING) drain_check(link);
+    else if (state[link] == `KD_ST_QUARANTINED) range_next(now);
+    else if (link_is_active(link)) begin
+      demand[link] = 0;
+      void'(accept(link, `KD_KIND_RETIRE, now, 0));
+    end
+  endfunction
+
+  // Every GATE of a blocked ONU that is not yet presented is cancelled at the
+  // output stage, and its CANCEL re-poll closes the token without a grant.
+  function void block(int onu, bit [31:0] now);
+    if (blocked[onu]) return;
+    blocked[onu] = 1;
+    foreach (inflight[i])
+      if (inflight[i] != null && link_active[i].onu == onu && i != presented_link && !inflight[i].after_load) begin
+        kd_request r = inflight[i];
+        serial[i] = r.serial;
+        busy[i] = 0;
+        inflight[i] = null;
+        block_cancels++;
+        unseen_windows++;
+        bump(`KD_C_GATE_CANCEL);
+        bump(`KD_C_REPOLL);
+        if (r.cycle == cycle) begin
+          ledger = (ledger > r.grant) ? ledger - r.grant : 0;
+          cycle_sum[r.cycle] -= r.grant;
+        end
+      end
+  endfunction
+
+  function void unblock(int onu, bit [31:0] now);
+    blocked[onu] = 0;
+    if (!enable) return;
+    foreach (state[i]) void'(repoll(i, `KD_KIND_START, now));
   endfunction
 endclass

@@ -26,6 +26,9 @@ class kd_scoreboard;
   int unsigned       wrapped_windows;
   int unsigned       bad_gates;        // GATEs without a matching request
   int unsigned       lead_rtt[`KD_NONU];  // RTT of each ONU's latest leader GATE
+  kd_bmon_model      bmon;
+  int unsigned       disc_requests;    // REGISTER_REQs the ONU models sent
+  int unsigned       disc_collisions;  // collision segments the receiver made
 
   // LATENCY
   int unsigned       latency_max;
@@ -69,11 +72,13 @@ class kd_scoreboard;
     this.mac = mac;
     this.tb = tb;
     cg_window = new();
+    bmon = new(model);
   endfunction
 
   function void reset();
     waiting.delete();
     util_started = 0;
+    bmon.reset();
   endfunction
 
   // s_rpt HANDSHAKE
@@ -124,6 +129,8 @@ class kd_scoreboard;
       disc_windows++;
       disc_times.push_back(now);
       insert(window);
+      bmon.add(window);
+      discover(record);
       return;
     end
     if (kind == `KD_GT_DEREGISTER) begin
@@ -225,6 +232,61 @@ class kd_scoreboard;
     deliver(record, now, used);
     window.used_bytes = used;
     insert(window);
+    bmon.add(window);
+  endfunction
+
+  // s_burst HANDSHAKE
+  function void burst(bit [127:0] record, bit [31:0] now);
+    bmon.segment(record, now);
+  endfunction
+
+  // DISCOVERY ANSWERS
+  // REGISTER_REQ bursts that overlap at the OLT reach it as one segment with
+  // status collision, and none of their REGISTER_REQs is received.
+  function void discover(bit [127:0] record);
+    kd_upstream requests[$];
+    kd_upstream segments[$];
+    kd_onu who[$];
+    int unsigned spread = model.gp(`KD_GP_DISC_SPREAD);
+    int i = 0;
+    foreach (onus[o]) begin
+      kd_upstream request;
+      kd_upstream segment;
+      int k;
+      if (onus[o] == null) continue;
+      onus[o].discovery(record, spread, request, segment);
+      if (request == null) continue;
+      k = segments.size();
+      while (k > 0 && tdiff(segments[k-1].arrival, segment.arrival) > 0) k--;
+      segments.insert(k, segment);
+      requests.insert(k, request);
+      who.insert(k, onus[o]);
+    end
+    while (i < segments.size()) begin
+      int j = i;
+      bit [31:0] last_end = segments[i].burst_end;
+      while (j + 1 < segments.size() && tdiff(segments[j+1].arrival, last_end) < 0) begin
+        j++;
+        last_end = tmax(last_end, segments[j].burst_end);
+      end
+      if (j == i) begin
+        disc_requests++;
+        who[i].discovering = 0;
+        mac.push_report(requests[i]);
+        mac.push_burst(segments[i]);
+      end else begin
+        kd_upstream merged = new();
+        merged.arrival = segments[i].arrival;
+        merged.burst_end = last_end;
+        merged.record = segments[i].record;
+        merged.record[`KD_B_STATUS] = `KD_BS_COLLISION;
+        merged.record[`KD_B_END] = last_end;
+        disc_collisions++;
+        for (int k = i; k <= j; k++) who[k].collided();
+        mac.push_burst(merged);
+      end
+      i = j + 1;
+    end
   endfunction
 
   function void deliver(bit [127:0] record, bit [31:0] now, output longint unsigned used);
@@ -247,6 +309,7 @@ class kd_scoreboard;
   function void load(bit [31:0] now, int presented_link, longint unsigned clock);
     step(now, 1);
     model.time_load(now, presented_link);
+    bmon.time_load();
     load_seen = 1;
     load_clock = clock;
     mac.reports.delete();
@@ -269,6 +332,7 @@ class kd_scoreboard;
   function void step(bit [31:0] now, bit flush = 0);
     model.reports_held = mac.hold;
     model.advance(now);
+    bmon.advance(now);
     while (waiting.size() > 0 &&
            (flush || tdiff(now, waiting[0].s - model.gp(`KD_GP_MAC_MARGIN) + slack_tq) > 0))
       check_window(waiting.pop_front());

@@ -15,6 +15,7 @@
 package kd_tb_pkg;
   `include "kd_util.svh"
   `include "kd_ref_model.svh"
+  `include "kd_bmon_model.svh"
   `include "kd_axil_sw.svh"
   `include "kd_onu.svh"
   `include "kd_mac.svh"

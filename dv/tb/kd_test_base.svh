@@ -112,6 +112,8 @@ class kd_test_base;
         break;
       end
     end
+    settle_by = env.scoreboard.bmon.latest_end() + model.gp(`KD_GP_MISS_TMO) + 100;
+    while (env.scoreboard.bmon.list.size() > 0 && tdiff(env.tb.now, settle_by) <= 0) env.clocks(50);
     env.clocks(500);
     env.scoreboard.step(env.tb.now, 1);
   endtask
@@ -234,6 +236,9 @@ class kd_test_base;
 
   task automatic time_load(bit [31:0] value);
     int presented_link;
+    // segments of the old time base are lost with it
+    env.mac.burst_hold = 1;
+    while (env.burst_bus.tvalid) @(negedge env.tb.clk);
     @(negedge env.tb.clk);
     env.tb.load = 1;
     env.tb.load_time = value;
@@ -242,6 +247,7 @@ class kd_test_base;
     presented_link = env.sink.pending ? int'(env.sink.pending_data[`KD_G_LINK]) : -1;
     if (env.sink.pending && env.sink.pending_data[`KD_G_TYPE] != `KD_GT_GATE) presented_link = -1;
     env.scoreboard.load(value, presented_link, env.tb.cycle - 1);
+    env.mac.burst_hold = 0;
   endtask
 
   // Starts a commit and leaves it to land while the test goes on.
