@@ -187,6 +187,7 @@ class kd_ref_model;
   int unsigned     block_cancels;
   bit              retire_wait;      // REPORTs can be lost, so an awaiting link waits for its retirement
   bit [31:0]       last_now;
+  int              evt_fill = -1;    // event FIFO occupancy while software reads none, or -1
 
   function new();
     reset();
@@ -262,6 +263,11 @@ class kd_ref_model;
 
   function void push_event(int code, int info, int id);
     bit [31:0] word = 0;
+    if (evt_fill >= 0) begin
+      // software reads no event, so the FIFO fills and the rest are lost
+      if (evt_fill >= `KD_EVT_DEPTH) bump(`KD_C_EVT_OVF);
+      else evt_fill++;
+    end
     word[`KD_EV_CODE] = 4'(code);
     word[`KD_EV_INFO] = 16'(info);
     word[`KD_EV_ID] = 8'(id);

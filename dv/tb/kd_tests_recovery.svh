@@ -512,6 +512,241 @@ class kd_test_discovery extends kd_test_recovery;
   endfunction
 endclass
 
+// RECLAIMED TAIL WINDOW
+// An m_gate stall across deadlines cancels queued GATEs, the last one placed
+// among them is reclaimed, and later windows take its place on the timeline.
+// Its expected window must leave the list: no ONU is called rogue, no miss is
+// counted and every later segment finds its own window.
+class kd_test_bmon_reclaim extends kd_test_recovery;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 1, report: 2, laser_on: 0, laser_off: 0, sync: 0};
+    irq_allowed[`KD_IRQ_DEADLINE] = 1;
+  endfunction
+
+  task automatic body();
+    int three[$] = '{1, 2, 3};
+    bit [31:0] value;
+    bit [127:0] blocked;
+    int unsigned cancels;
+
+    // Windows of 2 TQ with a guard of 1 TQ lie closer than the default
+    // tolerance, which would hide a segment's own window from the judgement.
+    sw.set_param(`KD_GP_RX_TOL, 1);
+    set_timing(40, 400, 12, 4);
+    setup_links(4, 1, 200, 200, KD_SRC_SILENT);
+    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].late_ok = 1;
+    enable();
+    commit_ok();
+    wait_active(4, 1_000_000);
+    env.clocks(10_000);
+
+    for (int round = 0; round < 3; round++) begin
+      int unsigned tries = 0;
+      forever begin
+        if (++tries > 4000) begin
+          tb_error("hold point never reached");
+          return;
+        end
+        env.clocks(1);
+        env.mac.hold = 1;
+        if (model.awaiting[1] && model.awaiting[2] && model.awaiting[3]) break;
+        env.mac.hold = 0;
+        env.clocks(13);
+      end
+      wait_queued(three);
+      wait_arrived(three);
+      release_report(1);
+      wait_busy(1, 200);
+      stall_when_presented(1);
+      env.clocks(20);
+      release_report(2);
+      env.clocks(20 + 10 * round);
+      release_report(3);
+      env.clocks(400);
+      check_stall_done();
+      env.mac.hold = 0;
+      wait_gates(2, 1, 100_000);
+      wait_gates(3, 1, 100_000);
+      env.clocks(3_000);
+    end
+    cancels = model.count[`KD_C_GATE_CANCEL];
+    read_counter(`KD_C_GATE_CANCEL, value);
+    if (value == 0) tb_error("no GATE was cancelled by the stalls");
+    else tb_info($sformatf("%0d GATEs cancelled", value));
+
+    // traffic over the reclaimed space, then every window retires
+    foreach (env.onus[o])
+      if (env.onus[o] != null) foreach (env.onus[o].sources[l]) env.onus[o].sources[l].mode = KD_SRC_ON_OFF;
+    env.clocks(30_000);
+    expect_counter(`KD_C_ROGUE, 0, "after reclaim");
+    expect_counter(`KD_C_BURST_MISS, 0, "after reclaim");
+    expect_counter(`KD_C_BURST_EARLY, 0, "after reclaim");
+    expect_counter(`KD_C_BURST_LATE, 0, "after reclaim");
+    expect_counter(`KD_C_BURST_OK, model.count[`KD_C_BURST_OK], "after reclaim");
+    read_blocked(blocked);
+    if (blocked != 0) tb_error($sformatf("ONU_BLOCKED reads 0x%032x", blocked));
+    if (env.scoreboard.bmon.rogues != 0 || env.scoreboard.bmon.missed != 0)
+      tb_error("the model judged a rogue or a miss");
+    if (sw.irq_seen[`KD_IRQ_ROGUE] != 0) tb_error("ROGUE interrupt raised");
+    for (int i = 0; i < 4; i++) if (model.state[i] != `KD_ST_ACTIVE) tb_error($sformatf("link %0d left ACTIVE", i));
+  endtask
+endclass
+
+// COMMIT DURING A DISCOVERY WINDOW
+// Commits are written as soon as a discovery GATE leaves, so that they land
+// while its window lies ahead. The window keeps its place, an ONU registers
+// in it, each commit lands within two polling cycles and the period runs on
+// from the previous request.
+class kd_test_commit_in_disc extends kd_test_recovery;
+  localparam int unsigned PERIOD = 4000;
+
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    bit [31:0] value;
+    int unsigned from;
+    int unsigned first;
+    int unsigned landed = 0;
+
+    sw.set_param(`KD_GP_DISC_SPREAD, 100);
+    start_traffic();
+    env.clocks(5_000);
+    sw.set_param(`KD_GP_DISC_PERIOD, PERIOD);
+    commit_ok();
+    first = env.scoreboard.disc_windows;
+
+    for (int round = 0; round < 6; round++) begin
+      bit [31:0] e;
+      kd_onu onu = env.onu(20 + round, env.rng.range(rtt_low, rtt_high), onu_params);
+      // a fresh ONU answers the next window alone
+      onu.discovering = 1;
+      onu.mac_address = 48'h0200_c0de_0000 + 48'(round);
+      from = env.scoreboard.disc_windows;
+      while (env.scoreboard.disc_windows == from) env.clocks(5);
+      e = model.disc_e;
+      if (onu.disc_answers != 1) tb_error($sformatf("ONU %0d did not answer the window", 20 + round));
+      sw.set_param(`KD_GP_GMAX, (round % 2) ? gmax : gmax / 2);
+      if (round == 4) sw.set_param(`KD_GP_DISC_PERIOD, PERIOD + 500);
+      model.commit_cycles_max = 0;
+      commit_ok();
+      if (model.commit_cycles_max > 2)
+        tb_error($sformatf("commit landed %0d polling cycles after it was written", model.commit_cycles_max));
+      if (tdiff(env.tb.now, e) < 0) landed++;
+      while (tdiff(env.tb.now, e + 200) < 0) env.clocks(20);
+    end
+    tb_info($sformatf("%0d of 6 commits landed before their discovery window ended", landed));
+    if (landed == 0) tb_error("no commit landed while a discovery window was placed");
+    check_period(first, env.scoreboard.disc_windows - 1);
+
+    // every REGISTER_REQ was taken, so no window was dropped or moved
+    sw.read(`KD_A_REGF_STATUS, value);
+    if (value[4:0] != 6 || env.scoreboard.disc_requests != 6)
+      tb_error($sformatf("REGF_STATUS reads %0d, %0d REGISTER_REQs sent", value[4:0], env.scoreboard.disc_requests));
+    expect_counter(`KD_C_DROP_WINDOW, model.count[`KD_C_DROP_WINDOW], "REGISTER_REQs");
+    expect_counter(`KD_C_DISC_OPEN, model.count[`KD_C_DISC_OPEN], "discovery windows");
+    sw.set_param(`KD_GP_DISC_PERIOD, 0);
+    commit_ok();
+    env.clocks(5_000);
+  endtask
+
+  // Every gap is one period, the new one after the change.
+  function void check_period(int unsigned first, int unsigned last);
+    int unsigned changed = 0;
+    for (int i = first + 1; i <= last; i++) begin
+      int gap = tdiff(env.scoreboard.disc_times[i], env.scoreboard.disc_times[i-1]);
+      int unsigned period = (gap > int'(PERIOD) + 250) ? PERIOD + 500 : PERIOD;
+      if (period != PERIOD) changed++;
+      if (gap < int'(period) - 64 || gap > int'(period) + 64)
+        tb_error($sformatf("discovery windows %0d and %0d are %0d TQ apart", i - 1, i, gap));
+    end
+    if (changed == 0) tb_error("the new DISC_PERIOD never took effect");
+  endfunction
+endclass
+
+// EVENT FIFO OVERFLOW
+// Software reads no event until the end. Rangings, quarantines, undecoded
+// rogues and drains raised close together overfill the FIFO, and every event
+// is either read at the end or counted in EVT_OVF.
+class kd_test_event_overflow extends kd_test_recovery;
+  function new(kd_env env);
+    super.new(env);
+    links = 16;
+    gmax = 300;
+    use_isr = 0;
+    irq_allowed[`KD_IRQ_OVERFLOW] = 1;
+  endfunction
+
+  function kd_upstream undecoded(bit [31:0] start);
+    kd_upstream item = new();
+    item.arrival = start;
+    item.burst_end = start + 4;
+    item.injected = 1;
+    item.record = 0;
+    item.record[`KD_B_TYPE] = `KD_BT_BURST;
+    item.record[`KD_B_UNKNOWN] = 1;
+    item.record[`KD_B_LINK] = 8'hff;
+    item.record[`KD_B_START] = start;
+    item.record[`KD_B_END] = start + 4;
+    return item;
+  endfunction
+
+  task automatic body();
+    bit [31:0] value;
+    bit [31:0] status;
+    bit [31:0] overflow;
+    bit [31:0] popped[$];
+    bit [31:0] raised[$];
+    int unsigned limit;
+
+    model.evt_fill = 0;
+    start_traffic();
+    env.clocks(10_000);
+    limit = model.gp(`KD_GP_MISS_LIMIT);
+
+    // eight quarantines at once, each followed by its RANGED event
+    for (int i = 0; i < 8; i++) env.onus[2 * i].mute_windows = limit + 1;
+    wait_count(`KD_C_MISS_QUAR, 8, 1_500_000, "muted ONUs");
+    for (int i = 0; i < 8; i++) wait_state(2 * i, `KD_ST_ACTIVE, 400_000, "reranging");
+    sw.read(`KD_A_EVT_STATUS, value);
+    tb_info($sformatf("EVT_STATUS %0d, %0d events raised", value[5:0], model.events.size()));
+
+    // undecoded rogues and drains on top of a full FIFO
+    for (int k = 0; k < 3; k++) env.mac.push_burst(undecoded(env.tb.now + 20 + 8 * k));
+    for (int i = 12; i < 16; i++) sw.write_link(i, link_entry(i, i, 0));
+    commit_ok();
+    env.clocks(20_000);
+
+    read_counter(`KD_C_EVT_OVF, overflow);
+    sw.read(`KD_A_IRQ_STATUS, status);
+    sw.read(`KD_A_EVT_STATUS, value);
+    if (value[5:0] != `KD_EVT_DEPTH) tb_error($sformatf("EVT_STATUS reads %0d, expected a full FIFO", value[5:0]));
+    repeat (value[5:0]) begin
+      bit [31:0] word;
+      sw.read(`KD_A_EVT_DATA, word);
+      popped.push_back(word);
+    end
+    sw.read(`KD_A_EVT_DATA, value);
+    if (value != 0) tb_error($sformatf("EVT_DATA reads 0x%08x when empty", value));
+
+    raised = model.events;
+    foreach (popped[i]) begin
+      int found[$] = raised.find_first_index(x) with (x == popped[i]);
+      if (found.size() == 0) tb_error($sformatf("event 0x%08x read but never raised", popped[i]));
+      else raised.delete(found[0]);
+    end
+    tb_info($sformatf("%0d events raised, %0d read, EVT_OVF %0d", model.events.size(), popped.size(), overflow));
+    if (raised.size() != overflow)
+      tb_error($sformatf("%0d events neither read nor counted (EVT_OVF %0d)", raised.size(), overflow));
+    if (overflow == 0) tb_error("the FIFO never overflowed");
+    if (!status[`KD_IRQ_OVERFLOW]) tb_error("OVERFLOW cause not set");
+    if (!status[`KD_IRQ_EVENT]) tb_error("EVENT cause not set");
+    model.events.delete();
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_recovery(string name, kd_env env);
   case (name)
@@ -520,6 +755,9 @@ function automatic kd_test_base create_test_recovery(string name, kd_env env);
     "early_late":      begin kd_test_early_late t = new(env); return t; end
     "rogue_block":     begin kd_test_rogue_block t = new(env); return t; end
     "discovery":       begin kd_test_discovery t = new(env); return t; end
+    "bmon_reclaim":    begin kd_test_bmon_reclaim t = new(env); return t; end
+    "commit_in_disc":  begin kd_test_commit_in_disc t = new(env); return t; end
+    "event_overflow":  begin kd_test_event_overflow t = new(env); return t; end
     default:           return null;
   endcase
 endfunction
