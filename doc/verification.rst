@@ -161,12 +161,6 @@ Corner cases of the requirements
        window checks straddle the wrap.
      - local time wrapping inside a grant
      - built
-   * - ``commit_disc``
-     - A commit lands while a discovery window is open. The placed window
-       keeps its place. Until discovery windows exist the test lands the
-       commit during a ranging window.
-     - commit during a discovery window
-     - planned
    * - ``disc_window``
      - Discovery is turned on by a commit under traffic. The first window
        follows the commit and each next one leaves ``DISC_PERIOD`` after the
@@ -176,6 +170,86 @@ Corner cases of the requirements
        window says. With ``DISC_PERIOD`` back at zero no window opens and every
        REGISTER_REQ is taken.
      - discovery windows, REGISTER_REQ intake
+     - built
+
+Burst monitoring, discovery and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model keeps its own expected-window list, filled from the windows seen
+on ``m_gate`` in start order, and judges every ``s_burst`` segment at its
+transfer by the rule of the specification. It retires windows at
+``E + MISS_TIMEOUT``, counts misses, quarantines, sends RETIRE re-polls
+through the intake rules, blocks rogue ONUs and cancels their queued GATEs.
+A GATE cancelled in kd_gq never reaches the model's list, which matters only
+when windows lie closer together than ``RX_TOLERANCE``. A link that waits for
+the retirement of a window whose REPORT was lost is exempt from the
+two-cycle invariant until ``E + MISS_TIMEOUT``, and the tests below bound its
+next grant directly. Every test runs four to sixteen links with on-off
+traffic, RTT drift and random ``m_gate`` stalls around the fault, and ends
+with the counter and event comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``miss_quarantine``
+     - An ONU leaves ``MISS_LIMIT + 1`` windows unanswered. The link is
+       quarantined at that miss count (``MISS_QUAR``, MISS_QUAR event with
+       the count, ``IRQ_STATUS.QUARANTINE``), reranged through REGISTER, the
+       ranging window and REGISTER_ACK, and polled again. A second ONU also
+       ignores its ranging GATEs, so with ``RANGE_RETRIES`` 1 its reranging
+       fails: RANGE_FAIL event and counter, a DEREGISTER, and the link FREE.
+     - misses, reranging
+     - built
+   * - ``early_late``
+     - Three rounds on two links of ``MISS_LIMIT`` bursts sent early and late
+       by more than ``RX_TOLERANCE``, each followed by an on-time burst. The
+       counts match and no link is quarantined, so every on-time burst
+       cleared the miss count. Bursts off by exactly ``RX_TOLERANCE`` are on
+       time.
+     - early and late segments
+     - built
+   * - ``rogue_block``
+     - A segment from a committed but disabled link of ONU 4 lands in the
+       window of link 1. ``ROGUE``, a ROGUE event naming ONU 4 and
+       ``IRQ_STATUS.ROGUE`` follow, ``ONU_BLOCKED`` shows ONU 4, and its
+       enabled link gets no GATE for 40,000 clocks while the others are
+       polled. ``ONU_UNBLOCK`` restores its polling. An undecoded segment
+       then raises a ROGUE event with ONU 0xFF and blocks nothing.
+     - rogue detection, blocking
+     - built
+   * - ``discovery``
+     - Four unregistered ONUs answer discovery windows at random offsets
+       within ``DISC_SPREAD``. Overlapping REGISTER_REQ bursts reach the
+       block as one collision segment, and each ONU then skips 0 to 3
+       windows. Every ONU ends up in the registration FIFO with its MAC and
+       RTT, software adds a link for each and all are ranged. ``DISC_OPEN``
+       and ``DISC_COLL`` match the model, windows are whole periods apart and
+       only a collision delays one. A REGISTER_REQ one TQ past
+       ``E + RX_TOLERANCE`` counts ``DROP_WINDOW`` and one with its receive
+       time before its timestamp counts ``DROP_MALF``, and neither is pushed.
+     - discovery, collisions
+     - built
+   * - ``commit_in_disc``
+     - Six commits are written as a discovery GATE leaves, one of them
+       changing ``DISC_PERIOD``. Each lands within two polling cycles, the
+       window period runs on from the previous request, and a fresh ONU that
+       answers each window is taken into the registration FIFO, so no window
+       was moved or dropped. At least one commit must land before its window
+       ends.
+     - commit during a discovery window
+     - built
+   * - ``event_overflow``
+     - Software reads no event. Sixteen RANGED events, eight quarantines with
+       their RANGED events, three undecoded rogues and four drains raised
+       close together overfill the 32-entry FIFO. Every event read at the
+       end was raised, the rest equal ``EVT_OVF``, and ``IRQ_STATUS.OVERFLOW``
+       is set.
+     - event FIFO overflow
      - built
 
 Review findings
@@ -190,11 +264,16 @@ Review findings
      - covers
      - status
    * - ``drop_report``
-     - A REPORT is dropped after an on-time burst, and another arrives past
-       ``E + RX_TOLERANCE`` after a drift step. Both links are granted again
-       within two cycles through the RETIRE re-poll.
+     - The MAC drops three REPORTs of one link after on-time bursts. Each
+       time the link is granted again after ``E + MISS_TIMEOUT`` and before
+       ``E + MISS_TIMEOUT`` plus one polling cycle of every link at ``GMAX``
+       with its overheads, ``GATE_LEAD`` and ``RTT_MAX``, and no miss is
+       counted. A drift step of ``RX_TOLERANCE + r + 10`` then puts the next
+       REPORT of another link past its window (``DROP_WINDOW``) with a late
+       burst, the link is granted again within the same bound, and the late
+       windows that follow quarantine it and rerange it to the new RTT.
      - DR-1
-     - planned, needs kd_bmon
+     - built
    * - ``bundle_cancel``
      - An ``m_gate`` stall cancels a bundle. Leader and follower are
        cancelled together and the tail follower is reclaimed.
@@ -230,10 +309,14 @@ Review findings
      - DR-6
      - limited part built, the rest needs kd_fair
    * - ``bmon_reclaim``
-     - A cancelled tail window is reclaimed. Its expected-window entry leaves
-       the list and no ONU is called rogue.
+     - Three ``m_gate`` stalls of ``KD_GATE_STALL_MAX`` clocks cancel queued
+       GATEs, and the last one placed is reclaimed each time. Random traffic
+       then fills the reclaimed space. ``ROGUE``, ``BURST_MISS``,
+       ``BURST_EARLY`` and ``BURST_LATE`` stay at zero, no ONU is blocked and
+       every link stays ACTIVE. Windows here are 2 TQ long with a guard of
+       1 TQ, so ``RX_TOLERANCE`` is set to 1.
      - DR-14
-     - planned, needs kd_bmon
+     - built
    * - ``fair_rederive``
      - A weight change lands while old-epoch requests are stalled in
        kd_fair. Every grant matches the model of its own epoch.
