@@ -1766,6 +1766,141 @@ class kd_test_disc_window extends kd_test_regmap;
   endtask
 endclass
 
+// COMMIT RE-DERIVATION
+// Weight changes on 1 and on 16 live links, then a MIN_GRANT change over all
+// 256, must each send one table request per changed link between the swap
+// and the release of the held request, within the hold that the
+// specification gives under Latency and throughput.
+class kd_test_commit_rederive extends kd_test_base;
+  int unsigned hold_fixed = 8;
+  int unsigned hold_per_link = 4;
+
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 3, report: 3, laser_on: 0, laser_off: 0, sync: 0};
+    watchdog_cycles = 4_000_000;
+  endfunction
+
+  task automatic measure(int changed, string label);
+    int unsigned releases = probe_releases;
+    commit_ok();
+    if (probe_releases != releases + 1) begin
+      tb_error($sformatf("%s: %0d releases during the commit", label, probe_releases - releases));
+      return;
+    end
+    tb_info($sformatf("%s: hold %0d clocks for %0d table requests", label, probe_hold_clocks,
+                      probe_hold_tables));
+    if (probe_hold_tables != changed)
+      tb_error($sformatf("%s: %0d table requests at the commit point, %0d links changed", label,
+                         probe_hold_tables, changed));
+    if (probe_hold_clocks > hold_fixed + hold_per_link * changed)
+      tb_error($sformatf("%s: hold %0d clocks, above %0d", label, probe_hold_clocks,
+                         hold_fixed + hold_per_link * changed));
+  endtask
+
+  task automatic body();
+    kd_link_entry_t entry;
+    sw.set_param(`KD_GP_RTT_MIN, 80);
+    sw.set_param(`KD_GP_RTT_MAX, 320);
+    sw.set_param(`KD_GP_GATE_LEAD, 128);
+    sw.set_param(`KD_GP_GMAX, 125000 / 256);
+    setup_links(256, 2, 100, 300, KD_SRC_SILENT);
+    enable();
+    commit_ok();
+    // Silent sources keep every window at 3 TQ, so a polling cycle, which a
+    // commit waits for, stays short.
+    wait_active(256, 4_000_000);
+    env.clocks(20_000);
+    if (model.active_links() != 256) tb_error($sformatf("%0d links active", model.active_links()));
+
+    entry = link_entry(5, 2);
+    entry.weight = 2;
+    sw.write_link(5, entry);
+    measure(1, "one link");
+    env.clocks(5_000);
+
+    for (int i = 16; i < 32; i++) begin
+      entry = link_entry(i, i / 2);
+      entry.weight = 3;
+      sw.write_link(i, entry);
+    end
+    measure(16, "16 links");
+    env.clocks(5_000);
+
+    sw.set_param(`KD_GP_MIN_GRANT, 4);
+    measure(256, "MIN_GRANT");
+    env.clocks(5_000);
+
+    // a commit that changes no entry input sends none
+    sw.set_param(`KD_GP_GMAX, 125000 / 256 - 8);
+    measure(0, "no entry change");
+    env.clocks(5_000);
+  endtask
+endclass
+
+// LEVEL-TABLE ZEROING
+// A link quarantined by drift must get exactly one zeroing table request and
+// raise IRQ_STATUS.QUARANTINE, a link removed by a commit exactly one table
+// request at the commit point, and no other link any, because nothing else
+// changes their entries.
+class kd_test_table_zero extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  function void expect_tables(int zeroed[$], string label);
+    for (int l = 0; l < `KD_NLINK; l++) begin
+      int unsigned zero_due = 0;
+      foreach (zeroed[k]) if (zeroed[k] == l) zero_due = 1;
+      if (probe_table_zero[l] != zero_due || probe_table_live[l] != 0)
+        tb_error($sformatf("%s: link %0d got %0d zeroing and %0d live table requests, expected %0d and 0",
+                           label, l, probe_table_zero[l], probe_table_live[l], zero_due));
+    end
+  endfunction
+
+  task automatic body();
+    longint unsigned waited;
+    set_timing(200, 700, 128, 64);
+    sw.set_param(`KD_GP_GMAX, 1000);
+    setup_links(6, 1, 300, 600, KD_SRC_ON_OFF);
+    enable();
+    commit_ok();
+    wait_active(6, 3_000_000);
+    env.clocks(5_000);
+    expect_tables('{}, "steady traffic");
+    if (sw.irq_seen[`KD_IRQ_QUARANTINE] != 0) tb_error("IRQ_STATUS.QUARANTINE set before any quarantine");
+
+    // quarantine link 5 by a drift past the limit
+    wait_gates(5, 1, 400_000);
+    env.onus[5].rtt += 20;
+    env.onus[5].rtt_nominal = env.onus[5].rtt;
+    wait_gates(5, 1, 400_000);
+    waited = 0;
+    while (model.awaiting[5] && waited < 400_000) begin
+      env.clocks(50);
+      waited += 50;
+    end
+    env.clocks(2_000);
+    if (model.state[5] != `KD_ST_QUARANTINED) tb_error("link 5 not quarantined after a drift past the limit");
+    expect_tables('{5}, "after the quarantine");
+    if (sw.irq_seen[`KD_IRQ_QUARANTINE] != 1)
+      tb_error($sformatf("IRQ_STATUS.QUARANTINE seen %0d times after one quarantine",
+                         sw.irq_seen[`KD_IRQ_QUARANTINE]));
+
+    // remove link 2
+    sw.write_link(2, link_entry(2, 2, 0));
+    commit_ok();
+    waited = 0;
+    while (model.state[2] != `KD_ST_FREE && waited < 400_000) begin
+      env.clocks(50);
+      waited += 50;
+    end
+    env.clocks(2_000);
+    if (model.state[2] != `KD_ST_FREE) tb_error($sformatf("link 2 in state %0d after the removal", model.state[2]));
+    expect_tables('{5, 2}, "after the removal");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test(string name, kd_env env);
   case (name)
@@ -1796,6 +1931,8 @@ function automatic kd_test_base create_test(string name, kd_env env);
     "start_over_cancel": begin kd_test_start_over_cancel t = new(env); return t; end
     "commit_disabled":   begin kd_test_commit_disabled t = new(env); return t; end
     "disc_window":       begin kd_test_disc_window t = new(env); return t; end
+    "commit_rederive":   begin kd_test_commit_rederive t = new(env); return t; end
+    "table_zero":        begin kd_test_table_zero t = new(env); return t; end
     default:             return create_test_alloc(name, env);
   endcase
 endfunction
