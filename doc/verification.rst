@@ -329,7 +329,8 @@ Review findings
        then fills the reclaimed space. ``ROGUE``, ``BURST_MISS``,
        ``BURST_EARLY`` and ``BURST_LATE`` stay at zero, no ONU is blocked and
        every link stays ACTIVE. Windows here are 2 TQ long with a guard of
-       1 TQ, so ``RX_TOLERANCE`` is set to 1.
+       1 TQ, closer together than ``RX_TOLERANCE``, so every segment relies
+       on matched and cancelled windows being passed over.
      - DR-14
      - built
    * - ``fair_rederive``

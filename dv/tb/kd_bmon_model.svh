@@ -112,8 +112,9 @@ class kd_bmon_model;
       return;
     end
     segments++;
+    // matched windows that ended by bs are passed over
     foreach (list[i])
-      if (tdiff(list[i].e + tolerance, bs) >= 0) begin
+      if (tdiff(list[i].e + tolerance, bs) >= 0 && !(list[i].matched && tdiff(list[i].e, bs) <= 0)) begin
         first = i;
         break;
       end

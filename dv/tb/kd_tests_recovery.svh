@@ -110,6 +110,8 @@ endclass
 class kd_test_drop_report extends kd_test_recovery;
   function new(kd_env env);
     super.new(env);
+    // the guard keeps a burst moved by the drift step clear of the next one
+    onu_params.guard = 64;
   endfunction
 
   task automatic regrant(int link, bit [31:0] e, string label);
@@ -530,9 +532,6 @@ class kd_test_bmon_reclaim extends kd_test_recovery;
     bit [127:0] blocked;
     int unsigned cancels;
 
-    // Windows of 2 TQ with a guard of 1 TQ lie closer than the default
-    // tolerance, which would hide a segment's own window from the judgement.
-    sw.set_param(`KD_GP_RX_TOL, 1);
     set_timing(40, 400, 12, 4);
     setup_links(4, 1, 200, 200, KD_SRC_SILENT);
     foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].late_ok = 1;
