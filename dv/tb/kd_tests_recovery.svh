@@ -250,7 +250,8 @@ class kd_test_early_late extends kd_test_recovery;
     env.onus[link].tx_shift = shift;
     env.onus[link].shift_windows = windows;
     wait_gate_count(link, from + windows + 1, 400_000);
-    env.clocks(3_000);
+    // the on-time window just sent must have its segment judged
+    while (tdiff(env.tb.now, model.window_e[link] + 50) < 0) env.clocks(20);
   endtask
 
   task automatic body();
@@ -743,6 +744,7 @@ class kd_test_event_overflow extends kd_test_recovery;
     if (!status[`KD_IRQ_OVERFLOW]) tb_error("OVERFLOW cause not set");
     if (!status[`KD_IRQ_EVENT]) tb_error("EVENT cause not set");
     model.events.delete();
+    model.evt_fill = 0;
   endtask
 endclass
 
