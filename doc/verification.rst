@@ -232,7 +232,7 @@ with the counter and event comparison.
      - A segment from a committed but disabled link of ONU 4 lands in the
        window of link 1. ``ROGUE``, a ROGUE event naming ONU 4 and
        ``IRQ_STATUS.ROGUE`` follow, ``ONU_BLOCKED`` shows ONU 4, and its
-       enabled link gets no GATE for 40,000 clocks while the others are
+       enabled link gets no GATE for 25,000 clocks while the others are
        polled. ``ONU_UNBLOCK`` restores its polling. An undecoded segment
        then raises a ROGUE event with ONU 0xFF and blocks nothing.
      - rogue detection, blocking

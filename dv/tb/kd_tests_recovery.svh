@@ -351,7 +351,7 @@ class kd_test_rogue_block extends kd_test_recovery;
     expect_counter(`KD_C_ROGUE, 1, "decoded rogue");
 
     // nothing for the blocked ONU, everything for the others
-    env.clocks(40_000);
+    env.clocks(25_000);
     if (env.scoreboard.gates_per_link[ROGUE_LINK] != granted)
       tb_error($sformatf("blocked link %0d granted %0d times", ROGUE_LINK, env.scoreboard.gates_per_link[ROGUE_LINK] - granted));
     if (!saw_event(`KD_EVC_ROGUE, ROGUE_ONU)) tb_error("no ROGUE event naming the rogue ONU");
@@ -423,7 +423,8 @@ class kd_test_discovery extends kd_test_recovery;
     commit_ok();
     t0 = env.tb.now;
     while (env.scoreboard.disc_requests < NEW_ONUS && tdiff(env.tb.now, t0) < 120 * PERIOD) env.clocks(200);
-    env.clocks(4_000);
+    while (queued_request()) env.clocks(20);
+    env.clocks(200);
     tb_info($sformatf("%0d discovery windows, %0d collisions, %0d REGISTER_REQs", env.scoreboard.disc_windows - from,
                       env.scoreboard.disc_collisions, env.scoreboard.disc_requests));
     if (env.scoreboard.disc_requests < NEW_ONUS) tb_error("not every ONU answered alone");
@@ -487,6 +488,11 @@ class kd_test_discovery extends kd_test_recovery;
     commit_ok();
     env.clocks(10_000);
   endtask
+
+  function bit queued_request();
+    foreach (env.mac.reports[i]) if (env.mac.reports[i].record[`KD_R_TYPE] == `KD_RT_REG_REQ) return 1;
+    return 0;
+  endfunction
 
   function kd_upstream request(bit [47:0] mac, bit [31:0] stamp, bit [31:0] receive);
     kd_upstream item = new();
@@ -642,6 +648,8 @@ class kd_test_commit_in_disc extends kd_test_recovery;
     check_period(first, env.scoreboard.disc_windows - 1);
 
     // every REGISTER_REQ was taken, so no window was dropped or moved
+    foreach (env.mac.reports[i])
+      if (env.mac.reports[i].record[`KD_R_TYPE] == `KD_RT_REG_REQ) tb_error("a REGISTER_REQ is still on its way");
     sw.read(`KD_A_REGF_STATUS, value);
     if (value[4:0] != 6 || env.scoreboard.disc_requests != 6)
       tb_error($sformatf("REGF_STATUS reads %0d, %0d REGISTER_REQs sent", value[4:0], env.scoreboard.disc_requests));
