@@ -1364,7 +1364,8 @@ Event FIFO entries (32 entries) carry a code in bits 31:28, information in
 bits 23:8 and a link or ONU index in bits 7:0. Codes: 1 QUARANTINE (link),
 2 ROGUE (ONU, or 0xFF when undecoded), 3 RANGE_FAIL (link), 4 DRAIN_DONE
 (link), 5 RANGED (link, RTT), 6 OVERLAP (link), 7 MISS_QUAR (link, miss
-count). Events from one source enter the FIFO in the order they were raised.
+count). An event whose information is not listed carries 0 in bits 23:8.
+Events from one source enter the FIFO in the order they were raised.
 An event that finds the FIFO full is lost, ``EVT_OVF`` increments and
 ``IRQ_STATUS.OVERFLOW`` is set. Every event raised is either queued or
 counted in ``EVT_OVF``, also when several are raised close together.
