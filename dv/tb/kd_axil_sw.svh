@@ -6,6 +6,7 @@ class kd_axil_sw;
   semaphore          lock;
   kd_rand            rng;
   int unsigned       timeout_clocks = 2000;
+  int unsigned       commit_polls = 5000;   // COMMIT_STATUS reads before a commit counts as lost
   bit                isr_running;
   bit                in_service;
   int unsigned       irq_seen[`KD_IRQ_W];
@@ -195,7 +196,7 @@ class kd_axil_sw;
     write(`KD_A_COMMIT, 1);
     do begin
       read(`KD_A_COMMIT_STAT, status);
-      if (++polls > 5000) begin
+      if (++polls > commit_polls) begin
         tb_error("commit never completes");
         break;
       end

@@ -11,6 +11,8 @@ class kd_test_recovery extends kd_test_base;
     super.new(env);
     watchdog_cycles = 3_000_000;
     model.retire_wait = 1;
+    // a commit waits up to two polling cycles of several thousand TQ
+    sw.commit_polls = 40_000;
   endfunction
 
   task automatic start_traffic();
