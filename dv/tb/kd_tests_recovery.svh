@@ -249,11 +249,13 @@ class kd_test_early_late extends kd_test_recovery;
 
   task automatic run_shift(int link, int shift, int unsigned windows);
     int unsigned from = env.scoreboard.gates_per_link[link];
+    bit [31:0] e;
     env.onus[link].tx_shift = shift;
     env.onus[link].shift_windows = windows;
     wait_gate_count(link, from + windows + 1, 400_000);
     // the on-time window just sent must have its segment judged
-    while (tdiff(env.tb.now, model.window_e[link] + 50) < 0) env.clocks(20);
+    e = model.window_e[link];
+    while (tdiff(env.tb.now, e + 50) < 0) env.clocks(20);
   endtask
 
   task automatic body();
