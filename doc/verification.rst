@@ -238,8 +238,8 @@ with the counter and event comparison.
      - rogue detection, blocking
      - built
    * - ``discovery``
-     - Four unregistered ONUs answer discovery windows at random offsets
-       within ``DISC_SPREAD``. Overlapping REGISTER_REQ bursts reach the
+     - Five unregistered ONUs with RTTs of 400 to 440 TQ answer discovery
+       windows at random offsets within a ``DISC_SPREAD`` of 40 TQ. Overlapping REGISTER_REQ bursts reach the
        block as one collision segment, and each ONU then skips 0 to 3
        windows. Every ONU ends up in the registration FIFO with its MAC and
        RTT, software adds a link for each and all are ranged. ``DISC_OPEN``

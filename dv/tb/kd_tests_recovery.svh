@@ -391,7 +391,7 @@ endclass
 // adds a link per ONU and every one is ranged.
 class kd_test_discovery extends kd_test_recovery;
   localparam int unsigned PERIOD = 2500;
-  localparam int NEW_ONUS = 4;
+  localparam int NEW_ONUS = 5;
   localparam int FIRST_ONU = 10;
   localparam int FIRST_LINK = 8;
 
@@ -411,11 +411,12 @@ class kd_test_discovery extends kd_test_recovery;
     bit [31:0] malf;
     bit [31:0] window;
 
-    sw.set_param(`KD_GP_DISC_SPREAD, 100);
+    // a narrow spread and close RTTs make most answers collide
+    sw.set_param(`KD_GP_DISC_SPREAD, 40);
     start_traffic();
     env.clocks(5_000);
     for (int k = 0; k < NEW_ONUS; k++) begin
-      kd_onu onu = env.onu(FIRST_ONU + k, env.rng.range(rtt_low, rtt_high), onu_params);
+      kd_onu onu = env.onu(FIRST_ONU + k, env.rng.range(400, 440), onu_params);
       onu.discovering = 1;
       onu.mac_address = 48'h0200_5a00_0000 + 48'(k * 257 + 1);
       onu_of_mac[onu.mac_address] = FIRST_ONU + k;
