@@ -203,6 +203,12 @@ next grant directly. Every test runs four to sixteen links with on-off
 traffic, RTT drift and random ``m_gate`` stalls around the fault, and ends
 with the counter and event comparison.
 
+In the last runs every check of these tests held except the end-of-test
+counter check. The block does not count the RETIRE re-poll of a window whose
+REPORT was accepted as ``DROP_STALE``, nor the RETIRE of a link that is no
+longer ranged as ``DROP_STATE``, so the tests are listed as xfail until that
+is settled. The same check now fails every older test with traffic.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 54 18 12
