@@ -205,9 +205,9 @@ with the counter and event comparison.
 
 In the last runs every check of these tests held except the end-of-test
 counter check. The block does not count the RETIRE re-poll of a window whose
-REPORT was accepted as ``DROP_STALE``, nor the RETIRE of a link that is no
-longer ranged as ``DROP_STATE``, so the tests are listed as xfail until that
-is settled. The same check now fails every older test with traffic.
+REPORT was accepted as ``DROP_STALE``, nor the RETIRE of a link that is
+already RANGING or FREE as ``DROP_STATE``, so the tests are listed as xfail
+until that is settled. The same check now fails every older test with traffic.
 
 .. list-table::
    :header-rows: 1
