@@ -390,7 +390,7 @@ endclass
 // back off until each has registered. Software reads the registration FIFO,
 // adds a link per ONU and every one is ranged.
 class kd_test_discovery extends kd_test_recovery;
-  localparam int unsigned PERIOD = 2500;
+  localparam int unsigned PERIOD = 6000;
   localparam int NEW_ONUS = 5;
   localparam int FIRST_ONU = 10;
   localparam int FIRST_LINK = 8;
@@ -398,6 +398,9 @@ class kd_test_discovery extends kd_test_recovery;
   function new(kd_env env);
     super.new(env);
     links = 2;
+    // The next window must not be placed before the REGISTER_REQs of the
+    // one before have arrived, or they are judged against it and dropped.
+    gmax = 300;
   endfunction
 
   task automatic body();
