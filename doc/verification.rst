@@ -208,6 +208,8 @@ counter check. The block does not count the RETIRE re-poll of a window whose
 REPORT was accepted as ``DROP_STALE``, nor the RETIRE of a link that is
 already RANGING or FREE as ``DROP_STATE``, so the tests are listed as xfail
 until that is settled. The same check now fails every older test with traffic.
+``discovery`` also finds that a collision never delays the next discovery
+window.
 
 .. list-table::
    :header-rows: 1
