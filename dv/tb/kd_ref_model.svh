@@ -1272,8 +1272,11 @@ class kd_ref_model;
     end
   endfunction
 
-  // Pending re-polls wait while CTRL.ENABLE is 0.
+  // Pending re-polls wait while CTRL.ENABLE is 0. A RETIRE is stored only while
+  // its link awaits the window it names, so any other is neither served nor
+  // counted.
   function void retire(int link, int window_serial, bit [31:0] now);
+    if (!awaiting[link] || serial[link] != window_serial) return;
     if (!enable) retire_pending[link] = window_serial;
     else serve_retire(link, window_serial, now);
   endfunction
