@@ -447,6 +447,8 @@ endclass
 // and the ledger binds with the reserve in force. Last, tiered mode with F
 // and A on every link, where the bases of unserved links carry assured parts.
 class kd_test_ledger_binds extends kd_test_alloc;
+  bit tiered_phase;  // go on to the tiered phase
+
   function new(kd_env env);
     super.new(env);
     onu_params = '{guard: 1, report: 2, laser_on: 1, laser_off: 0, sync: 0};
@@ -496,6 +498,10 @@ class kd_test_ledger_binds extends kd_test_alloc;
     tb_info($sformatf("weighted, shifting demands: %0d binds, %0d with a reserve", model.ledger_binds - binds,
                       model.ledger_binds_reserve - reserve_binds));
     if (model.ledger_binds_reserve - reserve_binds < 3) tb_error("the ledger did not bind with a reserve in weighted mode");
+    if (!tiered_phase) begin
+      grant_summary("ledger_binds");
+      return;
+    end
 
     // tiered with fixed and assured parts
     // MIN_GRANT 0 leaves F + a as the base, so a backlogged link's base holds
@@ -509,8 +515,15 @@ class kd_test_ledger_binds extends kd_test_alloc;
     wait_cycles(5, 1_000_000);
     tb_info($sformatf("tiered: %0d binds with an assured part in the reserve", model.ledger_binds_assured - binds));
     if (model.ledger_binds_assured - binds < 3) tb_error("the ledger did not bind with assured bases in reserve");
-    grant_summary("ledger_binds");
+    grant_summary("ledger_binds_tiered");
   endtask
+endclass
+
+class kd_test_ledger_binds_tiered extends kd_test_ledger_binds;
+  function new(kd_env env);
+    super.new(env);
+    tiered_phase = 1;
+  endfunction
 endclass
 
 // LEVEL TABLE MODEL ON HAND-WORKED CASES
@@ -609,6 +622,7 @@ function automatic kd_test_base create_test_alloc(string name, kd_env env);
     "fair_rederive":          begin kd_test_fair_rederive t = new(env); return t; end
     "commit_hold":            begin kd_test_commit_hold t = new(env); return t; end
     "ledger_binds":           begin kd_test_ledger_binds t = new(env); return t; end
+    "ledger_binds_tiered":    begin kd_test_ledger_binds_tiered t = new(env); return t; end
     "alloc_model_check":      begin kd_test_alloc_model_check t = new(env); return t; end
     default: return create_test_perf(name, env);
   endcase
