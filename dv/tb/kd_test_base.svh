@@ -97,7 +97,13 @@ class kd_test_base;
   // from the end of the latest window known, or from now when none is.
   task automatic quiesce();
     bit [31:0] settle_by;
+    // No REPORT may meet the disabling write, because the model learns of the
+    // write only at its response, a few clocks after the block.
+    env.mac.hold = 1;
+    env.clocks(4);
     sw.write(`KD_A_CTRL, 0);
+    env.clocks(4);
+    env.mac.hold = 0;
     settle_by = env.tb.now + 60_000;
     forever begin
       bit busy = env.sink.pending || env.mac.reports.size() > 0;
