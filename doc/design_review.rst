@@ -10,9 +10,8 @@ formulas and found them consistent (limited 58.6 %, P2 95.8 %, limited-mode
 rho_th 0.338).
 
 A second review of the fixed plan and the specification found the cases
-DR-11 to DR-16. Tests marked planned are not built yet, tests marked pass
-passed in the last full run, and the test plan
-gives their status.
+DR-11 to DR-16. Tests marked pass passed in the last full run, and the test
+plan gives their status.
 
 First review
 ------------
@@ -34,7 +33,7 @@ First review
      - Every window retires at ``E + MISS_TIMEOUT`` whatever its outcome and
        sets a RETIRE re-poll with its serial, which the intake drops if the
        REPORT was accepted.
-     - ``drop_report`` (planned, needs kd_bmon)
+     - ``drop_report``, kd_bmon bench (pass)
    * - DR-2
      - A link is disabled while its GATE waits in kd_gq. Its REPORT comes back
        on time, but only ACTIVE links could close a token, so the link stays
@@ -82,7 +81,7 @@ First review
      - Every link has a base ``max(F + a, MIN_GRANT)``. The level splits
        ``B`` less every base, the ledger reserves the bases of unserved links,
        and BASE_SUM checks the sum of ``max(F + A, MIN_GRANT)``.
-     - ``min_grant`` and ``regmap`` (pass, limited part), ``ledger_binds`` (first two phases pass)
+     - ``min_grant``, ``regmap``, ``ledger_binds`` (pass), ``ledger_binds_tiered`` (known issue, its stimulus does not yet make the ledger bind with an assured part)
    * - DR-7
      - A serial binary search in kd_fair took about 50 clocks and accepted an
        operation only every 33 clocks, and overlapping operations read a
@@ -91,7 +90,7 @@ First review
      - kd_fair runs one operation at a time with a multiway search. It has a
        latency of at most 40 clocks and accepts an operation at least every
        24 clocks, and its divider overlaps the next update.
-     - kd_fair bench (planned), ``latency``, ``latency_modes_weighted`` and ``latency_modes_tiered`` (pass)
+     - kd_fair bench, ``latency``, ``latency_modes_limited``, ``latency_modes_weighted``, ``latency_modes_tiered`` (pass)
    * - DR-8
      - Draining the pipeline at a commit held the next REPORT for about 46
        clocks, past the 96-clock bound. kd_fair kept entries derived from the
@@ -160,17 +159,17 @@ Second review
        rogue.
      - high
      - Reclaim removes the window's entry from the tail of the list before
-       any later window is added. The rule is in the specification, and the
-       burst monitor is not built yet.
-     - ``bmon_reclaim`` (planned, needs kd_bmon)
+       any later window is added. kd_tl names the reclaimed window on its own
+       pulse, so kd_bmon never guesses it from a cancellation.
+     - ``bmon_reclaim``, kd_bmon bench (pass)
    * - DR-15
      - The kd_fair re-derivation at a commit starts while old-epoch requests
        are stalled before their level search, so they search a table that
        already holds new values.
      - medium
-     - The re-derivation starts only after the last old-epoch request has
-       finished its search, and the held request waits for it. The rule is in
-       the specification, and kd_fair is not built yet.
+     - The re-derivation requests enter the pipeline behind every old-epoch
+       request, so kd_fair, which takes one operation at a time in order,
+       finishes those searches first, and the held request waits for them.
      - ``fair_rederive`` (pass)
    * - DR-16
      - A time load moves ``now`` but leaves the old windows and tokens in

@@ -6,20 +6,20 @@ The ports, records and registers are specified in `doc/interface.rst`. `doc/arch
 
 ## Block diagram
 
-Units marked `*` are built. The others are specified and not written yet.
+Units marked `*` are built. kd_stat and kd_map are specified and not written yet.
 
 ```
              s_axil                                        irq
                |                                            ^
           *kd_reg <------------- *kd_cfg ------------------+
                |                    |  commit, add and remove, drain
-    s_rpt --> *kd_rpt --> *kd_alloc <--> kd_fair
+    s_rpt --> *kd_rpt --> *kd_alloc <--> *kd_fair
                ^    |        |
     re-poll    |    |        v
     bitmap ----+    |      *kd_tl --> *kd_gq --> m_gate     (polling build)
       ^             |        |    \--> kd_map --> m_map     (framed build)
       |             v        v
-    kd_bmon <-- s_burst    kd_stat
+   *kd_bmon <-- s_burst    kd_stat
       |
    *kd_disc <-- registration records from kd_rpt
 
@@ -28,15 +28,16 @@ Units marked `*` are built. The others are specified and not written yet.
 
 ## What works
 
-The polling build (`kd_top_poll`, file list `rtl/kd_poll.f`) runs end to end in limited mode:
+The polling build (`kd_top_poll`, file list `rtl/kd_poll.f`) runs end to end in all three allocation modes:
 
-- REPORT intake with the state, LLID, token, window and drift checks, bytes-to-quanta conversion, drop counters, the per-link re-poll entries and the polling-cycle tracking.
-- Limited-mode allocation `max(min(R, GMAX), MIN_GRANT)` with the per-cycle budget ledger and ONU bundling.
+- REPORT intake with the state, LLID, token, window and drift checks, bytes-to-quanta conversion, drop counters, the per-link re-poll entries, the polling-cycle tracking, and the level-table requests that keep the water level in step with link state and commits.
+- Limited mode `max(min(R, GMAX), MIN_GRANT)`, weighted max-min mode (the reference paper's P2 generalized to per-link weights) and tiered SLA mode (fixed, then assured, then the weighted max-min excess up to each peak, with the minimum grant for every active link). kd_fair keeps the 256-entry level table ordered by demand level with running prefix sums and finds the water level by a pipelined four-way search and a radix-16 divider. kd_alloc adds each link's remainder carry and caps every grant with the per-cycle budget ledger, and bundles grants of one ONU.
 - The grant timeline of the reference paper's Table I with `GATE_LEAD`, per-ONU overheads, the shared guard for bundled links, transmit deadlines, the lookahead limit, the overlap guard, reclaim of a cancelled last window and time loads.
-- The deadline-ordered GATE queue with cancellation at the deadline and CANCEL re-polls.
-- Shadow and active global parameters, link and ONU tables in two banks, commits with every validation check, epochs, and no grant computed from mixed values.
-- Link add through REGISTER, ranging GATE and REGISTER_ACK with retries and random backoff, link removal through drain and DEREGISTER, and the registration FIFO for REGISTER_REQ records.
-- Interrupts, an event FIFO and 24 counters.
+- The deadline-ordered GATE queue with cancellation at the deadline, CANCEL re-polls, and withholding of the GATEs of a blocked ONU.
+- The burst monitor: a 512-entry expected-window list merged with the `s_burst` segments, on-time, early, late, missing and rogue outcomes, retirement of every window with a RETIRE re-poll, miss counts and quarantine, and the rogue-ONU alarm with a block that software clears.
+- Shadow and active global parameters, link and ONU tables in two banks, commits with every validation check, epochs, re-derivation of the level table at the commit point, and no grant computed from mixed values.
+- Link add through REGISTER, ranging GATE and REGISTER_ACK with retries and random backoff, reranging of quarantined links, link removal through drain and DEREGISTER, discovery windows with collision backoff, and the registration FIFO for REGISTER_REQ records.
+- Interrupts, an event FIFO and 32 counters.
 
 ## Building and testing
 
@@ -45,7 +46,7 @@ The test command is `make ci`, which runs lint, test, elab and mutants and print
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` with the waivers in `rtl/kd_lint.vlt`, and slang with `-Wextra -Werror`, over `rtl/kd_poll.f` |
-| `make test` | builds the top-level testbench (`dv/tb`) and the kd_tl and kd_gq unit benches, runs every line of `dv/tests.list` and both unit benches, and ends with `N passed, N failed` |
+| `make test` | builds the top-level testbench (`dv/tb`) and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon and the discovery schedule (`dv/unit`), runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
 | `make elab` | Yosys (`read_slang`) elaborates `kd_top_poll` and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | runs the rows of `dv/mutants.tsv` for the units in `MUTANT_UNITS` |
 | `make model` | runs the two Murphi models in `model/` with rumur (outside CI) |
@@ -67,13 +68,13 @@ Simulation uses Verilator with `--assert`, random initial state (`--x-assign uni
 
 ## Known issues
 
-- Weighted max-min and tiered SLA modes grant only the base amount: kd_fair, the water level and the remainder carry are not built. The P2 utilization, knee and fairness figures are therefore not measured yet.
-- kd_bmon is not built: `s_burst` records are accepted, counted and discarded, no window is retired, so a link whose REPORT is lost is not polled again (the first design-review finding stays open), and misses, rogue ONUs and quarantine after misses are not detected. Discovery windows and reranging after quarantine are not built either, so a QUARANTINED link stays so until a commit disables it.
-- kd_stat, kd_map and the framed build are not built.
-- `make pnr` has not completed a layout. The one unit run started (kd_tl) was stopped in detailed routing. The gate-level check from X in Icarus has not been run.
-- `make synth` runs 25 minutes on this machine, most of it in ABC mapping.
-- The kd_alloc mutant rows are not in CI yet: with the commit checks, the budget ledger cannot bind in limited mode or in the base-only weighted modes, so no test can see the ledger until the weighted share exists. For the same reason one kd_rpt row (the unserved count that feeds the ledger reserve) is waived as equivalent in this build, and one kd_ctx row (the per-link copy of an ONU's blocked bit, which nothing sets before kd_bmon exists) is waived too. 23 of the 30 rows are drawn; the rest are kept for the units still to come.
-- The SymbiYosys harnesses (`formal/`) are run by hand, not in CI. On the current kd_tl and kd_gq the bounded runs passed steps 0 to 18 of 20 and 0 to 10 of 12 and did not finish the last steps; the first versions of both units passed at full depth.
-- An OVERLAP event raised while the previous one is still waiting for the event FIFO is lost without an `EVT_OVF` count (the `OVERLAP` counter still counts it).
+- kd_stat, kd_map and the framed build (`kd_top_frame`) are not built. kd_bmon already puts out the used quanta of every on-time segment for kd_stat, unconnected in the top.
+- `ledger_binds_tiered` fails (listed as `xfail`): its stimulus does not yet make the tiered-mode ledger bind while an assured part is in the reserve, so that path of the reserve is not shown by a test. The weighted-mode reserve is (`ledger_binds`).
+- A REGISTER_REQ is judged against the last discovery window placed. When the timeline places the next discovery window before the previous window's REGISTER_REQs arrive (a short `DISC_PERIOD` under long polling cycles), valid requests are dropped as `DROP_WINDOW`. The `discovery` test keeps `DISC_PERIOD` long enough to avoid it.
+- Among windows closer together than `RX_TOLERANCE`, an unmatched window can make a neighbour's on-time segment look rogue. No test builds that case.
+- The kd_tl change that keeps a second OVERLAP event from being lost has no test that raises two overlaps close together, and neither the 8-bit miss-count saturation nor the full-list stall of kd_bmon is exercised by a test.
+- A ranging request takes its fields from the current parameters, so a commit that lands while kd_tl holds back a ranging GATE can change them under the handshake. Discovery requests freeze their fields and are not affected.
+- The reference model cannot see a few internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and checks those grants within the two possible outcomes. It keeps cancelled GATEs out of its expected-window list.
+- `make pnr` has not completed a layout: the kd_gq run started this session was still in detailed routing with thousands of violations when the session ended, and kd_fair is not in its unit list. The gate-level check from X in Icarus has not been run. The SymbiYosys harnesses of kd_tl and kd_gq were updated for the new ports and were not run.
+- The level table makes the design large: kd_fair alone synthesizes to 407,162 cells (`make synth SYN_TOP=kd_fair`), against the architecture's plan of most of the design in that table.
 - When a window is placed between a REPORT's table read and its decision, the REPORT is dropped as `DROP_TOKEN` rather than `DROP_WINDOW`. The grant outcome is right; only the counter depends on pipeline timing.
-- A REGISTER_REQ whose receive time is earlier than its timestamp has no specified RTT value, and no test sends one.
