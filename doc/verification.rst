@@ -942,60 +942,41 @@ reason. A unit's rows join CI in the landing where its own tests first pass.
 What has run
 ------------
 
-The last ``bash .ci/run`` on a clean clone ran ``make lint``, ``make test``,
-``make elab`` and ``make mutants``. All 27 top-level runs of
-``dv/tests.list`` and both unit benches passed, with no test marked
-``xfail``. The measured figures were:
-
-==========================  ======================  ===================================
-test                        target                  measured
-==========================  ======================  ===================================
-``latency``                 96 clocks at most       25 clocks at most over 6667 GATEs
-``util_limited``            58.60% +- 0.5           58.60% granted, 56.90% used
-``commit_traffic``          two polling cycles      every commit within one cycle
-==========================  ======================  ===================================
-
-The allocation tests were run one at a time, not in a CI run, on the
-allocation branch with kd_fair, kd_alloc and kd_rpt merged and no burst
-monitor. On a heavily loaded machine the 256-link runs took 2 to 10 minutes
-of wall-clock time, most of it in ranging, and about 2 to 2.5 minutes of CPU
-time. The two fairness runs took about 4 minutes of CPU time each, above the
-3 minutes we aim for. Every grant in these runs matched the model exactly, none was checked
-loosely and no alternative table order was needed.
+The last full ``make test`` on the integrated polling build ran every line
+of ``dv/tests.list`` and the five unit benches: 57 passed, none failed, and
+``ledger_binds_tiered`` failed as its known issue. Every grant of the
+allocation tests matched the model exactly, none was checked loosely and no
+alternative table order was needed.
 
 ===========================  ========================  ================================================
 test                         target                    measured
 ===========================  ========================  ================================================
-``latency_modes_limited``    96 clocks at most         25 clocks at most, REPORT every 35.5 clocks
-``latency_modes_weighted``   96 clocks at most         70 at most, 64 mean, REPORT every 32.2 clocks
+``latency``                  96 clocks at most         25 clocks at most over 6667 GATEs
+``latency_modes_limited``    96 clocks at most         25 clocks at most
+``latency_modes_weighted``   96 clocks at most         70 at most, 64 mean, REPORT every 33.4 clocks
 ``latency_modes_tiered``     96 clocks at most         70 at most, 64 mean, REPORT every 32.1 clocks
+``util_limited``             58.60% +- 0.5             58.60% granted, 56.90% used
+``util_p2``                  95.78% +- 0.5             95.78% granted, 93.26% used
+``knee_limited``             0.3368 +- 0.02            0.3378, fixed delay shift 0.0009
+``knee_p2``                  within 0.5 points         98.57% to 98.78% above the knee, knee 0.0495
+``fair_weighted``            1 % or 1 TQ               worst 0.07 %, weight-1 link 145 TQ of 145.1
+``fair_tiered``              1 % or 1 TQ               worst 0.24 %, weight-1 link 303 TQ of 303.7
 ``reconfig_weighted``        two polling cycles        10 commits, each within one cycle, 591 grants
 ``reconfig_tiered``          two polling cycles        10 commits, each within two cycles, 595 grants
 ``fair_rederive``            grants of own epoch       25 old-epoch requests in flight at 8 commits
 ``commit_hold``              none, printed             74, 124, 924 clocks for 1, 16, 256 links, 925 for MODE
-``fair_tiered``              1 % or 1 TQ               worst 0.24 %, weight-1 link 303 TQ of 303.7
-``fair_weighted``            1 % or 1 TQ               worst 0.07 %, weight-1 link 145 TQ of 145.1
+``commit_traffic``           two polling cycles        every commit within one cycle
+``drop_report``              timeout and a cycle       granted again 1006 to 1007 TQ after the window
 ``ledger_binds``             see the test              cut at most 8 TQ, 74 binds with a reserve
 ===========================  ========================  ================================================
 
-``latency_modes_limited`` gave the same figures before and after the level
-table was merged. Without
-the carry the weight-1 link would have had 256 TQ in ``fair_tiered`` and
-128 TQ in ``fair_weighted``. ``ledger_binds`` passed its first two phases
-(no cut below a base with 200 idle links, and 74 binds with the unserved
-reserve in force) and failed the third, where the tiered ledger bound only
-at the ends of cycles with no assured part in the reserve. It stays listed
-as a known issue until its stimulus is reworked.
+Without the carry the weight-1 link would have had 256 TQ in ``fair_tiered``
+and 128 TQ in ``fair_weighted``. ``ledger_binds_tiered`` runs the phases of
+``ledger_binds`` and then a tiered phase, where the ledger bound only at the
+ends of cycles with no assured part in the reserve. It stays a known issue
+until its stimulus is reworked.
 
-``make mutants`` ran the 21 rows of kd_ctx, kd_cfg, kd_disc, kd_rpt, kd_reg,
-kd_tl and kd_gq: 19 were killed and 2 are waived as equivalent in this build
-(their reasons are in ``dv/mutants.tsv``). The two kd_alloc rows are not run,
-because the budget ledger cannot bind under the commit checks until the
-weighted share exists. The whole CI run took 11 minutes on this machine.
-
-The kd_fair bench joined after that run and has not been through CI yet. We
-ran it by hand on the current kd_fair with seeds 1 to 10, and all ten passed,
-each in about 20 s of CPU time, with these figures:
+The kd_fair bench gave these figures on seeds 1 to 10:
 
 .. list-table::
    :header-rows: 1
@@ -1013,6 +994,15 @@ each in about 20 s of CPU time, with these figures:
      - 8 clocks at most
      - 4 clocks at most
 
-``make model`` passed both Murphi models (table above). The formal harnesses
-were run by hand (table above). Not run yet: coverage, the gate-level check
-from X in Icarus, and any completed layout.
+The four new mutant rows of kd_fair and kd_bmon were all killed by their unit
+benches before they joined CI. The kd_alloc rows drawn earlier pointed at
+lines that the weighted modes removed, so they left the table and two new
+kd_alloc rows were drawn. One of them only swaps which of two equal values is
+loaded and is waived as equivalent. The rows of the ONU blocked-bit copy and
+the unserved count are back in force now that the burst monitor blocks ONUs
+and the ledger binds in weighted mode.
+
+``make model`` passed both Murphi models (47,944 and 1,655,262 states). The
+formal harnesses of kd_tl and kd_gq were updated for the new ports and not
+run. Not run yet: coverage, the gate-level check from X in Icarus, and any
+completed layout.

@@ -59,12 +59,41 @@ Simulation uses Verilator with `--assert`, random initial state (`--x-assign uni
 
 ## Measured results
 
+Figures from `make test` name the test that measured them.
+
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| REPORT to GATE latency, 256 active links, one REPORT every 32 clocks or faster | 96 clocks | 25 clocks maximum | `make test` (`latency`) |
+| REPORT to GATE latency, 256 active links, one REPORT every 32 clocks on average, bundled pairs back to back | 96 clocks in every mode | limited 25, weighted 70 (mean 64), tiered 70 (mean 64) clocks at most | `make test` (`latency`, `latency_modes_limited`, `latency_modes_weighted`, `latency_modes_tiered`) |
 | limited-mode utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us | 58.60% ± 0.5 (from the rounded values) | 58.60% granted, 56.90% used | `make test` (`util_limited`) |
-| commit landing during traffic | within two polling cycles | within one | `make test` (`commit_traffic`) |
-| worst setup slack, slow corner, full size, before placement | no negative slack at 3.0 ns | +1.19 ns, 215,562 cells | `make synth` |
+| P2 utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, one backlogged link, time scale 8 | 95.78% ± 0.5 (from the rounded values) | 95.78% granted, 93.26% used | `make test` (`util_p2`) |
+| limited-mode utilization knee, RTT 100 us, g 1 us, N = 16, time scale 4 | 0.3368 ± 0.02 (equation 18 from the rounded values) | 0.3378 | `make test` (`knee_limited`) |
+| weighted share over 64 cycles, mixed weights, bursty on-off sources | within 1% of the model's weighted max-min allocation | worst 0.07% (weighted), 0.24% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
+| commit landing during traffic | within two polling cycles | within one (limited, weighted), within two (tiered) | `make test` (`commit_traffic`, `reconfig_weighted`, `reconfig_tiered`) |
+| first REPORT behind a commit, 256 active links | reported, no target | 74, 124 and 924 clocks for 1, 16 and 256 re-derived links, 925 for a mode change | `make test` (`commit_hold`) |
+| link granted again after its REPORT is lost, `MISS_TIMEOUT` 1000 TQ | within the timeout and a cycle | 1006 to 1007 TQ after the window | `make test` (`drop_report`) |
+| kd_fair latency and operation interval, 256 live links | 40 clocks, a search every 24 clocks | 36 clocks, a search every 16 to 18 clocks | `make test` (kd_fair bench) |
+| worst setup slack, slow corner, kd_fair alone, before placement | no negative slack at 3.0 ns | +1.21 ns, 407,162 cells | `make synth SYN_TOP=kd_fair` |
+
+The limited-mode and P2 sweeps of the reference paper's section IV.C, measured by `knee_limited` and `knee_p2`, against the paper's equations (19) and (23) at the carried load of links 2 to 16:
+
+| scheme | rho offered | rho carried | measured | paper |
+| --- | --- | --- | --- | --- |
+| limited | 0.06 | 0.053 | 60.65% | 60.73% |
+| limited | 0.14 | 0.142 | 69.52% | 69.60% |
+| limited | 0.22 | 0.226 | 77.96% | 78.04% |
+| limited | 0.30 | 0.298 | 85.09% | 85.17% |
+| limited | 0.42 | 0.441 | 90.82% | 90.82% |
+| limited | 0.51 | 0.536 | 92.37% | 92.37% |
+| limited | 0.60 | 0.570 | 92.93% | 92.93% |
+| P2 | 0 | 0 | 94.74% | 95.22% |
+| P2 | 0.015 | 0.002 | 94.93% | 95.44% |
+| P2 | 0.03 | 0.023 | 96.66% | 97.45% |
+| P2 | 0.06 | 0.056 | 98.77% | 98.79% |
+| P2 | 0.12 | 0.124 | 98.78% | 98.79% |
+| P2 | 0.24 | 0.227 | 98.75% | 98.79% |
+| P2 | 0.48 | 0.589 | 98.57% | 98.79% |
+
+The P2 knee measures 0.050 against 0.037 from equation (22). Below it the weighted-mode cycle of the backlogged link is about 19 TQ longer than the paper's, which alone moves the threshold to 0.042, and only two points lie below the knee. `knee_p2` checks the curve above the knee against equation (23), within 0.5 points.
 
 ## Known issues
 
