@@ -27,7 +27,7 @@ Units
       s_rpt ---> kd_rpt ---> kd_alloc ---> kd_tl ---> kd_gq ---> m_gate
                   ^  |          :           ^  |        |
                   |  |      kd_fair         |  |        | cancel (cx)
-                  |  v       (later)        |  |        v
+                  |  v                      |  |        v
                   | kd_disc ----------------+  |   kd_tl, kd_alloc,
                   |    discovery and ranging   |   kd_rpt re-poll
                   |                            |
@@ -80,7 +80,7 @@ Units
      - discovery windows, registration, ranging and reranging, RTT
        measurement, deregistration
    * - kd_fair
-     - later
+     - yes
      - ordered demand table with prefix sums and the weighted max-min water
        level
    * - kd_bmon
@@ -549,7 +549,7 @@ taken in the clock it is valid.
      - kd_bmon
      - kd_disc
      - none
-     - pulse, tied low until kd_bmon exists
+     - pulse
    * - ``commit_req``, ``commit_hold``, ``commit_release``, ``commit_swap``
      - kd_cfg, kd_rpt
      - kd_rpt, kd_cfg, kd_ctx, kd_reg
