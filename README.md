@@ -106,4 +106,5 @@ The P2 knee measures 0.050 against 0.037 from equation (22). Below it the weight
 - The reference model cannot see a few internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and checks those grants within the two possible outcomes. It keeps cancelled GATEs out of its expected-window list.
 - `make pnr` has not completed a layout. The kd_gq run (16 entries) was stopped after two hours in detailed routing on a loaded machine, with 7,285 violations left in its second optimization pass, and kd_fair is not in the unit list yet. The gate-level check from X in Icarus has not been run. The SymbiYosys harnesses of kd_tl and kd_gq were updated for the new ports and were not run.
 - The level table makes the design large: kd_fair alone synthesizes to 407,162 cells (`make synth SYN_TOP=kd_fair`), against the architecture's plan of most of the design in that table.
+- Mutant row m003 (the per-link copy of an ONU's blocked bit, taken when a link entry is written) survived `rogue_block`, which blocks ONUs whose links are already bound. It is waived until a test writes a link entry for an ONU that is already blocked. Row m029 is waived as equivalent.
 - When a window is placed between a REPORT's table read and its decision, the REPORT is dropped as `DROP_TOKEN` rather than `DROP_WINDOW`. The grant outcome is right; only the counter depends on pipeline timing.
