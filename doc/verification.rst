@@ -998,9 +998,12 @@ The four new mutant rows of kd_fair and kd_bmon were all killed by their unit
 benches before they joined CI. The kd_alloc rows drawn earlier pointed at
 lines that the weighted modes removed, so they left the table and two new
 kd_alloc rows were drawn. One of them only swaps which of two equal values is
-loaded and is waived as equivalent. The rows of the ONU blocked-bit copy and
-the unserved count are back in force now that the burst monitor blocks ONUs
-and the ledger binds in weighted mode.
+loaded and is waived as equivalent. The unserved-count row is back in force
+with ``ledger_binds``, now that the ledger binds in weighted mode. The row of
+the per-link copy of an ONU's blocked bit was put back with ``rogue_block``
+and survived it, because that line only feeds a link entry written while its
+ONU is already blocked, which no test does yet. It is waived for that reason
+and listed as a known issue.
 
 ``make model`` passed both Murphi models (47,944 and 1,655,262 states). The
 formal harnesses of kd_tl and kd_gq were updated for the new ports and not
