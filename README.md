@@ -41,7 +41,7 @@ The polling build (`kd_top_poll`, file list `rtl/kd_poll.f`) runs end to end in 
 
 ## Building and testing
 
-The test command is `make ci`, which runs lint, test, elab and mutants and prints the regression summary last. `bash .ci/run` installs what CI needs and runs it; on this 8-core machine the whole run took 11 minutes, most of it in the mutant builds. Outputs go to `build/`.
+The test command is `make ci`, which runs lint, test, elab and mutants and prints the regression summary last. `bash .ci/run` installs what CI needs and runs it. Its last run on this 8-core machine, shared at the time with a full-size synthesis, took 41 minutes: about 20 in `make test` and 20 in the mutant builds of the top-level testbench, which `ccache` shortens. That is well past the ten minutes we aim at. Outputs go to `build/`.
 
 | command | what it does |
 | --- | --- |
