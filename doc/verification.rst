@@ -1005,6 +1005,14 @@ and survived it, because that line only feeds a link entry written while its
 ONU is already blocked, which no test does yet. It is waived for that reason
 and listed as a known issue.
 
+The last ``bash .ci/run`` on a clean clone with an empty HOME ran on the
+landed design before the mutant table was corrected. Lint, test (57 passed,
+none failed) and elab passed. ``make mutants`` killed 24 of its 27 rows and
+waived one. Row m003 survived and is now waived as stated above, and row m019
+could not be placed because an added block repeats its text; its line number
+now follows the statement, and the kd_tl bench kills it. The run took 41
+minutes on a machine shared with a synthesis run.
+
 ``make model`` passed both Murphi models (47,944 and 1,655,262 states). The
 formal harnesses of kd_tl and kd_gq were updated for the new ports and not
 run. Not run yet: coverage, the gate-level check from X in Icarus, and any
