@@ -103,7 +103,9 @@ Ports
        it becomes zero
 
 The polling-build top ``kd_top_poll`` has the parameters ``NLINK`` (256),
-``NONU`` (128) and ``GQ_DEPTH`` (32). The shipped values are the ones
+``NONU`` (128) and ``GQ_DEPTH`` (32), and has no ``m_map`` port. The
+framed-build top ``kd_top_frame`` has ``NLINK`` and ``NONU`` and has no
+``m_gate`` port. The shipped values are the ones
 specified here. Smaller values serve the layout runs only, and ``NLINK`` must
 then be a multiple of 16.
 
@@ -111,8 +113,8 @@ The streams follow AXI4-Stream. A record whose ``tvalid`` is high keeps its
 data until ``tready`` is seen high, and ``tvalid`` never falls without a
 transfer.
 
-The MAC may hold ``m_gate_tready`` low for at most ``KD_GATE_STALL_MAX``
-(128) clocks in a row. The register ``MAC_MARGIN`` must cover that time plus
+The MAC may hold ``m_gate_tready`` or ``m_map_tready`` low for at most
+``KD_GATE_STALL_MAX`` (128) clocks in a row. The register ``MAC_MARGIN`` must cover that time plus
 the MAC's own framing delay, because a GATE record that is already presented
 is never withdrawn, even when its transmit deadline passes.
 
@@ -232,33 +234,49 @@ window with a REPORT. The whole window, overheads included, is the length.
 m_map records (framed build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A map is one header record followed by one entry per window of the frame, in
-start order, with ``m_map_tlast`` on the last record.
+A map is one header record followed by its entries, with ``m_map_tlast`` on
+the last record, which is the header itself when the map has no entry.
+Window entries come first, in start order, and the REGISTER and DEREGISTER
+entries that waited for the map follow them. Every time in a map is a local
+time at the OLT receiver, and the MAC turns each window into its ONU's
+transmit time with that ONU's round-trip time.
 
 .. list-table::
    :header-rows: 1
 
    * - bits
-     - header (type 1)
-     - entry (type 2)
+     - header (type 8)
+     - entry (types 1 to 5)
    * - 127:124
      - type
-     - type
+     - type, as in m_gate records: 1 GATE, 2 discovery, 3 ranging,
+       4 REGISTER, 5 DEREGISTER
+   * - 123
+     -
+     - bundle follower: the window starts where the same ONU's previous
+       window ends and has no laser-on and sync time
+   * - 122
+     -
+     - more: the window continues in the next frame
+   * - 121
+     -
+     - continued: the window was split at this frame's start, and this part
+       begins with the ONU's laser-on and sync time
    * - 119:112
      -
-     - link index
+     - link index (0 for a discovery window)
    * - 111:96
-     - number of entries
-     - LLID in 110:96
+     - number of entries that follow
+     - LLID in 110:96 (``KD_LLID_BCAST`` for a discovery window)
    * - 95:64
      - frame number
-     -
+     - ONU index in 94:88, window serial in 87:80
    * - 63:32
-     - frame start time
-     - window start at the OLT
+     - frame start
+     - window start ``S`` (0 for REGISTER and DEREGISTER)
    * - 31:0
-     -
-     - window stop at the OLT
+     - frame length
+     - window stop ``E`` (0 for REGISTER and DEREGISTER)
 
 Time
 ----
@@ -669,6 +687,120 @@ already sent. A record leaves before an earlier-queued one only if its
 deadline is earlier.
 A full queue stops the timeline. ``GATE_SENT`` counts records that leave.
 
+Frames and maps (framed build)
+------------------------------
+
+The framed build replaces the GATE queue with a map builder. Local time is
+divided into frames, and the windows of each frame are sent on ``m_map`` as
+one map, ``MAP_LEAD`` TQ before the frame starts. Intake, allocation, the
+timeline rule, burst monitoring, discovery, ranging, statistics and the
+registers behave as in the polling build, except as stated here.
+
+Frame timer
+~~~~~~~~~~~
+
+Frame k covers ``[F_k, F_k + L_k)``, and the frame after it starts at
+``F_k + L_k``. The timer starts in the first clock in which ``CTRL.ENABLE``
+is 1 after reset and then runs until the next reset, also while
+``CTRL.ENABLE`` is 0 again. When it starts, and at every time load after
+that, the next frame takes the number after the last one used (0 after
+reset), starts at ``now + MAP_LEAD + FRAME_LEN`` and is ``FRAME_LEN`` long,
+and so is the frame after it.
+
+A frame is open until it closes. The earliest open frame C closes when
+``now`` reaches ``F_C - MAP_LEAD`` (compared wrap-safe), or up to
+``KD_MAP_CLOSE_LAT`` (16) clocks later while the timeline hands over a
+window. When C closes, C + 1 becomes the earliest open frame, and the new
+frame C + 2 takes the ``FRAME_LEN`` that is active in that clock as its
+length. A committed ``FRAME_LEN`` therefore applies from the frame two after
+the next close, and a committed ``MAP_LEAD`` from the next close.
+``FRAME_NUMBER`` and ``FRAME_START`` show C and ``F_C``, and read 0 until the
+timer starts.
+
+Placement
+~~~~~~~~~
+
+The timeline places windows only in the open frames C and C + 1. After the
+rule of Grant timeline has given a start ``S``:
+
+#. A start before ``F_C`` moves to ``F_C``.
+#. A start in frame C + 2 or later waits, as under the lookahead limit, until
+   its frame has become C + 1. A start in C + 1 also waits while the map of
+   C - 1 is still being sent, because C + 1 reuses its buffer.
+#. A window whose frame already holds ``KD_MAP_DEPTH`` (512) windows starts
+   at the next frame start instead, as a leader, and ``MAP_FULL``
+   increments. Steps 2 and 3 are then applied again.
+
+The placement clock is the clock in which the timeline takes the window up
+again after a wait, as in the polling build, so ``now + GATE_LEAD + RTT`` is
+taken anew. A bundle follower is formed only when the tail ends inside an
+open frame, after ``F_C`` and not on a frame start. The conditions on the
+leader's presentation and deadline do not apply, because a map is sent whole.
+
+Split windows. A GATE window that does not fit in its frame is split at the
+frame end. With ``h = laser_on + sync`` (zero for the first part of a
+follower) and ``d`` the data quanta not yet placed, a part that starts at
+``P`` in a frame that ends at ``X`` is
+
+* the last part ``[P, P + h + d + report)``, when that ends at or before
+  ``X``,
+* otherwise the part ``[P, X)``, which carries ``min(d, X - P - h)`` data
+  quanta and is followed by a part that starts at ``X`` with
+  ``h = laser_on + sync``.
+
+A leader whose first part would carry no data quantum (``X - S <= h``) starts
+at ``X`` instead. A part that starts on a frame start and would still carry
+no data quantum becomes the last part, however long it is, so that placement
+always ends. Every part passes steps 2 and 3 for its own frame, and a part
+moved by step 3 starts at the next frame start with ``h = laser_on + sync``.
+SEI becomes the last part's end plus ``laser_off + guard``. Each split window
+counts one ``FRAME_SPLIT``, and its parts carry the more and continued flags.
+The link's window for the REPORT check runs from the first part's start to
+the last part's end.
+
+Discovery and ranging windows are never split. One that does not fit in the
+rest of its frame starts at the next frame start, unless it is longer than
+``FRAME_LEN``, in which case it keeps its start and runs past the frame end.
+
+Every part is a window of its own to the burst monitor, with the link's
+serial and its own ``S``, ``E`` and data quanta. Only the last part retires
+with a RETIRE re-poll. The others retire silently, but an unmatched one still
+counts ``BURST_MISS`` and one miss.
+
+Nothing is cancelled in this build and the timeline never reclaims a window,
+because there is no deadline per window and every window placed is sent in
+its map. GATE entries of an ONU that is blocked after they were placed are
+still sent, and the intake grants the ONU nothing from the block on.
+
+Map emission
+~~~~~~~~~~~~
+
+When frame k closes, its map is sent: the header with the frame's number,
+start, length and number of entries, then the entries. Window entries are
+sent in placement order, which is start order. REGISTER and DEREGISTER
+records wait in a queue of ``KD_MAP_MSG_DEPTH`` (8) entries, every record
+waiting at the close goes at the end of that map, and the timeline waits
+while the queue is full. A map is sent even when it holds no entry.
+``MAP_SENT`` counts maps whose last record has left, and ``GATE_SENT`` counts
+every entry that leaves.
+
+A record once presented is never withdrawn, so a map is always sent whole.
+A map whose header is presented later than ``F_k - RTT_MAX - MAC_MARGIN`` is
+late. It is still sent whole, ``MAP_LATE`` increments and
+``IRQ_STATUS.DEADLINE`` is set. An ONU leaves idle a window that it can no
+longer reach, and the burst monitor retires that window as missed. The map of
+the next frame waits until the late map has left.
+
+A time load discards every map of which no record has been presented, with
+its windows and without counting anything, and restarts the frame timer. A
+map whose header was presented is still sent whole. REGISTER and DEREGISTER
+records in the queue are kept and go with the next map. The burst monitor
+forgets the discarded windows as in the polling build.
+
+In the framed build a commit also fails when ``MAP_LEAD`` is less than
+``RTT_MAX + MAC_MARGIN`` (cause 11, ``KD_CE_MAP_LEAD``) or ``FRAME_LEN`` is
+below ``KD_FRAME_LEN_MIN`` (1024, cause 12, ``KD_CE_FRAME_LEN``).
+
 Registration and ranging
 ------------------------
 
@@ -921,8 +1053,9 @@ presented still leaves. Software clears the block by writing
 blocks an ONU in the clock in which software unblocks it, the ONU stays
 blocked.
 
-Used quanta. The data quanta of every on-time segment are passed to the
-statistics unit.
+Window use. When a GATE window is matched, its used and wasted quanta go to
+the statistics unit, and a GATE window that retires unmatched and not
+cancelled sends its whole grant as wasted, as stated under Statistics.
 
 Discovery
 ---------
@@ -981,6 +1114,71 @@ gets a START re-poll, and one that fails after its retries gets a DEREGISTER
 and becomes FREE. Events and counters are those of a first ranging
 (``RANGE_OK`` and RANGED, or ``RANGE_FAIL`` and RANGE_FAIL). While
 ``CTRL.ENABLE`` is 0 no reranging starts.
+
+Statistics
+----------
+
+The statistics unit keeps three 48-bit counters per link, the polling cycle
+time and a utilization figure. Amounts are data quanta, the TQ of payload
+time without overheads and report time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - adds
+     - when
+   * - granted
+     - ``G`` of a GATE record, or the data quanta of a GATE map entry
+     - the record is presented on ``m_gate`` or ``m_map``
+   * - used
+     - ``min(U, G)``, with ``U`` the used quanta of the segment (``s_burst``
+       bits 87:64) and ``G`` the window's data quanta
+     - the burst monitor matches the window with an on-time, early or late
+       segment
+   * - wasted
+     - ``G - min(U, G)`` for a matched window, and ``G`` for a GATE window
+       that retires unmatched and not cancelled
+     - the window is matched, or it retires
+
+Cancelled windows count in none of them, and each part of a split window
+counts with its own data quanta. Once every window of a link has retired,
+its granted amount equals used plus wasted, unless a time load made the burst
+monitor forget windows whose records had already been presented. Counters
+saturate at 2^48 - 1. An update reaches the unit at most ``KD_STAT_LAT`` (8)
+clocks after the presentation, match or retirement that causes it.
+
+Reading. A write to ``STAT_CMD`` with a link index in bits 7:0 copies the
+link's three counters into ``STAT_DATA0`` to ``STAT_DATA5``, and with bit 8
+set also clears them in the same step. ``BUSY`` (bit 31) reads 1 until the
+data registers hold the snapshot, at most 8 clocks, and a write while
+``BUSY`` returns ``SLVERR`` and is ignored. The snapshot takes its place in
+the unit's order of updates. An update that reached the unit before it, or in
+the same clock, is in the snapshot and cleared with it, and a later one
+counts into the next snapshot, so reading with bit 8 set sees every amount
+exactly once. ``CNT_CLEAR`` clears the counters of every link in one clock,
+together with the cycle figures, and an update in that clock is lost as well.
+
+Polling cycle time. At every opening of a polling cycle (see Polling cycle)
+the time since the previous opening becomes ``CYCLE_LAST``, ``CYCLE_MIN`` and
+``CYCLE_MAX`` follow it, and ``CYCLE_COUNT`` increments (wrapping). The time
+of an opening is ``now`` in the clock in which the intake passes the opening
+request to allocation, which is at most 16 clocks after the ``s_rpt``
+transfer of a REPORT. The first opening after reset, ``CNT_CLEAR``, a time
+load or a rise of ``CTRL.ENABLE`` gives no time. After reset and
+``CNT_CLEAR``, ``CYCLE_LAST`` and ``CYCLE_MAX`` read 0 and ``CYCLE_MIN``
+reads 0xFFFFFFFF.
+
+Utilization. ``UTIL_INTERVAL`` sets an interval ``I`` in TQ. Writing a
+nonzero value starts the first interval at the ``now`` of the write, and
+writing 0 stops the measurement. When ``now`` reaches the interval's start
+plus ``I``, the granted quanta presented in the interval go to
+``UTIL_GRANTED``, the used quanta counted in it go to ``UTIL_USED``,
+``UTIL_SEQ`` increments and the next interval starts there. A time load drops
+the interval in progress and starts the next at the new ``now``. Both sums
+saturate at 2^32 - 1. ``UTIL_GRANTED / I`` is the port's granted
+utilization, the figure the tests compare with the granted data time on the
+receive timeline.
 
 Registers
 ---------
@@ -1121,6 +1319,69 @@ and the read returns the value from before the write.
      - RO
      - 0
      - head event, 0 when empty; reading it removes the entry
+   * - 0x0A0
+     - STAT_CMD
+     - RW
+     - 0
+     - bits 7:0 link index, bit 8 clear with the read, bit 31 BUSY (RO); a
+       write starts the snapshot, and a write while BUSY returns ``SLVERR``
+       and is ignored
+   * - 0x0A4 to 0x0B8
+     - STAT_DATA0 to STAT_DATA5
+     - RO
+     - 0
+     - snapshot: granted bits 31:0, granted bits 47:32 in 15:0, used bits
+       31:0, used bits 47:32, wasted bits 31:0, wasted bits 47:32
+   * - 0x0C0
+     - CYCLE_LAST
+     - RO
+     - 0
+     - last polling cycle time in TQ
+   * - 0x0C4
+     - CYCLE_MIN
+     - RO
+     - 0xFFFFFFFF
+     - shortest polling cycle time
+   * - 0x0C8
+     - CYCLE_MAX
+     - RO
+     - 0
+     - longest polling cycle time
+   * - 0x0CC
+     - CYCLE_COUNT
+     - RO
+     - 0
+     - polling cycles opened
+   * - 0x0D0
+     - UTIL_INTERVAL
+     - RW
+     - 0
+     - utilization interval in TQ, 0 for none
+   * - 0x0D4
+     - UTIL_GRANTED
+     - RO
+     - 0
+     - granted quanta of the last complete interval
+   * - 0x0D8
+     - UTIL_USED
+     - RO
+     - 0
+     - used quanta of the last complete interval
+   * - 0x0DC
+     - UTIL_SEQ
+     - RO
+     - 0
+     - complete intervals, wrapping
+   * - 0x0E0
+     - FRAME_NUMBER
+     - RO
+     - 0
+     - earliest open frame (framed build, 0 in the polling build)
+   * - 0x0E4
+     - FRAME_START
+     - RO
+     - 0
+     - its start time (framed build, 0 in the polling build)
    * - 0x100 + 4i
      - shadow parameter i
      - RW
@@ -1135,7 +1396,7 @@ and the read returns the value from before the write.
      - counter i
      - RO
      - 0
-     - 32-bit saturating event counter i
+     - 32-bit saturating event counter i, i below 36
 
 Link entry
 ~~~~~~~~~~
@@ -1353,7 +1614,7 @@ Interrupts and events
      - the overlap guard fired
    * - 5
      - DEADLINE
-     - a GATE was cancelled at its deadline
+     - a GATE was cancelled at its deadline, or a map was late
    * - 6
      - OVERFLOW
      - an entry was lost because the event or registration FIFO was full
@@ -1482,6 +1743,18 @@ Counters
    * - 31
      - DISC_COLL
      - collisions in discovery windows
+   * - 32
+     - MAP_SENT
+     - maps sent (framed build)
+   * - 33
+     - MAP_LATE
+     - maps whose header was presented after its deadline (framed build)
+   * - 34
+     - MAP_FULL
+     - windows moved to the next frame because a map was full (framed build)
+   * - 35
+     - FRAME_SPLIT
+     - windows split at a frame end (framed build)
 
 Requests that meet
 ------------------
@@ -1521,6 +1794,13 @@ Requests that meet
    * - staging-word write and the result of a table read command in the
        same clock
      - the read result is kept and the software write is lost
+   * - statistics update and ``STAT_CMD`` on one link
+     - ordered by the clock in which each reaches the statistics unit, the
+       update first when they arrive together; nothing is lost or counted
+       twice
+   * - frame close and a window being handed over
+     - the close waits until the window is in its map, so no window enters
+       a closed frame
 
 Latency and throughput
 ----------------------
@@ -1540,3 +1820,8 @@ is offered. The intake sends one table request every 3.4 clocks on average.
 We measured 7 clocks for one link, 57 clocks for 16 links and 858 clocks for
 256 links. When allocation takes table requests more slowly than that, its
 rate sets the hold.
+
+These figures are for the polling build. In the framed build a window leaves
+with its frame's map, so the time from a REPORT to its map entry depends on
+``FRAME_LEN`` and ``MAP_LEAD`` and has no fixed bound. The README gives the
+figure the framed tests measure.

@@ -49,7 +49,10 @@ module kd_ctx #(
     input wire [`KD_LINK_W-1:0] tk_accept_link,
     input wire                  tk_accept_drain,
     input wire                  pw_valid,
+    // Only the link, serial and window times of a placed window are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `KD_PW_W-1:0] pw_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                  tl_restart,
 
     // STATE WRITES

@@ -95,15 +95,22 @@
 `define KD_LLID_BCAST     15'h7fff
 
 // m_map RECORD (framed build)
-`define KD_MT_HEADER      4'd1
-`define KD_MT_ENTRY       4'd2
+// Entries use the m_gate record types, the header has a type of its own.
+`define KD_MT_HEADER      4'd8
 `define KD_M_TYPE         127:124
-`define KD_M_COUNT        111:96
-`define KD_M_FRAME        95:64
+`define KD_M_BUNDLE       123     // bundle follower, no start overhead
+`define KD_M_MORE         122     // the window continues in the next frame
+`define KD_M_CONT         121     // the window was split at this frame's start
 `define KD_M_LINK         119:112
 `define KD_M_LLID         110:96
-`define KD_M_START        63:32
-`define KD_M_STOP         31:0
+`define KD_M_ONU          94:88
+`define KD_M_SERIAL       87:80
+`define KD_M_START        63:32   // S, at the OLT receiver
+`define KD_M_STOP         31:0    // E
+`define KD_M_COUNT        111:96  // header: entries that follow
+`define KD_M_FRAME        95:64   // header: frame number
+`define KD_M_FSTART       63:32   // header: frame start
+`define KD_M_FLEN         31:0    // header: frame length
 
 // LINK CONFIGURATION WORD (kd_ctx, 128 bits)
 `define KD_LC_W           128
@@ -228,7 +235,9 @@
 `define KD_PW_BUNDLE      27
 `define KD_PW_START       59:28   // S, at the OLT receiver
 `define KD_PW_END         91:60   // E
-`define KD_PW_W           92
+`define KD_PW_GRANT       115:92  // data quanta of the window or part
+`define KD_PW_MORE        116     // framed build: a later part of the same window follows
+`define KD_PW_W           117
 
 // CANCELLED GATE, kd_gq to kd_tl, kd_alloc, kd_rpt and kd_bmon
 `define KD_CX_TYPE        3:0
@@ -238,10 +247,39 @@
 `define KD_CX_GRANT       59:36
 `define KD_CX_W           60
 
-// PRESENTED GATE, kd_gq to kd_tl
+// PRESENTED GATE, kd_gq or kd_map to kd_tl and kd_stat
 `define KD_PR_LINK        7:0
 `define KD_PR_SERIAL      15:8
-`define KD_PR_W           16
+`define KD_PR_GRANT       39:16   // data quanta G of the record
+`define KD_PR_W           40
+
+// MAP QUEUE RECORD, kd_tl to kd_map (framed build)
+`define KD_MQ_TYPE        3:0
+`define KD_MQ_LINK        11:4
+`define KD_MQ_ONU         18:12
+`define KD_MQ_LLID        33:19
+`define KD_MQ_SERIAL      41:34
+`define KD_MQ_GRANT       65:42   // data quanta of the part
+`define KD_MQ_BUNDLE      66
+`define KD_MQ_MORE        67
+`define KD_MQ_CONT        68
+`define KD_MQ_NEXT        69      // 0 the earliest open frame, 1 the frame after it
+`define KD_MQ_START       101:70  // S, at the OLT receiver
+`define KD_MQ_STOP        133:102 // E
+`define KD_MQ_W           134
+
+// WINDOW USE, kd_bmon to kd_stat
+`define KD_US_LINK        7:0
+`define KD_US_USED        31:8
+`define KD_US_WASTED      55:32
+`define KD_US_W           56
+
+// FRAME TIMER, kd_frame to kd_tl, kd_map and kd_reg
+`define KD_FT_NUMBER      31:0    // number of the earliest open frame
+`define KD_FT_START       63:32   // its start
+`define KD_FT_LEN         95:64   // its length
+`define KD_FT_NEXT_LEN    127:96  // length of the frame after it
+`define KD_FT_W           128
 
 // EVENT FIFO ENTRY (32 bits)
 `define KD_EV_CODE        31:28
@@ -274,6 +312,8 @@
 `define KD_CE_REBIND      4'd8    // ONU or LLID changed on a link that is not FREE
 `define KD_CE_RTT_RANGE   4'd9    // rtt_min exceeds rtt_max
 `define KD_CE_MODE        4'd10   // reserved mode value
+`define KD_CE_MAP_LEAD    4'd11   // framed build, map_lead shorter than rtt_max + mac_margin
+`define KD_CE_FRAME_LEN   4'd12   // framed build, frame_len below KD_FRAME_LEN_MIN
 
 // GLOBAL PARAMETERS, each in its own 32-bit slot of the parameter vector
 `define KD_NGP            21
@@ -303,7 +343,7 @@
 `define KD_GP(vec, idx, width) vec[32*(idx) +: (width)]
 
 // COUNTERS, one increment strobe each into kd_reg
-`define KD_NCNT           32
+`define KD_NCNT           36
 `define KD_C_RPT_ACCEPT   0
 `define KD_C_DROP_MALF    1
 `define KD_C_DROP_DISABLE 2
@@ -336,6 +376,10 @@
 `define KD_C_MISS_QUAR    29
 `define KD_C_DISC_OPEN    30
 `define KD_C_DISC_COLL    31
+`define KD_C_MAP_SENT     32
+`define KD_C_MAP_LATE     33
+`define KD_C_MAP_FULL     34
+`define KD_C_FRAME_SPLIT  35
 
 // INTERRUPT STATUS BITS
 `define KD_IRQ_W          10
@@ -379,12 +423,24 @@
 `define KD_A_REGF_DATA2   12'h08c // reading it pops the entry
 `define KD_A_EVT_STATUS   12'h090
 `define KD_A_EVT_DATA     12'h094 // reading it pops the entry
+`define KD_A_STAT_CMD     12'h0a0
+`define KD_A_STAT_DATA0   12'h0a4 // six words, granted, used, wasted, low word first
+`define KD_A_CYCLE_LAST   12'h0c0
+`define KD_A_CYCLE_MIN    12'h0c4
+`define KD_A_CYCLE_MAX    12'h0c8
+`define KD_A_CYCLE_COUNT  12'h0cc
+`define KD_A_UTIL_IVL     12'h0d0
+`define KD_A_UTIL_GRANTED 12'h0d4
+`define KD_A_UTIL_USED    12'h0d8
+`define KD_A_UTIL_SEQ     12'h0dc
+`define KD_A_FRAME_NUMBER 12'h0e0
+`define KD_A_FRAME_START  12'h0e4
 `define KD_A_SHADOW       12'h100 // 32 slots, global parameter i at +4i
 `define KD_A_ACTIVE       12'h180 // 32 slots, read only
-`define KD_A_COUNTER      12'h200 // 32 slots, read only
+`define KD_A_COUNTER      12'h200 // KD_NCNT slots, read only
 
 `define KD_ID_VALUE       32'h4b44_4241
-`define KD_VERSION_VALUE  32'h0001_0000
+`define KD_VERSION_VALUE  32'h0002_0000
 
 // CONTROL REGISTER FIELDS
 `define KD_CTRL_ENABLE    0
@@ -394,9 +450,21 @@
 `define KD_CMD_ACTIVE     8       // read the active copy instead of the shadow copy
 `define KD_CMD_WRITE      9
 `define KD_CMD_BUSY       31
+`define KD_CMD_CLEAR      8       // STAT_CMD: clear the entry with the read
 
 // Expected-window list of the burst monitor
 `define KD_BMON_DEPTH     512
+
+// Statistics
+`define KD_STAT_CNT_W     48
+`define KD_STAT_W         144     // granted 47:0, used 95:48, wasted 143:96
+`define KD_STAT_LAT       8       // clocks from the causing event to the counter update
+
+// Frames and maps (framed build)
+`define KD_MAP_DEPTH      512     // windows per frame
+`define KD_MAP_MSG_DEPTH  8       // REGISTER and DEREGISTER records waiting for a map
+`define KD_MAP_CLOSE_LAT  16      // clocks from the close time to the header, m_map free
+`define KD_FRAME_LEN_MIN  1024
 
 // Registration FIFO depth and event FIFO depth
 `define KD_REGF_DEPTH     16

@@ -238,6 +238,7 @@ module kd_gq #(
       out_reg[`KD_G_LENGTH] <= head[`KD_QG_LENGTH];
       pr_reg[`KD_PR_LINK] <= head[`KD_QG_LINK];
       pr_reg[`KD_PR_SERIAL] <= head[`KD_QG_SERIAL];
+      pr_reg[`KD_PR_GRANT] <= head[`KD_QG_GRANT];
     end
 
     if (cancel) begin

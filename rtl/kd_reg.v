@@ -565,7 +565,7 @@ module kd_reg #(
       end
     end else if (ar_addr_reg[11:7] == 5'b0_0100) begin
       if ({1'b0, rslot} < COUNTER_SLOTS) begin
-        read_word = counter_reg[rslot];
+        read_word = counter_reg[{1'b0, rslot}];
       end else begin
         read_error = 1'b1;
       end

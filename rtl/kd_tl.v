@@ -41,7 +41,9 @@ module kd_tl (
     input wire                cx_valid,
     input wire [`KD_CX_W-1:0] cx_data,
     input wire                pr_valid,
-    input wire [`KD_PR_W-1:0] pr_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`KD_PR_W-1:0] pr_data,  // grant not read
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // RECLAIMED WINDOWS
     output wire                rc_valid,
@@ -483,6 +485,8 @@ module kd_tl (
       pw_reg[`KD_PW_BUNDLE] <= follower_reg;
       pw_reg[`KD_PW_START] <= start_reg;
       pw_reg[`KD_PW_END] <= end_reg;
+      pw_reg[`KD_PW_GRANT] <= req_grant_reg;
+      pw_reg[`KD_PW_MORE] <= 1'b0;
     end
   end
 

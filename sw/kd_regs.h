@@ -9,10 +9,13 @@
 #define KD_NLINK               256u
 #define KD_NONU                128u
 #define KD_NGP                 21u
-#define KD_NCNT                32u
+#define KD_NCNT                36u
 #define KD_REGF_DEPTH          16u
 #define KD_EVT_DEPTH           32u
 #define KD_BMON_DEPTH          512u /* expected windows */
+#define KD_MAP_DEPTH           512u /* windows per frame, framed build */
+#define KD_MAP_MSG_DEPTH       8u
+#define KD_FRAME_LEN_MIN       1024u
 #define KD_LLID_BCAST          0x7fffu
 #define KD_GATE_STALL_MAX      128u /* clocks */
 #define KD_TL_OUT_LAT_TQ       8u
@@ -46,6 +49,18 @@
 #define KD_A_REGF_DATA2        0x08cu /* read pops the entry */
 #define KD_A_EVT_STATUS        0x090u
 #define KD_A_EVT_DATA          0x094u /* read pops the entry */
+#define KD_A_STAT_CMD          0x0a0u
+#define KD_A_STAT_DATA0        0x0a4u /* six words: granted, used, wasted, low word first */
+#define KD_A_CYCLE_LAST        0x0c0u
+#define KD_A_CYCLE_MIN         0x0c4u
+#define KD_A_CYCLE_MAX         0x0c8u
+#define KD_A_CYCLE_COUNT       0x0ccu
+#define KD_A_UTIL_INTERVAL     0x0d0u
+#define KD_A_UTIL_GRANTED      0x0d4u
+#define KD_A_UTIL_USED         0x0d8u
+#define KD_A_UTIL_SEQ          0x0dcu
+#define KD_A_FRAME_NUMBER      0x0e0u
+#define KD_A_FRAME_START       0x0e4u
 #define KD_A_SHADOW            0x100u
 #define KD_A_ACTIVE            0x180u
 #define KD_A_COUNTER           0x200u
@@ -56,9 +71,10 @@
 #define KD_A_SHADOW_GP(i)      (KD_A_SHADOW + 4u * (i))
 #define KD_A_ACTIVE_GP(i)      (KD_A_ACTIVE + 4u * (i))
 #define KD_A_CNT(i)            (KD_A_COUNTER + 4u * (i))
+#define KD_A_STAT_DATA(w)      (KD_A_STAT_DATA0 + 4u * (w))
 
 #define KD_ID_VALUE            0x4b444241u
-#define KD_VERSION_VALUE       0x00010000u
+#define KD_VERSION_VALUE       0x00020000u
 
 /* CTRL, COMMIT, CNT_CLEAR */
 #define KD_CTRL_ENABLE         0u
@@ -93,6 +109,8 @@
 #define KD_CE_REBIND           8u
 #define KD_CE_RTT_RANGE        9u
 #define KD_CE_MODE             10u
+#define KD_CE_MAP_LEAD         11u /* framed build */
+#define KD_CE_FRAME_LEN        12u /* framed build */
 
 /* IRQ_STATUS AND IRQ_ENABLE BITS */
 #define KD_IRQ_COMMIT          0u
@@ -270,6 +288,10 @@
 #define KD_C_MISS_QUAR         29u
 #define KD_C_DISC_OPEN         30u
 #define KD_C_DISC_COLL         31u
+#define KD_C_MAP_SENT          32u
+#define KD_C_MAP_LATE          33u
+#define KD_C_MAP_FULL          34u
+#define KD_C_FRAME_SPLIT       35u
 
 /* EVENT FIFO ENTRY */
 #define KD_EV_CODE_SHIFT       28
@@ -294,5 +316,16 @@
 #define KD_REGF1_MAC_HI_MASK   0xffffu
 #define KD_REGF1_RTT_SHIFT     16
 #define KD_REGF1_RTT_MASK      (0xffffu << KD_REGF1_RTT_SHIFT)
+
+/* STAT_CMD */
+#define KD_STAT_CMD_INDEX_MASK 0xffu
+#define KD_STAT_CMD_CLEAR      8u
+#define KD_STAT_CMD_BUSY       31u
+
+/* m_map RECORDS (framed build); entry types are the GATE record types */
+#define KD_MT_HEADER           8u
+#define KD_M_BUNDLE            123u
+#define KD_M_MORE              122u
+#define KD_M_CONT              121u
 
 #endif
