@@ -2,11 +2,12 @@
 `include "kd_defs.vh"
 
 module kd_cfg #(
-    parameter NLINK = `KD_NLINK,
+    parameter NLINK  = `KD_NLINK,
     // The top passes every unit both sizes. Nothing in this unit is per ONU.
     /* verilator lint_off UNUSEDPARAM */
-    parameter NONU  = `KD_NONU
+    parameter NONU   = `KD_NONU,
     /* verilator lint_on UNUSEDPARAM */
+    parameter FRAMED = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -108,7 +109,8 @@ module kd_cfg #(
   wire [`KD_CE_W-1:0] check_cause;
 
   kd_cfg_check #(
-      .NLINK(NLINK)
+      .NLINK (NLINK),
+      .FRAMED(FRAMED)
   ) u_check (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -2,7 +2,8 @@
 `include "kd_defs.vh"
 
 module kd_cfg_check #(
-    parameter NLINK = `KD_NLINK
+    parameter NLINK  = `KD_NLINK,
+    parameter FRAMED = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -58,6 +59,8 @@ module kd_cfg_check #(
   wire [`KD_TIME_W-1:0] disc_period = `KD_GP(gp_shadow, `KD_GP_DISC_PERIOD, `KD_TIME_W);
   wire [          15:0] disc_oh = `KD_GP(gp_shadow, `KD_GP_DISC_OH, 16);
   wire [          15:0] disc_spread = `KD_GP(gp_shadow, `KD_GP_DISC_SPREAD, 16);
+  wire [`KD_TIME_W-1:0] frame_len = `KD_GP(gp_shadow, `KD_GP_FRAME_LEN, `KD_TIME_W);
+  wire [          15:0] map_lead = `KD_GP(gp_shadow, `KD_GP_MAP_LEAD, 16);
   wire                  tiered = (mode == `KD_MODE_TIERED);
 
   // GLOBAL CHECKS
@@ -81,6 +84,21 @@ module kd_cfg_check #(
       gmax_bad_reg     <= (gmax > budget);
       margin_bad_reg   <= ({1'b0, mac_margin} + `KD_TL_OUT_LAT_TQ) > {1'b0, gate_lead};
       limited_base_reg <= (gmax > min_grant) ? gmax : min_grant;
+    end
+  end
+
+  // FRAMED BUILD CHECKS
+  reg         map_lead_bad_reg;
+  reg         frame_len_bad_reg;
+  wire [16:0] map_need = {1'b0, rtt_max} + {1'b0, mac_margin};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_lead_bad_reg  <= 1'b0;
+      frame_len_bad_reg <= 1'b0;
+    end else begin
+      map_lead_bad_reg  <= (FRAMED != 0) && ({1'b0, map_lead} < map_need);
+      frame_len_bad_reg <= (FRAMED != 0) && (frame_len < `KD_FRAME_LEN_MIN);
     end
   end
 
@@ -450,6 +468,10 @@ module kd_cfg_check #(
       cause = `KD_CE_LIMITED_SUM;
     end else if (lookahead_bad) begin
       cause = `KD_CE_LOOKAHEAD;
+    end else if (map_lead_bad_reg) begin
+      cause = `KD_CE_MAP_LEAD;
+    end else if (frame_len_bad_reg) begin
+      cause = `KD_CE_FRAME_LEN;
     end else begin
       fail = 1'b0;
     end
