@@ -5,6 +5,7 @@ rtl/kd_reg_evt.v
 rtl/kd_reg_tbl.v
 rtl/kd_reg.v
 rtl/kd_ctx.v
+rtl/kd_rr_pick.v
 rtl/kd_rpt_pend.v
 rtl/kd_rpt_table.v
 rtl/kd_rpt_out.v

@@ -32,10 +32,6 @@ module kd_rpt_pend #(
     output wire [NLINK-1:0] pending_vec
 );
 
-  localparam NPAD = 1 << `KD_LINK_W;
-  localparam GROUP = 16;
-  localparam NGROUP = NPAD / GROUP;
-
   reg [NLINK-1:0] window_reg;  // RETIRE or CANCEL pending
   reg [NLINK-1:0] cancel_reg;  // pending window entry is a CANCEL
   reg [NLINK*`KD_SERIAL_W-1:0] serial_reg;
@@ -97,52 +93,17 @@ module kd_rpt_pend #(
   endgenerate
 
   // ROUND-ROBIN PICK
-  function [3:0] first16;
-    input [GROUP-1:0] bits;
-    integer i;
-    begin
-      first16 = 4'd0;
-      for (i = GROUP - 1; i >= 0; i = i - 1) begin
-        if (bits[i]) begin
-          first16 = i[3:0];
-        end
-      end
-    end
-  endfunction
+  wire                  pick_found;
+  wire [`KD_LINK_W-1:0] pick_link;
 
-  wire [  NPAD-1:0] pend_pad;
-  wire [  NPAD-1:0] above_last;
-  wire [  NPAD-1:0] upper;
-  wire [  NPAD-1:0] search;
-  wire [NGROUP-1:0] group_any;
-  wire [       3:0] group_first;
-  wire [ GROUP-1:0] group_bits;
-  wire [       3:0] bit_first;
-
-  generate
-    if (NLINK < NPAD) begin : g_pad
-      assign pend_pad = {{(NPAD - NLINK) {1'b0}}, pending};
-    end else begin : g_nopad
-      assign pend_pad = pending;
-    end
-  endgenerate
-
-  genvar b;
-  generate
-    assign above_last[0] = 1'b0;
-    for (b = 1; b < NPAD; b = b + 1) begin : g_above
-      assign above_last[b] = (b > last_reg);
-    end
-    for (b = 0; b < NGROUP; b = b + 1) begin : g_group
-      assign group_any[b] = |search[b*GROUP+:GROUP];
-    end
-  endgenerate
-
-  assign upper       = pend_pad & above_last;
-  assign search      = (|upper) ? upper : pend_pad;
-  assign group_first = first16(group_any);
-  assign group_bits  = search[group_first*GROUP+:GROUP];
-  assign bit_first   = first16(group_bits);
+  kd_rr_pick #(
+      .NLINK(NLINK)
+  ) u_pick (
+      .request(pending),
+      .last   (last_reg),
+      .found  (pick_found),
+      .link   (pick_link)
+  );
 
   // The candidate is dropped for one clock after a take so that the cleared
   // pending bit is seen before the next pick.
@@ -152,8 +113,8 @@ module kd_rpt_pend #(
       cand_link_reg  <= {`KD_LINK_W{1'b0}};
       last_reg       <= {`KD_LINK_W{1'b1}};
     end else begin
-      cand_valid_reg <= (|group_any) & ~take;
-      cand_link_reg  <= {group_first, bit_first};
+      cand_valid_reg <= pick_found & ~take;
+      cand_link_reg  <= pick_link;
       if (take) begin
         last_reg <= cand_link_reg;
       end

@@ -30,10 +30,6 @@ module kd_rpt_table #(
     output wire                  cand_live
 );
 
-  localparam NPAD = 1 << `KD_LINK_W;
-  localparam GROUP = 16;
-  localparam NGROUP = NPAD / GROUP;
-
   reg  [     NLINK-1:0] live_reg;
   reg  [     NLINK-1:0] rederive_reg;
   reg                   swap_seen_reg;
@@ -91,53 +87,18 @@ module kd_rpt_table #(
   // ROUND-ROBIN PICK
   // Commit re-derivations are picked ahead of zeroing, so the held request
   // waits only for them.
-  function [3:0] first16;
-    input [GROUP-1:0] bits;
-    integer i;
-    begin
-      first16 = 4'd0;
-      for (i = GROUP - 1; i >= 0; i = i - 1) begin
-        if (bits[i]) begin
-          first16 = i[3:0];
-        end
-      end
-    end
-  endfunction
+  wire [     NLINK-1:0] pool = (|rederive_reg) ? rederive_reg : want;
+  wire                  pick_found;
+  wire [`KD_LINK_W-1:0] pick_link;
 
-  wire [  NPAD-1:0] want_pad;
-  wire [  NPAD-1:0] above_last;
-  wire [  NPAD-1:0] upper;
-  wire [  NPAD-1:0] search;
-  wire [NGROUP-1:0] group_any;
-  wire [       3:0] group_first;
-  wire [ GROUP-1:0] group_bits;
-  wire [       3:0] bit_first;
-  wire [ NLINK-1:0] pool = (|rederive_reg) ? rederive_reg : want;
-
-  generate
-    if (NLINK < NPAD) begin : g_pad
-      assign want_pad = {{(NPAD - NLINK) {1'b0}}, pool};
-    end else begin : g_nopad
-      assign want_pad = pool;
-    end
-  endgenerate
-
-  genvar b;
-  generate
-    assign above_last[0] = 1'b0;
-    for (b = 1; b < NPAD; b = b + 1) begin : g_above
-      assign above_last[b] = (b > last_reg);
-    end
-    for (b = 0; b < NGROUP; b = b + 1) begin : g_group
-      assign group_any[b] = |search[b*GROUP+:GROUP];
-    end
-  endgenerate
-
-  assign upper       = want_pad & above_last;
-  assign search      = (|upper) ? upper : want_pad;
-  assign group_first = first16(group_any);
-  assign group_bits  = search[group_first*GROUP+:GROUP];
-  assign bit_first   = first16(group_bits);
+  kd_rr_pick #(
+      .NLINK(NLINK)
+  ) u_pick (
+      .request(pool),
+      .last   (last_reg),
+      .found  (pick_found),
+      .link   (pick_link)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -145,8 +106,8 @@ module kd_rpt_table #(
       cand_link_reg  <= {`KD_LINK_W{1'b0}};
       last_reg       <= {`KD_LINK_W{1'b1}};
     end else begin
-      cand_valid_reg <= |group_any;
-      cand_link_reg  <= {group_first, bit_first};
+      cand_valid_reg <= pick_found;
+      cand_link_reg  <= pick_link;
       if (take) begin
         last_reg <= cand_link_reg;
       end
