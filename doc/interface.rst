@@ -799,7 +799,10 @@ forgets the discarded windows as in the polling build.
 
 In the framed build a commit also fails when ``MAP_LEAD`` is less than
 ``RTT_MAX + MAC_MARGIN`` (cause 11, ``KD_CE_MAP_LEAD``) or ``FRAME_LEN`` is
-below ``KD_FRAME_LEN_MIN`` (1024, cause 12, ``KD_CE_FRAME_LEN``).
+below ``KD_FRAME_LEN_MIN`` (1024, cause 12, ``KD_CE_FRAME_LEN``). These two
+checks come after LOOKAHEAD in the order of validation, MAP_LEAD first, so a
+commit that fails an earlier check reports the earlier cause. The polling
+build never reports them.
 
 Registration and ranging
 ------------------------
