@@ -11,7 +11,7 @@ NPROC     := $(shell nproc 2>/dev/null || echo 2)
 BUILD     ?= build
 
 # SELECTION
-LINT_BUILDS  := poll          # one rtl/kd_<build>.f and top kd_top_<build> each
+LINT_BUILDS  := poll frame    # one rtl/kd_<build>.f and top kd_top_<build> each
 UNIT_BENCHES := tl gq fair bmon disc_win   # dv/unit/<unit>/ with top kd_<unit>_tb
 MUTANT_UNITS := kd_ctx kd_cfg kd_disc kd_rpt kd_reg kd_tl kd_gq kd_alloc kd_fair kd_bmon  # units whose rows of dv/mutants.tsv run in CI
 
@@ -31,8 +31,10 @@ MUTANT_TIMEOUT ?= 600
 export TEST_TIMEOUT MUTANT_TIMEOUT
 
 # FILE LISTS
-POLL_F   := rtl/kd_poll.f
-POLL_RTL := $(shell cat $(POLL_F) 2>/dev/null)
+POLL_F    := rtl/kd_poll.f
+POLL_RTL  := $(shell cat $(POLL_F) 2>/dev/null)
+FRAME_F   := rtl/kd_frame.f
+FRAME_RTL := $(shell cat $(FRAME_F) 2>/dev/null)
 COMMON_RTL := $(wildcard rtl/kd_ram_sp.v rtl/kd_ram_1r1w.v rtl/kd_fifo.v)
 unit_rtl = $(COMMON_RTL) $(wildcard rtl/kd_$(1).v rtl/kd_$(1)_*.v)
 checkers = $(wildcard $(patsubst rtl/%.v,dv/checkers/%_chk.sv,$(1)))
@@ -43,21 +45,33 @@ VLT := rtl/kd_lint.vlt
 SLANG_FLAGS := -Irtl -Wextra -Werror -q
 
 # SIMULATION FLAGS
-VFLAGS := --binary --timing -Wall -Wno-fatal --assert \
-          --x-assign unique --x-initial unique \
-          -CFLAGS -O1 -Irtl -Idv/checkers -Idv/tb -y rtl -j $(NPROC)
+# Verilator only writes the C++ here, and the compile runs as a sub-make under this make's job
+# server, so parallel bench builds share NPROC slots. Output groups are off so that every source
+# file keeps its own object, which is what lets ccache reuse most of a mutant build.
+VFLAGS := --cc --exe --main --timing -Wall -Wno-fatal --assert \
+          --x-assign unique --x-initial unique --output-groups 0 \
+          -CFLAGS -O1 -Irtl -Idv/checkers -Idv/tb -y rtl
 
-.PHONY: ci lint test elab model mutants benches clean check-poll-files
+.PHONY: ci lint test elab model mutants benches clean check-files check-poll-files check-frame-files
 
 # FILE CHECK
 # Make would otherwise skip a missing source and reuse an old binary.
+check-files: $(foreach b,$(LINT_BUILDS),check-$(b)-files)
+
 check-poll-files:
 	@test -f $(POLL_F) || { echo "missing $(POLL_F)"; exit 1; }
 	@missing=0; for f in $(POLL_RTL) rtl/kd_defs.vh $(VLT); do \
 	  [ -f $$f ] || { echo "missing $$f"; missing=1; }; done; exit $$missing
 
+check-frame-files:
+	@test -f $(FRAME_F) || { echo "missing $(FRAME_F)"; exit 1; }
+	@missing=0; for f in $(FRAME_RTL) rtl/kd_defs.vh $(VLT); do \
+	  [ -f $$f ] || { echo "missing $$f"; missing=1; }; done; exit $$missing
+
 # LINT
-lint: check-poll-files
+# Both builds are linted even when the first fails.
+lint:
+	@-$(MAKE) --no-print-directory check-files
 	@status=0; for b in $(LINT_BUILDS); do \
 	  echo "lint: verilator kd_top_$$b"; \
 	  $(VERILATOR) --lint-only --quiet -Wall -Irtl $(VLT) -f rtl/kd_$$b.f --top-module kd_top_$$b || status=1; \
@@ -67,12 +81,18 @@ lint: check-poll-files
 	if [ $$status -eq 0 ]; then echo "lint passed"; else echo "lint failed"; fi; exit $$status
 
 # ELABORATION
-elab: check-poll-files
+# syn/elab.ys holds the checks, and the top and its file list are read here.
+elab:
+	@-$(MAKE) --no-print-directory check-files
 	@mkdir -p $(BUILD)/elab
-	@echo "elab: yosys kd_top_poll"
-	@$(YOSYS) -l $(BUILD)/elab/elab.log -s syn/elab.ys > /dev/null || { \
-	  grep -E -A12 "ERROR|error:|Warning:|^Latches:" $(BUILD)/elab/elab.log | head -60; exit 1; }
-	@echo "elab passed"
+	@status=0; for b in $(LINT_BUILDS); do \
+	  echo "elab: yosys kd_top_$$b"; \
+	  log=$(BUILD)/elab/elab_$$b.log; \
+	  $(YOSYS) -l $$log -p "read_slang -Irtl -f rtl/kd_$$b.f --top kd_top_$$b; \
+	    hierarchy -check -top kd_top_$$b; script syn/elab.ys" > /dev/null || { \
+	    grep -E -A12 "ERROR|error:|Warning:|^Latches:" $$log | head -60; status=1; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "elab passed"; else echo "elab failed"; fi; exit $$status
 
 # TEST BENCHES
 # Every .sv of a bench folder is compiled, packages first, and .svh files are left to `include.
@@ -80,33 +100,43 @@ elab: check-poll-files
 bench_src = $(if $(wildcard $(1)/$(2).f),-f $(1)/$(2).f,$(wildcard $(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard $(1)/*.sv)))
 TB_DEPS    := $(wildcard rtl/*.v rtl/*.vh dv/checkers/*.sv dv/tb/*)
 
+# Verilate and compile one bench: folder, top, options and sources. The compile joins the job
+# server of a parallel make, or takes NPROC jobs of its own, and a failed build leaves no binary.
+define verilate
+	@rm -f $(1)/V$(2)
+	@mkdir -p $(1)
+	@echo "build: $(notdir $(1))"
+	@$(VERILATOR) $(VFLAGS) $(3) $(VLT) -Mdir $(1) -o V$(2) --top-module $(2) $(4) > $(1)/build.log 2>&1 || { \
+	  grep -E "%Error" $(1)/build.log | head -20; echo "build of $(notdir $(1)) failed, see $(1)/build.log"; exit 1; }
+	+@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(NPROC)) \
+	  -C $(1) -f V$(2).mk V$(2) >> $(1)/build.log 2>&1 || { \
+	  grep -E "error" $(1)/build.log | head -20; echo "build of $(notdir $(1)) failed, see $(1)/build.log"; exit 1; }
+endef
+
+TB_SRC = $(call bench_src,dv/tb,kd_tb)
+
 $(BUILD)/test/kd_tb/Vkd_tb: $(TB_DEPS) $(POLL_F)
-	@rm -f $@
 	@test -f dv/tb/kd_tb.sv -o -f dv/tb/kd_tb.f || { echo "missing dv/tb/kd_tb.sv"; exit 1; }
 	@$(MAKE) --no-print-directory check-poll-files
-	@echo "build: kd_tb"
-	@mkdir -p $(@D)
-	@$(VERILATOR) $(VFLAGS) $(VLT) -Mdir $(@D) -o Vkd_tb --top-module kd_tb \
-	  -f $(POLL_F) $(call checkers,$(POLL_RTL)) $(call bench_src,dv/tb,kd_tb) > $(@D)/build.log 2>&1 || { \
-	  grep -E "%Error" $(@D)/build.log | head -20; echo "build of kd_tb failed, see $(@D)/build.log"; exit 1; }
+	$(call verilate,$(@D),kd_tb,,-f $(POLL_F) $(call checkers,$(POLL_RTL)) $(TB_SRC))
+
+# The framed build uses the same testbench with its own DUT instance.
+$(BUILD)/test/kd_tb_frame/Vkd_tb: $(TB_DEPS) $(FRAME_F)
+	@test -f dv/tb/kd_tb.sv -o -f dv/tb/kd_tb.f || { echo "missing dv/tb/kd_tb.sv"; exit 1; }
+	@$(MAKE) --no-print-directory check-frame-files
+	$(call verilate,$(@D),kd_tb,+define+KD_FRAMED,-f $(FRAME_F) $(call checkers,$(FRAME_RTL)) $(TB_SRC))
 
 define unit_bench
 $(BUILD)/test/kd_$(1)_tb/Vkd_$(1)_tb: $(TB_DEPS) $(wildcard dv/unit/$(1)/*)
-	@rm -f $$@
 	@test -f dv/unit/$(1)/kd_$(1)_tb.sv -o -f dv/unit/$(1)/kd_$(1)_tb.f || { \
 	  echo "missing dv/unit/$(1)/kd_$(1)_tb.sv"; exit 1; }
 	@test -f rtl/kd_$(1).v || { echo "missing rtl/kd_$(1).v"; exit 1; }
-	@echo "build: kd_$(1)_tb"
-	@mkdir -p $$(@D)
-	@$(VERILATOR) $(VFLAGS) -Idv/unit/$(1) $(VLT) -Mdir $$(@D) -o Vkd_$(1)_tb --top-module kd_$(1)_tb \
-	  $(call unit_rtl,$(1)) $(call checkers,$(call unit_rtl,$(1))) \
-	  $(call bench_src,dv/unit/$(1),kd_$(1)_tb) \
-	  > $$(@D)/build.log 2>&1 || { \
-	  grep -E "%Error" $$(@D)/build.log | head -20; echo "build of kd_$(1)_tb failed, see $$(@D)/build.log"; exit 1; }
+	$$(call verilate,$$(@D),kd_$(1)_tb,-Idv/unit/$(1),$(call unit_rtl,$(1)) \
+	  $(call checkers,$(call unit_rtl,$(1))) $(call bench_src,dv/unit/$(1),kd_$(1)_tb))
 endef
 $(foreach u,$(UNIT_BENCHES),$(eval $(call unit_bench,$(u))))
 
-BENCH_BINS := $(BUILD)/test/kd_tb/Vkd_tb $(foreach u,$(UNIT_BENCHES),$(BUILD)/test/kd_$(u)_tb/Vkd_$(u)_tb)
+BENCH_BINS := $(BUILD)/test/kd_tb/Vkd_tb $(BUILD)/test/kd_tb_frame/Vkd_tb $(foreach u,$(UNIT_BENCHES),$(BUILD)/test/kd_$(u)_tb/Vkd_$(u)_tb)
 
 benches: $(BENCH_BINS)
 
@@ -114,8 +144,8 @@ benches: $(BENCH_BINS)
 # Benches that fail to build are left without a binary, and the runner counts their tests as failed.
 test:
 	@rm -f $(BUILD)/test/summary.txt
-	@-$(MAKE) -k --no-print-directory benches
-	@scripts/run_tests $(BUILD)/test $(UNIT_BENCHES)
+	@-$(MAKE) -k -j $(NPROC) --no-print-directory benches
+	@scripts/run_tests -j $(NPROC) $(BUILD)/test $(UNIT_BENCHES)
 
 # MURPHI MODELS
 MODELS := $(wildcard model/*.m)

@@ -1,6 +1,5 @@
-# READ AND ELABORATE
-read_slang -Irtl -f rtl/kd_poll.f --top kd_top_poll
-hierarchy -check -top kd_top_poll
+# ELABORATION
+# The Makefile reads the build's file list and sets the top before this script runs.
 proc
 
 # LATCHES
