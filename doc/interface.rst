@@ -270,7 +270,8 @@ transmit time with that ONU's round-trip time.
      - LLID in 110:96 (``KD_LLID_BCAST`` for a discovery window)
    * - 95:64
      - frame number
-     - ONU index in 94:88, window serial in 87:80
+     - ONU index in 94:88, window serial in 87:80, round-trip time in
+       79:64
    * - 63:32
      - frame start
      - window start ``S`` (0 for REGISTER and DEREGISTER)
@@ -699,43 +700,48 @@ registers behave as in the polling build, except as stated here.
 Frame timer
 ~~~~~~~~~~~
 
-Frame k covers ``[F_k, F_k + L_k)``, and the frame after it starts at
-``F_k + L_k``. The timer starts in the first clock in which ``CTRL.ENABLE``
-is 1 after reset and then runs until the next reset, also while
-``CTRL.ENABLE`` is 0 again. When it starts, and at every time load after
-that, the next frame takes the number after the last one used (0 after
-reset), starts at ``now + MAP_LEAD + FRAME_LEN`` and is ``FRAME_LEN`` long,
-and so is the frame after it.
+Frames follow each other without gaps, and each has a number, a start and a
+length. The timer starts in the first clock in which ``CTRL.ENABLE`` is 1
+after reset and then runs until the next reset, also while ``CTRL.ENABLE`` is
+0 again. When it starts, frame 0 begins at ``now + MAP_LEAD + FRAME_LEN``.
 
-A frame is open until it closes. The earliest open frame C closes when
-``now`` reaches ``F_C - MAP_LEAD`` (compared wrap-safe), or up to
-``KD_MAP_CLOSE_LAT`` (16) clocks later while the timeline hands over a
-window. When C closes, C + 1 becomes the earliest open frame, and the new
-frame C + 2 takes the ``FRAME_LEN`` that is active in that clock as its
-length. A committed ``FRAME_LEN`` therefore applies from the frame two after
-the next close, and a committed ``MAP_LEAD`` from the next close.
-``FRAME_NUMBER`` and ``FRAME_START`` show C and ``F_C``, and read 0 until the
-timer starts.
+A frame is open until it closes, and the timeline places windows only in open
+frames. The earliest open frame C closes when ``now`` reaches
+``F_C - MAP_LEAD`` (compared wrap-safe). A close waits while the timeline is
+handing over a window, or while four closed maps are still waiting to be
+sent, so it comes at most ``KD_MAP_CLOSE_LAT`` (16) clocks late when
+``m_map`` keeps up. At most one frame closes per clock. ``FRAME_NUMBER`` and
+``FRAME_START`` show C and ``F_C``, and read 0 until the timer starts.
+
+Frame lengths are fixed ahead of time, because the timeline places windows
+up to ``LOOKAHEAD`` ahead and splits them at frame ends. Every frame up to the
+furthest one that holds a window keeps the length it had when that window
+was placed. When a commit changes ``FRAME_LEN``, the new length applies from
+the frame after the furthest frame holding a window at that time. A second
+change that lands while frames with the first new length already hold
+windows waits until the first change has reached frame C. A close in the
+clock in which a commit lands uses the values from before the commit, and a
+committed ``MAP_LEAD`` applies from the next close.
+
+A time load restarts the timer: the next frame keeps the number C and starts
+at the new ``now + MAP_LEAD + FRAME_LEN``. Numbers of maps that the load
+discarded are not reused, so the MAC sees a gap in the frame numbers.
 
 Placement
 ~~~~~~~~~
 
-The timeline places windows only in the open frames C and C + 1. After the
-rule of Grant timeline has given a start ``S``:
+After the rule of Grant timeline has given a start ``S``:
 
 #. A start before ``F_C`` moves to ``F_C``.
-#. A start in frame C + 2 or later waits, as under the lookahead limit, until
-   its frame has become C + 1. A start in C + 1 also waits while the map of
-   C - 1 is still being sent, because C + 1 reuses its buffer.
-#. A window whose frame already holds ``KD_MAP_DEPTH`` (512) windows starts
+#. The lookahead limit applies as in the polling build. The timeline also
+   waits while the map builder's window store is full.
+#. A window whose frame already holds ``KD_MAP_DEPTH`` (256) windows starts
    at the next frame start instead, as a leader, and ``MAP_FULL``
-   increments. Steps 2 and 3 are then applied again.
+   increments. Step 3 is then applied again.
 
-The placement clock is the clock in which the timeline takes the window up
-again after a wait, as in the polling build, so ``now + GATE_LEAD + RTT`` is
-taken anew. A bundle follower is formed only when the tail ends inside an
-open frame, after ``F_C`` and not on a frame start. The conditions on the
-leader's presentation and deadline do not apply, because a map is sent whole.
+A bundle follower is formed only when the tail ends inside an open frame,
+after ``F_C`` and not on a frame start. The conditions on the leader's
+presentation and deadline do not apply, because a map is sent whole.
 
 Split windows. A GATE window that does not fit in its frame is split at the
 frame end. With ``h = laser_on + sync`` (zero for the first part of a
@@ -748,19 +754,19 @@ follower) and ``d`` the data quanta not yet placed, a part that starts at
   quanta and is followed by a part that starts at ``X`` with
   ``h = laser_on + sync``.
 
-A leader whose first part would carry no data quantum (``X - S <= h``) starts
-at ``X`` instead. A part that starts on a frame start and would still carry
-no data quantum becomes the last part, however long it is, so that placement
-always ends. Every part passes steps 2 and 3 for its own frame, and a part
-moved by step 3 starts at the next frame start with ``h = laser_on + sync``.
-SEI becomes the last part's end plus ``laser_off + guard``. Each split window
-counts one ``FRAME_SPLIT``, and its parts carry the more and continued flags.
-The link's window for the REPORT check runs from the first part's start to
-the last part's end.
+A leader whose first part would carry no data quantum (``d`` is zero or
+``X - S <= h``) starts at ``X`` instead. A part that starts on a frame start
+and would still carry no data quantum becomes the last part, however long it
+is, so that placement always ends. Every part passes step 3 for its own
+frame, and a part moved by step 3 starts at the next frame start with
+``h = laser_on + sync``. SEI becomes the last part's end plus
+``laser_off + guard``. Each split window counts one ``FRAME_SPLIT``, and its
+parts carry the more and continued flags. The link's window for the REPORT
+check runs from the first part's start to the last part's end.
 
 Discovery and ranging windows are never split. One that does not fit in the
 rest of its frame starts at the next frame start, unless it is longer than
-``FRAME_LEN``, in which case it keeps its start and runs past the frame end.
+its frame, in which case it keeps its start and runs past the frame end.
 
 Every part is a window of its own to the burst monitor, with the link's
 serial and its own ``S``, ``E`` and data quanta. Only the last part retires
@@ -775,31 +781,40 @@ still sent, and the intake grants the ONU nothing from the block on.
 Map emission
 ~~~~~~~~~~~~
 
-When frame k closes, its map is sent: the header with the frame's number,
-start, length and number of entries, then the entries. Window entries are
-sent in placement order, which is start order. REGISTER and DEREGISTER
-records wait in a queue of ``KD_MAP_MSG_DEPTH`` (8) entries, every record
-waiting at the close goes at the end of that map, and the timeline waits
-while the queue is full. A map is sent even when it holds no entry.
-``MAP_SENT`` counts maps whose last record has left, and ``GATE_SENT`` counts
-every entry that leaves.
+Maps are sent in frame order, each after the previous one has left. A map is
+one header with the frame's number, start, length and number of entries,
+followed by the entries: the frame's windows in placement order, which is
+start order, then the REGISTER and DEREGISTER records waiting at the start of
+the map. These records wait in a queue of ``KD_MAP_MSG_DEPTH`` (32) entries,
+and the timeline takes one only while the queue has room, serving grants
+meanwhile. A map is sent even when it holds no entry. ``MAP_SENT`` counts maps
+whose last record has left, and ``GATE_SENT`` counts every entry that leaves.
+
+Every entry carries the round-trip time with which its window was placed
+(``RTT_lead`` for a bundle follower, ``RTT_MIN`` for ranging and discovery
+windows), and the MAC transmits the window to the ONU at ``S - RTT``.
 
 A record once presented is never withdrawn, so a map is always sent whole.
 A map whose header is presented later than ``F_k - RTT_MAX - MAC_MARGIN`` is
 late. It is still sent whole, ``MAP_LATE`` increments and
 ``IRQ_STATUS.DEADLINE`` is set. An ONU leaves idle a window that it can no
-longer reach, and the burst monitor retires that window as missed. The map of
-the next frame waits until the late map has left.
+longer reach, and the burst monitor retires that window as missed.
 
-A time load discards every map of which no record has been presented, with
-its windows and without counting anything, and restarts the frame timer. A
-map whose header was presented is still sent whole. REGISTER and DEREGISTER
-records in the queue are kept and go with the next map. The burst monitor
-forgets the discarded windows as in the polling build.
+A time load discards every window not yet in a map of which a record has
+been presented, and every closed map of which no record has been presented,
+without counting anything. A map whose header was presented is still sent
+whole. REGISTER and DEREGISTER records in the queue are kept and go with the
+next map. The burst monitor forgets the discarded windows as in the polling
+build. The new timeline does not avoid windows of a map presented before the
+load. They cannot overlap new windows when the load moves time forward or
+keeps it, unless a discovery or ranging window ran past its frame end or
+``FRAME_LEN`` had been shortened. This matches the polling build, where
+GATEs sent before a load are not avoided either.
 
 In the framed build a commit also fails when ``MAP_LEAD`` is less than
-``RTT_MAX + MAC_MARGIN`` (cause 11, ``KD_CE_MAP_LEAD``) or ``FRAME_LEN`` is
-below ``KD_FRAME_LEN_MIN`` (1024, cause 12, ``KD_CE_FRAME_LEN``).
+``RTT_MAX + MAC_MARGIN + 16`` (cause 11, ``KD_CE_MAP_LEAD``), the 16 TQ
+covering a late close, or ``FRAME_LEN`` is below ``KD_FRAME_LEN_MIN`` (1024,
+cause 12, ``KD_CE_FRAME_LEN``).
 
 Registration and ranging
 ------------------------
@@ -1022,6 +1037,10 @@ Some cases need a closer rule:
   windows judged count, and a cancelled window counts as no window, because
   its GATE never left.
 * A link index that is not below the number of links counts as undecoded.
+* After a time load, a segment that matches no window and begins before the
+  start of the first window placed after the load is ignored, because it
+  answers a GATE or map sent before the load. Until a window has been placed
+  after the load, every such segment is ignored.
 * A segment still being judged when a time load arrives is dropped without
   counting anything. ``s_burst_tready`` is low in the clock of the load and
   the clock after it.
@@ -1151,30 +1170,37 @@ clocks after the presentation, match or retirement that causes it.
 Reading. A write to ``STAT_CMD`` with a link index in bits 7:0 copies the
 link's three counters into ``STAT_DATA0`` to ``STAT_DATA5``, and with bit 8
 set also clears them in the same step. ``BUSY`` (bit 31) reads 1 until the
-data registers hold the snapshot, at most 8 clocks, and a write while
+data registers hold the snapshot, at most 16 clocks, and a write while
 ``BUSY`` returns ``SLVERR`` and is ignored. The snapshot takes its place in
 the unit's order of updates. An update that reached the unit before it, or in
 the same clock, is in the snapshot and cleared with it, and a later one
 counts into the next snapshot, so reading with bit 8 set sees every amount
 exactly once. ``CNT_CLEAR`` clears the counters of every link in one clock,
-together with the cycle figures, and an update in that clock is lost as well.
+together with the four cycle registers, and takes its place in the order of
+updates like a snapshot: an update that reached the unit before it or in the
+same clock is cleared, and a snapshot after it sees only later updates. It
+leaves ``STAT_DATA0`` to ``STAT_DATA5`` and the utilization registers as they
+are.
 
 Polling cycle time. At every opening of a polling cycle (see Polling cycle)
 the time since the previous opening becomes ``CYCLE_LAST``, ``CYCLE_MIN`` and
 ``CYCLE_MAX`` follow it, and ``CYCLE_COUNT`` increments (wrapping). The time
-of an opening is ``now`` in the clock in which the intake passes the opening
-request to allocation, which is at most 16 clocks after the ``s_rpt``
-transfer of a REPORT. The first opening after reset, ``CNT_CLEAR``, a time
+of an opening is ``now`` in the clock in which the intake decides the
+request that opens the cycle, also when that request is a held request whose
+re-check drains or drops it. While allocation does not hold the intake, that
+clock is at most 16 clocks after the ``s_rpt`` transfer of a REPORT. The first opening after reset, ``CNT_CLEAR``, a time
 load or a rise of ``CTRL.ENABLE`` gives no time. After reset and
 ``CNT_CLEAR``, ``CYCLE_LAST`` and ``CYCLE_MAX`` read 0 and ``CYCLE_MIN``
 reads 0xFFFFFFFF.
 
-Utilization. ``UTIL_INTERVAL`` sets an interval ``I`` in TQ. Writing a
-nonzero value starts the first interval at the ``now`` of the write, and
-writing 0 stops the measurement. When ``now`` reaches the interval's start
-plus ``I``, the granted quanta presented in the interval go to
-``UTIL_GRANTED``, the used quanta counted in it go to ``UTIL_USED``,
-``UTIL_SEQ`` increments and the next interval starts there. A time load drops
+Utilization. ``UTIL_INTERVAL`` sets an interval ``I`` in TQ (bits 30:0).
+Writing a nonzero value starts the first interval at the ``now`` of the
+write, and writing 0 stops the measurement. The sums follow the receive
+timeline, so they count windows as the burst monitor finishes them. When
+``now`` reaches the interval's start plus ``I``, the used plus wasted quanta
+of the window-use updates that reached the unit in the interval go to
+``UTIL_GRANTED``, their used quanta go to ``UTIL_USED``, ``UTIL_SEQ``
+increments and the next interval starts there. A time load drops
 the interval in progress and starts the next at the new ``now``. Both sums
 saturate at 2^32 - 1. ``UTIL_GRANTED / I`` is the port's granted
 utilization, the figure the tests compare with the granted data time on the
@@ -1356,12 +1382,12 @@ and the read returns the value from before the write.
      - UTIL_INTERVAL
      - RW
      - 0
-     - utilization interval in TQ, 0 for none
+     - utilization interval in TQ in bits 30:0, 0 for none
    * - 0x0D4
      - UTIL_GRANTED
      - RO
      - 0
-     - granted quanta of the last complete interval
+     - granted quanta of the windows finished in the last complete interval
    * - 0x0D8
      - UTIL_USED
      - RO
@@ -1577,13 +1603,13 @@ Global parameters
      - log2 of the random backoff span in TQ
    * - 19
      - FRAME_LEN
-     - 31:0
+     - 23:0
      - 7812
      - frame length (framed build)
    * - 20
      - MAP_LEAD
      - 15:0
-     - 1000
+     - 12800
      - map lead before the frame start (framed build)
 
 Bits above a parameter's width read as 0 and are ignored on write.

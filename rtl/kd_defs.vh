@@ -105,6 +105,7 @@
 `define KD_M_LLID         110:96
 `define KD_M_ONU          94:88
 `define KD_M_SERIAL       87:80
+`define KD_M_RTT          79:64   // round-trip time the window was placed with
 `define KD_M_START        63:32   // S, at the OLT receiver
 `define KD_M_STOP         31:0    // E
 `define KD_M_COUNT        111:96  // header: entries that follow
@@ -263,10 +264,11 @@
 `define KD_MQ_BUNDLE      66
 `define KD_MQ_MORE        67
 `define KD_MQ_CONT        68
-`define KD_MQ_NEXT        69      // 0 the earliest open frame, 1 the frame after it
-`define KD_MQ_START       101:70  // S, at the OLT receiver
-`define KD_MQ_STOP        133:102 // E
-`define KD_MQ_W           134
+`define KD_MQ_START       100:69  // S, at the OLT receiver
+`define KD_MQ_STOP        132:101 // E
+`define KD_MQ_RTT         148:133 // RTT the window was placed with
+`define KD_MQ_FRAME       180:149 // number of the part's frame
+`define KD_MQ_W           181
 
 // WINDOW USE, kd_bmon to kd_stat
 `define KD_US_LINK        7:0
@@ -275,11 +277,13 @@
 `define KD_US_W           56
 
 // FRAME TIMER, kd_frame to kd_tl, kd_map and kd_reg
-`define KD_FT_NUMBER      31:0    // number of the earliest open frame
-`define KD_FT_START       63:32   // its start
-`define KD_FT_LEN         95:64   // its length
-`define KD_FT_NEXT_LEN    127:96  // length of the frame after it
-`define KD_FT_W           128
+// Frames C to CHANGE - 1 are LEN long and frames from CHANGE on NEXT_LEN long.
+`define KD_FT_NUMBER      31:0    // earliest open frame C
+`define KD_FT_START       63:32   // its start F_C
+`define KD_FT_LEN         95:64
+`define KD_FT_NEXT_LEN    127:96
+`define KD_FT_CHANGE      159:128 // first frame of NEXT_LEN
+`define KD_FT_W           160
 
 // EVENT FIFO ENTRY (32 bits)
 `define KD_EV_CODE        31:28
@@ -312,7 +316,7 @@
 `define KD_CE_REBIND      4'd8    // ONU or LLID changed on a link that is not FREE
 `define KD_CE_RTT_RANGE   4'd9    // rtt_min exceeds rtt_max
 `define KD_CE_MODE        4'd10   // reserved mode value
-`define KD_CE_MAP_LEAD    4'd11   // framed build, map_lead shorter than rtt_max + mac_margin
+`define KD_CE_MAP_LEAD    4'd11   // framed build, map_lead shorter than rtt_max + mac_margin + 16
 `define KD_CE_FRAME_LEN   4'd12   // framed build, frame_len below KD_FRAME_LEN_MIN
 
 // GLOBAL PARAMETERS, each in its own 32-bit slot of the parameter vector
@@ -461,8 +465,10 @@
 `define KD_STAT_LAT       8       // clocks from the causing event to the counter update
 
 // Frames and maps (framed build)
-`define KD_MAP_DEPTH      512     // windows per frame
-`define KD_MAP_MSG_DEPTH  8       // REGISTER and DEREGISTER records waiting for a map
+`define KD_MAP_DEPTH      256     // windows per frame
+`define KD_MAP_STORE      512     // windows placed and not yet in a map
+`define KD_MAP_MSG_DEPTH  32      // REGISTER and DEREGISTER records waiting for a map
+`define KD_MAP_CLOSE_Q    4       // closed maps waiting to be sent
 `define KD_MAP_CLOSE_LAT  16      // clocks from the close time to the header, m_map free
 `define KD_FRAME_LEN_MIN  1024
 
