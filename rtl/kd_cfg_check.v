@@ -59,7 +59,7 @@ module kd_cfg_check #(
   wire [`KD_TIME_W-1:0] disc_period = `KD_GP(gp_shadow, `KD_GP_DISC_PERIOD, `KD_TIME_W);
   wire [          15:0] disc_oh = `KD_GP(gp_shadow, `KD_GP_DISC_OH, 16);
   wire [          15:0] disc_spread = `KD_GP(gp_shadow, `KD_GP_DISC_SPREAD, 16);
-  wire [`KD_TIME_W-1:0] frame_len = `KD_GP(gp_shadow, `KD_GP_FRAME_LEN, `KD_TIME_W);
+  wire [          23:0] frame_len = `KD_GP(gp_shadow, `KD_GP_FRAME_LEN, 24);
   wire [          15:0] map_lead = `KD_GP(gp_shadow, `KD_GP_MAP_LEAD, 16);
   wire                  tiered = (mode == `KD_MODE_TIERED);
 
@@ -88,17 +88,19 @@ module kd_cfg_check #(
   end
 
   // FRAMED BUILD CHECKS
+  // The 16 TQ beyond RTT_MAX + MAC_MARGIN cover a close that comes late while the timeline hands
+  // over a window.
   reg         map_lead_bad_reg;
   reg         frame_len_bad_reg;
-  wire [16:0] map_need = {1'b0, rtt_max} + {1'b0, mac_margin};
+  wire [17:0] map_need = {2'b00, rtt_max} + {2'b00, mac_margin} + 18'd16;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       map_lead_bad_reg  <= 1'b0;
       frame_len_bad_reg <= 1'b0;
     end else begin
-      map_lead_bad_reg  <= (FRAMED != 0) && ({1'b0, map_lead} < map_need);
-      frame_len_bad_reg <= (FRAMED != 0) && (frame_len < `KD_FRAME_LEN_MIN);
+      map_lead_bad_reg  <= (FRAMED != 0) && ({2'b00, map_lead} < map_need);
+      frame_len_bad_reg <= (FRAMED != 0) && ({8'd0, frame_len} < `KD_FRAME_LEN_MIN);
     end
   end
 

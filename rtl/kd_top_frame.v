@@ -142,9 +142,10 @@ module kd_top_frame #(
   wire [          `KD_FT_W-1:0] ft;
   wire                          close_hold;
   wire                          close_valid;
+  wire                          close_ready;
   wire [          `KD_FT_W-1:0] close_data;
-  wire [                   1:0] frame_full;
-  wire                          next_free;
+  wire [        `KD_TIME_W-1:0] wr_frame;
+  wire                          msg_room;
 
   // UNUSED TIMELINE OUTPUTS
   // Nothing is queued for a GATE queue or reclaimed in this build. The checker of this top
@@ -569,8 +570,8 @@ module kd_top_frame #(
       .ft_run        (ft_run),
       .ft            (ft),
       .close_hold    (close_hold),
-      .frame_full    (frame_full),
-      .next_free     (next_free),
+      .wr_frame      (wr_frame),
+      .msg_room      (msg_room),
       .pw_valid      (pw_valid),
       .pw_ready      (pw_ready),
       .pw_data       (pw_data),
@@ -601,6 +602,8 @@ module kd_top_frame #(
       .gp_bank0   (gp_bank0),
       .gp_bank1   (gp_bank1),
       .close_hold (close_hold),
+      .close_ready(close_ready),
+      .wr_frame   (wr_frame),
       .ft_run     (ft_run),
       .ft         (ft),
       .close_valid(close_valid),
@@ -609,8 +612,9 @@ module kd_top_frame #(
 
   // MAP BUILDER
   kd_map #(
-      .DEPTH    (`KD_MAP_DEPTH),
-      .MSG_DEPTH(`KD_MAP_MSG_DEPTH)
+      .STORE    (`KD_MAP_STORE),
+      .MSG_DEPTH(`KD_MAP_MSG_DEPTH),
+      .CLOSE_Q  (`KD_MAP_CLOSE_Q)
   ) u_map (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -621,11 +625,11 @@ module kd_top_frame #(
       .gp_bank1    (gp_bank1),
       .close_valid (close_valid),
       .close_data  (close_data),
+      .close_ready (close_ready),
       .s_mq_valid  (mq_valid),
       .s_mq_ready  (mq_ready),
       .s_mq_data   (mq_data),
-      .frame_full  (frame_full),
-      .next_free   (next_free),
+      .msg_room    (msg_room),
       .m_map_tvalid(m_map_tvalid),
       .m_map_tready(m_map_tready),
       .m_map_tdata (m_map_tdata),

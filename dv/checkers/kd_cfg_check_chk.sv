@@ -51,9 +51,9 @@ module kd_cfg_check_chk #(
   wire [`KD_RTT_W-1:0]  rtt_max = `KD_GP(gp_shadow, `KD_GP_RTT_MAX, `KD_RTT_W);
   wire [15:0]           mac_margin = `KD_GP(gp_shadow, `KD_GP_MAC_MARGIN, 16);
   wire [15:0]           map_lead = `KD_GP(gp_shadow, `KD_GP_MAP_LEAD, 16);
-  wire [`KD_TIME_W-1:0] frame_len = `KD_GP(gp_shadow, `KD_GP_FRAME_LEN, `KD_TIME_W);
-  wire                  lead_short = 32'(map_lead) < 32'(rtt_max) + 32'(mac_margin);
-  wire                  frame_short = frame_len < 32'(`KD_FRAME_LEN_MIN);
+  wire [23:0]           frame_len = `KD_GP(gp_shadow, `KD_GP_FRAME_LEN, 24);
+  wire                  lead_short = 32'(map_lead) < 32'(rtt_max) + 32'(mac_margin) + 32'd16;
+  wire                  frame_short = 32'(frame_len) < 32'(`KD_FRAME_LEN_MIN);
 
   a_map_lead_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
