@@ -6,7 +6,7 @@ REPORT, and every internal re-poll, travels down one in-order pipeline of four
 stages: intake (kd_rpt), allocation (kd_alloc), timeline (kd_tl) and issue
 (kd_gq). The other units sit beside that pipeline. They hold the per-link
 context, change parameters between polling cycles, range new links, check
-bursts and, in a later build, collect statistics.
+bursts and collect statistics.
 
 The block runs on one clock (``clk``, 333 MHz) with one synchronous
 active-low reset (``rst_n``). There is no second clock domain. What is seen at
@@ -88,7 +88,7 @@ Units
      - expected-window list, burst matching, misses, retirement, rogue
        detection
    * - kd_stat
-     - later
+     - yes
      - per-link granted, used and wasted quanta, cycle time, utilization
    * - kd_map
      - later
@@ -397,6 +397,40 @@ Burst monitoring
    while the queue has room for every event the operations in flight can
    raise.
 
+Statistics
+   kd_stat keeps its counters in two banks split by writer, granted amounts
+   from ``pr`` in one RAM and used and wasted amounts from ``us`` in the
+   other. Each bank is a read-modify-write pipeline that takes one operation
+   per clock: the RAM read, then a register stage, then the saturating add
+   and the write. The operation behind takes the sum of the one ahead
+   straight from the add stage when both name one link, and the RAM wrapper's
+   write bypass covers the operation two behind, so back-to-back updates of
+   one link need no stall. 256 flop valid bits sit beside each RAM. A word
+   whose bit is clear reads as zero, so CNT_CLEAR clears every link in one
+   clock and no RAM word is read before it is written.
+
+   A snapshot and a clear are operations of their own, queued in both banks
+   behind any update of the same clock. This is what puts a snapshot in the
+   specified order against the updates. An operation that finds the queue
+   empty goes straight to the read, and the queue fills only while a
+   snapshot or clear meets a run of updates, which costs one clock of delay
+   per command. An update reaches its RAM word three clocks after the event
+   that causes it, or later by one clock for each queued operation ahead of
+   it. The checker holds the queue to four entries, which keeps every update
+   within ``KD_STAT_LAT`` and every snapshot within the 8 clocks of BUSY. The
+   two banks can answer a snapshot in different clocks, so kd_stat holds the
+   first half until the second arrives.
+
+   The cycle time is taken from ``cyc_open`` and ``now``. The difference to
+   the previous opening is registered and then compared with the minimum and
+   maximum in the next clock. A time load, CNT_CLEAR or a rise of
+   ``CTRL.ENABLE`` drops the previous opening time. The utilization interval
+   keeps its end time, not its start. Reaching the end is registered and
+   acted on one clock later, and masked in the clock after the close, so the
+   compare and the 32-bit saturating sums sit in different stages. kd_reg
+   holds ``STAT_CMD``, the snapshot words and ``UTIL_INTERVAL`` in
+   kd_reg_stat, and reads the cycle and utilization figures from kd_stat.
+
 Inter-unit buses
 ----------------
 
@@ -471,7 +505,7 @@ taken in the clock it is valid.
      - pulse, one clock after the reclaim
    * - ``pr``
      - kd_gq
-     - kd_tl
+     - kd_tl, kd_stat
      - ``KD_PR_``
      - pulse
    * - ``m_gate``
@@ -494,11 +528,11 @@ taken in the clock it is valid.
      - kd_disc (joined by the next kd_disc)
      - none
      - pulse
-   * - ``used``
+   * - ``us``
      - kd_bmon
-     - kd_stat (later, open in this build)
-     - link index and 24-bit quanta
-     - pulse
+     - kd_stat
+     - ``KD_US_``
+     - pulse, at most one per clock
    * - ``block``
      - kd_bmon
      - kd_ctx
@@ -571,6 +605,22 @@ taken in the clock it is valid.
      - kd_reg
      - ``KD_C_``, ``KD_IRQ_``
      - one-clock strobe per event
+   * - ``snap``
+     - kd_reg
+     - kd_stat
+     - link index and clear bit, answered by ``snap_done`` with
+       ``KD_STAT_W`` bits
+     - pulse, one outstanding
+   * - ``cnt_clear``, ``util_write``
+     - kd_reg
+     - kd_stat
+     - ``util_interval`` level
+     - pulse
+   * - ``cyc_open``
+     - top level
+     - kd_stat
+     - none
+     - pulse, an opening request taken by kd_alloc
 
 Global parameters reach every unit as three flat vectors (``gp_shadow``,
 ``gp_bank0``, ``gp_bank1``), one 32-bit slot per parameter, read with
@@ -658,7 +708,7 @@ table commands, commit validation, ranging) wait a few clocks.
      - kd_fair
    * - expected windows
      - kd_bmon
-     - 512 x 92
+     - 512 x 117
      - one read, one write
      - kd_tl placements (``pw``)
    * - window tags
@@ -666,11 +716,16 @@ table commands, commit validation, ranging) wait a few clocks.
      - 256 x 22
      - one read, one write
      - kd_tl placements, read by cancellations
-   * - statistics (later)
+   * - granted counters
      - kd_stat
-     - 256 x 3 counters
-     - one port
+     - 256 x 48
+     - one read, one write
+     - kd_stat, from ``pr``
+   * - used and wasted counters
      - kd_stat
+     - 256 x 96
+     - one read, one write
+     - kd_stat, from ``us``
    * - frame maps (later)
      - kd_map
      - 2 x 512 records

@@ -1169,6 +1169,12 @@ load or a rise of ``CTRL.ENABLE`` gives no time. After reset and
 ``CNT_CLEAR``, ``CYCLE_LAST`` and ``CYCLE_MAX`` read 0 and ``CYCLE_MIN``
 reads 0xFFFFFFFF.
 
+``CYCLE_COUNT`` counts every opening, also one that gives no time, and
+``CNT_CLEAR`` sets it to 0. An opening in the clock of a time load, of
+``CNT_CLEAR`` or of the rise of ``CTRL.ENABLE`` gives no time and is not the
+reference for the next one, so the opening after it gives no time either. An
+opening in the clock of ``CNT_CLEAR`` is not counted.
+
 Utilization. ``UTIL_INTERVAL`` sets an interval ``I`` in TQ. Writing a
 nonzero value starts the first interval at the ``now`` of the write, and
 writing 0 stops the measurement. When ``now`` reaches the interval's start
@@ -1176,7 +1182,11 @@ plus ``I``, the granted quanta presented in the interval go to
 ``UTIL_GRANTED``, the used quanta counted in it go to ``UTIL_USED``,
 ``UTIL_SEQ`` increments and the next interval starts there. A time load drops
 the interval in progress and starts the next at the new ``now``. Both sums
-saturate at 2^32 - 1. ``UTIL_GRANTED / I`` is the port's granted
+saturate at 2^32 - 1. An amount counts in the interval in which it reaches
+the statistics unit, and one that arrives in the first clock in which
+``now`` has reached the end still counts in the interval that ends. The
+measurement runs on while ``CTRL.ENABLE`` is 0, and ``CNT_CLEAR`` leaves it
+alone. ``UTIL_GRANTED / I`` is the port's granted
 utilization, the figure the tests compare with the granted data time on the
 receive timeline.
 
@@ -1214,7 +1224,7 @@ and the read returns the value from before the write.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00020000
      - register map version
    * - 0x008
      - CTRL

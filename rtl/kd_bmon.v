@@ -53,10 +53,9 @@ module kd_bmon #(
     output wire [`KD_SERIAL_W-1:0] rp_retire_serial,
 
     // RANGING AND STATISTICS
-    output wire                  disc_coll,
-    output wire                  used_valid,
-    output wire [`KD_LINK_W-1:0] used_link,
-    output wire [   `KD_Q_W-1:0] used_quanta,
+    output wire                disc_coll,
+    output wire                us_valid,
+    output wire [`KD_US_W-1:0] us_data,
 
     // STATUS
     output wire                evt_valid,
@@ -114,7 +113,7 @@ module kd_bmon #(
   wire h_exists;
   wire h_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`KD_PW_W-1:0] h_data;  // type, link, serial and end only
+  wire [`KD_PW_W-1:0] h_data;  // type, link, serial, end, grant and more only
   /* verilator lint_on UNUSEDSIGNAL */
   wire h_cancelled;
   wire h_matched;
@@ -287,12 +286,14 @@ module kd_bmon #(
   reg [1:0] t_overlap_reg;
   reg [1:0] t_same_onu_reg;
   wire [AW-1:0] w_addr[0:1];
+  wire [1:0] w_gate;
+  wire [`KD_Q_W-1:0] w_grant[0:1];
 
   genvar w;
   generate
     for (w = 0; w < 2; w = w + 1) begin : g_window
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [`KD_PW_W-1:0] data = (w == 0) ? c0_data : c1_data;  // serial and bundle not read
+      wire [`KD_PW_W-1:0] data = (w == 0) ? c0_data : c1_data;  // serial, bundle and more not read
       /* verilator lint_on UNUSEDSIGNAL */
       wire present = (w == 0) ? (c0_exists & c0_valid) : (c1_exists & c1_valid);
       wire cancelled = (w == 0) ? c0_cancelled : c1_cancelled;
@@ -300,6 +301,7 @@ module kd_bmon #(
 
       reg exists_reg;
       reg [`KD_GT_W-1:0] type_reg;
+      reg [`KD_Q_W-1:0] grant_reg;
       reg own_reg;  // the segment's link, not cancelled and not yet matched
       reg same_onu_reg;
       reg cancelled_reg;
@@ -312,6 +314,7 @@ module kd_bmon #(
         if (state_reg == ST_DIFF) begin
           exists_reg <= present;
           type_reg <= data[`KD_PW_TYPE];
+          grant_reg <= data[`KD_PW_GRANT];
           own_reg <= seg_known_reg & (data[`KD_PW_LINK] == seg_link_reg) & ~cancelled & ~matched;
           same_onu_reg <= seg_known_reg & (data[`KD_PW_ONU] == seg_onu_reg);
           cancelled_reg <= cancelled;
@@ -340,7 +343,9 @@ module kd_bmon #(
         end
       end
 
-      assign w_addr[w] = addr_reg;
+      assign w_addr[w]  = addr_reg;
+      assign w_gate[w]  = type_reg == `KD_GT_GATE;
+      assign w_grant[w] = grant_reg;
     end
   endgenerate
 
@@ -366,11 +371,15 @@ module kd_bmon #(
   end
 
   reg [2:0] outcome_reg;
+  reg outcome_gate_reg;
+  reg [`KD_Q_W-1:0] outcome_grant_reg;
 
   always @(posedge clk) begin
     if (state_reg == ST_PICK) begin
       outcome_reg <= outcome;
       outcome_addr_reg <= w_addr[outcome_second];
+      outcome_gate_reg <= w_gate[outcome_second];
+      outcome_grant_reg <= w_grant[outcome_second];
     end
   end
 
@@ -418,9 +427,10 @@ module kd_bmon #(
   reg [`KD_LINK_W-1:0] retire_link_reg;
   reg [`KD_SERIAL_W-1:0] retire_serial_reg;
 
+  // A split part that is not the last one retires without a re-poll.
   always @(posedge clk) begin
     if (!rst_n) retire_valid_reg <= 1'b0;
-    else retire_valid_reg <= retire_go & retire_live;
+    else retire_valid_reg <= retire_go & retire_live & ~h_data[`KD_PW_MORE];
     if (retire_go) begin
       retire_link_reg   <= h_data[`KD_PW_LINK];
       retire_serial_reg <= h_data[`KD_PW_SERIAL];
@@ -498,9 +508,6 @@ module kd_bmon #(
   reg block_reg;
   reg [`KD_ONU_W-1:0] block_onu_reg;
   reg coll_reg;
-  reg used_valid_reg;
-  reg [`KD_LINK_W-1:0] used_link_reg;
-  reg [`KD_Q_W-1:0] used_quanta_reg;
   reg quar_pulse_reg;
   reg [`KD_NCNT-1:0] cnt_reg;
 
@@ -509,14 +516,12 @@ module kd_bmon #(
       rogue_reg <= 1'b0;
       block_reg <= 1'b0;
       coll_reg <= 1'b0;
-      used_valid_reg <= 1'b0;
       quar_pulse_reg <= 1'b0;
       cnt_reg <= {`KD_NCNT{1'b0}};
     end else begin
       rogue_reg <= act_rogue;
       block_reg <= act & (outcome_reg == OUT_ROGUE);
       coll_reg <= act & (outcome_reg == OUT_DISC_COLL);
-      used_valid_reg <= act & (outcome_reg == OUT_ONTIME);
       quar_pulse_reg <= quarantined;
 
       cnt_reg <= {`KD_NCNT{1'b0}};
@@ -529,9 +534,30 @@ module kd_bmon #(
       cnt_reg[`KD_C_MISS_QUAR] <= quarantined;
       cnt_reg[`KD_C_DISC_COLL] <= act & (outcome_reg == OUT_DISC_COLL);
     end
-    block_onu_reg   <= seg_onu_reg;
-    used_link_reg   <= seg_link_reg;
-    used_quanta_reg <= seg_used_reg;
+    block_onu_reg <= seg_onu_reg;
+  end
+
+  // WINDOW USE
+  // A matched GATE window reports min(U, G) used and the rest wasted, and an unmatched one
+  // that retires reports its whole grant wasted. One subtraction gives both.
+  wire [`KD_Q_W:0] unused = {1'b0, outcome_grant_reg} - {1'b0, seg_used_reg};
+  wire over_used = unused[`KD_Q_W];
+  reg us_valid_reg;
+  reg [`KD_US_W-1:0] us_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) us_valid_reg <= 1'b0;
+    else us_valid_reg <= (act_matched & outcome_gate_reg) | (retire_go & retire_miss);
+    us_reg <= {`KD_US_W{1'b0}};
+    if (retire_go) begin
+      us_reg[`KD_US_LINK]   <= h_data[`KD_PW_LINK];
+      us_reg[`KD_US_USED]   <= {`KD_Q_W{1'b0}};
+      us_reg[`KD_US_WASTED] <= h_data[`KD_PW_GRANT];
+    end else begin
+      us_reg[`KD_US_LINK]   <= seg_link_reg;
+      us_reg[`KD_US_USED]   <= over_used ? outcome_grant_reg : seg_used_reg;
+      us_reg[`KD_US_WASTED] <= over_used ? {`KD_Q_W{1'b0}} : unused[`KD_Q_W-1:0];
+    end
   end
 
   assign rp_retire_valid = retire_valid_reg;
@@ -540,9 +566,8 @@ module kd_bmon #(
   assign block_valid = block_reg;
   assign block_onu = block_onu_reg;
   assign disc_coll = coll_reg;
-  assign used_valid = used_valid_reg;
-  assign used_link = used_link_reg;
-  assign used_quanta = used_quanta_reg;
+  assign us_valid = us_valid_reg;
+  assign us_data = us_reg;
   assign irq_rogue = rogue_reg;
   assign irq_quarantine = quar_pulse_reg;
   assign cnt_inc = cnt_reg;

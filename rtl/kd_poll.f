@@ -3,6 +3,7 @@ rtl/kd_ram_1r1w.v
 rtl/kd_fifo.v
 rtl/kd_reg_evt.v
 rtl/kd_reg_tbl.v
+rtl/kd_reg_stat.v
 rtl/kd_reg.v
 rtl/kd_ctx.v
 rtl/kd_rpt_pend.v
@@ -25,4 +26,6 @@ rtl/kd_disc_win.v
 rtl/kd_disc.v
 rtl/kd_bmon_list.v
 rtl/kd_bmon.v
+rtl/kd_stat_bank.v
+rtl/kd_stat.v
 rtl/kd_top_poll.v

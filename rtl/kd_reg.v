@@ -2,8 +2,9 @@
 `include "kd_defs.vh"
 
 module kd_reg #(
-    parameter NLINK = `KD_NLINK,
-    parameter NONU  = `KD_NONU
+    parameter NLINK  = `KD_NLINK,
+    parameter NONU   = `KD_NONU,
+    parameter FRAMED = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -31,9 +32,9 @@ module kd_reg #(
     output wire                   irq,
 
     // BUILD AND CONTROL
-    input  wire                   framed_build,
     input  wire [`KD_EPOCH_W-1:0] epoch,
     output wire                   ctrl_enable,
+    output wire                   cnt_clear,
     output wire [  `KD_GP_VW-1:0] gp_shadow,
     output wire [  `KD_GP_VW-1:0] gp_bank0,
     output wire [  `KD_GP_VW-1:0] gp_bank1,
@@ -77,12 +78,30 @@ module kd_reg #(
     input  wire                      regf_valid,
     input  wire [              95:0] regf_data,
     input  wire [      `KD_NCNT-1:0] cnt_inc,
-    input  wire [     `KD_IRQ_W-1:0] irq_set
+    input  wire [     `KD_IRQ_W-1:0] irq_set,
+
+    // STATISTICS AND FRAMES
+    output wire                  snap_valid,
+    output wire [`KD_LINK_W-1:0] snap_link,
+    output wire                  snap_clear,
+    input  wire                  snap_done,
+    input  wire [`KD_STAT_W-1:0] snap_data,
+    output wire [`KD_TIME_W-1:0] util_interval,
+    output wire                  util_write,
+    input  wire [`KD_TIME_W-1:0] cycle_last,
+    input  wire [`KD_TIME_W-1:0] cycle_min,
+    input  wire [`KD_TIME_W-1:0] cycle_max,
+    input  wire [ `KD_CNT_W-1:0] cycle_count,
+    input  wire [ `KD_CNT_W-1:0] util_granted,
+    input  wire [ `KD_CNT_W-1:0] util_used,
+    input  wire [ `KD_CNT_W-1:0] util_seq,
+    input  wire [`KD_TIME_W-1:0] frame_number,
+    input  wire [`KD_TIME_W-1:0] frame_start
 );
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
-  localparam [5:0] COUNTER_SLOTS = `KD_NCNT;
+  localparam [6:0] COUNTER_SLOTS = `KD_NCNT;
 
   // GLOBAL PARAMETER RESET VALUES AND WIDTHS
   localparam [`KD_GP_VW-1:0] GP_RESET = {
@@ -181,10 +200,11 @@ module kd_reg #(
   // WRITE DECODE
   wire [`KD_AXIL_AW-1:0] waddr = aw_addr_reg;
   wire [4:0] wslot = waddr[6:2];
+  wire [6:0] wcounter = waddr[8:2];
   wire waligned = (waddr[1:0] == 2'b00);
   wire w_is_shadow = waligned & (waddr[11:7] == 5'b0_0010) & (wslot < `KD_NGP);
   wire w_is_active = waligned & (waddr[11:7] == 5'b0_0011) & (wslot < `KD_NGP);
-  wire w_is_counter = waligned & (waddr[11:7] == 5'b0_0100) & ({1'b0, wslot} < COUNTER_SLOTS);
+  wire w_is_counter = waligned & (waddr[11:9] == 3'b001) & (wcounter < COUNTER_SLOTS);
   wire w_is_ctrl = (waddr == `KD_A_CTRL);
   wire w_is_commit = (waddr == `KD_A_COMMIT);
   wire w_is_cnt_clear = (waddr == `KD_A_CNT_CLEAR);
@@ -201,9 +221,11 @@ module kd_reg #(
       (waligned & (waddr >= `KD_A_ONU_BLOCKED0) & (waddr <= `KD_A_ONU_BLOCKED0 + 12'h00c)) |
       (waligned & (waddr >= `KD_A_REGF_STATUS) & (waddr <= `KD_A_REGF_DATA2)) |
       (waddr == `KD_A_EVT_STATUS) | (waddr == `KD_A_EVT_DATA);
+  wire w_stat_listed;
+  wire w_stat_refused;
   wire w_listed = w_is_shadow | w_is_ctrl | w_is_commit | w_is_cnt_clear | w_is_irq_status |
       w_is_irq_enable | w_is_link_cmd | w_is_onu_cmd | w_is_link_data | w_is_onu_data |
-      w_is_unblock | w_is_readonly;
+      w_is_unblock | w_is_readonly | w_stat_listed;
 
   // WRITE EXECUTION
   wire link_busy;
@@ -219,7 +241,7 @@ module kd_reg #(
   wire wait_table = w_is_commit & w_data_reg[0] & table_write_busy;
   wire write_held = aw_full_reg & w_full_reg;
   wire wr_exec = write_held & ~bvalid_reg & ~wait_commit & ~wait_table;
-  wire cmd_refused = (w_is_link_cmd & link_busy) | (w_is_onu_cmd & onu_busy);
+  wire cmd_refused = (w_is_link_cmd & link_busy) | (w_is_onu_cmd & onu_busy) | w_stat_refused;
   wire wr_ok = wr_exec & w_listed & ~cmd_refused;
 
   always @(posedge clk) begin
@@ -343,6 +365,7 @@ module kd_reg #(
   end
 
   assign ctrl_enable   = ctrl_enable_reg;
+  assign cnt_clear     = cnt_clear_reg;
   assign commit_sw     = commit_sw_reg;
   assign unblock_valid = unblock_valid_reg;
   assign unblock_onu   = unblock_onu_reg;
@@ -538,10 +561,44 @@ module kd_reg #(
 
   // READ DECODE
   wire [            4:0] rslot = ar_addr_reg[6:2];
+  wire [            6:0] rcounter = ar_addr_reg[8:2];
   wire [          127:0] blocked_words = {{(128 - NONU) {1'b0}}, blocked_vec};
-  wire [           31:0] build_word = {7'd0, NLINK[8:0], NONU[7:0] - 8'd1, 7'd0, framed_build};
+  wire [           31:0] build_word = {7'd0, NLINK[8:0], NONU[7:0] - 8'd1, 7'd0, FRAMED != 0};
+  wire                   r_stat_listed;
+  wire [`KD_AXIL_DW-1:0] r_stat_word;
   reg  [`KD_AXIL_DW-1:0] read_word;
   reg                    read_error;
+
+  // STATISTICS AND FRAME REGISTERS
+  kd_reg_stat u_stat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_ok        (wr_ok),
+      .waddr        (waddr),
+      .wdata        (w_data_reg),
+      .wmask        (strobe_mask),
+      .w_listed     (w_stat_listed),
+      .w_refused    (w_stat_refused),
+      .raddr        (ar_addr_reg),
+      .r_listed     (r_stat_listed),
+      .r_word       (r_stat_word),
+      .snap_valid   (snap_valid),
+      .snap_link    (snap_link),
+      .snap_clear   (snap_clear),
+      .snap_done    (snap_done),
+      .snap_data    (snap_data),
+      .util_interval(util_interval),
+      .util_write   (util_write),
+      .cycle_last   (cycle_last),
+      .cycle_min    (cycle_min),
+      .cycle_max    (cycle_max),
+      .cycle_count  (cycle_count),
+      .util_granted (util_granted),
+      .util_used    (util_used),
+      .util_seq     (util_seq),
+      .frame_number (frame_number),
+      .frame_start  (frame_start)
+  );
 
   assign evt_pop  = read_pend_reg & (ar_addr_reg == `KD_A_EVT_DATA);
   assign regf_pop = read_pend_reg & (ar_addr_reg == `KD_A_REGF_DATA2);
@@ -563,12 +620,14 @@ module kd_reg #(
       end else begin
         read_error = 1'b1;
       end
-    end else if (ar_addr_reg[11:7] == 5'b0_0100) begin
-      if ({1'b0, rslot} < COUNTER_SLOTS) begin
-        read_word = counter_reg[{1'b0, rslot}];
+    end else if (ar_addr_reg[11:9] == 3'b001) begin
+      if (rcounter < COUNTER_SLOTS) begin
+        read_word = counter_reg[rcounter[5:0]];
       end else begin
         read_error = 1'b1;
       end
+    end else if (r_stat_listed) begin
+      read_word = r_stat_word;
     end else begin
       case (ar_addr_reg)
         `KD_A_ID: read_word = `KD_ID_VALUE;

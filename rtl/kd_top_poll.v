@@ -207,16 +207,29 @@ module kd_top_poll #(
   wire                          bmn_st_taken;
 
   // BURST MONITOR SIDE OUTPUTS
-  // The collision notice goes to ranging and the used quanta to the statistics unit, and
-  // neither is joined in this build.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                          disc_coll;
-  wire                          used_valid;
-  wire [        `KD_LINK_W-1:0] used_link;
-  wire [           `KD_Q_W-1:0] used_quanta;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                          irq_bmon_quarantine;
   wire                          irq_rpt_quarantine;
+
+  // STATISTICS
+  wire                          cnt_clear;
+  wire                          us_valid;
+  wire [          `KD_US_W-1:0] us_data;
+  wire                          cyc_open;
+  wire                          snap_valid;
+  wire [        `KD_LINK_W-1:0] snap_link;
+  wire                          snap_clear;
+  wire                          snap_done;
+  wire [        `KD_STAT_W-1:0] snap_data;
+  wire [        `KD_TIME_W-1:0] util_interval;
+  wire                          util_write;
+  wire [        `KD_TIME_W-1:0] cycle_last;
+  wire [        `KD_TIME_W-1:0] cycle_min;
+  wire [        `KD_TIME_W-1:0] cycle_max;
+  wire [         `KD_CNT_W-1:0] cycle_count;
+  wire [         `KD_CNT_W-1:0] util_granted;
+  wire [         `KD_CNT_W-1:0] util_used;
+  wire [         `KD_CNT_W-1:0] util_seq;
 
   // AUXILIARY CONTEXT ACCESS
   wire                          reg_aux_valid;
@@ -251,8 +264,9 @@ module kd_top_poll #(
 
   // REGISTER FILE
   kd_reg #(
-      .NLINK(NLINK),
-      .NONU (NONU)
+      .NLINK (NLINK),
+      .NONU  (NONU),
+      .FRAMED(0)
   ) u_reg (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -276,9 +290,9 @@ module kd_top_poll #(
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .irq           (irq),
-      .framed_build  (1'b0),
       .epoch         (epoch),
       .ctrl_enable   (ctrl_enable),
+      .cnt_clear     (cnt_clear),
       .gp_shadow     (gp_shadow),
       .gp_bank0      (gp_bank0),
       .gp_bank1      (gp_bank1),
@@ -312,7 +326,23 @@ module kd_top_poll #(
       .regf_valid    (regf_valid),
       .regf_data     (regf_data),
       .cnt_inc       (cnt_inc),
-      .irq_set       (irq_set)
+      .irq_set       (irq_set),
+      .snap_valid    (snap_valid),
+      .snap_link     (snap_link),
+      .snap_clear    (snap_clear),
+      .snap_done     (snap_done),
+      .snap_data     (snap_data),
+      .util_interval (util_interval),
+      .util_write    (util_write),
+      .cycle_last    (cycle_last),
+      .cycle_min     (cycle_min),
+      .cycle_max     (cycle_max),
+      .cycle_count   (cycle_count),
+      .util_granted  (util_granted),
+      .util_used     (util_used),
+      .util_seq      (util_seq),
+      .frame_number  ({`KD_TIME_W{1'b0}}),
+      .frame_start   ({`KD_TIME_W{1'b0}})
   );
 
   // CONTEXT STORE
@@ -658,7 +688,7 @@ module kd_top_poll #(
   // BURST MONITOR
   // Every listener of the placed-window bus takes a window in the clock the
   // burst monitor accepts it, because a full list holds the window on the bus.
-  assign pw_take = pw_valid & pw_ready;
+  assign pw_take                     = pw_valid & pw_ready;
 
   kd_bmon #(
       .NLINK(NLINK)
@@ -694,15 +724,49 @@ module kd_top_poll #(
       .rp_retire_link  (rp_retire_link),
       .rp_retire_serial(rp_retire_serial),
       .disc_coll       (disc_coll),
-      .used_valid      (used_valid),
-      .used_link       (used_link),
-      .used_quanta     (used_quanta),
+      .us_valid        (us_valid),
+      .us_data         (us_data),
       .evt_valid       (evt_valid[`KD_EVS_BMON]),
       .evt_ready       (evt_ready[`KD_EVS_BMON]),
       .evt_data        (evt_data[32*`KD_EVS_BMON+:32]),
       .irq_rogue       (irq_set[`KD_IRQ_ROGUE]),
       .irq_quarantine  (irq_bmon_quarantine),
       .cnt_inc         (cnt_inc_bmon)
+  );
+
+  // STATISTICS UNIT
+  // A cycle opens when the intake passes an opening request to allocation. Level-table
+  // requests carry no cycle and are left out.
+  assign cyc_open = req_valid & req_ready & req_data[`KD_RQ_NEWCYC] & ~req_data[`KD_RQ_SYNC];
+
+  kd_stat #(
+      .NLINK(NLINK)
+  ) u_stat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .ctrl_enable  (ctrl_enable),
+      .time_load    (tl_restart),
+      .cnt_clear    (cnt_clear),
+      .pr_valid     (pr_valid),
+      .pr_data      (pr_data),
+      .us_valid     (us_valid),
+      .us_data      (us_data),
+      .cyc_open     (cyc_open),
+      .snap_valid   (snap_valid),
+      .snap_link    (snap_link),
+      .snap_clear   (snap_clear),
+      .snap_done    (snap_done),
+      .snap_data    (snap_data),
+      .util_interval(util_interval),
+      .util_write   (util_write),
+      .cycle_last   (cycle_last),
+      .cycle_min    (cycle_min),
+      .cycle_max    (cycle_max),
+      .cycle_count  (cycle_count),
+      .util_granted (util_granted),
+      .util_used    (util_used),
+      .util_seq     (util_seq)
   );
 
   // DISCOVERY AND RANGING

@@ -35,6 +35,13 @@ module kd_bmon_chk #(
     input logic                c1_valid,
     input logic [`KD_PW_W-1:0] c1_data,
 
+    input logic                h_matched,
+    input logic                match_valid,
+    input logic                match_gate,
+    input logic [ `KD_Q_W-1:0] match_grant,
+    input logic                us_valid,
+    input logic [`KD_US_W-1:0] us_data,
+
     input logic                    rp_retire_valid,
     input logic [  `KD_LINK_W-1:0] rp_retire_link,
     input logic [`KD_SERIAL_W-1:0] rp_retire_serial,
@@ -113,10 +120,10 @@ module kd_bmon_chk #(
       last_valid  <= 1'b0;
       older_valid <= 1'b0;
     end else if (pw_fire) begin
-      last_valid <= 1'b1;
-      last_start <= pw_data[`KD_PW_START];
-      last_type <= pw_data[`KD_PW_TYPE];
-      last_link <= pw_data[`KD_PW_LINK];
+      last_valid  <= 1'b1;
+      last_start  <= pw_data[`KD_PW_START];
+      last_type   <= pw_data[`KD_PW_TYPE];
+      last_link   <= pw_data[`KD_PW_LINK];
       last_serial <= pw_data[`KD_PW_SERIAL];
       older_valid <= last_valid && count != 0;
       older_start <= last_start;
@@ -149,17 +156,21 @@ module kd_bmon_chk #(
   // RETIREMENT
   wire [TW-1:0] head_age = now - h_data[`KD_PW_END];
   wire head_gate = h_data[`KD_PW_TYPE] == `KD_GT_GATE;
+  wire head_repolls = head_gate && !h_cancelled && !h_data[`KD_PW_MORE];
 
   a_retire_known :
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> h_valid && count != 0);
 
   a_retire_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_pop |-> $signed(head_age) > $signed({16'd0, timeout}));
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> $signed(
+      head_age
+  ) > $signed(
+      {16'd0, timeout}
+  ));
 
   a_retire_repoll :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_pop && head_gate && !h_cancelled |=> rp_retire_valid &&
+      head_pop && head_repolls |=> rp_retire_valid &&
       rp_retire_link == $past(
       h_data[`KD_PW_LINK]
   ) && rp_retire_serial == $past(
@@ -168,7 +179,34 @@ module kd_bmon_chk #(
 
   a_repoll_retired :
   assert property (@(posedge clk) disable iff (!rst_n) rp_retire_valid |-> $past(
-      head_pop && head_gate && !h_cancelled
+      head_pop && head_repolls
+  ));
+
+  // WINDOW USE
+  // A use record follows a matched GATE window or an unmatched one that retires, and its used
+  // and wasted quanta add up to the window's grant.
+  logic [`KD_Q_W-1:0] use_grant;
+
+  always_ff @(posedge clk) begin
+    if (head_pop) use_grant <= h_data[`KD_PW_GRANT];
+    else if (match_valid) use_grant <= match_grant;
+  end
+
+  a_use_source :
+  assert property (@(posedge clk) disable iff (!rst_n) us_valid |-> $past(
+      (head_pop && head_gate && !h_cancelled && !h_matched) || (match_valid && match_gate)
+  ));
+
+  a_use_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      us_valid |-> (`KD_Q_W + 1)'(us_data[`KD_US_USED]) + (`KD_Q_W + 1)'(us_data[`KD_US_WASTED]) ==
+      (`KD_Q_W + 1)'(use_grant));
+
+  a_use_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_pop && head_gate && !h_cancelled && !h_matched |=> us_valid &&
+      us_data[`KD_US_USED] == '0 && us_data[`KD_US_LINK] == $past(
+      h_data[`KD_PW_LINK]
   ));
 
 endmodule
@@ -197,6 +235,12 @@ bind kd_bmon kd_bmon_chk #(
     .h_valid         (h_valid),
     .h_data          (h_data),
     .h_cancelled     (h_cancelled),
+    .h_matched       (h_matched),
+    .match_valid     (act_matched),
+    .match_gate      (outcome_gate_reg),
+    .match_grant     (outcome_grant_reg),
+    .us_valid        (us_valid),
+    .us_data         (us_data),
     .c0_valid        (c0_valid),
     .c0_data         (c0_data),
     .c1_valid        (c1_valid),

@@ -29,6 +29,8 @@ class kd_bmon_window;
   bit [7:0] serial;
   tq_t s;
   tq_t e;
+  int grant;
+  bit more;  // a later part of the same window follows
   bit matched;
   bit cancelled;
   bit retired;
@@ -55,7 +57,19 @@ class kd_bmon_model;
   int retires[string];
   int events[int];
   bit blocked[int];
-  longint used_sum;
+  longint used_of[int];
+  longint wasted_of[int];
+  int use_records;
+
+  function void use_one(int link, int used, int wasted);
+    if (!used_of.exists(link)) begin
+      used_of[link] = 0;
+      wasted_of[link] = 0;
+    end
+    used_of[link] += used;
+    wasted_of[link] += wasted;
+    use_records++;
+  endfunction
 
   function int onu_of(int link);
     return link >> 1;
@@ -136,7 +150,9 @@ class kd_bmon_model;
     if (pick >= 0) begin
       kd_bmon_window w = list[pick];
       int d = int'($signed(bs - w.s));
+      int u = int'(r[`KD_B_USED]);
       w.matched = 1;
+      if (w.kind == `KD_GT_GATE) use_one(link, u < w.grant ? u : w.grant, u < w.grant ? w.grant - u : 0);
       if (d < -tolerance) begin
         count[`KD_C_BURST_EARLY]++;
         miss_one(link);
@@ -146,7 +162,6 @@ class kd_bmon_model;
       end else begin
         count[`KD_C_BURST_OK]++;
         if (!quarantined.exists(link)) miss[link] = 0;
-        used_sum += r[`KD_B_USED];
       end
       return;
     end
@@ -176,11 +191,14 @@ class kd_bmon_model;
       kd_bmon_window w = list.pop_front();
       if (w.kind == `KD_GT_GATE && !w.cancelled) begin
         string key = $sformatf("%0d/%0d", w.link, w.serial);
-        if (!retires.exists(key)) retires[key] = 0;
-        retires[key]++;
+        if (!w.more) begin
+          if (!retires.exists(key)) retires[key] = 0;
+          retires[key]++;
+        end
         if (!w.matched) begin
           count[`KD_C_BURST_MISS]++;
           miss_one(w.link);
+          use_one(w.link, 0, w.grant);
         end
       end
     end
@@ -224,9 +242,8 @@ module kd_bmon_tb;
   wire [`KD_LINK_W-1:0] rp_retire_link;
   wire [`KD_SERIAL_W-1:0] rp_retire_serial;
   wire disc_coll;
-  wire used_valid;
-  wire [`KD_LINK_W-1:0] used_link;
-  wire [`KD_Q_W-1:0] used_quanta;
+  wire us_valid;
+  wire [`KD_US_W-1:0] us_data;
   wire evt_valid;
   logic evt_ready = 1;
   wire [31:0] evt_data;
@@ -270,9 +287,8 @@ module kd_bmon_tb;
       .rp_retire_link  (rp_retire_link),
       .rp_retire_serial(rp_retire_serial),
       .disc_coll       (disc_coll),
-      .used_valid      (used_valid),
-      .used_link       (used_link),
-      .used_quanta     (used_quanta),
+      .us_valid        (us_valid),
+      .us_data         (us_data),
       .evt_valid       (evt_valid),
       .evt_ready       (evt_ready),
       .evt_data        (evt_data),
@@ -305,7 +321,10 @@ module kd_bmon_tb;
   int seen_retires[string];
   int seen_events[int];
   bit seen_blocked[int];
-  longint seen_used = 0;
+  longint seen_used[int];
+  longint seen_wasted[int];
+  int seen_use_records = 0;
+  int more_pct = 0;
   int backlog_max = 0;
   int accepted = 0;
   bit burst_fired = 0;  // transfers at the last rising edge
@@ -337,7 +356,16 @@ module kd_bmon_tb;
         seen_events[evt_data]++;
       end
       if (block_valid) seen_blocked[block_onu] = 1;
-      if (used_valid) seen_used += used_quanta;
+      if (us_valid) begin
+        int l = us_data[`KD_US_LINK];
+        if (!seen_used.exists(l)) begin
+          seen_used[l] = 0;
+          seen_wasted[l] = 0;
+        end
+        seen_used[l] += us_data[`KD_US_USED];
+        seen_wasted[l] += us_data[`KD_US_WASTED];
+        seen_use_records++;
+      end
       if (irq_rogue !== cnt_inc[`KD_C_ROGUE]) fail("irq_rogue differs from the ROGUE count");
       if (irq_quarantine !== cnt_inc[`KD_C_MISS_QUAR]) fail("irq_quarantine differs from MISS_QUAR");
       if (st_wr_taken) state[st_wr_link] <= st_wr_to;
@@ -418,6 +446,8 @@ module kd_bmon_tb;
       w.serial = serial[w.link];
       w.s = t;
       w.e = t + tq_t'($urandom_range(len_hi, len_lo));
+      w.grant = $urandom_range(1000, 0);
+      w.more = $urandom_range(99, 0) < more_pct;
       if (mix == 3) w.plan = SEG_EXACT;
       else if (mix == 0) w.plan = SEG_PROMPT;
       else if (mix != 1 || roll < 50) w.plan = SEG_ONTIME;
@@ -486,6 +516,8 @@ module kd_bmon_tb;
         pw_data[`KD_PW_SERIAL] <= w.serial;
         pw_data[`KD_PW_START] <= w.s;
         pw_data[`KD_PW_END] <= w.e;
+        pw_data[`KD_PW_GRANT] <= 24'(w.grant);
+        pw_data[`KD_PW_MORE] <= w.more;
         model.list.push_back(w);
         next_push++;
         can_reclaim = 1;
@@ -570,8 +602,19 @@ module kd_bmon_tb;
     if (seen_blocked.size() != model.blocked.size())
       fail($sformatf("%s: %0d ONUs blocked, model %0d", name, seen_blocked.size(),
                      model.blocked.size()));
-    if (seen_used != model.used_sum) fail($sformatf("%s: used quanta %0d, model %0d", name, seen_used,
-                                                    model.used_sum));
+    if (seen_use_records != model.use_records)
+      fail($sformatf("%s: %0d window-use records, model %0d", name, seen_use_records,
+                     model.use_records));
+    foreach (model.used_of[l])
+      if (!seen_used.exists(l) || seen_used[l] != model.used_of[l] ||
+          seen_wasted[l] != model.wasted_of[l])
+        fail($sformatf("%s: link %0d used %0d wasted %0d, model %0d and %0d", name, l,
+                       seen_used.exists(l) ? seen_used[l] : 0,
+                       seen_wasted.exists(l) ? seen_wasted[l] : 0, model.used_of[l],
+                       model.wasted_of[l]));
+    if (seen_used.size() != model.used_of.size())
+      fail($sformatf("%s: window use for %0d links, model %0d", name, seen_used.size(),
+                     model.used_of.size()));
   endtask
 
   initial begin
@@ -600,9 +643,11 @@ module kd_bmon_tb;
     if (only == "" || only == "mixed") begin
       cancel_pct  = 1;
       reclaim_pct = 5;
+      more_pct    = 15;
       run_phase("mixed", 1500, 0, 63, 20, 60, 1);
       cancel_pct  = 0;
       reclaim_pct = 0;
+      more_pct    = 0;
       compare("mixed");
     end
 
@@ -632,8 +677,10 @@ module kd_bmon_tb;
              n_cancel, n_reclaim, seen[`KD_C_BURST_OK], seen[`KD_C_BURST_EARLY],
              seen[`KD_C_BURST_LATE], seen[`KD_C_BURST_MISS], seen[`KD_C_ROGUE],
              seen[`KD_C_MISS_QUAR]);
+    $display("window-use records %0d", seen_use_records);
     if (only == "") begin
       if (n_cancel == 0) fail("no cancellation");
+      if (seen_use_records == 0) fail("no window-use record");
       if (n_reclaim == 0) fail("no reclaim");
       if (seen[`KD_C_BURST_EARLY] == 0 || seen[`KD_C_BURST_LATE] == 0) fail("no early or late segment");
       if (seen[`KD_C_ROGUE] == 0) fail("no rogue segment");
