@@ -387,6 +387,17 @@ Burst monitoring
    last window it pulses ``rc``, and kd_bmon drops the tail entry wherever it
    is held, including a read still in flight.
 
+   The list entry keeps each window's grant and more flag. A matched GATE
+   window sends ``min(U, G)`` used and the rest wasted on ``us`` with the
+   action, both from one subtraction, and an unmatched GATE window that
+   retires sends its whole grant as wasted. A part with the more flag
+   retires without a RETIRE re-poll but still counts a miss when unmatched.
+
+   After a time load, kd_bmon keeps the start of the first window placed
+   since the load. A segment that would be judged rogue and starts before
+   that window, or arrives before any window was placed, is ignored, and the
+   watch ends with the first segment that starts at or after it.
+
    Misses are counted in 256 8-bit flop counters, held at zero while the link
    is not ACTIVE. A miss past ``MISS_LIMIT`` writes QUARANTINED through
    kd_ctx's burst-monitor state port, and the count, event and interrupt
@@ -417,15 +428,19 @@ Statistics
    per command. An update reaches its RAM word three clocks after the event
    that causes it, or later by one clock for each queued operation ahead of
    it. The checker holds the queue to four entries, which keeps every update
-   within ``KD_STAT_LAT`` and every snapshot within the 8 clocks of BUSY. The
+   within ``KD_STAT_LAT`` and every snapshot within 8 clocks, half the BUSY
+   bound. The
    two banks can answer a snapshot in different clocks, so kd_stat holds the
    first half until the second arrives.
 
-   The cycle time is taken from ``cyc_open`` and ``now``. The difference to
-   the previous opening is registered and then compared with the minimum and
-   maximum in the next clock. A time load, CNT_CLEAR or a rise of
+   kd_rpt pulses ``cycle_open`` in the clock after it decides a request that
+   opens a cycle, including a held request that its re-check drains or drops,
+   and kd_stat takes the ``now`` of the decision clock from a register. The
+   difference to the previous opening is registered and then compared with
+   the minimum and maximum in the next clock. A time load, CNT_CLEAR or a rise of
    ``CTRL.ENABLE`` drops the previous opening time. The utilization interval
-   keeps its end time, not its start. Reaching the end is registered and
+   keeps its end time, not its start, and both of its sums are taken from
+   ``us`` (used plus wasted, and used). Reaching the end is registered and
    acted on one clock later, and masked in the clock after the close, so the
    compare and the 32-bit saturating sums sit in different stages. kd_reg
    holds ``STAT_CMD``, the snapshot words and ``UTIL_INTERVAL`` in
@@ -616,11 +631,11 @@ taken in the clock it is valid.
      - kd_stat
      - ``util_interval`` level
      - pulse
-   * - ``cyc_open``
-     - top level
+   * - ``cycle_open``
+     - kd_rpt
      - kd_stat
      - none
-     - pulse, an opening request taken by kd_alloc
+     - pulse, one clock after the opening decision
 
 Global parameters reach every unit as three flat vectors (``gp_shadow``,
 ``gp_bank0``, ``gp_bank1``), one 32-bit slot per parameter, read with

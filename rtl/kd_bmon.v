@@ -349,6 +349,32 @@ module kd_bmon #(
     end
   endgenerate
 
+  // SEGMENTS FROM BEFORE A TIME LOAD
+  // After a load, a segment that matches no window and starts before the first window placed
+  // since the load answers an old GATE and is ignored. The watch ends with the first segment
+  // that starts at or after that window, because segments arrive in receive order.
+  reg load_seen_reg;
+  reg first_known_reg;
+  reg [TW-1:0] first_start_reg;
+  reg seg_stale_reg;
+  wire [TW-1:0] from_first = seg_start_reg - first_start_reg;
+  wire seg_stale = load_seen_reg & (~first_known_reg | from_first[TW-1]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_seen_reg   <= 1'b0;
+      first_known_reg <= 1'b0;
+    end else if (tl_restart) begin
+      load_seen_reg   <= 1'b1;
+      first_known_reg <= 1'b0;
+    end else begin
+      if (pw_valid && pw_ready && load_seen_reg && !first_known_reg) first_known_reg <= 1'b1;
+      if (state_reg == ST_DIFF && first_known_reg && !seg_stale) load_seen_reg <= 1'b0;
+    end
+    if (pw_valid && pw_ready && !first_known_reg) first_start_reg <= pw_data[`KD_PW_START];
+    if (state_reg == ST_DIFF) seg_stale_reg <= seg_stale;
+  end
+
   // OUTCOME
   reg [2:0] outcome;
   reg outcome_second;
@@ -363,6 +389,8 @@ module kd_bmon #(
       if (t_early_reg[outcome_second]) outcome = OUT_EARLY;
       else if (t_late_reg[outcome_second]) outcome = OUT_LATE;
       else outcome = OUT_ONTIME;
+    end else if (seg_stale_reg) begin
+      outcome = OUT_NONE;
     end else if (!seg_known_reg) begin
       outcome = OUT_ROGUE_UNKNOWN;
     end else if (seg_good_reg && !(|(t_overlap_reg & t_same_onu_reg))) begin

@@ -105,7 +105,7 @@ module kd_reg #(
 
   // GLOBAL PARAMETER RESET VALUES AND WIDTHS
   localparam [`KD_GP_VW-1:0] GP_RESET = {
-    32'd1000,  // MAP_LEAD
+    32'd12800,  // MAP_LEAD
     32'd7812,  // FRAME_LEN
     32'd6,  // BACKOFF
     32'd0,  // DISC_SPREAD
@@ -130,7 +130,7 @@ module kd_reg #(
 
   localparam [`KD_GP_VW-1:0] GP_MASK = {
     32'h0000_ffff,
-    32'hffff_ffff,
+    32'h00ff_ffff,
     32'h0000_001f,
     32'h0000_ffff,
     32'h0000_ffff,

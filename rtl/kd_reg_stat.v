@@ -36,6 +36,7 @@ module kd_reg_stat (
 );
 
   localparam CW = `KD_STAT_CNT_W;
+  localparam [`KD_TIME_W-1:0] INTERVAL_MASK = 32'h7fff_ffff;
   localparam [`KD_AXIL_AW-1:0] A_STAT_DATA5 = `KD_A_STAT_DATA0 + 12'h014;
 
   // WRITE DECODE
@@ -89,7 +90,9 @@ module kd_reg_stat (
       interval_write_reg <= 1'b0;
     end else begin
       interval_write_reg <= wr_ok & w_is_interval;
-      if (wr_ok && w_is_interval) interval_reg <= (interval_reg & ~wmask) | (wdata & wmask);
+      if (wr_ok && w_is_interval) begin
+        interval_reg <= ((interval_reg & ~wmask) | (wdata & wmask)) & INTERVAL_MASK;
+      end
     end
   end
 

@@ -96,6 +96,7 @@ module kd_rpt #(
     output wire                   rederive_busy,
     output wire                   rq_start_valid,
     output wire [`KD_EPOCH_W-1:0] rq_start_epoch,
+    output wire                   cycle_open,      // one clock after the opening decision
 
     // EVENTS AND COUNTERS
     output wire                evt_valid,
@@ -765,6 +766,15 @@ module kd_rpt #(
   // one cycle would span two epochs.
   wire point_closed = decide & rechecked_reg & hd_served & ~hd_grant;
   wire opens_cycle = (granted & hd_served) | point_closed;
+
+  reg cycle_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle_open_reg <= 1'b0;
+    else cycle_open_reg <= opens_cycle;
+  end
+
+  assign cycle_open = cycle_open_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -18,7 +18,7 @@ module kd_stat #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                us_valid,
     input wire [`KD_US_W-1:0] us_data,
-    input wire                cyc_open,
+    input wire                cyc_open,  // one clock after the opening decision
 
     // SNAPSHOT
     input  wire                  snap_valid,
@@ -125,7 +125,9 @@ module kd_stat #(
   assign snap_data = snap_data_reg;
 
   // POLLING CYCLE TIME
-  // The opening time is differenced in one clock and compared in the next.
+  // cyc_open comes one clock after the intake's decision, so the opening time is the now of
+  // the clock before. The time is differenced in one clock and compared in the next.
+  reg [TW-1:0] now_prev_reg;
   reg enable_prev_reg;
   reg have_ref_reg;
   reg [TW-1:0] ref_time_reg;
@@ -149,8 +151,9 @@ module kd_stat #(
       if (lose_ref) have_ref_reg <= 1'b0;
       else if (cyc_open) have_ref_reg <= 1'b1;
     end
-    if (cyc_open) ref_time_reg <= now;
-    delta_reg <= now - ref_time_reg;
+    now_prev_reg <= now;
+    if (cyc_open) ref_time_reg <= now_prev_reg;
+    delta_reg <= now_prev_reg - ref_time_reg;
   end
 
   always @(posedge clk) begin
@@ -175,6 +178,7 @@ module kd_stat #(
   assign cycle_count = cycle_count_reg;
 
   // UTILIZATION
+  // Both sums follow the window-use records, so granted here is used plus wasted.
   // The end of the interval is detected one clock late and masked for the clock after the
   // close, so the compare and the sums sit in different stages. An amount is counted at the
   // now of the clock it reaches this unit.
@@ -191,11 +195,12 @@ module kd_stat #(
   wire util_close = util_run_reg & util_due_reg;
   wire util_start = (util_write & (util_interval != {TW{1'b0}})) | (util_run_reg & time_load);
   wire util_stop = util_write & (util_interval == {TW{1'b0}});
-  wire [QW-1:0] granted_in = pr_valid ? pr_data[`KD_PR_GRANT] : {QW{1'b0}};
+  wire [QW:0] granted_in = us_valid ? {1'b0, us_data[`KD_US_USED]} + {1'b0, us_data[`KD_US_WASTED]} :
+      {(QW + 1) {1'b0}};
   wire [QW-1:0] used_in = us_valid ? us_data[`KD_US_USED] : {QW{1'b0}};
   wire [`KD_CNT_W-1:0] granted_base = (util_close | util_start) ? {`KD_CNT_W{1'b0}} : granted_sum_reg;
   wire [`KD_CNT_W-1:0] used_base = (util_close | util_start) ? {`KD_CNT_W{1'b0}} : used_sum_reg;
-  wire [`KD_CNT_W:0] granted_total = {1'b0, granted_base} + {{(`KD_CNT_W + 1 - QW) {1'b0}}, granted_in};
+  wire [`KD_CNT_W:0] granted_total = {1'b0, granted_base} + {{(`KD_CNT_W - QW) {1'b0}}, granted_in};
   wire [`KD_CNT_W:0] used_total = {1'b0, used_base} + {{(`KD_CNT_W + 1 - QW) {1'b0}}, used_in};
 
   always @(posedge clk) begin

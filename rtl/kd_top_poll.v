@@ -505,6 +505,7 @@ module kd_top_poll #(
       .rederive_busy   (rederive_busy),
       .rq_start_valid  (rq_start_valid),
       .rq_start_epoch  (rq_start_epoch),
+      .cycle_open      (cyc_open),
       .evt_valid       (evt_valid[`KD_EVS_RPT]),
       .evt_ready       (evt_ready[`KD_EVS_RPT]),
       .evt_data        (evt_data[32*`KD_EVS_RPT+:32]),
@@ -735,10 +736,6 @@ module kd_top_poll #(
   );
 
   // STATISTICS UNIT
-  // A cycle opens when the intake passes an opening request to allocation. Level-table
-  // requests carry no cycle and are left out.
-  assign cyc_open = req_valid & req_ready & req_data[`KD_RQ_NEWCYC] & ~req_data[`KD_RQ_SYNC];
-
   kd_stat #(
       .NLINK(NLINK)
   ) u_stat (

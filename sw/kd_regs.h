@@ -229,7 +229,7 @@
 #define KD_GPM_DISC_OH         0xffffu
 #define KD_GPM_DISC_SPREAD     0xffffu
 #define KD_GPM_BACKOFF         0x1fu
-#define KD_GPM_FRAME_LEN       0xffffffffu
+#define KD_GPM_FRAME_LEN       0x00ffffffu
 #define KD_GPM_MAP_LEAD        0xffffu
 
 /* GLOBAL PARAMETER RESET VALUES */
@@ -253,7 +253,7 @@
 #define KD_GPR_DISC_SPREAD     0u
 #define KD_GPR_BACKOFF         6u
 #define KD_GPR_FRAME_LEN       7812u
-#define KD_GPR_MAP_LEAD        1000u
+#define KD_GPR_MAP_LEAD        12800u
 
 /* COUNTER INDICES */
 #define KD_C_RPT_ACCEPT        0u

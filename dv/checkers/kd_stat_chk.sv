@@ -32,7 +32,7 @@ module kd_stat_chk #(
   // verilog_format: off
   // SNAPSHOT HANDSHAKE
   // The register file starts a snapshot only when the last one has finished, and the data
-  // must come back in time for BUSY to fall within 8 clocks of the command write.
+  // must come back within 7 clocks, which keeps BUSY well inside its 16 clocks.
   a_snap_one :
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> !snap_wait);
 

@@ -60,6 +60,25 @@ class kd_bmon_model;
   longint used_of[int];
   longint wasted_of[int];
   int use_records;
+  bit load_seen;
+  bit first_known;
+  tq_t first_start;
+  int stale_ignored;
+
+  // A time load empties the list without counting anything.
+  function void time_load();
+    list.delete();
+    load_seen = 1;
+    first_known = 0;
+  endfunction
+
+  function void placed(kd_bmon_window w);
+    if (load_seen && !first_known) begin
+      first_known = 1;
+      first_start = w.s;
+    end
+    list.push_back(w);
+  endfunction
 
   function void use_one(int link, int used, int wasted);
     if (!used_of.exists(link)) begin
@@ -117,6 +136,8 @@ class kd_bmon_model;
     tq_t be = r[`KD_B_END];
     int idx[2];
     bit same_onu = 0;
+    bit stale = load_seen && (!first_known || $signed(bs - first_start) < 0);
+    if (load_seen && first_known && !stale) load_seen = 0;
     for (int i = 0; i < list.size(); i++) begin
       if (list[i].retired) continue;
       if ((list[i].matched || list[i].cancelled) && $signed(bs - list[i].e) >= 0) continue;
@@ -163,6 +184,10 @@ class kd_bmon_model;
         count[`KD_C_BURST_OK]++;
         if (!quarantined.exists(link)) miss[link] = 0;
       end
+      return;
+    end
+    if (stale) begin
+      stale_ignored++;
       return;
     end
     if (unknown) begin
@@ -325,6 +350,7 @@ module kd_bmon_tb;
   longint seen_wasted[int];
   int seen_use_records = 0;
   int more_pct = 0;
+  bit hold_stim = 0;  // no window and no segment is driven
   int backlog_max = 0;
   int accepted = 0;
   bit burst_fired = 0;  // transfers at the last rising edge
@@ -493,6 +519,7 @@ module kd_bmon_tb;
       for (int i = due.size() - 1; i >= 0; i--) if (due[i].owner == w) due.delete(i);
       reclaim_next = 0;
       n_reclaim++;
+    end else if (hold_stim) begin
     end else if ((!pw_valid || pw_fired) && next_push < placed.size() &&
         $signed(placed[next_push].s - now) < 3000) begin
       kd_bmon_window w = placed[next_push];
@@ -518,7 +545,7 @@ module kd_bmon_tb;
         pw_data[`KD_PW_END] <= w.e;
         pw_data[`KD_PW_GRANT] <= 24'(w.grant);
         pw_data[`KD_PW_MORE] <= w.more;
-        model.list.push_back(w);
+        model.placed(w);
         next_push++;
         can_reclaim = 1;
         last_of[w.link] = w;
@@ -542,7 +569,7 @@ module kd_bmon_tb;
     end
 
     if (burst_fired) s_burst_tvalid <= 0;
-    if (!s_burst_tvalid || burst_fired) begin
+    if (!hold_stim && (!s_burst_tvalid || burst_fired)) begin
       int ready = 0;
       foreach (due[i]) if ($signed(now - due[i].due) >= 0) ready++;
       if (ready > backlog_max) backlog_max = ready;
@@ -561,13 +588,32 @@ module kd_bmon_tb;
       if (rst_n) drive_step();
     end
 
+  // Stops the stimulus once the bus is quiet and pulses tl_restart for two clocks, as the
+  // timeline does for a load. Segments of the forgotten windows are still sent afterwards.
+  task automatic time_load();
+    hold_stim = 1;
+    do @(negedge clk); while (s_burst_tvalid || pw_valid || reclaim_next || dut.state_reg != 0);
+    tl_restart <= 1;
+    model.time_load();
+    can_reclaim = 0;
+    repeat (2) @(negedge clk);
+    tl_restart <= 0;
+    hold_stim = 0;
+  endtask
+
   task automatic run_phase(string name, int n, int link_lo, int link_hi, int len_lo, int len_hi,
-                           int mix);
+                           int mix, int load_after = -1);
     longint start = cycle;
     int taken_before = accepted;
+    int first_push = next_push;
+    bit loaded = 0;
     build(n, now + 500, link_lo, link_hi, len_lo, len_hi, mix);
     while (next_push < placed.size() || due.size() > 0 || s_burst_tvalid || model.list.size() > 0)
     begin
+      if (!loaded && load_after >= 0 && next_push - first_push >= load_after) begin
+        time_load();
+        loaded = 1;
+      end
       @(posedge clk);
       if (cycle - start > WATCHDOG) begin
         fail($sformatf("watchdog in phase %s", name));
@@ -661,6 +707,17 @@ module kd_bmon_tb;
       tick_div = 1;
       compare("short");
       if (model.count[`KD_C_ROGUE] != rogue_before) fail("rogue alarm among short bundles");
+    end
+
+    // A time load in the middle of a run. The segments of the forgotten windows start before
+    // the first window placed after the load and are ignored, not judged rogue.
+    if (only == "" || only == "load") begin
+      int stale_before;
+      stale_before = model.stale_ignored;
+      run_phase("load", 400, 128, 191, 20, 40, 1, 200);
+      compare("load");
+      if (model.stale_ignored == stale_before) fail("no segment ignored after the time load");
+      $display("segments ignored after the load %0d", model.stale_ignored - stale_before);
     end
 
     // Link 64 misses every window and is quarantined once.
