@@ -50,6 +50,11 @@ module kd_tl_fv (
   wire rc_valid;
   wire [`KD_CX_W-1:0] rc_data;
   wire [`KD_NCNT-1:0] cnt_inc;
+  wire close_hold;
+  wire mq_valid;
+  wire [`KD_MQ_W-1:0] mq_data;
+  wire lw_valid;
+  wire [`KD_PW_W-1:0] lw_data;
 
   kd_tl dut (
       .clk           (clk),
@@ -79,6 +84,16 @@ module kd_tl_fv (
       .pr_data       (pr_data),
       .rc_valid      (rc_valid),
       .rc_data       (rc_data),
+      .ft_run        (1'b0),
+      .ft            ({`KD_FT_W{1'b0}}),
+      .close_hold    (close_hold),
+      .frame_full    (2'b00),
+      .next_free     (1'b0),
+      .m_mq_valid    (mq_valid),
+      .m_mq_ready    (1'b0),
+      .m_mq_data     (mq_data),
+      .lw_valid      (lw_valid),
+      .lw_data       (lw_data),
       .tl_restart    (tl_restart),
       .rq_end_valid  (rq_end_valid),
       .rq_end_epoch  (rq_end_epoch),

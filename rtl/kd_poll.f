@@ -16,6 +16,7 @@ rtl/kd_fair_div.v
 rtl/kd_fair.v
 rtl/kd_alloc_share.v
 rtl/kd_alloc.v
+rtl/kd_tl_part.v
 rtl/kd_tl.v
 rtl/kd_gq.v
 rtl/kd_cfg_check.v

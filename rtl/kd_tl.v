@@ -1,7 +1,9 @@
 // Grant timeline: local MPCP time, SEI and RTT-compensated window placement.
 `include "kd_defs.vh"
 
-module kd_tl (
+module kd_tl #(
+    parameter FRAMED = 0
+) (
     input wire clk,
     input wire rst_n,
 
@@ -42,12 +44,26 @@ module kd_tl (
     input wire [`KD_CX_W-1:0] cx_data,
     input wire                pr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`KD_PR_W-1:0] pr_data,  // grant not read
+    input wire [`KD_PR_W-1:0] pr_data,   // grant not read
     /* verilator lint_on UNUSEDSIGNAL */
 
     // RECLAIMED WINDOWS
     output wire                rc_valid,
     output wire [`KD_CX_W-1:0] rc_data,
+
+    // FRAMES AND MAP QUEUE
+    input  wire                ft_run,
+    input  wire [`KD_FT_W-1:0] ft,
+    output wire                close_hold,
+    input  wire [         1:0] frame_full,
+    input  wire                next_free,
+    output wire                m_mq_valid,
+    input  wire                m_mq_ready,
+    output wire [`KD_MQ_W-1:0] m_mq_data,
+
+    // LINK WINDOW FOR THE REPORT CHECK
+    output wire                lw_valid,
+    output wire [`KD_PW_W-1:0] lw_data,
 
     // STATUS
     output wire                   tl_restart,
@@ -64,14 +80,15 @@ module kd_tl (
   localparam LEN_W = `KD_Q_W + 2;
 
   // SEQUENCER STATES
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_SNAP = 3'd1;
-  localparam [2:0] ST_SUM = 3'd2;
-  localparam [2:0] ST_REACH = 3'd3;
-  localparam [2:0] ST_START = 3'd4;
-  localparam [2:0] ST_END = 3'd5;
-  localparam [2:0] ST_COMMIT = 3'd6;
-  localparam [2:0] ST_EMIT = 3'd7;
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_SNAP = 4'd1;
+  localparam [3:0] ST_SUM = 4'd2;
+  localparam [3:0] ST_REACH = 4'd3;
+  localparam [3:0] ST_START = 4'd4;
+  localparam [3:0] ST_END = 4'd5;
+  localparam [3:0] ST_COMMIT = 4'd6;
+  localparam [3:0] ST_EMIT = 4'd7;
+  localparam [3:0] ST_PART = 4'd8;  // framed build, window parts with kd_tl_part
 
   localparam [TW-1:0] OUT_LAT = `KD_TL_OUT_LAT_TQ;
 
@@ -87,7 +104,7 @@ module kd_tl (
   assign now = now_reg;
 
   // TIMELINE STATE
-  reg [2:0] state_reg;
+  reg [3:0] state_reg;
   reg [TW-1:0] sei_reg;
   reg tail_valid_reg;
   reg tail_gate_reg;  // tail window is a GATE and can lead a bundle
@@ -119,6 +136,7 @@ module kd_tl (
 
   // REQUEST
   reg req_from_grant_reg;
+  reg req_message_reg;
   reg [`KD_GT_W-1:0] req_type_reg;
   reg [`KD_LINK_W-1:0] req_link_reg;
   reg [`KD_ONU_W-1:0] req_onu_reg;
@@ -137,6 +155,7 @@ module kd_tl (
   reg [15:0] gate_lead_reg;
   reg [15:0] mac_margin_reg;
   reg [TW-1:0] lookahead_reg;
+  reg [TW-1:0] frame_len_reg;
 
   // PLACEMENT PIPELINE
   reg [TW-1:0] now_snap_reg;
@@ -149,6 +168,7 @@ module kd_tl (
   reg [TW-1:0] reach_reg;
   reg [LEN_W-1:0] len_lead_reg;
   reg [TW-1:0] start_reg;
+  reg [TW-1:0] lead_start_reg;  // start had the window been a leader
   reg follower_reg;
   reg timeline_set_reg;
   reg [TW-1:0] end_reg;
@@ -189,24 +209,24 @@ module kd_tl (
   assign s_grant_ready = idle & ~s_disc_valid;
 
   wire emit = (state_reg == ST_EMIT);
-  wire pw_fire = pw_valid & pw_ready;
-  wire gq_fire = m_gq_valid & m_gq_ready;
 
   // A GATE record never reaches the queue before its window is announced. A window
   // still unannounced when time is loaded is withheld and placed again on the new time.
   wire replace = emit & pw_pending_reg & mpcp_load;
 
-  assign pw_valid   = emit & pw_pending_reg & ~mpcp_load;
-  assign m_gq_valid = emit & (~pw_pending_reg | pw_ready) & ~replace;
+  wire poll_pw_valid = emit & pw_pending_reg & ~mpcp_load;
+  wire poll_gq_valid = emit & (~pw_pending_reg | pw_ready) & ~replace;
+  wire pw_fire = poll_pw_valid & pw_ready;
+  wire gq_fire = poll_gq_valid & m_gq_ready;
 
   // RECLAIM AND PRESENTATION
   // Ranging windows number their serials apart from GATE windows, so a window is
   // identified by its type as well as its link and serial.
-  wire reclaim = idle & cx_valid & last_valid_reg & (cx_data[`KD_CX_TYPE] == last_type_reg) &
+  wire reclaim = (FRAMED == 0) & idle & cx_valid & last_valid_reg & (cx_data[`KD_CX_TYPE] == last_type_reg) &
       (cx_data[`KD_CX_LINK] == last_link_reg) & (cx_data[`KD_CX_SERIAL] == last_serial_reg);
-  wire tail_pr_hit = pr_valid & tail_gate_reg & (pr_data[`KD_PR_LINK] == tail_lead_link_reg) &
+  wire tail_pr_hit = (FRAMED == 0) & pr_valid & tail_gate_reg & (pr_data[`KD_PR_LINK] == tail_lead_link_reg) &
       (pr_data[`KD_PR_SERIAL] == tail_lead_serial_reg);
-  wire saved_pr_hit = pr_valid & saved_gate_reg & (pr_data[`KD_PR_LINK] == saved_lead_link_reg) &
+  wire saved_pr_hit = (FRAMED == 0) & pr_valid & saved_gate_reg & (pr_data[`KD_PR_LINK] == saved_lead_link_reg) &
       (pr_data[`KD_PR_SERIAL] == saved_lead_serial_reg);
 
   // BACKGROUND AGEING
@@ -243,10 +263,18 @@ module kd_tl (
   wire gap_short = follower_reg ? gap_end[TW-1] : gap_clear[TW-1];
 
   // COMMIT STEP
-  wire [TW-1:0] sei_new = end_reg + {15'd0, clear_ovh_reg};
+  wire part_done;
+  wire part_retake;
+  wire [TW-1:0] part_last_end;
+  wire [TW-1:0] place_end = (FRAMED != 0) ? part_last_end : end_reg;
+  wire [TW-1:0] sei_new = place_end + {15'd0, clear_ovh_reg};
   wire [TW-1:0] own_deadline = xmit_reg - {16'd0, mac_margin_reg};
   wire [TW-1:0] deadline = (follower_reg & ~presented_reg) ? tail_lead_deadline_reg : own_deadline;
-  wire place = (state_reg == ST_COMMIT) & ~hold_reg & ~overlap_reg & ~mpcp_load;
+  wire commit_go = (state_reg == ST_COMMIT) & ~hold_reg & ~overlap_reg & ~mpcp_load;
+  wire part_state = (state_reg == ST_PART);
+  wire part_window_done = part_state & part_done & (req_type_reg != `KD_GT_REGISTER) &
+      (req_type_reg != `KD_GT_DEREGISTER);
+  wire place = (FRAMED != 0) ? part_window_done : commit_go;
 
   // The guard waits while the previous OVERLAP event is still offered, so no event is lost.
   wire guard_wait = (state_reg == ST_COMMIT) & ~hold_reg & overlap_reg & evt_valid_reg;
@@ -261,7 +289,7 @@ module kd_tl (
       case (state_reg)
         ST_IDLE: begin
           if (accept) begin
-            if (in_message) state_reg <= ST_EMIT;
+            if (in_message) state_reg <= (FRAMED != 0) ? ST_PART : ST_EMIT;
             else if (mpcp_load) state_reg <= ST_SNAP;
             else state_reg <= ST_SUM;
           end
@@ -275,7 +303,12 @@ module kd_tl (
           if (mpcp_load | hold_reg) state_reg <= ST_SNAP;
           else if (guard_wait) state_reg <= ST_COMMIT;
           else if (overlap_reg) state_reg <= ST_END;
-          else state_reg <= ST_EMIT;
+          else state_reg <= (FRAMED != 0) ? ST_PART : ST_EMIT;
+        end
+        // A message survives a time load, a window part does not.
+        ST_PART: begin
+          if (part_done) state_reg <= ST_IDLE;
+          else if (part_retake | (mpcp_load & ~req_message_reg)) state_reg <= ST_SNAP;
         end
         default: begin
           if (replace) state_reg <= ST_SNAP;
@@ -289,6 +322,7 @@ module kd_tl (
   always @(posedge clk) begin
     if (accept) begin
       req_from_grant_reg <= grant_pick;
+      req_message_reg <= in_message;
       req_type_reg <= in_type;
       req_link_reg <= in_data[`KD_GR_LINK];
       req_onu_reg <= in_data[`KD_GR_ONU];
@@ -307,6 +341,7 @@ module kd_tl (
       gate_lead_reg <= `KD_GP(in_params, `KD_GP_GATE_LEAD, 16);
       mac_margin_reg <= `KD_GP(in_params, `KD_GP_MAC_MARGIN, 16);
       lookahead_reg <= `KD_GP(in_params, `KD_GP_LOOKAHEAD, 32);
+      frame_len_reg <= `KD_GP(in_params, `KD_GP_FRAME_LEN, 32);
     end
   end
 
@@ -317,7 +352,11 @@ module kd_tl (
     if (state_reg == ST_SUM) begin
       t_reg <= now_snap_reg + {16'd0, gate_lead_reg};
       presented_reg <= tail_lead_presented_reg;
-      lead_ok_reg <= tail_lead_presented_reg | ($signed(lead_slack) >= $signed(OUT_LAT));
+      lead_ok_reg <= (FRAMED != 0) | tail_lead_presented_reg | ($signed(
+          lead_slack
+      ) >= $signed(
+          OUT_LAT
+      ));
       start_ovh_reg <= {1'b0, laser_on_reg} + {1'b0, sync_reg};
       data_len_reg <= {2'd0, req_grant_reg} + {10'd0, report_reg};
       clear_ovh_reg <= {1'b0, laser_off_reg} + {1'b0, guard_reg};
@@ -329,7 +368,8 @@ module kd_tl (
     end
 
     if (state_reg == ST_START) begin
-      follower_reg <= can_follow;
+      follower_reg   <= can_follow;
+      lead_start_reg <= sei_later ? sei_reg : reach_reg;
       if (can_follow) begin
         start_reg <= tail_end_reg;
         timeline_set_reg <= tail_later;
@@ -339,6 +379,7 @@ module kd_tl (
       end
     end else if (guard_fire) begin
       start_reg <= tail_clear_reg;
+      lead_start_reg <= tail_clear_reg;
       follower_reg <= 1'b0;
       timeline_set_reg <= 1'b1;
     end
@@ -406,7 +447,7 @@ module kd_tl (
       tail_valid_reg <= 1'b1;
       tail_gate_reg <= (req_type_reg == `KD_GT_GATE);
       tail_onu_reg <= req_onu_reg;
-      tail_end_reg <= end_reg;
+      tail_end_reg <= place_end;
       tail_clear_reg <= sei_new;
       if (follower_reg) begin
         tail_lead_presented_reg <= tail_lead_presented_reg | tail_pr_hit;
@@ -490,8 +531,70 @@ module kd_tl (
     end
   end
 
-  assign m_gq_data = qg_reg;
-  assign pw_data   = pw_reg;
+  // FRAMED PLACEMENT
+  wire part_mq_valid;
+  wire [`KD_MQ_W-1:0] part_mq_data;
+  wire part_pw_valid;
+  wire [`KD_PW_W-1:0] part_pw_data;
+  wire part_lw_valid;
+  wire [`KD_PW_W-1:0] part_lw_data;
+  wire part_close_hold;
+  wire part_map_full;
+  wire part_frame_split;
+  wire part_go = (FRAMED != 0) & (commit_go | (accept & in_message));
+
+  kd_tl_part u_part (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mpcp_load      (mpcp_load),
+      .tl_restart     (tl_restart),
+      .ft_run         (ft_run),
+      .ft             (ft),
+      .close_hold     (part_close_hold),
+      .frame_full     (frame_full),
+      .next_free      (next_free),
+      .go             (part_go),
+      .go_message     (idle),
+      .go_type        (idle ? in_type : req_type_reg),
+      .go_link        (idle ? in_data[`KD_GR_LINK] : req_link_reg),
+      .go_onu         (idle ? in_data[`KD_GR_ONU] : req_onu_reg),
+      .go_llid        (idle ? in_data[`KD_GR_LLID] : req_llid_reg),
+      .go_serial      (idle ? in_data[`KD_GR_SERIAL] : req_serial_reg),
+      .go_grant       (req_grant_reg),
+      .go_follower    (follower_reg),
+      .go_start       (start_reg),
+      .go_lead_start  (lead_start_reg),
+      .go_sei         (sei_reg),
+      .go_start_ovh   (start_ovh_reg),
+      .go_len_lead    (len_lead_reg),
+      .go_len_follow  (data_len_reg),
+      .go_report      (report_reg),
+      .go_frame_len   (frame_len_reg),
+      .m_mq_valid     (part_mq_valid),
+      .m_mq_ready     (m_mq_ready),
+      .m_mq_data      (part_mq_data),
+      .pw_valid       (part_pw_valid),
+      .pw_ready       (pw_ready),
+      .pw_data        (part_pw_data),
+      .lw_valid       (part_lw_valid),
+      .lw_data        (part_lw_data),
+      .retake         (part_retake),
+      .done           (part_done),
+      .last_end       (part_last_end),
+      .cnt_map_full   (part_map_full),
+      .cnt_frame_split(part_frame_split)
+  );
+
+  // OUTPUT SELECT
+  assign m_gq_valid = (FRAMED != 0) ? 1'b0 : poll_gq_valid;
+  assign m_gq_data  = qg_reg;
+  assign pw_valid   = (FRAMED != 0) ? part_pw_valid : poll_pw_valid;
+  assign pw_data    = (FRAMED != 0) ? part_pw_data : pw_reg;
+  assign lw_valid   = (FRAMED != 0) ? part_lw_valid : pw_fire;
+  assign lw_data    = (FRAMED != 0) ? part_lw_data : pw_reg;
+  assign m_mq_valid = (FRAMED != 0) & part_mq_valid;
+  assign m_mq_data  = part_mq_data;
+  assign close_hold = (FRAMED != 0) & part_close_hold;
 
   // STATUS PULSES
   always @(posedge clk) begin
@@ -526,7 +629,8 @@ module kd_tl (
   assign irq_overlap = overlap_pulse_reg;
   assign evt_valid = evt_valid_reg;
   assign evt_data = {`KD_EVC_OVERLAP, 20'd0, evt_link_reg};
-  assign rq_end_valid = emit & gq_fire & req_from_grant_reg;
+  assign rq_end_valid = (FRAMED != 0) ? (part_state & part_done & req_from_grant_reg) :
+      (emit & gq_fire & req_from_grant_reg);
   assign rq_end_epoch = req_epoch_reg;
 
   reg [`KD_NCNT-1:0] cnt_inc_w;
@@ -534,6 +638,8 @@ module kd_tl (
     cnt_inc_w = {`KD_NCNT{1'b0}};
     cnt_inc_w[`KD_C_OVERLAP] = overlap_pulse_reg;
     cnt_inc_w[`KD_C_TIME_LOAD] = restart_reg;
+    cnt_inc_w[`KD_C_MAP_FULL] = part_map_full;
+    cnt_inc_w[`KD_C_FRAME_SPLIT] = part_frame_split;
   end
   assign cnt_inc = cnt_inc_w;
 

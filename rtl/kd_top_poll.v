@@ -218,6 +218,16 @@ module kd_top_poll #(
   wire                          irq_bmon_quarantine;
   wire                          irq_rpt_quarantine;
 
+  // FRAMED TIMELINE OUTPUTS
+  // kd_tl drives them in the framed build only, and the link window here is the pw bus.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                          tl_close_hold;
+  wire                          tl_mq_valid;
+  wire [          `KD_MQ_W-1:0] tl_mq_data;
+  wire                          tl_lw_valid;
+  wire [          `KD_PW_W-1:0] tl_lw_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // AUXILIARY CONTEXT ACCESS
   wire                          reg_aux_valid;
   wire                          reg_aux_ready;
@@ -551,6 +561,16 @@ module kd_top_poll #(
       .pr_data       (pr_data),
       .rc_valid      (rc_valid),
       .rc_data       (rc_data),
+      .ft_run        (1'b0),
+      .ft            ({`KD_FT_W{1'b0}}),
+      .close_hold    (tl_close_hold),
+      .frame_full    (2'b00),
+      .next_free     (1'b0),
+      .m_mq_valid    (tl_mq_valid),
+      .m_mq_ready    (1'b0),
+      .m_mq_data     (tl_mq_data),
+      .lw_valid      (tl_lw_valid),
+      .lw_data       (tl_lw_data),
       .tl_restart    (tl_restart),
       .rq_end_valid  (rq_end_valid),
       .rq_end_epoch  (rq_end_epoch),

@@ -1,7 +1,10 @@
 // Bound checker of the grant timeline: stream rules and window overlap.
 `include "kd_defs.vh"
 
-module kd_tl_chk (
+module kd_tl_chk #(
+    parameter FRAMED = 0,
+    parameter TW = `KD_TIME_W
+) (
     input logic                clk,
     input logic                rst_n,
     input logic                mpcp_load,
@@ -25,10 +28,20 @@ module kd_tl_chk (
     input logic                rq_end_valid,
     input logic                evt_valid,
     input logic                evt_ready,
-    input logic [        31:0] evt_data
+    input logic [        31:0] evt_data,
+    input logic                ft_run,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`KD_FT_W-1:0] ft,             // number not read
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                close_hold,
+    input logic                m_mq_valid,
+    input logic                m_mq_ready,
+    input logic [`KD_MQ_W-1:0] m_mq_data,
+    input logic                lw_valid,
+    input logic [`KD_PW_W-1:0] lw_data,
+    input logic [      TW-1:0] sei_reg,
+    input logic [      TW-1:0] frame_len_reg
 );
-
-  localparam TW = `KD_TIME_W;
 
   // STREAM RULES
   a_gq_hold :
@@ -71,6 +84,10 @@ module kd_tl_chk (
   wire take = (s_disc_valid && s_disc_ready) || (s_grant_valid && s_grant_ready);
   wire pw_fire = pw_valid && pw_ready;
   wire gq_fire = m_gq_valid && m_gq_ready;
+  wire mq_fire = m_mq_valid && m_mq_ready;
+
+  // A framed window ends with its last part announced, a message when kd_map takes it.
+  wire done = FRAMED == 0 ? gq_fire : (mq_fire && !window) || (pw_fire && !pw_data[`KD_PW_MORE]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,7 +100,7 @@ module kd_tl_chk (
         from_grant <= !s_disc_valid;
         clear_ovh <= {1'b0, taken_op[`KD_OP_LOFF]} + {1'b0, taken_op[`KD_OP_GUARD]};
         announced <= 1'b0;
-      end else if (gq_fire) begin
+      end else if (done) begin
         busy <= 1'b0;
       end
       if (pw_fire) announced <= 1'b1;
@@ -96,11 +113,26 @@ module kd_tl_chk (
   a_gq_after_pw :
   assert property (@(posedge clk) disable iff (!rst_n) gq_fire && window |-> announced || pw_fire);
 
+  a_gq_quiet_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) FRAMED != 0 |-> !m_gq_valid);
+
+  a_mq_quiet_polling :
+  assert property (@(posedge clk) disable iff (!rst_n) FRAMED == 0 |-> !m_mq_valid && !close_hold);
+
   a_message_no_window :
   assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> busy && window);
 
   a_rq_end_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_end_valid |-> gq_fire && from_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) rq_end_valid |-> done && from_grant);
+
+  // The link window is written once per window, with the last part.
+  a_lw_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lw_valid |-> pw_fire && !pw_data[`KD_PW_MORE] && lw_data[`KD_PW_END] == pw_data[`KD_PW_END]);
+
+  a_lw_every :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire && !pw_data[`KD_PW_MORE] |-> lw_valid);
 
   // NO OVERLAP
   // The last two windows are kept so that a reclaimed tail can be rolled back.
@@ -121,7 +153,7 @@ module kd_tl_chk (
   wire [TW-1:0] span = new_end - new_start;
   // A cancel rolls back only the window it names by type, link and serial, and only
   // while no later request has been taken.
-  wire rollback = cx_valid && !busy && prev_valid && cx_data[`KD_CX_TYPE] == prev_type &&
+  wire rollback = FRAMED == 0 && cx_valid && !busy && prev_valid && cx_data[`KD_CX_TYPE] == prev_type &&
       cx_data[`KD_CX_LINK] == prev_link && cx_data[`KD_CX_SERIAL] == prev_serial;
 
   always_ff @(posedge clk) begin
@@ -146,17 +178,130 @@ module kd_tl_chk (
     end
   end
 
+  // A later part of a split window starts where the part before it ends.
+  logic prev_more;
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart || mpcp_load) prev_more <= 1'b0;
+    else if (pw_fire) prev_more <= pw_data[`KD_PW_MORE];
+  end
+
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pw_fire && prev_valid |->
+      pw_fire && prev_valid && !prev_more |->
       !gap_clear[TW-1] || (pw_data[`KD_PW_BUNDLE] && !gap_end[TW-1]));
+
+  a_part_joined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire && prev_valid && prev_more |-> gap_end == '0 && !pw_data[`KD_PW_BUNDLE] &&
+      pw_data[`KD_PW_LINK] == prev_link && pw_data[`KD_PW_SERIAL] == prev_serial &&
+      pw_data[`KD_PW_TYPE] == prev_type);
 
   a_window_forward :
   assert property (@(posedge clk) disable iff (!rst_n) pw_fire |-> !span[TW-1]);
 
+  // FRAMED PLACEMENT
+  wire mq_window = m_mq_data[`KD_MQ_TYPE] != `KD_GT_REGISTER &&
+      m_mq_data[`KD_MQ_TYPE] != `KD_GT_DEREGISTER;
+  wire [TW-1:0] f_start = ft[`KD_FT_START];
+  wire [TW-1:0] f_bound1 = f_start + ft[`KD_FT_LEN];
+  wire [TW-1:0] f_bound2 = f_bound1 + ft[`KD_FT_NEXT_LEN];
+  wire [TW-1:0] q_start = m_mq_data[`KD_MQ_START];
+  wire [TW-1:0] q_stop = m_mq_data[`KD_MQ_STOP];
+  wire [TW-1:0] f_low = m_mq_data[`KD_MQ_NEXT] ? f_bound1 : f_start;
+  wire [TW-1:0] f_high = m_mq_data[`KD_MQ_NEXT] ? f_bound2 : f_bound1;
+  wire [TW-1:0] from_low = q_start - f_low;
+  wire [TW-1:0] to_high = q_start - f_high;
+  wire [TW-1:0] stop_over = q_stop - f_high;
+  wire on_frame_start = q_start == f_low;
+  wire overrun = !stop_over[TW-1] && stop_over != '0;
+  wire [TW-1:0] q_len = q_stop - q_start;
+
+  a_mq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && !m_mq_ready |=> (m_mq_valid && $stable(
+      m_mq_data
+  )) || tl_restart);
+
+  a_mq_quiet_in_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) tl_restart |-> !m_mq_valid);
+
+  a_mq_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mq_valid && mq_window |-> close_hold);
+
+  a_mq_running :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mq_valid && mq_window |-> ft_run);
+
+  a_mq_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window |-> !from_low[TW-1] && to_high[TW-1]);
+
+  a_mq_more_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window && m_mq_data[`KD_MQ_MORE] |-> q_stop == f_high);
+
+  // Only a part that starts on a frame start, or a discovery or ranging window longer
+  // than FRAME_LEN, may run past its frame.
+  a_mq_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window && overrun |->
+      on_frame_start || (m_mq_data[`KD_MQ_TYPE] != `KD_GT_GATE && q_len > frame_len_reg));
+
+  a_mq_split_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window && m_mq_data[`KD_MQ_MORE] |-> m_mq_data[`KD_MQ_TYPE] == `KD_GT_GATE);
+
+  // Parts of one window are handed over back to back, each starting where the last ended.
+  logic q_more;
+  logic [TW-1:0] q_prev_stop;
+  logic [`KD_LINK_W-1:0] q_prev_link;
+  logic [`KD_SERIAL_W-1:0] q_prev_serial;
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart) begin
+      q_more <= 1'b0;
+    end else if (mq_fire && mq_window) begin
+      q_more <= m_mq_data[`KD_MQ_MORE];
+      q_prev_stop <= q_stop;
+      q_prev_link <= m_mq_data[`KD_MQ_LINK];
+      q_prev_serial <= m_mq_data[`KD_MQ_SERIAL];
+    end
+  end
+
+  a_mq_continued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_fire && mq_window |-> m_mq_data[`KD_MQ_CONT] == q_more);
+
+  a_mq_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_fire && mq_window && q_more |-> q_start == q_prev_stop &&
+      m_mq_data[`KD_MQ_LINK] == q_prev_link && m_mq_data[`KD_MQ_SERIAL] == q_prev_serial);
+
+  a_mq_no_message_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) mq_fire && q_more |-> mq_window);
+
+  // kd_map may delay a close by KD_MAP_CLOSE_LAT clocks at most.
+  int hold_run;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !close_hold) hold_run <= 0;
+    else hold_run <= hold_run + 1;
+  end
+
+  a_hold_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_run < `KD_MAP_CLOSE_LAT);
+
+  // SEI only moves forward in the framed build, where nothing is reclaimed.
+  wire [TW-1:0] sei_step = sei_reg - $past(sei_reg);
+  a_sei_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) FRAMED != 0 && !mpcp_load && !$past(
+      mpcp_load
+  ) && $past(
+      rst_n
+  ) |-> !sei_step[TW-1]);
+
 endmodule
 
-bind kd_tl kd_tl_chk u_chk (
+bind kd_tl kd_tl_chk #(
+    .FRAMED(FRAMED)
+) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .mpcp_load    (mpcp_load),
@@ -178,5 +323,15 @@ bind kd_tl kd_tl_chk u_chk (
     .rq_end_valid (rq_end_valid),
     .evt_valid    (evt_valid),
     .evt_ready    (evt_ready),
-    .evt_data     (evt_data)
+    .evt_data     (evt_data),
+    .ft_run       (ft_run),
+    .ft           (ft),
+    .close_hold   (close_hold),
+    .m_mq_valid   (m_mq_valid),
+    .m_mq_ready   (m_mq_ready),
+    .m_mq_data    (m_mq_data),
+    .lw_valid     (lw_valid),
+    .lw_data      (lw_data),
+    .sei_reg      (sei_reg),
+    .frame_len_reg(frame_len_reg)
 );

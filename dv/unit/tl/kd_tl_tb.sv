@@ -330,6 +330,11 @@ module kd_tl_tb;
   bit rc_due = 0;
   bit [`KD_CX_W-1:0] rc_expect;
   wire [`KD_NCNT-1:0] cnt_inc;
+  wire close_hold;
+  wire mq_valid;
+  wire [`KD_MQ_W-1:0] mq_data;
+  wire lw_valid;
+  wire [`KD_PW_W-1:0] lw_data;
 
   kd_tl dut (
       .clk           (clk),
@@ -359,6 +364,16 @@ module kd_tl_tb;
       .pr_data       (pr_data),
       .rc_valid      (rc_valid),
       .rc_data       (rc_data),
+      .ft_run        (1'b0),
+      .ft            ({`KD_FT_W{1'b0}}),
+      .close_hold    (close_hold),
+      .frame_full    (2'b00),
+      .next_free     (1'b0),
+      .m_mq_valid    (mq_valid),
+      .m_mq_ready    (1'b0),
+      .m_mq_data     (mq_data),
+      .lw_valid      (lw_valid),
+      .lw_data       (lw_data),
       .tl_restart    (tl_restart),
       .rq_end_valid  (rq_end_valid),
       .rq_end_epoch  (rq_end_epoch),
@@ -482,6 +497,9 @@ module kd_tl_tb;
       if (rc_valid !== rc_due) fail("rc_valid differs from the reclaims of the model");
       else if (rc_valid && rc_data !== rc_expect) fail("rc_data does not name the reclaimed window");
       if (cnt_inc[`KD_C_TIME_LOAD] !== load_prev) fail("TIME_LOAD count does not follow the load");
+      if (lw_valid !== pw_fire || (lw_valid && lw_data !== pw_data))
+        fail("link window write differs from the announced window");
+      if (close_hold !== 0 || mq_valid !== 0) fail("framed outputs active in the polling build");
       if (grant_fire && disc_fire) fail("both request inputs taken in one clock");
       if (!idle && (grant_fire || disc_fire)) fail("request taken while busy");
 
