@@ -54,6 +54,7 @@ module kd_map #(
   localparam MSG_W = `KD_GT_W + `KD_LINK_W + `KD_LLID_W + `KD_ONU_W + `KD_SERIAL_W;
   localparam MAPS = 4;  // closed maps waiting for the stream
   localparam MAPS_W = 3;
+  localparam [MAPS_W-1:0] MAPS_SPARE = MAPS - 2;  // the last two slots are kept for owners
   localparam OUT_DEPTH = 3;  // output register and two skid slots
   localparam OUT_W = 2;
 
@@ -129,8 +130,7 @@ module kd_map #(
   wire [WORD_W-1:0] part_word = {s_mq_data[`KD_MQ_GRANT], part_record};
 
   // MAP QUEUE
-  // Closed maps wait here in close order. The head is the map being issued once its header
-  // has been presented.
+  // Closed maps wait here in close order until their header is presented.
   reg [TW-1:0] q_number_reg[0:MAPS-1];
   reg [TW-1:0] q_start_reg[0:MAPS-1];
   reg [TW-1:0] q_len_reg[0:MAPS-1];
@@ -193,10 +193,10 @@ module kd_map #(
   wire issue_last = issue_window ?
       (win_left_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1}) & (msg_left_reg == {MSG_COUNT_W{1'b0}}) :
       (msg_left_reg == {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
-  wire q_pop = (start_map & head_empty) | (issue & issue_last);
+  wire q_pop = start_map;
   wire issuing_after = issuing_reg & ~(issue & issue_last);
   wire [MAPS_W-1:0] q_used = q_count_reg - {{(MAPS_W - 1) {1'b0}}, q_pop};
-  wire q_push = close & (q_used != MAPS[MAPS_W-1:0]);
+  wire q_push = close & (close_owns ? q_used != MAPS[MAPS_W-1:0] : q_used < MAPS_SPARE);
   wire close_claim = q_push & close_owns;
 
   // OUTPUT HANDSHAKE
@@ -290,8 +290,9 @@ module kd_map #(
   );
 
   // MAP QUEUE UPDATE
-  // A flush keeps only a map that is being issued. A close that finds the queue full is
-  // dropped. Its frame then has no buffer and holds no window, and its messages wait.
+  // At most two waiting maps own a buffer, so a close without one is dropped while two or more
+  // maps wait, and a close that owns a buffer always finds a slot. The dropped frame holds no
+  // window, and its messages wait for the next map.
   genvar m;
   generate
     for (m = 0; m < MAPS; m = m + 1) begin : g_map
@@ -327,7 +328,7 @@ module kd_map #(
       q_count_reg <= {MAPS_W{1'b0}};
       claimed_reg <= {MSG_COUNT_W{1'b0}};
     end else if (flush) begin
-      q_count_reg <= {{(MAPS_W - 1) {1'b0}}, issuing_after};
+      q_count_reg <= {MAPS_W{1'b0}};
       claimed_reg <= issuing_after ? msg_left_reg - {{(MSG_COUNT_W - 1) {1'b0}}, issue_message} :
           {MSG_COUNT_W{1'b0}};
     end else begin
