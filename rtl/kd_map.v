@@ -1,9 +1,10 @@
-// Map builder of the framed build: frame buffers, message queue and the m_map stream.
+// Map builder of the framed build: window store, message queue and the m_map stream.
 `include "kd_defs.vh"
 
 module kd_map #(
-    parameter DEPTH     = `KD_MAP_DEPTH,
-    parameter MSG_DEPTH = `KD_MAP_MSG_DEPTH
+    parameter STORE     = `KD_MAP_STORE,
+    parameter MSG_DEPTH = `KD_MAP_MSG_DEPTH,
+    parameter CLOSE_Q   = `KD_MAP_CLOSE_Q
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -19,8 +20,9 @@ module kd_map #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // FRAME CLOSE
-    // The length of the frame after the closing one is not used.
+    // Only the number, start and length of the closing frame are read.
     input wire close_valid,
+    output wire close_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KD_FT_W-1:0] close_data,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,8 +31,7 @@ module kd_map #(
     input  wire                s_mq_valid,
     output wire                s_mq_ready,
     input  wire [`KD_MQ_W-1:0] s_mq_data,
-    output wire [         1:0] frame_full,
-    output wire                next_free,
+    output wire                msg_room,
 
     // MAP STREAM
     output wire                 m_map_tvalid,
@@ -47,19 +48,19 @@ module kd_map #(
 
   localparam TW = `KD_TIME_W;
   localparam RW = `KD_REC_W;
-  localparam ADDR_W = $clog2(DEPTH);
-  localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam ADDR_W = $clog2(STORE);
+  localparam COUNT_W = $clog2(STORE + 1);
   localparam MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
+  localparam Q_W = $clog2(CLOSE_Q + 1);
   localparam WORD_W = RW + `KD_Q_W;  // map entry and its data quanta
+  localparam RUN_W = TW + COUNT_W;  // frame number and part count
   localparam MSG_W = `KD_GT_W + `KD_LINK_W + `KD_LLID_W + `KD_ONU_W + `KD_SERIAL_W;
-  localparam MAPS = 4;  // closed maps waiting for the stream
-  localparam MAPS_W = 3;
-  localparam [MAPS_W-1:0] MAPS_SPARE = MAPS - 2;  // the last two slots are kept for owners
   localparam OUT_DEPTH = 3;  // output register and two skid slots
   localparam OUT_W = 2;
 
-  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
-  localparam [MSG_COUNT_W-1:0] MSG_FULL_COUNT = MSG_DEPTH[MSG_COUNT_W-1:0];
+  localparam [COUNT_W-1:0] STORE_FULL = STORE[COUNT_W-1:0];
+  localparam [Q_W-1:0] Q_FULL = CLOSE_Q[Q_W-1:0];
+  localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
   reg run_reg;
 
@@ -78,39 +79,67 @@ module kd_map #(
     };
   end
 
-  // BUFFER STATE
-  // Frame C is written into buffer cur_buf_reg and frame C + 1 into the other one. A busy
-  // buffer holds a closed map that has not left yet, and its count is zero.
-  reg cur_buf_reg;
-  reg busy_reg[0:1];
-  reg [COUNT_W-1:0] count_reg[0:1];
+  // STORE STATE
+  // Parts sit in one circular store in arrival order. The windows of closed maps are at its
+  // head, in close order, and the parts of open frames follow them.
+  reg [ADDR_W-1:0] store_wr_reg;
+  reg [ADDR_W-1:0] store_rd_reg;
+  reg [COUNT_W-1:0] store_count_reg;
 
-  wire busy_cur = busy_reg[cur_buf_reg];
-  wire busy_next = busy_reg[~cur_buf_reg];
-  wire [COUNT_W-1:0] count_cur = count_reg[cur_buf_reg];
-  wire [COUNT_W-1:0] count_next = count_reg[~cur_buf_reg];
+  // RUNS
+  // A run counts the consecutive parts of one frame. The run being written is held in the
+  // tail registers, older runs wait in the run RAM and the oldest is read ahead into the head.
+  reg tail_valid_reg;
+  reg [TW-1:0] tail_frame_reg;
+  reg [COUNT_W-1:0] tail_count_reg;
+  reg [ADDR_W-1:0] run_wr_reg;
+  reg [ADDR_W-1:0] run_rd_reg;
+  reg [COUNT_W-1:0] run_count_reg;  // runs in the RAM not yet read
+  reg run_pending_reg;  // head read in flight
+  reg head_valid_reg;
+  reg [TW-1:0] head_frame_reg;
+  reg [COUNT_W-1:0] head_count_reg;
 
-  // A frame C without a buffer of its own counts as full, so kd_tl moves its windows on.
-  assign frame_full[0] = busy_cur | (count_cur == FULL_COUNT);
-  assign frame_full[1] = count_next == FULL_COUNT;
-  assign next_free = ~busy_next;
+  // MAP QUEUE
+  reg [TW-1:0] q_number_reg[0:CLOSE_Q-1];
+  reg [TW-1:0] q_start_reg[0:CLOSE_Q-1];
+  reg [TW-1:0] q_len_reg[0:CLOSE_Q-1];
+  reg [TW-1:0] q_deadline_reg[0:CLOSE_Q-1];
+  reg [COUNT_W-1:0] q_wins_reg[0:CLOSE_Q-1];
+  reg [Q_W-1:0] q_count_reg;
+
+  // EMITTER STATE
+  reg map_active_reg;  // header presented, last record not yet left
+  reg issuing_reg;  // the active map still has entries to read
+  reg [COUNT_W-1:0] win_left_reg;
+  reg [MSG_COUNT_W-1:0] msg_left_reg;
+
+  reg stage_valid_reg;
+  reg stage_window_reg;
+  reg stage_last_reg;
+  reg [MSG_W-1:0] stage_msg_reg;
+
+  reg [RW-1:0] out_rec_reg[0:OUT_DEPTH-1];
+  reg [`KD_Q_W-1:0] out_grant_reg[0:OUT_DEPTH-1];
+  reg out_last_reg[0:OUT_DEPTH-1];
+  reg out_gate_reg[0:OUT_DEPTH-1];
+  reg out_entry_reg[0:OUT_DEPTH-1];
+  reg [OUT_W-1:0] out_count_reg;
 
   // INTAKE
   wire [MSG_COUNT_W-1:0] msg_count;
-  wire msg_full = msg_count == MSG_FULL_COUNT;
+  wire msg_full;
   wire [`KD_GT_W-1:0] in_type = s_mq_data[`KD_MQ_TYPE];
   wire in_message = (in_type == `KD_GT_REGISTER) | (in_type == `KD_GT_DEREGISTER);
+  wire store_full = store_count_reg == STORE_FULL;
 
-  assign s_mq_ready = run_reg & (~in_message | ~msg_full);
+  assign s_mq_ready = run_reg & (in_message ? ~msg_full : ~store_full);
+  assign msg_room   = run_reg & ~msg_full;
 
   wire take = s_mq_valid & s_mq_ready;
   wire take_message = take & in_message;
   wire take_part = take & ~in_message & ~flush;  // parts offered in a flush clock are dropped
-  wire part_buf = cur_buf_reg ^ s_mq_data[`KD_MQ_NEXT];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [COUNT_W-1:0] part_count = count_reg[part_buf];  // a full buffer takes no part
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ADDR_W-1:0] part_addr = part_count[ADDR_W-1:0];
+  wire [TW-1:0] part_frame = s_mq_data[`KD_MQ_FRAME];
 
   reg [RW-1:0] part_record;
   always @(*) begin
@@ -123,144 +152,189 @@ module kd_map #(
     part_record[`KD_M_LLID] = s_mq_data[`KD_MQ_LLID];
     part_record[`KD_M_ONU] = s_mq_data[`KD_MQ_ONU];
     part_record[`KD_M_SERIAL] = s_mq_data[`KD_MQ_SERIAL];
+    part_record[`KD_M_RTT] = s_mq_data[`KD_MQ_RTT];
     part_record[`KD_M_START] = s_mq_data[`KD_MQ_START];
     part_record[`KD_M_STOP] = s_mq_data[`KD_MQ_STOP];
   end
 
   wire [WORD_W-1:0] part_word = {s_mq_data[`KD_MQ_GRANT], part_record};
 
-  // MAP QUEUE
-  // Closed maps wait here in close order until their header is presented.
-  reg [TW-1:0] q_number_reg[0:MAPS-1];
-  reg [TW-1:0] q_start_reg[0:MAPS-1];
-  reg [TW-1:0] q_len_reg[0:MAPS-1];
-  reg [TW-1:0] q_deadline_reg[0:MAPS-1];
-  reg [COUNT_W-1:0] q_wins_reg[0:MAPS-1];
-  reg [MSG_COUNT_W-1:0] q_msgs_reg[0:MAPS-1];
-  reg q_owns_reg[0:MAPS-1];  // the map has a buffer with its windows
-  reg q_buf_reg[0:MAPS-1];
-  reg [MAPS_W-1:0] q_count_reg;
-  reg [MSG_COUNT_W-1:0] claimed_reg;  // messages promised to waiting maps
-
-  // EMITTER STATE
-  reg map_active_reg;  // header presented, last record not yet left
-  reg issuing_reg;  // the head map still has entries to read
-  reg map_buf_reg;
-  reg map_owns_reg;
-  reg [COUNT_W-1:0] win_left_reg;
-  reg [MSG_COUNT_W-1:0] msg_left_reg;
-  reg [ADDR_W-1:0] read_addr_reg;
-
-  reg stage_valid_reg;
-  reg stage_window_reg;
-  reg stage_buf_reg;
-  reg stage_last_reg;
-  reg [MSG_W-1:0] stage_msg_reg;
-
-  reg [RW-1:0] out_rec_reg[0:OUT_DEPTH-1];
-  reg [`KD_Q_W-1:0] out_grant_reg[0:OUT_DEPTH-1];
-  reg out_last_reg[0:OUT_DEPTH-1];
-  reg out_gate_reg[0:OUT_DEPTH-1];
-  reg out_entry_reg[0:OUT_DEPTH-1];
-  reg [OUT_W-1:0] out_count_reg;
+  // RUN UPDATE
+  wire new_run = ~tail_valid_reg | (part_frame != tail_frame_reg);
+  wire run_push = take_part & new_run & tail_valid_reg;
+  wire run_empty = run_count_reg == {COUNT_W{1'b0}};
+  wire run_read = ~flush & ~head_valid_reg & ~run_pending_reg & ~run_empty;
+  wire [RUN_W-1:0] run_rdata;
 
   // CLOSE
-  // A part taken in the close clock was decided before the close and belongs to the
-  // numbering before it. A close in a flush clock is dropped with the flush.
-  wire close = close_valid & run_reg & ~flush;
-  wire close_owns = ~busy_cur;
-  wire [COUNT_W-1:0] close_wins = close_owns ?
-      count_cur + {{(COUNT_W - 1) {1'b0}}, take_part & ~s_mq_data[`KD_MQ_NEXT]} : {COUNT_W{1'b0}};
-  wire [MSG_COUNT_W-1:0] close_msgs = msg_count + {{(MSG_COUNT_W - 1) {1'b0}}, take_message} -
-      claimed_reg;
+  // The closing frame's windows are the oldest run when its number matches, and none
+  // otherwise. The tail is the oldest run only when nothing older waits in the RAM.
+  wire front_ready = head_valid_reg | (run_empty & ~run_pending_reg);
+  wire front_valid = head_valid_reg | tail_valid_reg;
+  wire [TW-1:0] front_frame = head_valid_reg ? head_frame_reg : tail_frame_reg;
+  wire [COUNT_W-1:0] front_count = head_valid_reg ? head_count_reg : tail_count_reg;
+
+  assign close_ready = run_reg & (q_count_reg != Q_FULL) & front_ready;
+
+  wire close = close_valid & close_ready & ~flush;  // a close in a flush clock is dropped
+  wire [TW-1:0] close_number = close_data[`KD_FT_NUMBER];
   wire [TW-1:0] close_start = close_data[`KD_FT_START];
+  wire close_match = front_valid & (front_frame == close_number);
+  wire close_head = close & close_match & head_valid_reg;
+  wire close_tail = close & close_match & ~head_valid_reg;
+  wire [COUNT_W-1:0] close_wins = close_match ? front_count : {COUNT_W{1'b0}};
 
   // HEADER AND ISSUE
+  // The next map starts only after the previous one has left, so its header always goes
+  // straight into the output register.
   wire [COUNT_W-1:0] head_wins = q_wins_reg[0];
-  wire [MSG_COUNT_W-1:0] head_msgs = q_msgs_reg[0];
-  wire head_empty = (head_wins == {COUNT_W{1'b0}}) & (head_msgs == {MSG_COUNT_W{1'b0}});
+  wire head_empty = (head_wins == {COUNT_W{1'b0}}) & (msg_count == {MSG_COUNT_W{1'b0}});
   wire [TW-1:0] head_slack = now - q_deadline_reg[0];
   wire head_late = ~head_slack[TW-1] & (head_slack != {TW{1'b0}});
 
-  // The next map starts only after the previous one has left, so its header always goes
-  // straight into the output register.
-  wire start_map = run_reg & ~flush & ~map_active_reg & (q_count_reg != {MAPS_W{1'b0}});
+  wire start_map = run_reg & ~flush & ~map_active_reg & (q_count_reg != {Q_W{1'b0}});
   wire out_room = ({1'b0, out_count_reg} + {2'b00, stage_valid_reg}) < OUT_DEPTH;
   wire issue_window = issuing_reg & (win_left_reg != {COUNT_W{1'b0}}) & out_room;
   wire issue_message = issuing_reg & (win_left_reg == {COUNT_W{1'b0}}) &
       (msg_left_reg != {MSG_COUNT_W{1'b0}}) & out_room;
   wire issue = issue_window | issue_message;
   wire issue_last = issue_window ?
-      (win_left_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1}) & (msg_left_reg == {MSG_COUNT_W{1'b0}}) :
+      (win_left_reg == ONE) & (msg_left_reg == {MSG_COUNT_W{1'b0}}) :
       (msg_left_reg == {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
-  wire q_pop = start_map;
   wire issuing_after = issuing_reg & ~(issue & issue_last);
-  wire [MAPS_W-1:0] q_used = q_count_reg - {{(MAPS_W - 1) {1'b0}}, q_pop};
-  wire q_push = close & (close_owns ? q_used != MAPS[MAPS_W-1:0] : q_used < MAPS_SPARE);
-  wire close_claim = q_push & close_owns;
+  wire [COUNT_W-1:0] win_left_after = win_left_reg - {{(COUNT_W - 1) {1'b0}}, issue_window};
+  wire [Q_W-1:0] q_used = q_count_reg - {{(Q_W - 1) {1'b0}}, start_map};
 
   // OUTPUT HANDSHAKE
   wire out_valid = out_count_reg != {OUT_W{1'b0}};
   wire out_fire = out_valid & m_map_tready;
   wire last_fire = out_fire & out_last_reg[0];
-  wire keep_buf = map_active_reg & map_owns_reg & ~last_fire;  // kept over a flush
 
-  // FRAME BUFFERS
-  wire [2*WORD_W-1:0] buf_rdata;
+  // STORE
+  // A time load keeps only the unread windows of the map in progress, which lie at the head.
+  wire [ADDR_W-1:0] store_rd_after = store_rd_reg + {{(ADDR_W - 1) {1'b0}}, issue_window};
+  wire [WORD_W-1:0] store_rdata;
 
-  genvar b;
+  kd_ram_1r1w #(
+      .DEPTH(STORE),
+      .WIDTH(WORD_W)
+  ) u_store (
+      .clk  (clk),
+      .we   (take_part),
+      .waddr(store_wr_reg),
+      .wdata(part_word),
+      .re   (issue_window),
+      .raddr(store_rd_reg),
+      .rdata(store_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_wr_reg <= {ADDR_W{1'b0}};
+      store_rd_reg <= {ADDR_W{1'b0}};
+      store_count_reg <= {COUNT_W{1'b0}};
+    end else if (flush) begin
+      store_rd_reg <= store_rd_after;
+      store_wr_reg <= store_rd_after + win_left_after[ADDR_W-1:0];
+      store_count_reg <= win_left_after;
+    end else begin
+      if (take_part) store_wr_reg <= store_wr_reg + 1'b1;
+      store_rd_reg <= store_rd_after;
+      store_count_reg <= store_count_reg + {{(COUNT_W - 1) {1'b0}}, take_part} -
+          {{(COUNT_W - 1) {1'b0}}, issue_window};
+    end
+  end
+
+  // RUN RAM
+  kd_ram_1r1w #(
+      .DEPTH(STORE),
+      .WIDTH(RUN_W)
+  ) u_runs (
+      .clk  (clk),
+      .we   (run_push),
+      .waddr(run_wr_reg),
+      .wdata({tail_count_reg, tail_frame_reg}),
+      .re   (run_read),
+      .raddr(run_rd_reg),
+      .rdata(run_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_valid_reg <= 1'b0;
+      run_wr_reg <= {ADDR_W{1'b0}};
+      run_rd_reg <= {ADDR_W{1'b0}};
+      run_count_reg <= {COUNT_W{1'b0}};
+      run_pending_reg <= 1'b0;
+      head_valid_reg <= 1'b0;
+    end else if (flush) begin
+      tail_valid_reg <= 1'b0;
+      run_rd_reg <= run_wr_reg;
+      run_count_reg <= {COUNT_W{1'b0}};
+      run_pending_reg <= 1'b0;
+      head_valid_reg <= 1'b0;
+    end else begin
+      if (take_part) tail_valid_reg <= 1'b1;
+      else if (close_tail) tail_valid_reg <= 1'b0;
+
+      if (run_push) run_wr_reg <= run_wr_reg + 1'b1;
+      if (run_read) run_rd_reg <= run_rd_reg + 1'b1;
+      run_count_reg <= run_count_reg + {{(COUNT_W - 1) {1'b0}}, run_push} -
+          {{(COUNT_W - 1) {1'b0}}, run_read};
+      run_pending_reg <= run_read;
+
+      if (run_pending_reg) head_valid_reg <= 1'b1;
+      else if (close_head) head_valid_reg <= 1'b0;
+    end
+
+    if (take_part) begin
+      tail_frame_reg <= part_frame;
+      tail_count_reg <= new_run ? ONE : tail_count_reg + 1'b1;
+    end
+
+    if (run_pending_reg) begin
+      {head_count_reg, head_frame_reg} <= run_rdata;
+    end
+  end
+
+  // MAP QUEUE UPDATE
+  genvar m;
   generate
-    for (b = 0; b < 2; b = b + 1) begin : g_buf
-      localparam [0:0] ID = b;
-      wire write = take_part & (part_buf == ID);
-      wire read = issue_window & (map_buf_reg == ID);
-      wire claim = close_claim & (cur_buf_reg == ID);
-
-      kd_ram_sp #(
-          .DEPTH(DEPTH),
-          .WIDTH(WORD_W)
-      ) u_ram (
-          .clk  (clk),
-          .ce   (write | read),
-          .we   (write),
-          .addr (write ? part_addr : read_addr_reg),
-          .wdata(part_word),
-          .rdata(buf_rdata[b*WORD_W+:WORD_W])
-      );
+    for (m = 0; m < CLOSE_Q; m = m + 1) begin : g_map
+      localparam [Q_W-1:0] SLOT = m;
+      localparam ABOVE = m + 1 < CLOSE_Q ? m + 1 : m;
 
       always @(posedge clk) begin
-        if (!rst_n) begin
-          count_reg[b] <= {COUNT_W{1'b0}};
-          busy_reg[b]  <= 1'b0;
-        end else if (flush) begin
-          count_reg[b] <= {COUNT_W{1'b0}};
-          busy_reg[b]  <= keep_buf & (map_buf_reg == ID);
-        end else begin
-          if (claim) count_reg[b] <= {COUNT_W{1'b0}};
-          else if (write) count_reg[b] <= count_reg[b] + 1'b1;
-          if (claim) busy_reg[b] <= 1'b1;
-          else if (last_fire & map_owns_reg & (map_buf_reg == ID)) busy_reg[b] <= 1'b0;
+        if (close & (q_used == SLOT)) begin
+          q_number_reg[m] <= close_number;
+          q_start_reg[m] <= close_start;
+          q_len_reg[m] <= close_data[`KD_FT_LEN];
+          q_deadline_reg[m] <= close_start - {15'd0, margin_reg};
+          q_wins_reg[m] <= close_wins;
+        end else if (start_map) begin
+          q_number_reg[m] <= q_number_reg[ABOVE];
+          q_start_reg[m] <= q_start_reg[ABOVE];
+          q_len_reg[m] <= q_len_reg[ABOVE];
+          q_deadline_reg[m] <= q_deadline_reg[ABOVE];
+          q_wins_reg[m] <= q_wins_reg[ABOVE];
         end
       end
-
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
       run_reg <= 1'b0;
-      cur_buf_reg <= 1'b0;
+      q_count_reg <= {Q_W{1'b0}};
     end else begin
       run_reg <= 1'b1;
-      if (flush) begin
-        if (keep_buf) cur_buf_reg <= ~map_buf_reg;
-      end else if (close) begin
-        cur_buf_reg <= ~cur_buf_reg;
-      end
+      if (flush) q_count_reg <= {Q_W{1'b0}};
+      else q_count_reg <= q_used + {{(Q_W - 1) {1'b0}}, close};
     end
   end
 
   // MESSAGE QUEUE
+  // A map takes every message waiting in the clock its header is presented.
   wire [MSG_W-1:0] msg_in = {
     s_mq_data[`KD_MQ_SERIAL],
     s_mq_data[`KD_MQ_ONU],
@@ -270,8 +344,7 @@ module kd_map #(
   };
   wire [MSG_W-1:0] msg_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire msg_queue_full;  // read through msg_count
-  wire msg_queue_empty;
+  wire msg_empty;  // read through msg_count
   /* verilator lint_on UNUSEDSIGNAL */
 
   kd_fifo #(
@@ -285,58 +358,9 @@ module kd_map #(
       .pop      (issue_message),
       .head_data(msg_head),
       .count    (msg_count),
-      .full     (msg_queue_full),
-      .empty    (msg_queue_empty)
+      .full     (msg_full),
+      .empty    (msg_empty)
   );
-
-  // MAP QUEUE UPDATE
-  // At most two waiting maps own a buffer, so a close without one is dropped while two or more
-  // maps wait, and a close that owns a buffer always finds a slot. The dropped frame holds no
-  // window, and its messages wait for the next map.
-  genvar m;
-  generate
-    for (m = 0; m < MAPS; m = m + 1) begin : g_map
-      localparam [MAPS_W-1:0] SLOT = m;
-      localparam ABOVE = m + 1 < MAPS ? m + 1 : m;
-
-      always @(posedge clk) begin
-        if (q_push & (q_used == SLOT)) begin
-          q_number_reg[m] <= close_data[`KD_FT_NUMBER];
-          q_start_reg[m] <= close_start;
-          q_len_reg[m] <= close_data[`KD_FT_LEN];
-          q_deadline_reg[m] <= close_start - {15'd0, margin_reg};
-          q_wins_reg[m] <= close_wins;
-          q_msgs_reg[m] <= close_msgs;
-          q_owns_reg[m] <= close_owns;
-          q_buf_reg[m] <= cur_buf_reg;
-        end else if (q_pop) begin
-          q_number_reg[m] <= q_number_reg[ABOVE];
-          q_start_reg[m] <= q_start_reg[ABOVE];
-          q_len_reg[m] <= q_len_reg[ABOVE];
-          q_deadline_reg[m] <= q_deadline_reg[ABOVE];
-          q_wins_reg[m] <= q_wins_reg[ABOVE];
-          q_msgs_reg[m] <= q_msgs_reg[ABOVE];
-          q_owns_reg[m] <= q_owns_reg[ABOVE];
-          q_buf_reg[m] <= q_buf_reg[ABOVE];
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      q_count_reg <= {MAPS_W{1'b0}};
-      claimed_reg <= {MSG_COUNT_W{1'b0}};
-    end else if (flush) begin
-      q_count_reg <= {MAPS_W{1'b0}};
-      claimed_reg <= issuing_after ? msg_left_reg - {{(MSG_COUNT_W - 1) {1'b0}}, issue_message} :
-          {MSG_COUNT_W{1'b0}};
-    end else begin
-      q_count_reg <= q_used + {{(MAPS_W - 1) {1'b0}}, q_push};
-      claimed_reg <= claimed_reg + (q_push ? close_msgs : {MSG_COUNT_W{1'b0}}) -
-          {{(MSG_COUNT_W - 1) {1'b0}}, issue_message};
-    end
-  end
 
   // ISSUE
   always @(posedge clk) begin
@@ -353,27 +377,18 @@ module kd_map #(
       if (start_map) begin
         issuing_reg  <= ~head_empty;
         win_left_reg <= head_wins;
-        msg_left_reg <= head_msgs;
+        msg_left_reg <= msg_count;
       end else begin
-        issuing_reg <= issuing_after;
-        if (issue_window) win_left_reg <= win_left_reg - 1'b1;
+        issuing_reg  <= issuing_after;
+        win_left_reg <= win_left_after;
         if (issue_message) msg_left_reg <= msg_left_reg - 1'b1;
       end
 
       stage_valid_reg <= issue;
     end
 
-    if (start_map) begin
-      map_buf_reg   <= q_buf_reg[0];
-      map_owns_reg  <= q_owns_reg[0];
-      read_addr_reg <= {ADDR_W{1'b0}};
-    end else if (issue_window) begin
-      read_addr_reg <= read_addr_reg + 1'b1;
-    end
-
     if (issue) begin
       stage_window_reg <= issue_window;
-      stage_buf_reg <= map_buf_reg;
       stage_last_reg <= issue_last;
       stage_msg_reg <= msg_head;
     end
@@ -385,7 +400,7 @@ module kd_map #(
     header_record = {RW{1'b0}};
     header_record[`KD_M_TYPE] = `KD_MT_HEADER;
     header_record[`KD_M_COUNT] = {{(16 - COUNT_W) {1'b0}}, head_wins} +
-        {{(16 - MSG_COUNT_W) {1'b0}}, head_msgs};
+        {{(16 - MSG_COUNT_W) {1'b0}}, msg_count};
     header_record[`KD_M_FRAME] = q_number_reg[0];
     header_record[`KD_M_FSTART] = q_start_reg[0];
     header_record[`KD_M_FLEN] = q_len_reg[0];
@@ -398,13 +413,12 @@ module kd_map #(
      message_record[`KD_M_LINK], message_record[`KD_M_TYPE]} = stage_msg_reg;
   end
 
-  wire [WORD_W-1:0] window_word = buf_rdata[stage_buf_reg*WORD_W+:WORD_W];
-  wire [RW-1:0] window_record = window_word[RW-1:0];
+  wire [RW-1:0] window_record = store_rdata[RW-1:0];
 
   wire push = start_map | stage_valid_reg;
   wire [RW-1:0] push_record = start_map ? header_record :
       stage_window_reg ? window_record : message_record;
-  wire [`KD_Q_W-1:0] push_grant = window_word[WORD_W-1:RW];
+  wire [`KD_Q_W-1:0] push_grant = store_rdata[WORD_W-1:RW];
   wire push_last = start_map ? head_empty : stage_last_reg;
   wire push_gate = ~start_map & stage_window_reg & (window_record[`KD_M_TYPE] == `KD_GT_GATE);
   wire push_entry = ~start_map;
@@ -419,7 +433,8 @@ module kd_map #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RW-1:0] shift_record = out_rec_reg[1];  // link and serial only
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`KD_LINK_W-1:0] present_link = shift_in ? shift_record[`KD_M_LINK] : push_record[`KD_M_LINK];
+  wire [`KD_LINK_W-1:0] present_link = shift_in ? shift_record[`KD_M_LINK] :
+      push_record[`KD_M_LINK];
   wire [`KD_SERIAL_W-1:0] present_serial = shift_in ? shift_record[`KD_M_SERIAL] :
       push_record[`KD_M_SERIAL];
   wire [`KD_Q_W-1:0] present_grant = shift_in ? out_grant_reg[1] : push_grant;

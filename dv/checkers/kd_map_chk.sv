@@ -1,40 +1,41 @@
-// Bound checker of the map builder: stream rules, map framing, buffers and queues.
+// Bound checker of the map builder: stream rules, map framing, store, runs and queues.
 `include "kd_defs.vh"
 
 module kd_map_chk #(
-    parameter DEPTH       = `KD_MAP_DEPTH,
+    parameter STORE       = `KD_MAP_STORE,
     parameter MSG_DEPTH   = `KD_MAP_MSG_DEPTH,
-    parameter COUNT_W     = $clog2(DEPTH + 1),
+    parameter CLOSE_Q     = `KD_MAP_CLOSE_Q,
+    parameter COUNT_W     = $clog2(STORE + 1),
     parameter MSG_COUNT_W = $clog2(MSG_DEPTH + 1),
-    parameter MAPS        = 4,
-    parameter MAPS_W      = 3
+    parameter Q_W         = $clog2(CLOSE_Q + 1)
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   run_reg,
     input logic                   flush,
+    input logic                   close_valid,
+    input logic                   close_ready,
     input logic                   close,
-    input logic                   close_owns,
-    input logic                   q_push,
+    input logic [   `KD_TIME_W-1:0] close_number,
+    input logic                   front_valid,
+    input logic [   `KD_TIME_W-1:0] front_frame,
     input logic                   s_mq_valid,
     input logic                   s_mq_ready,
-    input logic [   `KD_MQ_W-1:0] s_mq_data,
+    input logic [     `KD_MQ_W-1:0] s_mq_data,
+    input logic                   msg_room,
     input logic                   take_part,
-    input logic                   part_buf,
-    input logic [            1:0] frame_full,
-    input logic                   next_free,
     input logic                   m_map_tvalid,
     input logic                   m_map_tready,
-    input logic [  `KD_REC_W-1:0] m_map_tdata,
+    input logic [    `KD_REC_W-1:0] m_map_tdata,
     input logic                   m_map_tlast,
     input logic                   pr_valid,
     input logic                   irq_deadline,
-    input logic [  COUNT_W-1:0]   count_reg   [2],
-    input logic                   busy_reg    [2],
-    input logic                   cur_buf_reg,
-    input logic [MSG_COUNT_W-1:0] msg_count,
-    input logic [MSG_COUNT_W-1:0] claimed_reg,
-    input logic [     MAPS_W-1:0] q_count_reg
+    input logic [      COUNT_W-1:0] store_count_reg,
+    input logic [      COUNT_W-1:0] run_count_reg,
+    input logic                   tail_valid_reg,
+    input logic [      COUNT_W-1:0] tail_count_reg,
+    input logic [  MSG_COUNT_W-1:0] msg_count,
+    input logic [          Q_W-1:0] q_count_reg
 );
 
   localparam TW = `KD_TIME_W;
@@ -62,7 +63,8 @@ module kd_map_chk #(
   assert property (@(posedge clk) !rst_n |-> !m_map_tvalid);
 
   a_map_quiet_after_reset :
-  assert property (@(posedge clk) rst_n && !past_valid |-> !m_map_tvalid && !s_mq_ready);
+  assert property (@(posedge clk)
+      rst_n && !past_valid |-> !m_map_tvalid && !s_mq_ready && !close_ready && !msg_room);
 
   // MAP FRAMING
   // Every map is a header and exactly the number of entries it announces, with tlast on the
@@ -106,6 +108,10 @@ module kd_map_chk #(
   a_header_alone :
   assert property (@(posedge clk) disable iff (!rst_n) m_map_tvalid && in_map |-> !out_header);
 
+  a_header_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_map_tvalid && out_header |-> m_map_tdata[`KD_M_COUNT] <= `KD_MAP_DEPTH + MSG_DEPTH);
+
   a_entry_type :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_map_tvalid && in_map |-> out_type >= `KD_GT_GATE && out_type <= `KD_GT_DEREGISTER);
@@ -126,10 +132,11 @@ module kd_map_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_map_tvalid && in_map && out_window && seen_window |-> !start_step[TW-1]);
 
-  a_message_no_times :
+  a_message_no_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_map_tvalid && in_map && !out_window |->
-      m_map_tdata[`KD_M_START] == 0 && m_map_tdata[`KD_M_STOP] == 0);
+      m_map_tdata[`KD_M_START] == 0 && m_map_tdata[`KD_M_STOP] == 0 &&
+      m_map_tdata[`KD_M_RTT] == 0);
 
   // PRESENTATION AND LATENESS
   a_presented_is_gate :
@@ -145,14 +152,29 @@ module kd_map_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) irq_deadline |-> m_map_tvalid && out_header);
 
   // PARTS
-  // kd_tl places no part in a full frame or in a frame whose buffer is still busy.
-  wire [COUNT_W-1:0] part_count = count_reg[part_buf];
+  // Parts come in frame order, at most KD_MAP_DEPTH to a frame, and never in a close clock.
+  logic [TW-1:0] last_frame;
+  logic last_frame_valid;
+  wire [TW-1:0] frame_step = s_mq_data[`KD_MQ_FRAME] - last_frame;
 
-  a_part_room :
-  assert property (@(posedge clk) disable iff (!rst_n) take_part |-> part_count < DEPTH);
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) last_frame_valid <= 1'b0;
+    else if (take_part) begin
+      last_frame_valid <= 1'b1;
+      last_frame <= s_mq_data[`KD_MQ_FRAME];
+    end
+  end
 
-  a_part_buffer_free :
-  assert property (@(posedge clk) disable iff (!rst_n) take_part |-> !busy_reg[part_buf]);
+  a_part_frame_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_part && last_frame_valid |-> !frame_step[TW-1]);
+
+  a_frame_parts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_valid_reg |-> tail_count_reg <= `KD_MAP_DEPTH);
+
+  a_no_part_at_close :
+  assert property (@(posedge clk) disable iff (!rst_n) !(close && take_part));
 
   a_part_type :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -162,9 +184,13 @@ module kd_map_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_mq_valid && in_type != `KD_GT_GATE |-> !s_mq_data[`KD_MQ_MORE] && !s_mq_data[`KD_MQ_CONT]);
 
-  a_parts_always_taken :
+  a_part_taken_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_reg && s_mq_valid && !in_message |-> s_mq_ready);
+      run_reg && s_mq_valid && !in_message && store_count_reg < STORE |-> s_mq_ready);
+
+  a_message_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_reg && s_mq_valid && in_message |-> msg_room && s_mq_ready);
 
   a_mq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,80 +198,79 @@ module kd_map_chk #(
       s_mq_data
   ));
 
-  // BUFFERS
-  genvar b;
-  generate
-    for (b = 0; b < 2; b = b + 1) begin : g_buf
-      a_count_range :
-      assert property (@(posedge clk) disable iff (!rst_n) count_reg[b] <= DEPTH);
+  // CLOSES
+  // A close never leaves parts of an earlier frame behind in the store.
+  wire [TW-1:0] front_step = front_frame - close_number;
 
-      a_busy_empty :
-      assert property (@(posedge clk) disable iff (!rst_n) busy_reg[b] |-> count_reg[b] == 0);
-    end
-  endgenerate
-
-  a_full_flags :
+  a_close_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_full[0] == (busy_reg[cur_buf_reg] || count_reg[cur_buf_reg] == DEPTH) &&
-      frame_full[1] == (count_reg[!cur_buf_reg] == DEPTH) &&
-      next_free == !busy_reg[!cur_buf_reg]);
+      close && front_valid |-> !front_step[TW-1]);
 
-  // A close whose frame owns a buffer is never dropped.
-  a_owner_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) close && close_owns |-> q_push);
+  a_close_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid && !close_ready && !flush |=> close_valid && $stable(
+      close_number
+  ));
 
-  // QUEUES
+  a_close_queue_full :
+  assert property (@(posedge clk) disable iff (!rst_n) q_count_reg == CLOSE_Q |-> !close_ready);
+
+  // BOUNDS
+  a_store_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) store_count_reg <= STORE);
+
+  a_run_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) run_count_reg <= STORE);
+
   a_map_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) q_count_reg <= MAPS);
+  assert property (@(posedge clk) disable iff (!rst_n) q_count_reg <= CLOSE_Q);
 
   a_message_bound :
   assert property (@(posedge clk) disable iff (!rst_n) msg_count <= MSG_DEPTH);
 
-  a_claims_held :
-  assert property (@(posedge clk) disable iff (!rst_n) claimed_reg <= msg_count);
-
-  a_message_refused_when_full :
+  a_message_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msg_count == MSG_DEPTH && in_message |-> !s_mq_ready);
+      run_reg |-> msg_room == (msg_count < MSG_DEPTH));
 
   a_flush_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush |=> count_reg[0] == 0 && count_reg[1] == 0 && q_count_reg == 0);
+      flush |=> q_count_reg == 0 && run_count_reg == 0 && !tail_valid_reg);
 
 endmodule
 
 bind kd_map kd_map_chk #(
-    .DEPTH      (DEPTH),
+    .STORE      (STORE),
     .MSG_DEPTH  (MSG_DEPTH),
+    .CLOSE_Q    (CLOSE_Q),
     .COUNT_W    (COUNT_W),
     .MSG_COUNT_W(MSG_COUNT_W),
-    .MAPS       (MAPS),
-    .MAPS_W     (MAPS_W)
+    .Q_W        (Q_W)
 ) u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .run_reg     (run_reg),
-    .flush       (flush),
-    .close       (close),
-    .close_owns  (close_owns),
-    .q_push      (q_push),
-    .s_mq_valid  (s_mq_valid),
-    .s_mq_ready  (s_mq_ready),
-    .s_mq_data   (s_mq_data),
-    .take_part   (take_part),
-    .part_buf    (part_buf),
-    .frame_full  (frame_full),
-    .next_free   (next_free),
-    .m_map_tvalid(m_map_tvalid),
-    .m_map_tready(m_map_tready),
-    .m_map_tdata (m_map_tdata),
-    .m_map_tlast (m_map_tlast),
-    .pr_valid    (pr_valid),
-    .irq_deadline(irq_deadline),
-    .count_reg   (count_reg),
-    .busy_reg    (busy_reg),
-    .cur_buf_reg (cur_buf_reg),
-    .msg_count   (msg_count),
-    .claimed_reg (claimed_reg),
-    .q_count_reg (q_count_reg)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .run_reg        (run_reg),
+    .flush          (flush),
+    .close_valid    (close_valid),
+    .close_ready    (close_ready),
+    .close          (close),
+    .close_number   (close_number),
+    .front_valid    (front_valid),
+    .front_frame    (front_frame),
+    .s_mq_valid     (s_mq_valid),
+    .s_mq_ready     (s_mq_ready),
+    .s_mq_data      (s_mq_data),
+    .msg_room       (msg_room),
+    .take_part      (take_part),
+    .m_map_tvalid   (m_map_tvalid),
+    .m_map_tready   (m_map_tready),
+    .m_map_tdata    (m_map_tdata),
+    .m_map_tlast    (m_map_tlast),
+    .pr_valid       (pr_valid),
+    .irq_deadline   (irq_deadline),
+    .store_count_reg(store_count_reg),
+    .run_count_reg  (run_count_reg),
+    .tail_valid_reg (tail_valid_reg),
+    .tail_count_reg (tail_count_reg),
+    .msg_count      (msg_count),
+    .q_count_reg    (q_count_reg)
 );

@@ -13,8 +13,9 @@ typedef bit [`KD_MQ_W-1:0] mq_t;
 typedef bit [`KD_Q_W-1:0] quanta_t;
 
 localparam int MAP_DEPTH = `KD_MAP_DEPTH;
+localparam int MAP_STORE = `KD_MAP_STORE;
 localparam int MAP_MSG_DEPTH = `KD_MAP_MSG_DEPTH;
-localparam int MAP_QUEUE = 4;  // closed maps that can wait for their header
+localparam int MAP_QUEUE = `KD_MAP_CLOSE_Q;
 
 function automatic bit is_message(bit [3:0] record_type);
   return record_type == `KD_GT_REGISTER || record_type == `KD_GT_DEREGISTER;
@@ -29,8 +30,6 @@ class kd_map_frame;
   rec_t windows[$];
   quanta_t grants[$];
   int n_msgs;
-  bit owns;
-  bit buffer;
   bit late;
   int sent;  // records that have left, header included
 
@@ -41,12 +40,10 @@ endclass
 
 // MODEL
 class kd_map_model;
-  bit cur_buf;
-  bit busy[2];
-  rec_t parts[2][$];
-  quanta_t part_grants[2][$];
+  rec_t parts[$];  // parts of open frames in arrival order
+  quanta_t part_grants[$];
+  tq_t part_frames[$];
   rec_t msgs[$];  // messages not yet sent, oldest first
-  int claimed;  // of those, promised to the active and waiting maps
   kd_map_frame waiting[$];
   kd_map_frame active;
   bit header_due;
@@ -59,30 +56,40 @@ class kd_map_model;
   // coverage
   int n_maps;
   int n_empty_maps;
-  int n_full;
-  int n_no_buffer;
-  int n_queued;
-  int n_dropped;
-  int n_msg_refused;
+  int n_no_parts;  // closes of frames without a part while later frames hold parts
+  int n_queue_full;
+  int n_store_full;
+  int n_msg_full;
+  int n_close_refused;
   int n_flush_active;
   int n_flush_waiting;
-  int n_part_at_close;
+  int n_flush_open;
   int n_gate_presented;
-  int max_waiting;
+  int max_frames_open;
 
   function void reset();
-    cur_buf = 0;
-    busy[0] = 0;
-    busy[1] = 0;
-    parts[0].delete();
-    parts[1].delete();
-    part_grants[0].delete();
-    part_grants[1].delete();
+    parts.delete();
+    part_grants.delete();
+    part_frames.delete();
     msgs.delete();
-    claimed = 0;
     waiting.delete();
     active = null;
     header_due = 0;
+  endfunction
+
+  // Windows in the store: open parts, closed maps and the rest of the active one.
+  function int stored();
+    int n = parts.size();
+    foreach (waiting[i]) n += waiting[i].windows.size();
+    if (active != null && active.sent <= active.windows.size())
+      n += active.windows.size() - (active.sent == 0 ? 0 : active.sent - 1);
+    return n;
+  endfunction
+
+  function int frames_open();
+    int n = 0;
+    foreach (part_frames[i]) if (i == 0 || part_frames[i] != part_frames[i-1]) n++;
+    return n;
   endfunction
 
   // Entry fields as in the m_map record table.
@@ -98,6 +105,7 @@ class kd_map_model;
     r[123] = q[`KD_MQ_BUNDLE] && t == `KD_GT_GATE;
     r[122] = q[`KD_MQ_MORE];
     r[121] = q[`KD_MQ_CONT];
+    r[79:64] = q[`KD_MQ_RTT];
     r[63:32] = q[`KD_MQ_START];
     r[31:0] = q[`KD_MQ_STOP];
     return r;
@@ -128,12 +136,6 @@ class kd_map_model;
     end
     return msgs[0];
   endfunction
-
-  function int remaining_msgs(kd_map_frame m);
-    int out = m.sent - 1 - m.windows.size();
-    if (out < 0) out = 0;
-    return m.n_msgs - out;
-  endfunction
 endclass
 
 // STIMULUS
@@ -150,7 +152,7 @@ class kd_map_stim;
   int gap_max = 900;
   int late_min = 10;  // frame start less margin less now at the close
   int late_max = 200;
-  int switch_pct = 2;  // chance that the next part goes to frame C + 1
+  int advance_pct = 2;  // chance that the next part goes to a later frame
   int disc_pct = 5;
   int range_pct = 5;
   int tick_pct = 25;
@@ -158,7 +160,7 @@ class kd_map_stim;
   tq_t last_start;
   bit [7:0] serial;
 
-  function mq_t part(bit next);
+  function mq_t part(tq_t frame);
     mq_t q = '0;
     int kind = $urandom_range(99, 0);
     bit [3:0] t = `KD_GT_GATE;
@@ -173,11 +175,12 @@ class kd_map_stim;
     q[`KD_MQ_SERIAL] = serial;
     q[`KD_MQ_GRANT] = 24'($urandom);
     q[`KD_MQ_BUNDLE] = 1'($urandom_range(1, 0));
+    q[`KD_MQ_RTT] = 16'($urandom);
     if (t == `KD_GT_GATE) begin
       q[`KD_MQ_MORE] = $urandom_range(9, 0) == 0;
       q[`KD_MQ_CONT] = $urandom_range(9, 0) == 0;
     end
-    q[`KD_MQ_NEXT] = next;
+    q[`KD_MQ_FRAME] = frame;
     q[`KD_MQ_START] = last_start;
     q[`KD_MQ_STOP] = last_start + tq_t'($urandom_range(300, 1));
     return q;
@@ -194,8 +197,9 @@ class kd_map_stim;
     q[`KD_MQ_GRANT] = 24'($urandom);
     q[`KD_MQ_START] = $urandom;
     q[`KD_MQ_STOP] = $urandom;
+    q[`KD_MQ_RTT] = 16'($urandom);
+    q[`KD_MQ_FRAME] = $urandom;
     q[`KD_MQ_BUNDLE] = 1'($urandom);
-    q[`KD_MQ_NEXT] = 1'($urandom);
     return q;
   endfunction
 endclass
@@ -212,12 +216,12 @@ module kd_map_tb;
   logic [`KD_GP_VW-1:0] gp_bank0 = '0;
   logic [`KD_GP_VW-1:0] gp_bank1 = '0;
   logic close_valid = 0;
+  wire close_ready;
   logic [`KD_FT_W-1:0] close_data = '0;
   logic s_mq_valid = 0;
   wire s_mq_ready;
   logic [`KD_MQ_W-1:0] s_mq_data = '0;
-  wire [1:0] frame_full;
-  wire next_free;
+  wire msg_room;
   wire m_map_tvalid;
   logic m_map_tready = 0;
   wire [`KD_REC_W-1:0] m_map_tdata;
@@ -228,8 +232,9 @@ module kd_map_tb;
   wire [`KD_NCNT-1:0] cnt_inc;
 
   kd_map #(
-      .DEPTH    (MAP_DEPTH),
-      .MSG_DEPTH(MAP_MSG_DEPTH)
+      .STORE    (MAP_STORE),
+      .MSG_DEPTH(MAP_MSG_DEPTH),
+      .CLOSE_Q  (MAP_QUEUE)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -239,12 +244,12 @@ module kd_map_tb;
       .gp_bank0    (gp_bank0),
       .gp_bank1    (gp_bank1),
       .close_valid (close_valid),
+      .close_ready (close_ready),
       .close_data  (close_data),
       .s_mq_valid  (s_mq_valid),
       .s_mq_ready  (s_mq_ready),
       .s_mq_data   (s_mq_data),
-      .frame_full  (frame_full),
-      .next_free   (next_free),
+      .msg_room    (msg_room),
       .m_map_tvalid(m_map_tvalid),
       .m_map_tready(m_map_tready),
       .m_map_tdata (m_map_tdata),
@@ -280,22 +285,25 @@ module kd_map_tb;
   bit prev_valid = 0;
   bit prev_ready = 0;
   bit mq_taken = 0;
+  bit close_taken = 0;
+  int quiet = 0;  // clocks since the last close or part
   longint dut_gate_sent = 0;
   longint dut_map_sent = 0;
   longint dut_late = 0;
 
   task automatic monitor_step();
     bit active_at_start;
-    bit owns;
     bit start_now;
     bit fresh;
     bit in_message;
+    int msgs_waiting;
     quanta_t grant;
     bit last;
     bit window;
     rec_t expect_record;
     cycle++;
     mq_taken = s_mq_valid && s_mq_ready;
+    close_taken = close_valid && close_ready;
     if (!rst_n) begin
       if (m_map_tvalid !== 1'b0) fail("m_map_tvalid high in reset");
       model.reset();
@@ -304,18 +312,25 @@ module kd_map_tb;
       dut_late = model.maps_late;
       run = 0;
       prev_valid = 0;
+      quiet = 0;
       return;
     end
 
-    // buffer flags
-    if (frame_full[0] !== (model.busy[model.cur_buf] ||
-                           model.parts[model.cur_buf].size() == MAP_DEPTH))
-      fail("frame_full[0] differs from the model");
-    if (frame_full[1] !== (model.parts[!model.cur_buf].size() == MAP_DEPTH))
-      fail("frame_full[1] differs from the model");
-    if (next_free !== !model.busy[!model.cur_buf]) fail("next_free differs from the model");
-    if (model.busy[model.cur_buf]) model.n_no_buffer++;
-    if (model.parts[model.cur_buf].size() == MAP_DEPTH) model.n_full++;
+    // close and intake flow control
+    if (model.waiting.size() >= MAP_QUEUE) model.n_queue_full++;
+    if (model.waiting.size() >= MAP_QUEUE && close_ready !== 1'b0)
+      fail("close_ready high with the close queue full");
+    if (run && model.waiting.size() < MAP_QUEUE && quiet >= 3 && close_ready !== 1'b1)
+      fail("close_ready low with room and no close or part for three clocks");
+    if (close_valid && !close_ready) model.n_close_refused++;
+    in_message = is_message(s_mq_data[`KD_MQ_TYPE]);
+    if (run && model.msgs.size() < MAP_MSG_DEPTH && msg_room !== 1'b1)
+      fail("msg_room low with room in the queue");
+    if (model.msgs.size() >= MAP_MSG_DEPTH) model.n_msg_full++;
+    if (s_mq_valid && !in_message && run && model.stored() < MAP_STORE && s_mq_ready !== 1'b1)
+      fail("part refused with room in the store");
+    if (s_mq_valid && !in_message && !s_mq_ready) model.n_store_full++;
+    if (s_mq_valid && in_message && s_mq_ready !== msg_room) fail("message ready differs from msg_room");
 
     // presented record
     if (model.header_due) begin
@@ -357,98 +372,72 @@ module kd_map_tb;
     if (dut_map_sent > model.maps_sent || dut_map_sent + 2 < model.maps_sent)
       fail("MAP_SENT count off");
 
-    // handshakes on the input
-    in_message = is_message(s_mq_data[`KD_MQ_TYPE]);
-    if (s_mq_valid && !in_message && s_mq_ready !== run) fail("window part refused");
-    if (s_mq_valid && in_message && run && model.msgs.size() < MAP_MSG_DEPTH && s_mq_ready !== 1'b1)
-      fail("message refused with room in the queue");
-    if (s_mq_valid && in_message && !s_mq_ready) model.n_msg_refused++;
-
-    // A frame closing in the clock in which its buffer's old map leaves has no buffer.
     active_at_start = model.active != null;
-    owns = !model.busy[model.cur_buf];
     start_now = run && !active_at_start && model.waiting.size() > 0 && !flush;
+    msgs_waiting = model.msgs.size();
 
     // record leaving
     if (m_map_tvalid && m_map_tready && model.active != null) begin
       expect_record = model.next_record(grant, last, window);
       if (model.active.sent > 0) model.entries_sent++;
-      if (model.active.sent > model.active.windows.size()) begin
-        void'(model.msgs.pop_front());
-        model.claimed--;
-      end
+      if (model.active.sent > model.active.windows.size()) void'(model.msgs.pop_front());
       model.active.sent++;
       if (last) begin
         model.maps_sent++;
-        if (model.active.owns) model.busy[model.active.buffer] = 0;
         model.active = null;
       end
     end
 
-    // intake, the part before a close in the same clock
-    if (s_mq_valid && s_mq_ready && in_message) begin
+    // intake
+    if (mq_taken && in_message) begin
       model.msgs.push_back(kd_map_model::entry_of(s_mq_data));
-    end else if (s_mq_valid && s_mq_ready && !flush) begin
-      bit b = model.cur_buf ^ s_mq_data[`KD_MQ_NEXT];
-      if (model.busy[b] || model.parts[b].size() >= MAP_DEPTH) fail("stimulus wrote a busy or full frame");
-      model.parts[b].push_back(kd_map_model::entry_of(s_mq_data));
-      model.part_grants[b].push_back(s_mq_data[`KD_MQ_GRANT]);
-      if (close_valid && !s_mq_data[`KD_MQ_NEXT]) model.n_part_at_close++;
+    end else if (mq_taken && !flush) begin
+      model.parts.push_back(kd_map_model::entry_of(s_mq_data));
+      model.part_grants.push_back(s_mq_data[`KD_MQ_GRANT]);
+      model.part_frames.push_back(s_mq_data[`KD_MQ_FRAME]);
     end
 
+    // time load or close
     if (flush) begin
       if (model.active != null) model.n_flush_active++;
       if (model.waiting.size() > 0) model.n_flush_waiting++;
+      if (model.parts.size() > 0) model.n_flush_open++;
       model.waiting.delete();
-      for (int b = 0; b < 2; b++) begin
-        model.parts[b].delete();
-        model.part_grants[b].delete();
-        model.busy[b] = model.active != null && model.active.owns && int'(model.active.buffer) == b;
-      end
-      if (model.active != null && model.active.owns) model.cur_buf = !model.active.buffer;
-      model.claimed = model.active != null ? model.remaining_msgs(model.active) : 0;
-    end else if (close_valid && run) begin
+      model.parts.delete();
+      model.part_grants.delete();
+      model.part_frames.delete();
+    end else if (close_taken) begin
       kd_map_frame m = new;
       m.number = close_data[`KD_FT_NUMBER];
       m.start = close_data[`KD_FT_START];
       m.len = close_data[`KD_FT_LEN];
       m.deadline = m.start - tq_t'(model.margin_prev);
-      m.owns = owns;
-      m.buffer = model.cur_buf;
-      if (owns) begin
-        m.windows = model.parts[model.cur_buf];
-        m.grants  = model.part_grants[model.cur_buf];
+      while (model.part_frames.size() > 0 && model.part_frames[0] == m.number) begin
+        m.windows.push_back(model.parts.pop_front());
+        m.grants.push_back(model.part_grants.pop_front());
+        void'(model.part_frames.pop_front());
       end
-      m.n_msgs = model.msgs.size() - model.claimed;
-      if (active_at_start) model.n_queued++;
-      if (model.waiting.size() - int'(start_now) < (owns ? MAP_QUEUE : MAP_QUEUE - 2)) begin
-        model.waiting.push_back(m);
-        model.claimed += m.n_msgs;
-        if (owns) begin
-          model.busy[model.cur_buf] = 1;
-          model.parts[model.cur_buf].delete();
-          model.part_grants[model.cur_buf].delete();
-        end
-      end else begin
-        model.n_dropped++;
-        if (m.windows.size() > 0) fail("close dropped with windows in its frame");
-      end
-      model.cur_buf = !model.cur_buf;
+      if (m.windows.size() == 0 && model.parts.size() > 0) model.n_no_parts++;
+      if (model.part_frames.size() > 0 && $signed(model.part_frames[0] - m.number) < 0)
+        fail("stimulus left parts of a closed frame");
+      model.waiting.push_back(m);
     end
 
-    // header of the next map
+    // header of the next map, with the messages waiting before this clock
     model.header_due = 0;
     if (start_now) begin
       tq_t slack = now - model.waiting[0].deadline;
       model.active = model.waiting.pop_front();
+      model.active.n_msgs = msgs_waiting;
       model.active.late = !slack[31] && slack != 0;
       if (model.active.late) model.maps_late++;
       if (model.active.total() == 1) model.n_empty_maps++;
       model.n_maps++;
       model.header_due = 1;
     end
-    if (model.waiting.size() > model.max_waiting) model.max_waiting = model.waiting.size();
+    if (model.frames_open() > model.max_frames_open) model.max_frames_open = model.frames_open();
 
+    quiet = (close_taken || mq_taken) ? 0 : quiet + 1;
     model.margin_prev = margin_of(epoch);
     prev_valid = m_map_tvalid;
     prev_ready = m_map_tready;
@@ -462,54 +451,69 @@ module kd_map_tb;
     end
 
   // DRIVERS
-  // The driver plays kd_tl and kd_frame: parts in start order into C or C + 1 as the flags
-  // allow, closes at random gaps and messages held until taken.
-  bit in_next;
+  // The driver plays kd_tl and kd_frame. Parts go to the write frame W in start order, no
+  // close comes while a part is offered, and a message is offered only while msg_room is high.
+  tq_t frame_c = 0;
+  tq_t frame_w = 0;
+  int parts_in_w = 0;
   int close_gap = 500;
-  tq_t frame_number = 0;
   int stall_run = 0;
   int n_long_stall = 0;
   bit traffic = 0;
   bit closes_on = 1;
 
   task automatic drive_step();
-    bit part_now;
+    bit offered;
     if (!rst_n) begin
       s_mq_valid <= 0;
       close_valid <= 0;
       flush <= 0;
-      in_next = 0;
+      frame_w = frame_c;
+      parts_in_w = 0;
       return;
     end
 
-    // close
-    close_valid <= 0;
-    if (closes_on && --close_gap <= 0) begin
+    // bookkeeping of the last edge
+    if (flush) begin
+      frame_w = frame_c;
+      parts_in_w = 0;
+      close_valid <= 0;
+    end else if (close_taken) begin
+      frame_c++;
+      if ($signed(frame_w - frame_c) < 0) begin
+        frame_w = frame_c;
+        parts_in_w = 0;
+      end
+      close_valid <= 0;
+    end
+    if (mq_taken || flush) s_mq_valid <= 0;
+    offered = s_mq_valid && !mq_taken && !flush;
+
+    // close when due and no part is on offer
+    if (close_gap > 0) close_gap--;
+    if (closes_on && close_gap == 0 && !offered && !(close_valid && !close_taken && !flush)) begin
       tq_t len = tq_t'($urandom_range(8000, 1024));
       int margin = margin_of(epoch);
       tq_t start = now + tq_t'(margin + $urandom_range(stim.late_max - stim.late_min, 0) +
                                 stim.late_min);
       close_valid <= 1;
-      close_data <= {len, len, start, frame_number};
-      frame_number++;
+      close_data <= {32'd0, len, len, start, frame_c};
       close_gap = $urandom_range(stim.gap_max, stim.gap_min);
-    end
-
-    // part or message
-    if (!s_mq_valid || mq_taken) begin
-      s_mq_valid <= 0;
-      part_now = 0;
-      if (traffic && $urandom_range(99, 0) < stim.msg_pct) begin
-        s_mq_valid <= 1;
-        s_mq_data  <= stim.message();
-      end else if (traffic && $urandom_range(99, 0) < stim.part_pct) begin
-        if (!in_next && (frame_full[0] || $urandom_range(99, 0) < stim.switch_pct)) in_next = 1;
-        if (!in_next && !frame_full[0]) part_now = 1;
-        else if (in_next && next_free && !frame_full[1]) part_now = 1;
-        if (part_now) begin
+    end else if (!offered && !(close_valid && !close_taken && !flush) && traffic) begin
+      if ($urandom_range(99, 0) < stim.msg_pct) begin
+        if (msg_room) begin
           s_mq_valid <= 1;
-          s_mq_data  <= stim.part(in_next);
+          s_mq_data  <= stim.message();
         end
+      end else if ($urandom_range(99, 0) < stim.part_pct && model.frames_open() < 400 &&
+                   model.parts.size() < MAP_STORE) begin
+        if (parts_in_w == MAP_DEPTH || $urandom_range(99, 0) < stim.advance_pct) begin
+          frame_w += tq_t'($urandom_range(2, 1));
+          parts_in_w = 0;
+        end
+        parts_in_w++;
+        s_mq_valid <= 1;
+        s_mq_data  <= stim.part(frame_w);
       end
     end
 
@@ -537,28 +541,32 @@ module kd_map_tb;
       drive_step();
     end
 
-  // A close moves C + 1 to C, so later parts of the old C + 1 go to the new C.
-  initial
-    forever begin
-      @(posedge clk);
-      if (rst_n && (flush || close_valid)) in_next = 0;
-    end
-
   // PHASES
   task automatic drain(string name);
     longint start = cycle;
+    int gap_min = stim.gap_min;
+    int gap_max = stim.gap_max;
     traffic = 0;
+    stim.gap_min = 5;
+    stim.gap_max = 40;
+    close_gap = 5;
     while (s_mq_valid || model.msgs.size() > 0 || model.waiting.size() > 0 ||
-           model.active != null || model.parts[0].size() > 0 || model.parts[1].size() > 0) begin
+           model.active != null || model.parts.size() > 0) begin
       @(posedge clk);
       if (cycle - start > WATCHDOG) begin
         fail($sformatf("watchdog while draining phase %s", name));
         return;
       end
     end
+    // Stop the closes so that the totals settle.
+    closes_on = 0;
+    while (close_valid || model.waiting.size() > 0 || model.active != null) @(posedge clk);
     repeat (4) @(posedge clk);
-    if (dut_gate_sent != model.entries_sent) fail($sformatf("GATE_SENT %0d expected %0d",
-                                                           dut_gate_sent, model.entries_sent));
+    closes_on = 1;
+    stim.gap_min = gap_min;
+    stim.gap_max = gap_max;
+    if (dut_gate_sent != model.entries_sent)
+      fail($sformatf("GATE_SENT %0d expected %0d", dut_gate_sent, model.entries_sent));
     if (dut_map_sent != model.maps_sent) fail("MAP_SENT total differs from the model");
     if (dut_late != model.maps_late) fail("MAP_LATE total differs from the model");
   endtask
@@ -599,39 +607,42 @@ module kd_map_tb;
 
     if (only == "" || only == "basic") run_phase("basic", 20000);
 
-    // Frames fill up and kd_tl moves on to C + 1 or waits.
+    // Many parts to a frame and many frames ahead, so kd_tl's frame limit and the store bind.
     if (only == "" || only == "full") begin
       stim.part_pct = 100;
       stim.msg_pct = 0;
-      stim.switch_pct = 0;
+      stim.advance_pct = 0;
       stim.gap_min = 1200;
       stim.gap_max = 2500;
       stim.ready_pct = 100;
       run_phase("full", 25000);
+      stim.advance_pct = 30;
+      stim.ready_pct = 20;
+      run_phase("far", 25000);
       stim.part_pct = 40;
       stim.msg_pct = 3;
-      stim.switch_pct = 2;
+      stim.advance_pct = 2;
       stim.gap_min = 300;
       stim.gap_max = 900;
       stim.ready_pct = 80;
     end
 
-    // Stalls within the MAC's limit and beyond it make maps late and queue closes.
+    // Stalls within the MAC's limit and beyond it make maps late and fill the close queue.
     if (only == "" || only == "stall") begin
       stim.part_pct = 70;
       stim.stall_pct = 40;
       stim.ready_pct = 50;
-      stim.gap_min = 100;
-      stim.gap_max = 400;
+      stim.gap_min = 20;
+      stim.gap_max = 300;
       stim.late_min = -20;
       stim.late_max = 60;
       stim.tick_pct = 100;
       run_phase("stall", 30000);
       stim.stall_max = 600;
-      stim.switch_pct = 20;
+      stim.advance_pct = 20;
       run_phase("long_stall", 30000);
       stim.stall_max = `KD_GATE_STALL_MAX;
-      stim.switch_pct = 2;
+      stim.advance_pct = 2;
       stim.part_pct = 40;
       stim.stall_pct = 0;
       stim.ready_pct = 80;
@@ -642,12 +653,12 @@ module kd_map_tb;
       stim.tick_pct = 25;
     end
 
-    // Messages find the queue full and wait for the timeline.
+    // The message queue fills and the timeline serves parts meanwhile.
     if (only == "" || only == "messages") begin
       stim.msg_pct = 40;
       stim.ready_pct = 30;
-      stim.gap_min = 20;
-      stim.gap_max = 200;
+      stim.gap_min = 100;
+      stim.gap_max = 1500;
       run_phase("messages", 20000);
       stim.msg_pct = 3;
       stim.ready_pct = 80;
@@ -665,11 +676,12 @@ module kd_map_tb;
       stim.gap_max = 400;
       stim.late_min = -30;
       stim.late_max = 30;
+      stim.advance_pct = 10;
       run_phase("flush", 30000);
       stim.stall_pct = 30;
       stim.stall_max = 300;
-      stim.gap_min = 30;
-      stim.gap_max = 200;
+      stim.gap_min = 10;
+      stim.gap_max = 100;
       run_phase("flush_stall", 30000);
       stim.stall_pct = 0;
       stim.stall_max = `KD_GATE_STALL_MAX;
@@ -681,19 +693,29 @@ module kd_map_tb;
       stim.gap_max = 900;
       stim.late_min = 10;
       stim.late_max = 200;
+      stim.advance_pct = 2;
     end
 
     if (only == "" || only == "wrap") begin
       @(negedge clk);
       now <= 32'hffff_f000;
       stim.last_start = 32'hffff_f000;
+      frame_c = 32'hffff_fff0;
+      frame_w = frame_c;
+      parts_in_w = 0;
       stim.tick_pct = 100;
       stim.late_min = -40;
       stim.late_max = 40;
+      stim.gap_min = 50;
+      stim.gap_max = 300;
+      stim.advance_pct = 10;
       run_phase("wrap", 20000);
       stim.tick_pct = 25;
       stim.late_min = 10;
       stim.late_max = 200;
+      stim.gap_min = 300;
+      stim.gap_max = 900;
+      stim.advance_pct = 2;
     end
 
     if (only == "" || only == "reset") begin
@@ -704,25 +726,27 @@ module kd_map_tb;
       stim.msg_pct = 3;
     end
 
-    $display("maps %0d late %0d empty %0d queued closes %0d dropped closes %0d deepest queue %0d",
-             model.n_maps, model.maps_late, model.n_empty_maps, model.n_queued, model.n_dropped,
-             model.max_waiting);
-    $display("clocks with C full %0d, C without a buffer %0d, parts in a close clock %0d",
-             model.n_full, model.n_no_buffer, model.n_part_at_close);
-    $display("messages refused %0d, time loads with a map in progress %0d, with maps waiting %0d",
-             model.n_msg_refused, model.n_flush_active, model.n_flush_waiting);
+    $display("maps %0d late %0d empty %0d, closes of frames without parts %0d",
+             model.n_maps, model.maps_late, model.n_empty_maps, model.n_no_parts);
+    $display("clocks with the close queue full %0d, closes refused %0d, most frames open %0d",
+             model.n_queue_full, model.n_close_refused, model.max_frames_open);
+    $display("parts refused %0d, clocks with the message queue full %0d", model.n_store_full,
+             model.n_msg_full);
+    $display("time loads with a map in progress %0d, with maps waiting %0d, with open parts %0d",
+             model.n_flush_active, model.n_flush_waiting, model.n_flush_open);
     $display("GATE entries presented %0d, stalls beyond the limit %0d", model.n_gate_presented,
              n_long_stall);
     if (only == "") begin
       if (model.maps_late == 0) fail("no late map");
       if (model.n_empty_maps == 0) fail("no empty map");
-      if (model.n_queued == 0) fail("no close while a map was being sent");
-      if (model.n_full == 0) fail("no full frame");
-      if (model.n_no_buffer == 0) fail("no frame C without a buffer");
-      if (model.n_msg_refused == 0) fail("message queue never full");
+      if (model.n_no_parts == 0) fail("no close of a frame without parts");
+      if (model.n_queue_full == 0) fail("close queue never full");
+      if (model.n_store_full == 0) fail("store never full");
+      if (model.n_msg_full == 0) fail("message queue never full");
       if (model.n_flush_active == 0) fail("no time load during a map");
       if (model.n_flush_waiting == 0) fail("no time load with maps waiting");
-      if (model.n_part_at_close == 0) fail("no part in a close clock");
+      if (model.n_flush_open == 0) fail("no time load with open parts");
+      if (model.max_frames_open < 8) fail("fewer than eight frames open at once");
       if (n_long_stall == 0) fail("no stall beyond the limit");
     end
 
