@@ -3,6 +3,7 @@ rtl/kd_ram_1r1w.v
 rtl/kd_fifo.v
 rtl/kd_reg_evt.v
 rtl/kd_reg_tbl.v
+rtl/kd_reg_stat.v
 rtl/kd_reg.v
 rtl/kd_ctx.v
 rtl/kd_rr_pick.v
@@ -17,6 +18,7 @@ rtl/kd_fair_div.v
 rtl/kd_fair.v
 rtl/kd_alloc_share.v
 rtl/kd_alloc.v
+rtl/kd_tl_part.v
 rtl/kd_tl.v
 rtl/kd_frame.v
 rtl/kd_map.v
@@ -27,4 +29,6 @@ rtl/kd_disc_win.v
 rtl/kd_disc.v
 rtl/kd_bmon_list.v
 rtl/kd_bmon.v
+rtl/kd_stat_bank.v
+rtl/kd_stat.v
 rtl/kd_top_frame.v

@@ -147,6 +147,11 @@ module kd_top_frame #(
   wire [        `KD_TIME_W-1:0] wr_frame;
   wire                          msg_room;
 
+  // LINK WINDOW
+  // A split window reaches the context store once, with the last part, and spans every part.
+  wire                          lw_valid;
+  wire [          `KD_PW_W-1:0] lw_data;
+
   // UNUSED TIMELINE OUTPUTS
   // Nothing is queued for a GATE queue or reclaimed in this build. The checker of this top
   // asserts that both paths stay idle.
@@ -225,16 +230,29 @@ module kd_top_frame #(
   wire                          bmn_st_taken;
 
   // BURST MONITOR SIDE OUTPUTS
-  // The collision notice goes to ranging and the used quanta to the statistics unit, and
-  // neither is joined in this build.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                          disc_coll;
-  wire                          used_valid;
-  wire [        `KD_LINK_W-1:0] used_link;
-  wire [           `KD_Q_W-1:0] used_quanta;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                          irq_bmon_quarantine;
   wire                          irq_rpt_quarantine;
+
+  // STATISTICS
+  wire                          cnt_clear;
+  wire                          us_valid;
+  wire [          `KD_US_W-1:0] us_data;
+  wire                          cyc_open;
+  wire                          snap_valid;
+  wire [        `KD_LINK_W-1:0] snap_link;
+  wire                          snap_clear;
+  wire                          snap_done;
+  wire [        `KD_STAT_W-1:0] snap_data;
+  wire [        `KD_TIME_W-1:0] util_interval;
+  wire                          util_write;
+  wire [        `KD_TIME_W-1:0] cycle_last;
+  wire [        `KD_TIME_W-1:0] cycle_min;
+  wire [        `KD_TIME_W-1:0] cycle_max;
+  wire [         `KD_CNT_W-1:0] cycle_count;
+  wire [         `KD_CNT_W-1:0] util_granted;
+  wire [         `KD_CNT_W-1:0] util_used;
+  wire [         `KD_CNT_W-1:0] util_seq;
 
   // AUXILIARY CONTEXT ACCESS
   wire                          reg_aux_valid;
@@ -295,10 +313,9 @@ module kd_top_frame #(
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .irq           (irq),
-      .frame_number  (ft[`KD_FT_NUMBER]),
-      .frame_start   (ft[`KD_FT_START]),
       .epoch         (epoch),
       .ctrl_enable   (ctrl_enable),
+      .cnt_clear     (cnt_clear),
       .gp_shadow     (gp_shadow),
       .gp_bank0      (gp_bank0),
       .gp_bank1      (gp_bank1),
@@ -332,7 +349,23 @@ module kd_top_frame #(
       .regf_valid    (regf_valid),
       .regf_data     (regf_data),
       .cnt_inc       (cnt_inc),
-      .irq_set       (irq_set)
+      .irq_set       (irq_set),
+      .snap_valid    (snap_valid),
+      .snap_link     (snap_link),
+      .snap_clear    (snap_clear),
+      .snap_done     (snap_done),
+      .snap_data     (snap_data),
+      .util_interval (util_interval),
+      .util_write    (util_write),
+      .cycle_last    (cycle_last),
+      .cycle_min     (cycle_min),
+      .cycle_max     (cycle_max),
+      .cycle_count   (cycle_count),
+      .util_granted  (util_granted),
+      .util_used     (util_used),
+      .util_seq      (util_seq),
+      .frame_number  (ft[`KD_FT_NUMBER]),
+      .frame_start   (ft[`KD_FT_START])
   );
 
   // CONTEXT STORE
@@ -375,8 +408,8 @@ module kd_top_frame #(
       .tk_accept_valid(tk_accept_valid),
       .tk_accept_link (tk_accept_link),
       .tk_accept_drain(tk_accept_drain),
-      .pw_valid       (pw_take),
-      .pw_data        (pw_data),
+      .pw_valid       (lw_valid),
+      .pw_data        (lw_data),
       .tl_restart     (tl_restart),
       .rpt_st_valid   (rpt_st_valid),
       .rpt_st_link    (rpt_st_link),
@@ -495,6 +528,7 @@ module kd_top_frame #(
       .rederive_busy   (rederive_busy),
       .rq_start_valid  (rq_start_valid),
       .rq_start_epoch  (rq_start_epoch),
+      .cycle_open      (cyc_open),
       .evt_valid       (evt_valid[`KD_EVS_RPT]),
       .evt_ready       (evt_ready[`KD_EVS_RPT]),
       .evt_data        (evt_data[32*`KD_EVS_RPT+:32]),
@@ -572,6 +606,8 @@ module kd_top_frame #(
       .close_hold    (close_hold),
       .wr_frame      (wr_frame),
       .msg_room      (msg_room),
+      .lw_valid      (lw_valid),
+      .lw_data       (lw_data),
       .pw_valid      (pw_valid),
       .pw_ready      (pw_ready),
       .pw_data       (pw_data),
@@ -750,15 +786,45 @@ module kd_top_frame #(
       .rp_retire_link  (rp_retire_link),
       .rp_retire_serial(rp_retire_serial),
       .disc_coll       (disc_coll),
-      .used_valid      (used_valid),
-      .used_link       (used_link),
-      .used_quanta     (used_quanta),
+      .us_valid        (us_valid),
+      .us_data         (us_data),
       .evt_valid       (evt_valid[`KD_EVS_BMON]),
       .evt_ready       (evt_ready[`KD_EVS_BMON]),
       .evt_data        (evt_data[32*`KD_EVS_BMON+:32]),
       .irq_rogue       (irq_set[`KD_IRQ_ROGUE]),
       .irq_quarantine  (irq_bmon_quarantine),
       .cnt_inc         (cnt_inc_bmon)
+  );
+
+  // STATISTICS UNIT
+  kd_stat #(
+      .NLINK(NLINK)
+  ) u_stat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .ctrl_enable  (ctrl_enable),
+      .time_load    (tl_restart),
+      .cnt_clear    (cnt_clear),
+      .pr_valid     (pr_valid),
+      .pr_data      (pr_data),
+      .us_valid     (us_valid),
+      .us_data      (us_data),
+      .cyc_open     (cyc_open),
+      .snap_valid   (snap_valid),
+      .snap_link    (snap_link),
+      .snap_clear   (snap_clear),
+      .snap_done    (snap_done),
+      .snap_data    (snap_data),
+      .util_interval(util_interval),
+      .util_write   (util_write),
+      .cycle_last   (cycle_last),
+      .cycle_min    (cycle_min),
+      .cycle_max    (cycle_max),
+      .cycle_count  (cycle_count),
+      .util_granted (util_granted),
+      .util_used    (util_used),
+      .util_seq     (util_seq)
   );
 
   // DISCOVERY AND RANGING
