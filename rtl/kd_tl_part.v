@@ -99,6 +99,7 @@ module kd_tl_part (
   reg [LEN_W-1:0] len_follow_reg;
   reg first_reg;
   reg follower_reg;
+  reg part_moved_reg;  // moved on from a full frame in this attempt
   reg full_moved_reg;
   reg split_reg;
   reg [TW-1:0] first_start_reg;
@@ -148,7 +149,8 @@ module kd_tl_part (
 
   // ANCHOR STEP
   // A follower needs its tail inside an open frame, after F_C and not on a frame
-  // start. Otherwise it is placed as the leader it would have been.
+  // start. Otherwise it is placed as the leader it would have been. A later part
+  // whose frame closed while the part before it was announced moves up to F_C.
   wire [TW-1:0] start_after_c = part_start_reg - frame_start;
   wire [TW-1:0] start_before2 = part_start_reg - bound2_reg;
   wire tail_inside = ~start_after_c[TW-1] & (start_after_c != {TW{1'b0}}) & start_before2[TW-1] &
@@ -204,14 +206,14 @@ module kd_tl_part (
         PS_FIT: state_reg <= PS_DECIDE;
         PS_DECIDE: begin
           if (wait_reg) state_reg <= first_reg ? PS_IDLE : PS_WAIT;
-          else if (move_full | move_on) state_reg <= PS_WAIT;
+          else if (move_full | move_on) state_reg <= PS_BOUND;
           else state_reg <= PS_HAND;
         end
         PS_HAND: begin
           if (mq_fire) state_reg <= PS_ANNOUNCE;
         end
         PS_ANNOUNCE: begin
-          if (pw_fire) state_reg <= last_reg ? PS_IDLE : PS_SETTLE;
+          if (pw_fire) state_reg <= last_reg ? PS_IDLE : PS_WAIT;
         end
         PS_WAIT: state_reg <= PS_SETTLE;
         default: begin
@@ -223,7 +225,8 @@ module kd_tl_part (
 
   // CLOSE HOLD
   // Raised on entry to the settle step and dropped after the hand-over, so a close
-  // never falls between the decision on a part and kd_map taking it.
+  // never falls between the decision on a part and kd_map taking it. The wait step
+  // between two parts keeps it low for a clock, which lets a due close in.
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_reg   <= 1'b0;
@@ -231,10 +234,8 @@ module kd_tl_part (
     end else begin
       handed_reg <= mq_fire & ~message_reg;
       if (mpcp_load) hold_reg <= 1'b0;
-      else if ((go & ~go_message) | ((state_reg == PS_ANNOUNCE) & pw_fire & ~last_reg) |
-               (state_reg == PS_WAIT))
-        hold_reg <= 1'b1;
-      else if (decide & (wait_reg | move_full | move_on)) hold_reg <= 1'b0;
+      else if ((go & ~go_message) | (state_reg == PS_WAIT)) hold_reg <= 1'b1;
+      else if (decide & wait_reg) hold_reg <= 1'b0;
       else if (mq_fire) hold_reg <= 1'b0;
     end
   end
@@ -247,17 +248,21 @@ module kd_tl_part (
       message_reg <= 1'b0;
       first_reg <= 1'b0;
       follower_reg <= 1'b0;
+      part_moved_reg <= 1'b0;
       full_moved_reg <= 1'b0;
       split_reg <= 1'b0;
     end else if (go) begin
       message_reg <= go_message;
       first_reg <= 1'b1;
       follower_reg <= go_follower;
+      part_moved_reg <= 1'b0;
       full_moved_reg <= 1'b0;
       split_reg <= 1'b0;
     end else begin
       if (state_reg == PS_ANCHOR) follower_reg <= first_reg & keep_follower;
-      if (decide & move_full) full_moved_reg <= 1'b1;
+      if (state_reg == PS_WAIT) part_moved_reg <= 1'b0;
+      if (decide & move_full) part_moved_reg <= 1'b1;
+      if (decide & (place_last | place_split) & part_moved_reg) full_moved_reg <= 1'b1;
       if (decide & (move_full | move_on)) follower_reg <= 1'b0;
       if (decide & place_split) split_reg <= 1'b1;
       if ((state_reg == PS_ANNOUNCE) & pw_fire) first_reg <= 1'b0;
@@ -295,8 +300,8 @@ module kd_tl_part (
         len_reg  <= len_follow_reg;
       end else begin
         head_reg <= start_ovh_reg;
-        len_reg  <= len_lead_reg;
-        if (first_reg) part_start_reg <= follower_reg ? lead_anchor : own_anchor;
+        len_reg <= len_lead_reg;
+        part_start_reg <= (first_reg & follower_reg) ? lead_anchor : own_anchor;
       end
     end
 
@@ -321,12 +326,13 @@ module kd_tl_part (
       sei_after_reg <= before1_reg ? sei_after1_reg : sei_after2_reg;
     end
 
+    // A move is decided again on the same frames, with the hold kept up, so that a
+    // close cannot fall between a move and the placement it leads to.
     if (decide) begin
-      if (move_full) begin
-        part_start_reg <= moved_start;
+      if (move_full | move_on) begin
+        part_start_reg <= move_full ? moved_start : bound_reg;
         head_reg <= start_ovh_reg;
-      end else if (move_on) begin
-        part_start_reg <= bound_reg;
+        len_reg <= len_lead_reg;
       end else if (place_split) begin
         data_left_reg  <= data_after;
         next_start_reg <= bound_reg;
@@ -336,6 +342,8 @@ module kd_tl_part (
     // The next part's length is summed over the hand-over and announce clocks.
     if (state_reg == PS_HAND)
       data_report_reg <= {2'd0, data_left_reg} + {{(LEN_W - `KD_OH_W) {1'b0}}, report_reg};
+    // A later part that waited is taken up again from where the part before it ended.
+    if (state_reg == PS_WAIT) part_start_reg <= next_start_reg;
     if (state_reg == PS_ANNOUNCE) begin
       len_lead_reg <= data_report_reg + {{(LEN_W - HW) {1'b0}}, start_ovh_reg};
       if (pw_fire & ~last_reg) begin

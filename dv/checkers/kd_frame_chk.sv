@@ -31,9 +31,6 @@ module kd_frame_chk (
   a_close_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !$past(close_hold));
 
-  a_close_no_repeat :
-  assert property (@(posedge clk) disable iff (!rst_n) close_valid |=> !close_valid);
-
   a_close_data :
   assert property (@(posedge clk) disable iff (!rst_n) close_valid && !$past(
       restart

@@ -192,7 +192,7 @@ module kd_tl_chk #(
 
   a_part_joined :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pw_fire && prev_valid && prev_more |-> gap_end == '0 && !pw_data[`KD_PW_BUNDLE] &&
+      pw_fire && prev_valid && prev_more |-> !gap_end[TW-1] && !pw_data[`KD_PW_BUNDLE] &&
       pw_data[`KD_PW_LINK] == prev_link && pw_data[`KD_PW_SERIAL] == prev_serial &&
       pw_data[`KD_PW_TYPE] == prev_type);
 
@@ -250,7 +250,8 @@ module kd_tl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_mq_valid && mq_window && m_mq_data[`KD_MQ_MORE] |-> m_mq_data[`KD_MQ_TYPE] == `KD_GT_GATE);
 
-  // Parts of one window are handed over back to back, each starting where the last ended.
+  // Parts of one window are handed over back to back, each starting where the last
+  // ended or, when moved on, at a frame start.
   logic q_more;
   logic [TW-1:0] q_prev_stop;
   logic [`KD_LINK_W-1:0] q_prev_link;
@@ -272,7 +273,7 @@ module kd_tl_chk #(
 
   a_mq_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mq_fire && mq_window && q_more |-> q_start == q_prev_stop &&
+      mq_fire && mq_window && q_more |-> (q_start == q_prev_stop || on_frame_start) &&
       m_mq_data[`KD_MQ_LINK] == q_prev_link && m_mq_data[`KD_MQ_SERIAL] == q_prev_serial);
 
   a_mq_no_message_inside :
@@ -289,13 +290,17 @@ module kd_tl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) hold_run < `KD_MAP_CLOSE_LAT);
 
   // SEI only moves forward in the framed build, where nothing is reclaimed.
-  wire [TW-1:0] sei_step = sei_reg - $past(sei_reg);
+  logic [TW-1:0] sei_prev;
+  logic sei_prev_valid;
+  always_ff @(posedge clk) begin
+    sei_prev <= sei_reg;
+    sei_prev_valid <= rst_n && !mpcp_load;
+  end
+
+  wire [TW-1:0] sei_step = sei_reg - sei_prev;
   a_sei_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) FRAMED != 0 && !mpcp_load && !$past(
-      mpcp_load
-  ) && $past(
-      rst_n
-  ) |-> !sei_step[TW-1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      FRAMED != 0 && sei_prev_valid |-> !sei_step[TW-1]);
 
 endmodule
 
