@@ -988,7 +988,7 @@ before ``bs``, and against the window after it:
    * - case
      - outcome
      - action
-   * - the segment lies in a discovery window (``S <= bs <= E``)
+   * - the segment lies in a discovery window (``S <= bs < E``)
      - discovery
      - a segment with status collision or errored counts ``DISC_COLL`` and
        delays the next discovery window; nothing else
