@@ -178,13 +178,17 @@ module kd_stat #(
   assign cycle_count = cycle_count_reg;
 
   // UTILIZATION
-  // Both sums follow the window-use records, so granted here is used plus wasted.
-  // The end of the interval is detected one clock late and masked for the clock after the
-  // close, so the compare and the sums sit in different stages. An amount is counted at the
-  // now of the clock it reaches this unit.
+  // Both sums follow the window-use records, so granted here is used plus wasted. The record is
+  // registered before the sums, and the end compare and the start are delayed by the same clock,
+  // so an amount still counts in the interval in which it reached this unit.
+  reg use_valid_reg;
+  reg [QW:0] use_granted_reg;
+  reg [QW-1:0] use_used_reg;
   reg util_run_reg;
   reg [TW-1:0] util_end_reg;
+  reg util_reached_reg;
   reg util_due_reg;
+  reg util_restart_reg;
   reg [`KD_CNT_W-1:0] granted_sum_reg;
   reg [`KD_CNT_W-1:0] used_sum_reg;
   reg [`KD_CNT_W-1:0] util_granted_reg;
@@ -195,25 +199,38 @@ module kd_stat #(
   wire util_close = util_run_reg & util_due_reg;
   wire util_start = (util_write & (util_interval != {TW{1'b0}})) | (util_run_reg & time_load);
   wire util_stop = util_write & (util_interval == {TW{1'b0}});
-  wire [QW:0] granted_in = us_valid ? {1'b0, us_data[`KD_US_USED]} + {1'b0, us_data[`KD_US_WASTED]} :
-      {(QW + 1) {1'b0}};
-  wire [QW-1:0] used_in = us_valid ? us_data[`KD_US_USED] : {QW{1'b0}};
-  wire [`KD_CNT_W-1:0] granted_base = (util_close | util_start) ? {`KD_CNT_W{1'b0}} : granted_sum_reg;
-  wire [`KD_CNT_W-1:0] used_base = (util_close | util_start) ? {`KD_CNT_W{1'b0}} : used_sum_reg;
+  wire util_empty = util_close | util_restart_reg;
+  wire [QW:0] granted_in = use_valid_reg ? use_granted_reg : {(QW + 1) {1'b0}};
+  wire [QW-1:0] used_in = use_valid_reg ? use_used_reg : {QW{1'b0}};
+  wire [`KD_CNT_W-1:0] granted_base = util_empty ? {`KD_CNT_W{1'b0}} : granted_sum_reg;
+  wire [`KD_CNT_W-1:0] used_base = util_empty ? {`KD_CNT_W{1'b0}} : used_sum_reg;
   wire [`KD_CNT_W:0] granted_total = {1'b0, granted_base} + {{(`KD_CNT_W - QW) {1'b0}}, granted_in};
   wire [`KD_CNT_W:0] used_total = {1'b0, used_base} + {{(`KD_CNT_W + 1 - QW) {1'b0}}, used_in};
 
   always @(posedge clk) begin
+    if (!rst_n) use_valid_reg <= 1'b0;
+    else use_valid_reg <= us_valid;
+    use_granted_reg <= {1'b0, us_data[`KD_US_USED]} + {1'b0, us_data[`KD_US_WASTED]};
+    use_used_reg <= us_data[`KD_US_USED];
+  end
+
+  // The end stays reached for a clock after it is seen, so the first sighting is masked then.
+  always @(posedge clk) begin
     if (!rst_n) begin
       util_run_reg     <= 1'b0;
+      util_reached_reg <= 1'b0;
       util_due_reg     <= 1'b0;
+      util_restart_reg <= 1'b0;
       util_granted_reg <= {`KD_CNT_W{1'b0}};
       util_used_reg    <= {`KD_CNT_W{1'b0}};
       util_seq_reg     <= {`KD_CNT_W{1'b0}};
     end else begin
       if (util_stop) util_run_reg <= 1'b0;
       else if (util_start) util_run_reg <= 1'b1;
-      util_due_reg <= util_run_reg & ~past_end[TW-1] & ~util_close & ~util_start;
+      util_reached_reg <= util_run_reg & ~past_end[TW-1] & ~util_reached_reg & ~util_close &
+          ~util_start;
+      util_due_reg <= util_reached_reg & ~util_start;
+      util_restart_reg <= util_start;
       if (util_close && !util_start) begin
         util_granted_reg <= granted_sum_reg;
         util_used_reg    <= used_sum_reg;

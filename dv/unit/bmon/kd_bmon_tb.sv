@@ -383,7 +383,7 @@ module kd_bmon_tb;
       end
       if (block_valid) seen_blocked[block_onu] = 1;
       if (us_valid) begin
-        int l = us_data[`KD_US_LINK];
+        automatic int l = us_data[`KD_US_LINK];
         if (!seen_used.exists(l)) begin
           seen_used[l] = 0;
           seen_wasted[l] = 0;
