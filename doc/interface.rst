@@ -1188,9 +1188,11 @@ the time since the previous opening becomes ``CYCLE_LAST``, ``CYCLE_MIN`` and
 of an opening is ``now`` in the clock in which the intake decides the
 request that opens the cycle, also when that request is a held request whose
 re-check drains or drops it. While allocation does not hold the intake, that
-clock is at most 16 clocks after the ``s_rpt`` transfer of a REPORT. The first opening after reset, ``CNT_CLEAR``, a time
-load or a rise of ``CTRL.ENABLE`` gives no time. After reset and
-``CNT_CLEAR``, ``CYCLE_LAST`` and ``CYCLE_MAX`` read 0 and ``CYCLE_MIN``
+clock is at most 16 clocks after the ``s_rpt`` transfer of a REPORT. The
+first opening after reset, ``CNT_CLEAR``, a time load or a rise of
+``CTRL.ENABLE`` gives no time, but it is counted in ``CYCLE_COUNT`` like
+every other opening. After reset and ``CNT_CLEAR``, ``CYCLE_LAST``,
+``CYCLE_MAX`` and ``CYCLE_COUNT`` read 0 and ``CYCLE_MIN``
 reads 0xFFFFFFFF.
 
 Utilization. ``UTIL_INTERVAL`` sets an interval ``I`` in TQ (bits 30:0).
@@ -1240,7 +1242,7 @@ and the read returns the value from before the write.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00020000
      - register map version
    * - 0x008
      - CTRL

@@ -122,7 +122,14 @@ Bring-up and steady state
    * - ``regmap``
      - Reset values, ``SLVERR`` on unlisted addresses, read-only and W1C
        behaviour, counter clear, table commands in both banks, and every
-       commit error cause in its order. LIMITED_SUM is checked with 16 links,
+       commit error cause in its order. ``VERSION`` reads 0x00020000,
+       ``BUILD`` bit 0 is clear, counters 0 to 35 read 0 and the word past
+       counter 35 and the gaps around the statistics block return
+       ``SLVERR``. The statistics registers hold their reset values
+       (``CYCLE_MIN`` 0xFFFFFFFF, every other one 0, ``FRAME_NUMBER`` and
+       ``FRAME_START`` included), writes to the read-only ones are ignored
+       with ``OKAY``, a ``STAT_CMD`` write with bit 31 set starts an
+       ordinary snapshot and ``UTIL_INTERVAL`` honours byte strobes. LIMITED_SUM is checked with 16 links,
        ``GMAX`` 7812 and ``B`` 31248. BASE_SUM is checked with a tiered set
        one TQ over ``B`` (rejected) and one exactly at ``B`` (accepted).
        The registration FIFO keeps its order and its oldest entries on
@@ -353,6 +360,83 @@ window.
        end was raised, the rest equal ``EVT_OVF``, and ``IRQ_STATUS.OVERFLOW``
        is set.
      - event FIFO overflow
+     - built
+
+Statistics
+~~~~~~~~~~
+
+The statistics part of the model keeps the three counters of every link
+from what the scoreboard already sees. Granted takes the data quanta of each
+GATE record presented on ``m_gate``, which is its length less the report
+time and, for a leader, less laser-on and sync. That grant has already been
+compared with the allocation model. When the burst monitor model matches a
+GATE window with an on-time, early or late segment, used takes
+``min(U, G)`` with ``U`` from bits 87:64 of the segment, and wasted takes
+the rest. A GATE window that retires unmatched adds its whole ``G`` to
+wasted. A cancelled GATE never reaches the model, so it counts nowhere.
+
+Every test now holds segments as well as REPORTs for a few clocks around
+the disabling write at its end, because the model learns of the write only
+at its response and the block drops every segment once it is disabled.
+
+The model notes each polling cycle opening as a range of ``now``. A REPORT
+opens its cycle within 16 clocks of its ``s_rpt`` transfer, which is at most
+3 TQ at three ticks per 16 clocks, so its range is ``[n, n + 3]``. A RETIRE
+or START re-poll opens at a clock the ports do not show, and we allow 2 TQ
+before and 8 TQ after the moment the model sees its cause. A cycle time lies
+between the low end of its opening less the high end of the previous one and
+the high end less the low end, and ``CYCLE_LAST``, ``CYCLE_MIN`` and
+``CYCLE_MAX`` must fall in those ranges. Between two REPORT openings the
+tolerance is therefore 3 TQ either way. ``CYCLE_COUNT`` is compared exactly
+when no re-poll was accepted within 4 TQ of a REPORT, because only then are
+the intake order and the served bits known. Otherwise it may differ by the
+number of such meetings. A CANCEL that the model learns of only from the
+link's next GATE has no known time, and the cycle check then fails.
+
+``stat_saturate`` is not built. A counter saturates at 2^48 - 1 quanta,
+and a link can be granted at most one quantum per TQ, so it would take
+2^48 TQ (52 days of port time, about 1.5 x 10^15 clocks) to get there.
+Software cannot preset a counter, so the saturating add is not covered at
+the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``stat_counters``
+     - 24 links, 12 of them in pairs on six ONUs so that bundles form, with
+       on-off traffic, RTT drift and ``m_gate`` stalls. After a
+       ``CNT_CLEAR`` taken while no record moves, one fault is injected
+       every 3,000 clocks on average for 600,000 clocks: a muted window, a
+       lost REPORT, a segment that reports up to 200 quanta more than it
+       carried, or, on the links alone on their ONU, a burst 9 to 20 TQ
+       early or late. After the quiet end every link's counters, and those
+       of two unused links, equal the model's exactly, and granted equals
+       used plus wasted in the block and in the model. The test fails unless
+       a segment was capped at ``G``, a window retired unmatched, a segment
+       was early, one was late and a follower was sent. The cycle figures
+       are then checked as described above.
+     - statistics counters, cycle figures
+     - built
+   * - ``stat_read_clear``
+     - 12 links, 4 of them in pairs, with the same traffic and faults. A
+       snapshot with bit 8 set is taken of a random link every 100 to 3,000
+       clocks for 500,000 clocks. After the quiet end, 16 pairs of
+       ``STAT_CMD`` writes are sent, the second offered in the clock of the
+       first response. A second write answered ``SLVERR`` must leave the
+       first snapshot in the data registers and the second link's counters
+       untouched, and one answered ``OKAY`` is taken into the sums. The test
+       fails if no pair met ``BUSY``. Half the links are then read with a
+       clear, and their snapshots must sum to the model's totals. The other
+       half, read without one, must show the totals less what was read.
+       ``CNT_CLEAR`` then clears every link and the cycle figures read 0,
+       0xFFFFFFFF, 0 and 0, and the end-of-test check finds every event
+       counter at 0.
+     - snapshot order, ``BUSY``, ``CNT_CLEAR``
      - built
 
 Review findings
@@ -591,6 +675,23 @@ sets every start and the cycle is exactly Gmax + N(r + g). The test fails if
 any start in the measured cycles is set by ``t + RTT``. ``CYCLE_BUDGET`` must
 be at least N x Gmax for the LIMITED_SUM check to pass.
 
+The test then checks the block's own figure over one utilization interval
+of k = 4 measured cycles, I = 4 x 13333 = 53332 TQ. ``UTIL_INTERVAL`` is
+written half a cycle after a GATE of the backlogged link, so both ends of
+the interval lie half a cycle from that link's presentations and the
+interval holds exactly k of its windows. ``UTIL_GRANTED / I`` must then
+equal the scoreboard's measured granted utilization. The block can count a
+window on the other side of an end only if it is presented within the band
+of that end, which is the time the write took plus 3 TQ (``KD_STAT_LAT`` is
+8 clocks, 2 TQ, and the sink sees a presentation one clock late). The
+tolerance is the data quanta presented within the band of either end, at
+most one window per end, over I, plus 0.01 points for the rounding of the
+cycle length. ``UTIL_GRANTED`` and ``UTIL_USED`` must also equal the sums of
+the presented and matched amounts the scoreboard logged in the interval,
+within the amounts logged inside the bands. Because the ends lie half a
+cycle from the backlogged link's GATEs and segments, the edge amounts are
+normally zero and the figures must agree exactly.
+
 Utilization, P2 mode
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -616,7 +717,10 @@ the 15 idle windows and the guards take 16 (r + g) = 688 TQ, while RTT plus
 ``GATE_LEAD`` (72 TQ) plus the pipeline delay is at most 400 + 72 + 18 = 490
 TQ. SEI therefore sets every start, and the test fails if any start of the
 backlogged link in the measured cycles is set by ``t + RTT``. It measures five
-cycles after two of warm-up.
+cycles after two of warm-up. It then runs the utilization interval check of
+``util_limited`` over k = 3 cycles, I = 3 x 16320 = 48960 TQ. The ``m_gate``
+stalls of up to 128 clocks (24 TQ) move a presentation far less than the
+half cycle between the backlogged link's GATEs and the ends.
 
 Utilization knee
 ~~~~~~~~~~~~~~~~

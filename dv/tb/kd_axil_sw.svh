@@ -120,15 +120,30 @@ class kd_axil_sw;
     if (resp != 0) tb_error($sformatf("write 0x%03x: response %0d", addr, resp));
     if (addr >= `KD_A_SHADOW && addr < `KD_A_SHADOW + 4 * `KD_NGP)
       model.gp_shadow[(addr - `KD_A_SHADOW) / 4] = data & gp_mask((addr - `KD_A_SHADOW) / 4);
+    if (addr == `KD_A_CNT_CLEAR && data[0]) begin
+      model.stat.clear();
+      foreach (model.count[i]) model.count[i] = 0;
+    end
     if (addr == `KD_A_CTRL) begin
       if (data[`KD_CTRL_ENABLE] && !model.enable) begin
         model.enable = 1;
+        model.stat.restart();
         model.flush_retires(tb.now);
         for (int i = 0; i < `KD_NLINK; i++) void'(model.repoll(i, `KD_KIND_START, tb.now));
       end else if (!data[`KD_CTRL_ENABLE]) begin
         model.enable = 0;
       end
     end
+  endtask
+
+  // STATISTICS
+  // Takes one link's snapshot and returns the three 48-bit counters.
+  task automatic stat_read(int link, bit clear, output longint unsigned values[3]);
+    bit [31:0] words[6];
+    write(`KD_A_STAT_CMD, 32'(link) | (32'(clear) << `KD_CMD_CLEAR));
+    wait_command(`KD_A_STAT_CMD);
+    for (int i = 0; i < 6; i++) read(`KD_A_STAT_DATA0 + 12'(4 * i), words[i]);
+    for (int k = 0; k < 3; k++) values[k] = {words[2*k+1][15:0], words[2*k]};
   endtask
 
   task automatic read(bit [11:0] addr, output bit [31:0] data);

@@ -7,6 +7,7 @@ class kd_expected;
   bit        bundle;
   bit [31:0] s;
   bit [31:0] e;
+  int unsigned quanta;
   bit        matched;
 endclass
 
@@ -62,6 +63,7 @@ class kd_bmon_model;
     x.bundle = w.bundle;
     x.s = w.s;
     x.e = w.e;
+    x.quanta = w.quanta;
     while (i > 0 && tdiff(list[i-1].s, x.s) > 0) i--;
     list.insert(i, x);
     if (w.kind == `KD_GT_DISC) collision_since_request = 0;
@@ -84,6 +86,7 @@ class kd_bmon_model;
     if (x.kind != `KD_GT_GATE) return;
     if (!x.matched) begin
       missed++;
+      model.stat.retire_unmatched(x.link, x.quanta, now);
       model.bump(`KD_C_BURST_MISS);
       model.add_miss(x.link, now);
     end
@@ -144,6 +147,7 @@ class kd_bmon_model;
         kd_expected x = list[pair[k]];
         if (x.kind == `KD_GT_DISC || x.link != link || x.matched) continue;
         x.matched = 1;
+        if (x.kind == `KD_GT_GATE) model.stat.match(link, record[`KD_B_USED], x.quanta, now);
         if (tdiff(bs, x.s - tolerance) < 0) begin
           early++;
           model.bump(`KD_C_BURST_EARLY);

@@ -147,6 +147,8 @@ class kd_onu;
   int unsigned     shift_windows;    // windows sent tx_shift TQ off their start
   int              tx_shift;         // ONU transmit error, TQ
   int unsigned     answered;         // GATE windows answered
+  int unsigned     overcount_windows;  // bursts whose used quanta exceed the data received
+  int unsigned     overcount;          // quanta added to each of them
   bit              range_mute;       // ranging GATEs left unanswered
 
   // DISCOVERY
@@ -282,6 +284,10 @@ class kd_onu;
       item.record[`KD_B_CONT] = bundle;
       item.record[`KD_B_LINK] = 8'(link);
       item.record[`KD_B_USED] = 24'((used * quanta_scale) >> 16);
+      if (overcount_windows > 0) begin
+        overcount_windows--;
+        item.record[`KD_B_USED] = 24'(data + overcount);
+      end
       item.record[`KD_B_START] = item.arrival;
       item.record[`KD_B_END] = item.burst_end;
       if (garble) item.record[`KD_B_STATUS] = `KD_BS_ERROR;

@@ -29,7 +29,7 @@ function automatic bit [31:0] gp_mask(int index);
     `KD_GP_RETRIES:     return 32'hf;
     `KD_GP_DISC_PERIOD: return 32'hffff_ffff;
     `KD_GP_BACKOFF:     return 32'h1f;
-    `KD_GP_FRAME_LEN:   return 32'hffff_ffff;
+    `KD_GP_FRAME_LEN:   return 32'hff_ffff;
     default:            return 32'hffff;
   endcase
 endfunction
@@ -51,7 +51,7 @@ function automatic bit [31:0] gp_reset(int index);
     `KD_GP_DISC_OH:     return 64;
     `KD_GP_BACKOFF:     return 6;
     `KD_GP_FRAME_LEN:   return 7812;
-    `KD_GP_MAP_LEAD:    return 1000;
+    `KD_GP_MAP_LEAD:    return 12800;
     default:            return 0;
   endcase
 endfunction
@@ -145,6 +145,7 @@ class kd_window;
   bit [31:0]       presented;
   int              cycle;
   int unsigned     used_bytes;
+  int unsigned     quanta;         // data quanta G of a GATE window
   bit              start_by_sei;
   kd_request       request;
 endclass
@@ -264,8 +265,12 @@ class kd_ref_model;
   bit [31:0]       last_now;
   int              evt_fill = -1;    // event FIFO occupancy while software reads none, or -1
 
+  // STATISTICS
+  kd_stat_model    stat;
+
   function new();
     level_table = new();
+    stat = new();
     reset();
   endfunction
 
@@ -328,6 +333,7 @@ class kd_ref_model;
       retire_pending[i] = -1;
     end
     presented_link = -1;
+    stat.reset();
   endfunction
 
   function bit [31:0] gp(int index);
@@ -549,6 +555,7 @@ class kd_ref_model;
       return next;
     end
     tb_info($sformatf("GATE of link %0d serial %0d was cancelled, seen at %0d", link, r.serial, now));
+    stat.late_requests++;
     bump(`KD_C_GATE_CANCEL);
     unseen_windows++;
     if (r.cycle == cycle) begin
@@ -583,6 +590,7 @@ class kd_ref_model;
     sei = now;
     tail_valid = 0;
     unseen_windows = 0;
+    stat.restart();
     bump(`KD_C_TIME_LOAD);
     foreach (state[i]) begin
       awaiting[i] = 0;
@@ -722,6 +730,7 @@ class kd_ref_model;
     request.intake_clock = clock;
     request.unserved = unserved;
     request.onu = onu_active[link_active[link].onu];
+    stat.request(now, clock != 0, request.new_cycle);
     if (commit_open && request.new_cycle) commit_point(request);
     allocate(request, ledger, request.new_cycle);
     if (commit_open) begin

@@ -212,6 +212,7 @@ class kd_scoreboard;
         // presented before the time load, so it leaves on the old timeline
         if (model.stale[link].serial != window.serial)
           tb_error($sformatf("%s: presented GATE serial %0d, expected %0d", where, window.serial, model.stale[link].serial));
+        model.stat.present(link, gate_quanta(record, model.stale[link].onu), presented);
         model.stale.delete(link);
         stale_sent++;
         return;
@@ -226,6 +227,8 @@ class kd_scoreboard;
       if (window.serial != request.serial)
         tb_error($sformatf("%s: serial %0d, expected %0d", where, window.serial, request.serial));
       check_grant(request, window, clock);
+      window.quanta = gate_quanta(record, request.onu);
+      model.stat.present(link, window.quanta, presented);
       window.rtt = request.rtt;
       window.grant = request.grant;
       window.now_low = request.now_low;
@@ -321,6 +324,13 @@ class kd_scoreboard;
     end
     error = model.gate_grant(request, window.length - overhead, clock);
     if (error != "") tb_error(error);
+  endfunction
+
+  // Data quanta of a GATE record: its length less the overheads it pays
+  function int unsigned gate_quanta(bit [127:0] record, kd_onu_entry_t o);
+    bit [31:0] overhead = 32'(o.report) + (record[`KD_G_BUNDLE] ? 0 : 32'(o.laser_on) + o.sync);
+    bit [31:0] length = record[`KD_G_LENGTH];
+    return (length > overhead) ? length - overhead : 0;
   endfunction
 
   function void deliver(bit [127:0] record, bit [31:0] now, output longint unsigned used);

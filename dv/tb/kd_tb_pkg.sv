@@ -15,6 +15,7 @@
 package kd_tb_pkg;
   `include "kd_util.svh"
   `include "kd_level_model.svh"
+  `include "kd_stat_model.svh"
   `include "kd_ref_model.svh"
   `include "kd_bmon_model.svh"
   `include "kd_axil_sw.svh"
@@ -23,6 +24,7 @@ package kd_tb_pkg;
   `include "kd_scoreboard.svh"
   `include "kd_env.svh"
   `include "kd_test_base.svh"
+  `include "kd_tests_stat.svh"
   `include "kd_tests_recovery.svh"
   `include "kd_tests_perf.svh"
   `include "kd_tests_alloc.svh"

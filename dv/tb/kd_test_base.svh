@@ -99,11 +99,15 @@ class kd_test_base;
     bit [31:0] settle_by;
     // No REPORT may meet the disabling write, because the model learns of the
     // write only at its response, a few clocks after the block.
+    // Segments wait as well, so that the model and the block judge the same
+    // ones before the disable.
     env.mac.hold = 1;
+    env.mac.burst_hold = 1;
     env.clocks(4);
     sw.write(`KD_A_CTRL, 0);
     env.clocks(4);
     env.mac.hold = 0;
+    env.mac.burst_hold = 0;
     settle_by = env.tb.now + 60_000;
     forever begin
       bit busy = env.sink.pending || env.mac.reports.size() > 0;

@@ -181,6 +181,10 @@ class kd_test_util_limited extends kd_test_base;
                       sb.util_cycles, granted, used, target));
     if (granted < target - 0.5 || granted > target + 0.5)
       tb_error($sformatf("utilization %0.2f%% outside %0.2f%% +- 0.5", granted, target));
+    begin
+      kd_util_probe probe = new();
+      probe.run(env, 0, sb.util_time / sb.util_cycles, 4);
+    end
   endtask
 endclass
 
@@ -420,7 +424,8 @@ class kd_test_regmap extends kd_test_base;
     bit [31:0] value;
     bit [1:0] resp;
     kd_link_entry_t entry;
-    bit [11:0] undefined[$] = '{12'h01c, 12'h028, 12'h02c, 12'h04c, 12'h074, 12'h07c, 12'h098, 12'h0fc,
+    bit [11:0] undefined[$] = '{12'h01c, 12'h028, 12'h02c, 12'h04c, 12'h074, 12'h07c, 12'h098, 12'h09c,
+                                12'h0bc, 12'h0e8, 12'h0fc,
                                 `KD_A_SHADOW + 12'(4 * `KD_NGP), `KD_A_ACTIVE + 12'(4 * `KD_NGP),
                                 `KD_A_COUNTER + 12'(4 * `KD_NCNT), 12'h300, 12'hffc};
 
@@ -441,6 +446,18 @@ class kd_test_regmap extends kd_test_base;
       expect_read(`KD_A_ACTIVE + 12'(4 * i), gp_reset(i), $sformatf("active parameter %0d", i));
     end
     for (int i = 0; i < `KD_NCNT; i++) expect_read(`KD_A_COUNTER + 12'(4 * i), 0, $sformatf("counter %0d", i));
+    expect_read(`KD_A_STAT_CMD, 0, "STAT_CMD");
+    for (int i = 0; i < 6; i++) expect_read(`KD_A_STAT_DATA0 + 12'(4 * i), 0, $sformatf("STAT_DATA%0d", i));
+    expect_read(`KD_A_CYCLE_LAST, 0, "CYCLE_LAST");
+    expect_read(`KD_A_CYCLE_MIN, 32'hffff_ffff, "CYCLE_MIN");
+    expect_read(`KD_A_CYCLE_MAX, 0, "CYCLE_MAX");
+    expect_read(`KD_A_CYCLE_COUNT, 0, "CYCLE_COUNT");
+    expect_read(`KD_A_UTIL_IVL, 0, "UTIL_INTERVAL");
+    expect_read(`KD_A_UTIL_GRANTED, 0, "UTIL_GRANTED");
+    expect_read(`KD_A_UTIL_USED, 0, "UTIL_USED");
+    expect_read(`KD_A_UTIL_SEQ, 0, "UTIL_SEQ");
+    expect_read(`KD_A_FRAME_NUMBER, 0, "FRAME_NUMBER");
+    expect_read(`KD_A_FRAME_START, 0, "FRAME_START");
     if (env.tb.irq !== 0) tb_error("irq high after reset");
 
     // write-only registers read 0
@@ -464,6 +481,38 @@ class kd_test_regmap extends kd_test_base;
     sw.raw_write(`KD_A_SHADOW + 4 * `KD_GP_GMAX, 32'h0000_0011, 4'h1, resp);
     expect_read(`KD_A_SHADOW + 4 * `KD_GP_GMAX, 32'h00ff_ff11, "GMAX byte write");
     sw.set_param(`KD_GP_GMAX, 7812);
+
+    // statistics registers
+    begin
+      bit [11:0] read_only[$] = '{`KD_A_CYCLE_LAST, `KD_A_CYCLE_MIN, `KD_A_CYCLE_MAX, `KD_A_CYCLE_COUNT,
+                                  `KD_A_UTIL_GRANTED, `KD_A_UTIL_USED, `KD_A_UTIL_SEQ, `KD_A_FRAME_NUMBER,
+                                  `KD_A_FRAME_START};
+      bit [31:0] old_value;
+      for (int i = 0; i < 6; i++) read_only.push_back(`KD_A_STAT_DATA0 + 12'(4 * i));
+      foreach (read_only[i]) begin
+        sw.read(read_only[i], old_value);
+        sw.raw_write(read_only[i], ~old_value, 4'hf, resp);
+        if (resp != 0) tb_error($sformatf("write to read-only 0x%03x: response %0d", read_only[i], resp));
+        expect_read(read_only[i], old_value, "read-only statistics register after a write");
+      end
+
+      // BUSY is read-only, so writing it starts an ordinary snapshot
+      sw.raw_write(`KD_A_STAT_CMD, 32'h8000_01a5, 4'hf, resp);
+      if (resp != 0) tb_error($sformatf("STAT_CMD write: response %0d", resp));
+      sw.wait_command(`KD_A_STAT_CMD);
+      sw.read(`KD_A_STAT_CMD, value);
+      if ((value & 32'h8000_01ff) != 32'h0000_01a5) tb_error($sformatf("STAT_CMD reads 0x%08x after 0x800001a5", value));
+      for (int i = 0; i < 6; i++)
+        expect_read(`KD_A_STAT_DATA0 + 12'(4 * i), 0, $sformatf("STAT_DATA%0d of an idle link", i));
+
+      sw.write(`KD_A_UTIL_IVL, 32'hffff_ffff);
+      expect_read(`KD_A_UTIL_IVL, 32'h7fff_ffff, "UTIL_INTERVAL");
+      sw.raw_write(`KD_A_UTIL_IVL, 32'h0000_0011, 4'h1, resp);
+      expect_read(`KD_A_UTIL_IVL, 32'h7fff_ff11, "UTIL_INTERVAL byte write");
+      sw.write(`KD_A_UTIL_IVL, 0);
+      expect_read(`KD_A_UTIL_IVL, 0, "UTIL_INTERVAL stopped");
+      expect_read(`KD_A_UTIL_SEQ, 0, "UTIL_SEQ before any interval ends");
+    end
 
     // IRQ_STATUS write one to clear, irq pin
     sw.set_param(`KD_GP_MODE, 3);

@@ -215,6 +215,10 @@ class kd_test_util_p2 extends kd_test_perf;
     if (env.scoreboard.util_rtt_starts != 0)
       tb_error($sformatf("%0d measured windows of link 0 started at now + GATE_LEAD + RTT, not at SEI",
                          env.scoreboard.util_rtt_starts));
+    if (env.scoreboard.util_cycles > 0) begin
+      kd_util_probe probe = new();
+      probe.run(env, 0, env.scoreboard.util_time / env.scoreboard.util_cycles, 3);
+    end
   endtask
 endclass
 
