@@ -1190,10 +1190,8 @@ request that opens the cycle, also when that request is a held request whose
 re-check drains or drops it. While allocation does not hold the intake, that
 clock is at most 16 clocks after the ``s_rpt`` transfer of a REPORT. The
 first opening after reset, ``CNT_CLEAR``, a time load or a rise of
-``CTRL.ENABLE`` gives no time, but it is counted in ``CYCLE_COUNT`` like
-every other opening. After reset and ``CNT_CLEAR``, ``CYCLE_LAST``,
-``CYCLE_MAX`` and ``CYCLE_COUNT`` read 0 and ``CYCLE_MIN``
-reads 0xFFFFFFFF.
+``CTRL.ENABLE`` gives no time. After reset and ``CNT_CLEAR``,
+``CYCLE_LAST`` and ``CYCLE_MAX`` read 0 and ``CYCLE_MIN`` reads 0xFFFFFFFF.
 
 ``CYCLE_COUNT`` counts every opening, also one that gives no time, and
 ``CNT_CLEAR`` sets it to 0. An opening in the clock of a time load, of
