@@ -91,8 +91,9 @@ Units
      - later
      - per-link granted, used and wasted quanta, cycle time, utilization
    * - kd_map
-     - later
-     - framed build only, replaces kd_gq and emits the per-frame map
+     - yes
+     - framed build only, replaces kd_gq: window store, part counts per
+       frame, close queue, message queue and the m_map stream
 
 RAMs sit behind ``kd_ram_sp`` (one port) and ``kd_ram_1r1w`` (one read and
 one write port). The framed build comes last.
@@ -397,6 +398,90 @@ Burst monitoring
    while the queue has room for every event the operations in flight can
    raise.
 
+Map builder
+-----------
+
+kd_map takes the place of kd_gq in the framed build. kd_tl hands it window
+parts and REGISTER and DEREGISTER records on ``s_mq``, kd_frame hands it
+closes, and it sends one map per closed frame on ``m_map``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - signal
+     - dir
+     - use
+   * - ``close_valid``, ``close_ready``, ``close_data``
+     - in, out, in
+     - valid/ready close of frame C (``KD_FT_NUMBER``, ``KD_FT_START``,
+       ``KD_FT_LEN``), ready from registers only
+   * - ``s_mq_valid``, ``s_mq_ready``, ``s_mq_data``
+     - in, out, in
+     - ``KD_MQ_`` records in frame order, ready low for a part while the
+       store is full and for a message while the message queue is full
+   * - ``msg_room``
+     - out
+     - the message queue has room, counting every message taken in an
+       earlier clock
+   * - ``flush``
+     - in
+     - kd_tl's ``tl_restart``
+   * - ``pr_valid``, ``pr_data``
+     - out
+     - pulse with link, serial and data quanta of each GATE entry presented
+
+Window store
+   Parts are written in arrival order into one circular store of 512 words
+   (``KD_MAP_STORE``), each holding the finished map entry and the part's
+   data quanta. Parts arrive in frame order, so the windows of the closed
+   maps lie at the head of the store in close order and the parts of the
+   open frames follow them. Writes only append and reads only take the head,
+   so the intake and the map being sent never wait for each other.
+
+Runs
+   A header carries its map's length, and the parts of a few hundred frames
+   can be in the store at once. We count the parts of each run of one frame
+   number. The run being written is kept in tail registers, a part of a new
+   frame pushes it into a 512-word run RAM, and the oldest run is read ahead
+   into head registers. A close of frame k takes the oldest run when its
+   number is k and no run otherwise, which gives an empty map for a frame
+   without parts. The read-ahead takes two clocks, and ``close_ready`` is low
+   meanwhile. No close can fall into the clock in which a part is taken,
+   because kd_tl holds ``close_hold`` high around every hand-over.
+
+Close queue
+   A close pushes the frame's number, start, length, window count and late
+   deadline ``F_k - RTT_MAX - MAC_MARGIN`` into a queue of four maps
+   (``KD_MAP_CLOSE_Q``). The deadline uses the sum registered in the clock
+   before the close, so a commit landing in the close clock does not apply
+   yet. ``close_ready`` is low while the queue is full.
+
+Emission
+   When no map is in progress, the oldest waiting map starts. Its header
+   goes straight into the output register, and the number of messages
+   waiting before that clock is frozen into its count. The entries follow,
+   first the windows read from the store and then the messages from the
+   32-entry flop FIFO. The store read takes one clock, so two skid slots sit
+   behind the output register and a read is issued only while the slots and
+   the read in flight leave room. One record leaves per clock while
+   ``m_map_tready`` is high, and the next map starts in the clock after the
+   previous map's last record has left.
+
+Presentation and counters
+   A record is presented when it enters the output register. ``pr_valid``
+   is high in that clock for every GATE entry. Lateness is judged with
+   ``now`` in the first clock in which the header is presented, and
+   ``MAP_LATE`` and ``irq_deadline`` pulse in the clock after it.
+   ``GATE_SENT`` and ``MAP_SENT`` pulse in the clock after the transfer.
+
+Time load
+   ``flush`` empties the close queue and the runs, and drops every part in
+   the store except the unread windows of the map in progress, which lie at
+   the head. The write pointer moves to just behind them. The message FIFO is
+   kept. A part offered in the flush clock is taken and dropped, a message is
+   kept, and a close is taken and dropped.
+
 Inter-unit buses
 ----------------
 
@@ -671,11 +756,16 @@ table commands, commit validation, ranging) wait a few clocks.
      - 256 x 3 counters
      - one port
      - kd_stat
-   * - frame maps (later)
+   * - window store
      - kd_map
-     - 2 x 512 records
-     - one port per buffer
+     - 512 x 152
+     - one read, one write
+     - kd_tl parts (``s_mq``), read by the map being sent
+   * - frame runs
      - kd_map
+     - 512 x 42
+     - one read, one write
+     - kd_map, one word per run of parts of one frame
 
 RAM contents are undefined after reset. Software writes a link's entry and its
 ONU's entry before enabling the link, and the hardware writes every dynamic

@@ -785,7 +785,8 @@ Maps are sent in frame order, each after the previous one has left. A map is
 one header with the frame's number, start, length and number of entries,
 followed by the entries: the frame's windows in placement order, which is
 start order, then the REGISTER and DEREGISTER records waiting at the start of
-the map. These records wait in a queue of ``KD_MAP_MSG_DEPTH`` (32) entries,
+the map, which are those taken before the clock in which its header is
+presented. These records wait in a queue of ``KD_MAP_MSG_DEPTH`` (32) entries,
 and the timeline takes one only while the queue has room, serving grants
 meanwhile. A map is sent even when it holds no entry. ``MAP_SENT`` counts maps
 whose last record has left, and ``GATE_SENT`` counts every entry that leaves.
@@ -797,7 +798,9 @@ windows), and the MAC transmits the window to the ONU at ``S - RTT``.
 A record once presented is never withdrawn, so a map is always sent whole.
 A map whose header is presented later than ``F_k - RTT_MAX - MAC_MARGIN`` is
 late. It is still sent whole, ``MAP_LATE`` increments and
-``IRQ_STATUS.DEADLINE`` is set. An ONU leaves idle a window that it can no
+``IRQ_STATUS.DEADLINE`` is set. The rule is applied with ``now`` in the first
+clock in which the header is presented and with the ``RTT_MAX`` and
+``MAC_MARGIN`` of the close. An ONU leaves idle a window that it can no
 longer reach, and the burst monitor retires that window as missed.
 
 A time load discards every window not yet in a map of which a record has

@@ -110,6 +110,8 @@ module kd_map #(
 
   // EMITTER STATE
   reg map_active_reg;  // header presented, last record not yet left
+  reg header_shown_reg;  // first clock of the header on m_map
+  reg [TW-1:0] map_deadline_reg;
   reg issuing_reg;  // the active map still has entries to read
   reg [COUNT_W-1:0] win_left_reg;
   reg [MSG_COUNT_W-1:0] msg_left_reg;
@@ -189,8 +191,6 @@ module kd_map #(
   // straight into the output register.
   wire [COUNT_W-1:0] head_wins = q_wins_reg[0];
   wire head_empty = (head_wins == {COUNT_W{1'b0}}) & (msg_count == {MSG_COUNT_W{1'b0}});
-  wire [TW-1:0] head_slack = now - q_deadline_reg[0];
-  wire head_late = ~head_slack[TW-1] & (head_slack != {TW{1'b0}});
 
   wire start_map = run_reg & ~flush & ~map_active_reg & (q_count_reg != {Q_W{1'b0}});
   wire out_room = ({1'b0, out_count_reg} + {2'b00, stage_valid_reg}) < OUT_DEPTH;
@@ -463,6 +463,11 @@ module kd_map #(
     end
   endgenerate
 
+  // LATENESS
+  // Judged in the first clock in which the header is presented, so the pulse comes a clock later.
+  wire [TW-1:0] map_slack = now - map_deadline_reg;
+  wire map_late = ~map_slack[TW-1] & (map_slack != {TW{1'b0}});
+
   // STATUS
   reg pr_valid_reg;
   reg [`KD_PR_W-1:0] pr_reg;
@@ -474,16 +479,20 @@ module kd_map #(
     if (!rst_n) begin
       out_count_reg <= {OUT_W{1'b0}};
       pr_valid_reg <= 1'b0;
+      header_shown_reg <= 1'b0;
       late_reg <= 1'b0;
       sent_reg <= 1'b0;
       map_sent_reg <= 1'b0;
     end else begin
       out_count_reg <= out_used + {{(OUT_W - 1) {1'b0}}, push};
       pr_valid_reg <= present & present_gate;
-      late_reg <= start_map & head_late;
+      header_shown_reg <= start_map;
+      late_reg <= header_shown_reg & map_late;
       sent_reg <= out_fire & out_entry_reg[0];
       map_sent_reg <= last_fire;
     end
+
+    if (start_map) map_deadline_reg <= q_deadline_reg[0];
 
     if (present) begin
       pr_reg[`KD_PR_LINK]   <= present_link;

@@ -16,26 +16,26 @@ module kd_map_chk #(
     input logic                   close_valid,
     input logic                   close_ready,
     input logic                   close,
-    input logic [   `KD_TIME_W-1:0] close_number,
+    input logic [ `KD_TIME_W-1:0] close_number,
     input logic                   front_valid,
-    input logic [   `KD_TIME_W-1:0] front_frame,
+    input logic [ `KD_TIME_W-1:0] front_frame,
     input logic                   s_mq_valid,
     input logic                   s_mq_ready,
-    input logic [     `KD_MQ_W-1:0] s_mq_data,
+    input logic [   `KD_MQ_W-1:0] s_mq_data,
     input logic                   msg_room,
     input logic                   take_part,
     input logic                   m_map_tvalid,
     input logic                   m_map_tready,
-    input logic [    `KD_REC_W-1:0] m_map_tdata,
+    input logic [  `KD_REC_W-1:0] m_map_tdata,
     input logic                   m_map_tlast,
     input logic                   pr_valid,
     input logic                   irq_deadline,
-    input logic [      COUNT_W-1:0] store_count_reg,
-    input logic [      COUNT_W-1:0] run_count_reg,
+    input logic [    COUNT_W-1:0] store_count_reg,
+    input logic [    COUNT_W-1:0] run_count_reg,
     input logic                   tail_valid_reg,
-    input logic [      COUNT_W-1:0] tail_count_reg,
-    input logic [  MSG_COUNT_W-1:0] msg_count,
-    input logic [          Q_W-1:0] q_count_reg
+    input logic [    COUNT_W-1:0] tail_count_reg,
+    input logic [MSG_COUNT_W-1:0] msg_count,
+    input logic [        Q_W-1:0] q_count_reg
 );
 
   localparam TW = `KD_TIME_W;
@@ -44,8 +44,7 @@ module kd_map_chk #(
   wire in_message = in_type == `KD_GT_REGISTER || in_type == `KD_GT_DEREGISTER;
   wire [3:0] out_type = m_map_tdata[`KD_M_TYPE];
   wire out_header = out_type == `KD_MT_HEADER;
-  wire out_window = out_type == `KD_GT_GATE || out_type == `KD_GT_DISC ||
-      out_type == `KD_GT_RANGE;
+  wire out_window = out_type == `KD_GT_GATE || out_type == `KD_GT_DISC || out_type == `KD_GT_RANGE;
 
   logic past_valid;
   always_ff @(posedge clk) past_valid <= rst_n;
@@ -90,7 +89,7 @@ module kd_map_chk #(
         seen_message <= 1'b0;
         seen_window <= 1'b0;
       end else begin
-        left <= left - 1'b1;
+        left   <= left - 1'b1;
         in_map <= left != 1;
         if (out_window) begin
           seen_window <= 1'b1;
@@ -148,8 +147,11 @@ module kd_map_chk #(
       m_map_tvalid && !m_map_tready
   ) && past_valid && out_type == `KD_GT_GATE |-> pr_valid);
 
-  a_late_on_header :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_deadline |-> m_map_tvalid && out_header);
+  // The late pulse follows the first clock of the header.
+  a_late_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && irq_deadline |-> $past(
+      m_map_tvalid && out_header
+  ));
 
   // PARTS
   // Parts come in frame order, at most KD_MAP_DEPTH to a frame, and never in a close clock.
@@ -203,8 +205,7 @@ module kd_map_chk #(
   wire [TW-1:0] front_step = front_frame - close_number;
 
   a_close_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      close && front_valid |-> !front_step[TW-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) close && front_valid |-> !front_step[TW-1]);
 
   a_close_held :
   assert property (@(posedge clk) disable iff (!rst_n)

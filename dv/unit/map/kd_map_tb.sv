@@ -30,7 +30,6 @@ class kd_map_frame;
   rec_t windows[$];
   quanta_t grants[$];
   int n_msgs;
-  bit late;
   int sent;  // records that have left, header included
 
   function int total();
@@ -47,6 +46,7 @@ class kd_map_model;
   kd_map_frame waiting[$];
   kd_map_frame active;
   bit header_due;
+  bit late_due;
   int margin_prev;
 
   longint entries_sent;
@@ -75,6 +75,7 @@ class kd_map_model;
     waiting.delete();
     active = null;
     header_due = 0;
+    late_due = 0;
   endfunction
 
   // Windows in the store: open parts, closed maps and the rest of the active one.
@@ -98,16 +99,16 @@ class kd_map_model;
     bit [3:0] t = q[`KD_MQ_TYPE];
     r[127:124] = t;
     r[119:112] = q[`KD_MQ_LINK];
-    r[110:96] = q[`KD_MQ_LLID];
-    r[94:88] = q[`KD_MQ_ONU];
-    r[87:80] = q[`KD_MQ_SERIAL];
+    r[110:96]  = q[`KD_MQ_LLID];
+    r[94:88]   = q[`KD_MQ_ONU];
+    r[87:80]   = q[`KD_MQ_SERIAL];
     if (is_message(t)) return r;
-    r[123] = q[`KD_MQ_BUNDLE] && t == `KD_GT_GATE;
-    r[122] = q[`KD_MQ_MORE];
-    r[121] = q[`KD_MQ_CONT];
+    r[123]   = q[`KD_MQ_BUNDLE] && t == `KD_GT_GATE;
+    r[122]   = q[`KD_MQ_MORE];
+    r[121]   = q[`KD_MQ_CONT];
     r[79:64] = q[`KD_MQ_RTT];
     r[63:32] = q[`KD_MQ_START];
-    r[31:0] = q[`KD_MQ_STOP];
+    r[31:0]  = q[`KD_MQ_STOP];
     return r;
   endfunction
 
@@ -125,8 +126,8 @@ class kd_map_model;
   function rec_t next_record(output quanta_t grant, output bit last, output bit window);
     int i = active.sent;
     int w = active.windows.size();
-    last = i == active.total() - 1;
-    grant = '0;
+    last   = i == active.total() - 1;
+    grant  = '0;
     window = 0;
     if (i == 0) return header_of(active);
     if (i - 1 < w) begin
@@ -182,7 +183,7 @@ class kd_map_stim;
     end
     q[`KD_MQ_FRAME] = frame;
     q[`KD_MQ_START] = last_start;
-    q[`KD_MQ_STOP] = last_start + tq_t'($urandom_range(300, 1));
+    q[`KD_MQ_STOP]  = last_start + tq_t'($urandom_range(300, 1));
     return q;
   endfunction
 
@@ -330,16 +331,18 @@ module kd_map_tb;
     if (s_mq_valid && !in_message && run && model.stored() < MAP_STORE && s_mq_ready !== 1'b1)
       fail("part refused with room in the store");
     if (s_mq_valid && !in_message && !s_mq_ready) model.n_store_full++;
-    if (s_mq_valid && in_message && s_mq_ready !== msg_room) fail("message ready differs from msg_room");
+    if (s_mq_valid && in_message && s_mq_ready !== msg_room)
+      fail("message ready differs from msg_room");
 
-    // presented record
+    // presented record, judged late with now of its first clock
+    if (irq_deadline !== model.late_due) fail("irq_deadline differs from the model");
+    if (cnt_inc[`KD_C_MAP_LATE] !== model.late_due) fail("MAP_LATE differs from the model");
+    model.late_due = 0;
     if (model.header_due) begin
+      tq_t slack = now - model.active.deadline;
       if (m_map_tvalid !== 1'b1) fail("header not presented after its start");
-      if (irq_deadline !== model.active.late) fail("irq_deadline differs from the model");
-      if (cnt_inc[`KD_C_MAP_LATE] !== model.active.late) fail("MAP_LATE differs from the model");
-    end else begin
-      if (irq_deadline !== 1'b0) fail("irq_deadline without a header");
-      if (cnt_inc[`KD_C_MAP_LATE] !== 1'b0) fail("MAP_LATE without a header");
+      model.late_due = !slack[31] && slack != 0;
+      if (model.late_due) model.maps_late++;
     end
     fresh = m_map_tvalid && !(prev_valid && !prev_ready);
     if (m_map_tvalid === 1'b1) begin
@@ -426,11 +429,8 @@ module kd_map_tb;
     // header of the next map, with the messages waiting before this clock
     model.header_due = 0;
     if (start_now) begin
-      tq_t slack = now - model.waiting[0].deadline;
       model.active = model.waiting.pop_front();
       model.active.n_msgs = msgs_waiting;
-      model.active.late = !slack[31] && slack != 0;
-      if (model.active.late) model.maps_late++;
       if (model.active.total() == 1) model.n_empty_maps++;
       model.n_maps++;
       model.header_due = 1;
@@ -455,12 +455,12 @@ module kd_map_tb;
   // close comes while a part is offered, and a message is offered only while msg_room is high.
   tq_t frame_c = 0;
   tq_t frame_w = 0;
-  int parts_in_w = 0;
-  int close_gap = 500;
-  int stall_run = 0;
-  int n_long_stall = 0;
-  bit traffic = 0;
-  bit closes_on = 1;
+  int  parts_in_w = 0;
+  int  close_gap = 500;
+  int  stall_run = 0;
+  int  n_long_stall = 0;
+  bit  traffic = 0;
+  bit  closes_on = 1;
 
   task automatic drive_step();
     bit offered;
@@ -494,10 +494,11 @@ module kd_map_tb;
     if (closes_on && close_gap == 0 && !offered && !(close_valid && !close_taken && !flush)) begin
       tq_t len = tq_t'($urandom_range(8000, 1024));
       int margin = margin_of(epoch);
-      tq_t start = now + tq_t'(margin + $urandom_range(stim.late_max - stim.late_min, 0) +
-                                stim.late_min);
+      tq_t start = now + tq_t'(margin + $urandom_range(
+          stim.late_max - stim.late_min, 0
+      ) + stim.late_min);
       close_valid <= 1;
-      close_data <= {32'd0, len, len, start, frame_c};
+      close_data  <= {32'd0, len, len, start, frame_c};
       close_gap = $urandom_range(stim.gap_max, stim.gap_min);
     end else if (!offered && !(close_valid && !close_taken && !flush) && traffic) begin
       if ($urandom_range(99, 0) < stim.msg_pct) begin
@@ -505,8 +506,9 @@ module kd_map_tb;
           s_mq_valid <= 1;
           s_mq_data  <= stim.message();
         end
-      end else if ($urandom_range(99, 0) < stim.part_pct && model.frames_open() < 400 &&
-                   model.parts.size() < MAP_STORE) begin
+      end else if ($urandom_range(
+              99, 0
+          ) < stim.part_pct && model.frames_open() < 400 && model.parts.size() < MAP_STORE) begin
         if (parts_in_w == MAP_DEPTH || $urandom_range(99, 0) < stim.advance_pct) begin
           frame_w += tq_t'($urandom_range(2, 1));
           parts_in_w = 0;
@@ -617,7 +619,7 @@ module kd_map_tb;
       stim.ready_pct = 100;
       run_phase("full", 25000);
       stim.advance_pct = 30;
-      stim.ready_pct = 20;
+      stim.ready_pct   = 20;
       run_phase("far", 25000);
       stim.part_pct = 40;
       stim.msg_pct = 3;
@@ -629,16 +631,16 @@ module kd_map_tb;
 
     // Stalls within the MAC's limit and beyond it make maps late and fill the close queue.
     if (only == "" || only == "stall") begin
-      stim.part_pct = 70;
+      stim.part_pct  = 70;
       stim.stall_pct = 40;
       stim.ready_pct = 50;
-      stim.gap_min = 20;
-      stim.gap_max = 300;
-      stim.late_min = -20;
-      stim.late_max = 60;
-      stim.tick_pct = 100;
+      stim.gap_min   = 20;
+      stim.gap_max   = 300;
+      stim.late_min  = -20;
+      stim.late_max  = 60;
+      stim.tick_pct  = 100;
       run_phase("stall", 30000);
-      stim.stall_max = 600;
+      stim.stall_max   = 600;
       stim.advance_pct = 20;
       run_phase("long_stall", 30000);
       stim.stall_max = `KD_GATE_STALL_MAX;
@@ -655,15 +657,15 @@ module kd_map_tb;
 
     // The message queue fills and the timeline serves parts meanwhile.
     if (only == "" || only == "messages") begin
-      stim.msg_pct = 40;
+      stim.msg_pct   = 40;
       stim.ready_pct = 30;
-      stim.gap_min = 100;
-      stim.gap_max = 1500;
+      stim.gap_min   = 100;
+      stim.gap_max   = 1500;
       run_phase("messages", 20000);
-      stim.msg_pct = 3;
+      stim.msg_pct   = 3;
       stim.ready_pct = 80;
-      stim.gap_min = 300;
-      stim.gap_max = 900;
+      stim.gap_min   = 300;
+      stim.gap_max   = 900;
     end
 
     // Time loads in every state, with the bank changing under the late rule.
@@ -680,8 +682,8 @@ module kd_map_tb;
       run_phase("flush", 30000);
       stim.stall_pct = 30;
       stim.stall_max = 300;
-      stim.gap_min = 10;
-      stim.gap_max = 100;
+      stim.gap_min   = 10;
+      stim.gap_max   = 100;
       run_phase("flush_stall", 30000);
       stim.stall_pct = 0;
       stim.stall_max = `KD_GATE_STALL_MAX;
@@ -720,14 +722,14 @@ module kd_map_tb;
 
     if (only == "" || only == "reset") begin
       stim.reset_pct = 5;
-      stim.msg_pct = 10;
+      stim.msg_pct   = 10;
       run_phase("reset", 20000);
       stim.reset_pct = 0;
-      stim.msg_pct = 3;
+      stim.msg_pct   = 3;
     end
 
-    $display("maps %0d late %0d empty %0d, closes of frames without parts %0d",
-             model.n_maps, model.maps_late, model.n_empty_maps, model.n_no_parts);
+    $display("maps %0d late %0d empty %0d, closes of frames without parts %0d", model.n_maps,
+             model.maps_late, model.n_empty_maps, model.n_no_parts);
     $display("clocks with the close queue full %0d, closes refused %0d, most frames open %0d",
              model.n_queue_full, model.n_close_refused, model.max_frames_open);
     $display("parts refused %0d, clocks with the message queue full %0d", model.n_store_full,
