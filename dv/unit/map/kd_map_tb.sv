@@ -57,6 +57,7 @@ class kd_map_model;
   int n_maps;
   int n_empty_maps;
   int n_no_parts;  // closes of frames without a part while later frames hold parts
+  int n_full_frames;
   int n_queue_full;
   int n_store_full;
   int n_msg_full;
@@ -421,6 +422,7 @@ module kd_map_tb;
         void'(model.part_frames.pop_front());
       end
       if (m.windows.size() == 0 && model.parts.size() > 0) model.n_no_parts++;
+      if (m.windows.size() == MAP_DEPTH) model.n_full_frames++;
       if (model.part_frames.size() > 0 && $signed(model.part_frames[0] - m.number) < 0)
         fail("stimulus left parts of a closed frame");
       model.waiting.push_back(m);
@@ -728,8 +730,9 @@ module kd_map_tb;
       stim.msg_pct   = 3;
     end
 
-    $display("maps %0d late %0d empty %0d, closes of frames without parts %0d", model.n_maps,
-             model.maps_late, model.n_empty_maps, model.n_no_parts);
+    $display("maps %0d late %0d empty %0d full %0d, closes of frames without parts %0d",
+             model.n_maps, model.maps_late, model.n_empty_maps, model.n_full_frames,
+             model.n_no_parts);
     $display("clocks with the close queue full %0d, closes refused %0d, most frames open %0d",
              model.n_queue_full, model.n_close_refused, model.max_frames_open);
     $display("parts refused %0d, clocks with the message queue full %0d", model.n_store_full,
@@ -742,6 +745,7 @@ module kd_map_tb;
       if (model.maps_late == 0) fail("no late map");
       if (model.n_empty_maps == 0) fail("no empty map");
       if (model.n_no_parts == 0) fail("no close of a frame without parts");
+      if (model.n_full_frames == 0) fail("no map of a full frame");
       if (model.n_queue_full == 0) fail("close queue never full");
       if (model.n_store_full == 0) fail("store never full");
       if (model.n_msg_full == 0) fail("message queue never full");
