@@ -459,8 +459,8 @@ Close queue
 
 Emission
    When no map is in progress, the oldest waiting map starts. Its header
-   goes straight into the output register, and the number of messages
-   waiting before that clock is frozen into its count. The entries follow,
+   goes straight into the output register, and the messages taken up to
+   that clock are counted into it. The entries follow,
    first the windows read from the store and then the messages from the
    32-entry flop FIFO. The store read takes one clock, so two skid slots sit
    behind the output register and a read is issued only while the slots and

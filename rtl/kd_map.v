@@ -69,14 +69,12 @@ module kd_map #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GP_VW-1:0] params = epoch[0] ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] rtt_max = `KD_GP(params, `KD_GP_RTT_MAX, 16);
+  wire [15:0] mac_margin = `KD_GP(params, `KD_GP_MAC_MARGIN, 16);
   reg [16:0] margin_reg;
 
   always @(posedge clk) begin
-    margin_reg <= {1'b0,
-    `KD_GP(params, `KD_GP_RTT_MAX, 16)
-    } + {1'b0,
-    `KD_GP(params, `KD_GP_MAC_MARGIN, 16)
-    };
+    margin_reg <= {1'b0, rtt_max} + {1'b0, mac_margin};
   end
 
   // STORE STATE
@@ -190,7 +188,8 @@ module kd_map #(
   // The next map starts only after the previous one has left, so its header always goes
   // straight into the output register.
   wire [COUNT_W-1:0] head_wins = q_wins_reg[0];
-  wire head_empty = (head_wins == {COUNT_W{1'b0}}) & (msg_count == {MSG_COUNT_W{1'b0}});
+  wire [MSG_COUNT_W-1:0] head_msgs = msg_count + {{(MSG_COUNT_W - 1) {1'b0}}, take_message};
+  wire head_empty = (head_wins == {COUNT_W{1'b0}}) & (head_msgs == {MSG_COUNT_W{1'b0}});
 
   wire start_map = run_reg & ~flush & ~map_active_reg & (q_count_reg != {Q_W{1'b0}});
   wire out_room = ({1'b0, out_count_reg} + {2'b00, stage_valid_reg}) < OUT_DEPTH;
@@ -334,7 +333,8 @@ module kd_map #(
   end
 
   // MESSAGE QUEUE
-  // A map takes every message waiting in the clock its header is presented.
+  // A map takes every message that arrived before its header is presented, including one
+  // taken in the clock the map starts.
   wire [MSG_W-1:0] msg_in = {
     s_mq_data[`KD_MQ_SERIAL],
     s_mq_data[`KD_MQ_ONU],
@@ -377,7 +377,7 @@ module kd_map #(
       if (start_map) begin
         issuing_reg  <= ~head_empty;
         win_left_reg <= head_wins;
-        msg_left_reg <= msg_count;
+        msg_left_reg <= head_msgs;
       end else begin
         issuing_reg  <= issuing_after;
         win_left_reg <= win_left_after;
@@ -400,7 +400,7 @@ module kd_map #(
     header_record = {RW{1'b0}};
     header_record[`KD_M_TYPE] = `KD_MT_HEADER;
     header_record[`KD_M_COUNT] = {{(16 - COUNT_W) {1'b0}}, head_wins} +
-        {{(16 - MSG_COUNT_W) {1'b0}}, msg_count};
+        {{(16 - MSG_COUNT_W) {1'b0}}, head_msgs};
     header_record[`KD_M_FRAME] = q_number_reg[0];
     header_record[`KD_M_FSTART] = q_start_reg[0];
     header_record[`KD_M_FLEN] = q_len_reg[0];

@@ -378,7 +378,6 @@ module kd_map_tb;
 
     active_at_start = model.active != null;
     start_now = run && !active_at_start && model.waiting.size() > 0 && !flush;
-    msgs_waiting = model.msgs.size();
 
     // record leaving
     if (m_map_tvalid && m_map_tready && model.active != null) begin
@@ -400,6 +399,8 @@ module kd_map_tb;
       model.part_grants.push_back(s_mq_data[`KD_MQ_GRANT]);
       model.part_frames.push_back(s_mq_data[`KD_MQ_FRAME]);
     end
+
+    msgs_waiting = model.msgs.size();
 
     // time load or close
     if (flush) begin
@@ -428,7 +429,7 @@ module kd_map_tb;
       model.waiting.push_back(m);
     end
 
-    // header of the next map, with the messages waiting before this clock
+    // header of the next map, with the messages taken up to this clock
     model.header_due = 0;
     if (start_now) begin
       model.active = model.waiting.pop_front();
