@@ -50,7 +50,11 @@ SLANG_FLAGS := -Irtl -Wextra -Werror -q
 # file keeps its own object, which is what lets ccache reuse most of a mutant build.
 VFLAGS := --cc --exe --main --timing -Wall -Wno-fatal --assert \
           --x-assign unique --x-initial unique --output-groups 0 \
-          -CFLAGS -O1 -Irtl -Idv/checkers -Idv/tb -y rtl
+          -Irtl -Idv/checkers -Idv/tb -y rtl
+
+# The __Slow files hold construction and initial code that runs once, so they are compiled
+# without optimization.
+VOPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 .PHONY: ci lint test elab model mutants benches clean check-files check-poll-files check-frame-files
 
@@ -109,7 +113,7 @@ define verilate
 	@$(VERILATOR) $(VFLAGS) $(3) $(VLT) -Mdir $(1) -o V$(2) --top-module $(2) $(4) > $(1)/build.log 2>&1 || { \
 	  grep -E "%Error" $(1)/build.log | head -20; echo "build of $(notdir $(1)) failed, see $(1)/build.log"; exit 1; }
 	+@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(NPROC)) \
-	  -C $(1) -f V$(2).mk V$(2) >> $(1)/build.log 2>&1 || { \
+	  -C $(1) -f V$(2).mk $(VOPT) V$(2) >> $(1)/build.log 2>&1 || { \
 	  grep -E "error" $(1)/build.log | head -20; echo "build of $(notdir $(1)) failed, see $(1)/build.log"; exit 1; }
 endef
 
@@ -168,11 +172,17 @@ model:
 	if [ $$status -eq 0 ]; then echo "model passed"; fi; exit $$status
 
 # MUTANTS
+# The ccache counts show how much of the mutant builds came from the plain builds.
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
 	  echo "mutants: no unit selected in MUTANT_UNITS, nothing run"; \
 	else \
-	  scripts/mutant_run $(BUILD) $(MUTANT_UNITS); \
+	  [ -z "$(OBJCACHE)" ] || ccache --zero-stats > /dev/null; \
+	  status=0; NPROC=$(NPROC) scripts/mutant_run $(BUILD) $(MUTANT_UNITS) || status=1; \
+	  [ -z "$(OBJCACHE)" ] || ccache --print-stats | awk -F'\t' \
+	    '/^(direct|preprocessed)_cache_hit\t/ {hit += $$2} /^cache_miss\t/ {miss = $$2} \
+	    END {printf "ccache in mutant builds: %d hits, %d misses\n", hit, miss}'; \
+	  exit $$status; \
 	fi
 
 # CI
