@@ -186,13 +186,26 @@ mutants:
 	fi
 
 # CI
-# Every stage runs even after a failure, and the regression summary is repeated last.
+# Lint and elab are single-threaded, so they run beside the test stage and their output is shown
+# after it. Every stage runs even after a failure, and the regression summary is repeated last.
 ci:
+	@mkdir -p $(BUILD)
 	@status=0; \
-	for t in lint test elab mutants; do \
-	  echo "== make $$t"; \
-	  $(MAKE) --no-print-directory $$t || { echo "make $$t failed"; status=1; }; \
+	for t in lint elab; do \
+	  rm -f $(BUILD)/ci_$$t.rc; \
+	  { $(MAKE) --no-print-directory $$t > $(BUILD)/ci_$$t.log 2>&1 && rc=0 || rc=$$?; \
+	    echo $$rc > $(BUILD)/ci_$$t.rc; } & \
 	done; \
+	echo "== make test"; \
+	$(MAKE) --no-print-directory test || { echo "make test failed"; status=1; }; \
+	wait; \
+	for t in lint elab; do \
+	  echo "== make $$t"; \
+	  cat $(BUILD)/ci_$$t.log; \
+	  [ "$$(cat $(BUILD)/ci_$$t.rc 2> /dev/null)" = 0 ] || { echo "make $$t failed"; status=1; }; \
+	done; \
+	echo "== make mutants"; \
+	$(MAKE) --no-print-directory mutants || { echo "make mutants failed"; status=1; }; \
 	tail -n 1 $(BUILD)/test/summary.txt 2>/dev/null || true; \
 	exit $$status
 
