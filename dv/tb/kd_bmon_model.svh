@@ -8,6 +8,7 @@ class kd_expected;
   bit [31:0] s;
   bit [31:0] e;
   bit        matched;
+  bit        silent;   // a part of a split window other than the last
 endclass
 
 // BURST MONITOR MODEL
@@ -62,6 +63,7 @@ class kd_bmon_model;
     x.bundle = w.bundle;
     x.s = w.s;
     x.e = w.e;
+    x.silent = w.more;
     while (i > 0 && tdiff(list[i-1].s, x.s) > 0) i--;
     list.insert(i, x);
     if (w.kind == `KD_GT_DISC) collision_since_request = 0;
@@ -87,6 +89,7 @@ class kd_bmon_model;
       model.bump(`KD_C_BURST_MISS);
       model.add_miss(x.link, now);
     end
+    if (x.silent) return;
     retire_log.push_back(x.link);
     retire_now.push_back(now);
     model.retire(x.link, x.serial, now);

@@ -12,6 +12,8 @@ class kd_env;
   kd_gate_sink         sink;
   kd_scoreboard        scoreboard;
   kd_onu               onus[`KD_NONU];
+  virtual kd_stream_if map_bus;
+  kd_map_sink          map_sink;   // framed build only
 
   function new(virtual kd_time_if tb, virtual kd_axil_if axil, virtual kd_stream_if rpt_bus,
                virtual kd_stream_if burst_bus, virtual kd_stream_if gate_bus, int unsigned seed);
@@ -33,11 +35,20 @@ class kd_env;
     tb.load_time = 0;
   endfunction
 
+  function void attach_map(virtual kd_stream_if map_bus);
+    this.map_bus = map_bus;
+    framed_build = 1;
+    map_sink = new(map_bus, tb, rand_stream(test_seed, 4));
+    map_sink.scoreboard = scoreboard;
+    scoreboard.frames = new(model);
+  endfunction
+
   function kd_onu onu(int index, int unsigned rtt, kd_onu_entry_t params);
     if (onus[index] == null) onus[index] = new(index, rand_stream(test_seed, 100 + index));
     onus[index].rtt = rtt;
     onus[index].rtt_nominal = rtt;
     onus[index].params = params;
+    onus[index].idle_late = framed_build;
     scoreboard.onus[index] = onus[index];
     return onus[index];
   endfunction
@@ -49,6 +60,10 @@ class kd_env;
       mac.run_burst();
       clock_loop();
     join_none
+    if (map_sink != null)
+      fork
+        map_sink.run();
+      join_none
   endtask
 
   task automatic clock_loop();

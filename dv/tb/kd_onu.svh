@@ -140,6 +140,8 @@ class kd_onu;
   longint unsigned used_bytes;
   int              late_gates;
   bit              late_ok;
+  bit              idle_late;        // leave a window idle that can no longer be reached
+  int unsigned     idle_parts;
 
   // FAULTS
   int unsigned     mute_windows;     // GATE windows left unanswered
@@ -199,6 +201,10 @@ class kd_onu;
     if (kind != `KD_GT_GATE && kind != `KD_GT_RANGE) return;
     if (tdiff(start, now) < 0) begin
       late_gates++;
+      if (idle_late) begin
+        idle_parts++;
+        return;
+      end
       // A test that stalls m_gate past MAC_MARGIN lets the ONU answer as if on time.
       if (!late_ok) begin
         tb_error($sformatf("GATE for link %0d reached ONU %0d at %0d, after its start %0d", link, index,
@@ -287,6 +293,68 @@ class kd_onu;
       if (garble) item.record[`KD_B_STATUS] = `KD_BS_ERROR;
       bursts.push_back(item);
     end
+  endfunction
+
+  // Sends one part of a map window. The MAC gives the transmit start
+  // S - RTT with the RTT it holds for the link. A leader part and a continued
+  // part begin with laser-on and sync, a follower's first part does not,
+  // and only the last part ends with the REPORT.
+  function void map_part(bit [127:0] entry, bit [31:0] now, int unsigned rtt_used, int unsigned quanta_scale,
+                         ref kd_upstream reports[$], ref kd_upstream bursts[$], output longint unsigned used);
+    int link = entry[`KD_M_LINK];
+    bit follower = entry[`KD_M_BUNDLE] && !entry[`KD_M_CONT];
+    bit last = !entry[`KD_M_MORE];
+    bit [31:0] length = entry[`KD_M_STOP] - entry[`KD_M_START];
+    bit [31:0] send = entry[`KD_M_START] - rtt_used;
+    bit [31:0] overhead = follower ? 0 : 32'(params.laser_on) + params.sync;
+    bit [31:0] closing = last ? 32'(params.report) : 0;
+    bit [31:0] data;
+    kd_source source = sources[link];
+    kd_upstream item;
+    used = 0;
+
+    if (tdiff(send, now) < 0) begin
+      late_gates++;
+      idle_parts++;
+      return;
+    end
+    if (!entry[`KD_M_BUNDLE] && !entry[`KD_M_CONT]) step_drift();
+    if (length < overhead + closing) begin
+      tb_error($sformatf("part of link %0d is %0d TQ, below its overheads %0d", link, length, overhead + closing));
+      return;
+    end
+    data = length - overhead - closing;
+    answered++;
+    source.advance(send + overhead);
+    used = source.fill((longint'(data) << 16) / quanta_scale);
+    used_bytes += used;
+
+    if (last) begin
+      bit [31:0] stamp = send + length - params.report;
+      source.advance(stamp);
+      item = new();
+      item.arrival = stamp + rtt;
+      item.record = 0;
+      item.record[`KD_R_TYPE] = `KD_RT_REPORT;
+      item.record[`KD_R_LINK] = 8'(link);
+      item.record[`KD_R_LLID] = 15'(llids[link]);
+      item.record[`KD_R_QBYTES] = 32'(source.queued);
+      item.record[`KD_R_TSTAMP] = stamp;
+      item.record[`KD_R_RXTIME] = stamp + rtt;
+      reports.push_back(item);
+    end
+
+    item = new();
+    item.arrival = send + rtt;
+    item.burst_end = item.arrival + length;
+    item.record = 0;
+    item.record[`KD_B_TYPE] = `KD_BT_BURST;
+    item.record[`KD_B_CONT] = follower;
+    item.record[`KD_B_LINK] = 8'(link);
+    item.record[`KD_B_USED] = 24'((used * quanta_scale) >> 16);
+    item.record[`KD_B_START] = item.arrival;
+    item.record[`KD_B_END] = item.burst_end;
+    bursts.push_back(item);
   endfunction
 
   // Answers a discovery GATE with a REGISTER_REQ at a random offset within

@@ -147,6 +147,13 @@ class kd_window;
   int unsigned     used_bytes;
   bit              start_by_sei;
   kd_request       request;
+
+  // FRAMED BUILD
+  kd_window        parts[$];      // map entries of the window, in order
+  bit              more;
+  bit              cont;
+  longint unsigned header_clock;  // presentation of the header of the map that holds it
+  longint unsigned entry_clock;
 endclass
 
 class kd_ref_model;
@@ -403,6 +410,9 @@ class kd_ref_model;
       span += longint'(p[`KD_GP_RTT_MAX]) - p[`KD_GP_RTT_MIN] + p[`KD_GP_DISC_OH] + p[`KD_GP_DISC_SPREAD];
     if (longint'(p[`KD_GP_LOOKAHEAD]) < longint'(p[`KD_GP_GATE_LEAD]) + p[`KD_GP_RTT_MAX] + span)
       return `KD_CE_LOOKAHEAD;
+    if (framed_build && p[`KD_GP_MAP_LEAD] < longint'(p[`KD_GP_RTT_MAX]) + p[`KD_GP_MAC_MARGIN])
+      return `KD_CE_MAP_LEAD;
+    if (framed_build && p[`KD_GP_FRAME_LEN] < `KD_FRAME_LEN_MIN) return `KD_CE_FRAME_LEN;
     return `KD_CE_NONE;
   endfunction
 
@@ -586,6 +596,7 @@ class kd_ref_model;
     bump(`KD_C_TIME_LOAD);
     foreach (state[i]) begin
       awaiting[i] = 0;
+      drain_check(i);
       if (inflight[i] != null) begin
         if (i == presented_link) begin
           // the presented window took its serial when it was placed

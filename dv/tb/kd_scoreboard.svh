@@ -32,6 +32,28 @@ class kd_scoreboard;
   int unsigned       disc_requests;    // REGISTER_REQs the ONU models sent
   int unsigned       disc_collisions;  // collision segments the receiver made
 
+  // MAPS
+  kd_frame_model     frames;           // framed build only
+  bit                map_open;
+  kd_frame           map_frame;
+  int                map_left;         // entries still to come
+  int unsigned       map_windows;
+  bit                map_messages;
+  bit                map_has_start;
+  bit [31:0]         map_last_start;
+  bit [31:0]         map_header_now;
+  longint unsigned   map_header_clock;
+  bit                map_stale;        // header presented before the last time load
+  bit [31:0]         load_now;
+  kd_window          split[int];       // windows continued in the next map, by link
+  int unsigned       split_rtt[int];
+  int unsigned       map_latency_max;  // s_rpt transfer to the header of the map, clocks
+  longint unsigned   map_latency_sum;
+  int unsigned       entry_latency_max;  // the same to the first entry of the window
+  longint unsigned   entry_latency_sum;
+  int unsigned       map_latency_count;
+  int unsigned       stale_entries;
+
   // LATENCY
   bit                keep_rx;          // keep the receive time of every REPORT
   bit [31:0]         rx_times[$];
@@ -84,6 +106,10 @@ class kd_scoreboard;
 
   function void reset();
     waiting.delete();
+    if (frames != null) frames.reset();
+    map_open = 0;
+    map_frame = null;
+    split.delete();
     early_records.delete();
     early_presented.delete();
     util_started = 0;
@@ -255,6 +281,249 @@ class kd_scoreboard;
     bmon.add(window);
   endfunction
 
+  // m_map HANDSHAKE
+  function void map(bit [127:0] record, bit last, bit [31:0] presented, longint unsigned clock_presented,
+                    bit [31:0] now, longint unsigned clock);
+    string error;
+    if (!map_open) begin
+      if (record[`KD_M_TYPE] != `KD_MT_HEADER) begin
+        tb_error($sformatf("m_map record type %0d where a header was due", record[`KD_M_TYPE]));
+        return;
+      end
+      error = frames.header(record, presented, clock_presented);
+      if (error != "") tb_error($sformatf("map header: %s", error));
+      map_frame = (frames.frames.size() > 0) ? frames.frames[$] : null;
+      map_left = record[`KD_M_COUNT];
+      map_windows = 0;
+      map_messages = 0;
+      map_has_start = 0;
+      map_stale = 0;
+      map_header_now = presented;
+      map_header_clock = clock_presented;
+      if (last != (map_left == 0))
+        tb_error($sformatf("map of frame %0d: tlast %0d on a header of %0d entries", record[`KD_M_FRAME], last, map_left));
+      map_open = !last;
+      if (last) map_finished(clock);
+      return;
+    end
+
+    map_left--;
+    if (last != (map_left == 0))
+      tb_error($sformatf("map of frame %0d: tlast %0d with %0d entries still due", map_frame != null ? map_frame.number : 0,
+                         last, map_left));
+    map_entry(record, presented, clock_presented, now, clock);
+    if (last) begin
+      map_open = 0;
+      map_finished(clock);
+    end
+  endfunction
+
+  function void map_finished(longint unsigned clock);
+    model.bump(`KD_C_MAP_SENT);
+    frames.map_done_clock = clock;
+    frames.map_done_valid = 1;
+  endfunction
+
+  function void map_entry(bit [127:0] record, bit [31:0] presented, longint unsigned clock_presented, bit [31:0] now,
+                          longint unsigned clock);
+    int kind = record[`KD_M_TYPE];
+    bit [31:0] start = record[`KD_M_START];
+    bit [127:0] translated;
+    string error;
+
+    if (map_frame != null) begin
+      error = frames.entry(record, map_frame);
+      if (error != "") tb_error($sformatf("map of frame %0d: %s", map_frame.number, error));
+    end
+    if (kind == `KD_GT_GATE || kind == `KD_GT_DISC || kind == `KD_GT_RANGE) begin
+      if (map_messages) tb_error("window entry after a REGISTER or DEREGISTER entry");
+      if (map_has_start && tdiff(start, map_last_start) <= 0)
+        tb_error($sformatf("window entry at %0d after one at %0d", start, map_last_start));
+      map_has_start = 1;
+      map_last_start = start;
+      map_windows++;
+      if (map_frame != null) map_frame.windows++;
+      if (map_windows > `KD_MAP_DEPTH) tb_error($sformatf("map holds %0d windows", map_windows));
+      if (frames.max_windows < map_windows) frames.max_windows = map_windows;
+    end else if (kind == `KD_GT_REGISTER || kind == `KD_GT_DEREGISTER) begin
+      map_messages = 1;
+    end else begin
+      tb_error($sformatf("m_map entry of type %0d", kind));
+      return;
+    end
+
+    if (map_stale && kind != `KD_GT_REGISTER && kind != `KD_GT_DEREGISTER) begin
+      stale_entry(record);
+      return;
+    end
+    if (kind == `KD_GT_GATE) begin
+      map_gate(record, presented, clock_presented, now, clock);
+      return;
+    end
+
+    // the other entries are checked as the m_gate records they replace
+    translated = record;
+    translated[123:121] = 0;
+    if (kind != `KD_GT_REGISTER && kind != `KD_GT_DEREGISTER) begin
+      translated[`KD_G_START] = start - model.gp(`KD_GP_RTT_MIN);
+      translated[`KD_G_LENGTH] = record[`KD_M_STOP] - start;
+    end
+    // a discovery window is placed as early as the close of frame k-2, long before its map leaves
+    if (kind == `KD_GT_DISC && map_frame != null)
+      model.disc_last_now = map_frame.start - 3 * map_frame.length - model.gp(`KD_GP_MAP_LEAD);
+    presented_clock = clock_presented;
+    gate(translated, presented, now, clock);
+  endfunction
+
+  // A window sent after a time load belongs to the old timeline. Its link
+  // lost the token at the load and restarts with a START re-poll.
+  function void stale_entry(bit [127:0] record);
+    int link = record[`KD_M_LINK];
+    kd_request r = model.inflight[link];
+    stale_entries++;
+    gates_seen++;
+    model.bump(`KD_C_GATE_SENT);
+    if (record[`KD_M_TYPE] != `KD_GT_GATE || record[`KD_M_CONT]) return;
+    if (r == null || r.serial != record[`KD_M_SERIAL]) return;
+    model.inflight[link] = null;
+    model.busy[link] = 0;
+    model.serial[link] = r.serial;
+    stale_sent++;
+    if (model.link_is_active(link)) begin
+      model.demand[link] = 0;
+      model.bump(`KD_C_REPOLL);
+      void'(model.accept(link, `KD_KIND_START, load_now, 0));
+    end
+  endfunction
+
+  function void map_gate(bit [127:0] record, bit [31:0] presented, longint unsigned clock_presented, bit [31:0] now,
+                         longint unsigned clock);
+    int link = record[`KD_M_LINK];
+    int onu = record[`KD_M_ONU];
+    kd_link_entry_t entry = model.link_active[link];
+    kd_window part = new();
+    kd_window w;
+    kd_upstream replies[$];
+    kd_upstream segments[$];
+    longint unsigned used;
+
+    part.kind = `KD_GT_GATE;
+    part.link = link;
+    part.onu = onu;
+    part.llid = record[`KD_M_LLID];
+    part.serial = record[`KD_M_SERIAL];
+    part.bundle = record[`KD_M_BUNDLE];
+    part.more = record[`KD_M_MORE];
+    part.cont = record[`KD_M_CONT];
+    part.s = record[`KD_M_START];
+    part.e = record[`KD_M_STOP];
+    part.start = part.s;
+    part.length = part.e - part.s;
+    part.presented = presented;
+    part.now_high = map_header_now;
+    part.header_clock = map_header_clock;
+    part.entry_clock = clock_presented;
+    gates_seen++;
+    model.bump(`KD_C_GATE_SENT);
+    if (part.llid != entry.llid || onu != entry.onu)
+      tb_error($sformatf("map entry of link %0d: LLID 0x%0x ONU %0d, expected 0x%0x ONU %0d", link, part.llid, onu,
+                         entry.llid, entry.onu));
+
+    if (part.cont) begin
+      if (!split.exists(link) || split[link].serial != part.serial) begin
+        tb_error($sformatf("continued part of link %0d serial %0d without its first part", link, part.serial));
+        return;
+      end
+      w = split[link];
+    end else begin
+      kd_request r = model.inflight[link];
+      if (split.exists(link)) tb_error($sformatf("link %0d starts a window while its split window is open", link));
+      w = new();
+      w.kind = `KD_GT_GATE;
+      w.link = link;
+      w.onu = onu;
+      w.llid = part.llid;
+      w.serial = part.serial;
+      w.bundle = part.bundle;
+      w.presented = presented;
+      w.now_high = map_header_now;
+      w.header_clock = map_header_clock;
+      w.entry_clock = clock_presented;
+      // the MAC turns a bundle into one burst with its leader's RTT
+      split_rtt[link] = (r != null) ? r.rtt : model.rtt[link];
+      if (part.bundle) split_rtt[link] = lead_rtt[onu];
+      else lead_rtt[onu] = split_rtt[link];
+    end
+    w.parts.push_back(part);
+
+    if (onus[onu] == null) begin
+      tb_error($sformatf("map entry for ONU %0d, which has no model", onu));
+    end else begin
+      onus[onu].map_part(record, now, split_rtt[link], model.gp(`KD_GP_QSCALE), replies, segments, used);
+      foreach (replies[i]) mac.push_report(replies[i]);
+      foreach (segments[i]) mac.push_burst(segments[i]);
+      w.used_bytes += used;
+    end
+    bmon.add(part);
+    if (part.more) begin
+      split[link] = w;
+      return;
+    end
+    split.delete(link);
+    map_window(w, now, clock);
+  endfunction
+
+  // A whole window: its grant is the sum of its parts' data quanta.
+  function void map_window(kd_window w, bit [31:0] now, longint unsigned clock);
+    kd_request request = model.match_gate(w.link, w.serial, now);
+    int unsigned data = 0;
+    string error;
+    if (request == null) begin
+      bad_gates++;
+      tb_error($sformatf("map window of link %0d: grant without an accepted request (state %0d, awaiting %0d)", w.link,
+                         model.state[w.link], model.awaiting[w.link]));
+      return;
+    end
+    if (w.serial != request.serial)
+      tb_error($sformatf("map window of link %0d: serial %0d, expected %0d", w.link, w.serial, request.serial));
+    foreach (w.parts[i]) begin
+      kd_onu_entry_t o = request.onu;
+      int unsigned heads = (i == 0 && w.bundle) ? 0 : 32'(o.laser_on) + o.sync;
+      int unsigned closing = (i == w.parts.size() - 1) ? o.report : 0;
+      if (w.parts[i].length < heads + closing) begin
+        tb_error($sformatf("link %0d part %0d is %0d TQ, below its overheads %0d", w.link, i, w.parts[i].length,
+                           heads + closing));
+        return;
+      end
+      data += w.parts[i].length - heads - closing;
+    end
+    error = model.gate_grant(request, data, clock);
+    if (error != "") tb_error(error);
+
+    w.rtt = request.rtt;
+    w.grant = request.grant;
+    w.now_low = request.now_low;
+    w.cycle = request.cycle;
+    w.request = request;
+    w.s = w.parts[0].s;
+    w.e = w.parts[$].e;
+    w.start = w.s;
+    w.length = w.e - w.s;
+    if (request.intake_clock != 0) begin
+      int unsigned to_header = w.header_clock - request.intake_clock;
+      int unsigned to_entry = w.entry_clock - request.intake_clock;
+      if (to_header > map_latency_max) map_latency_max = to_header;
+      if (to_entry > entry_latency_max) entry_latency_max = to_entry;
+      map_latency_sum += to_header;
+      entry_latency_sum += to_entry;
+      map_latency_count++;
+    end
+    model.gate_sent(w);
+    gates_per_link[w.link]++;
+    last_gate_clock[w.link] = clock;
+    insert(w);
+  endfunction
+
   // s_burst HANDSHAKE
   function void burst(bit [127:0] record, bit [31:0] now);
     bmon.segment(record, now);
@@ -351,6 +620,13 @@ class kd_scoreboard;
     mac.burst_seen = 0;
     foreach (onus[i])
       if (onus[i] != null) foreach (onus[i].sources[l]) onus[i].sources[l].started = 0;
+    if (frames != null) begin
+      // a map whose header has left is still sent whole, on the old timeline
+      frames.time_load(now);
+      if (map_open) map_stale = 1;
+      split.delete();
+      load_now = now;
+    end
   endfunction
 
   function void insert(kd_window window);
@@ -364,6 +640,7 @@ class kd_scoreboard;
   // deadline, which is before S_w - MAC_MARGIN. Once now passes that, plus the
   // longest output stall, every predecessor of w has been seen.
   function void step(bit [31:0] now, bit flush = 0);
+    if (frames != null) frames.note(now, tb.cycle);
     while (!model.commit_open && early_records.size() > 0)
       gate(early_records.pop_front(), early_presented.pop_front(), now, tb.cycle);
     model.reports_held = mac.hold;
@@ -375,7 +652,7 @@ class kd_scoreboard;
   endfunction
 
   function void check_window(kd_window w);
-    string error = model.place(w);
+    string error = (frames != null) ? frames.place(w) : model.place(w);
     int unsigned gmax = model.gp(`KD_GP_GMAX);
     windows_checked++;
     if (error != "")

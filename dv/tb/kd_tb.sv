@@ -18,6 +18,7 @@ module kd_tb;
   kd_stream_if rpt (.clk(clk));
   kd_stream_if burst (.clk(clk));
   kd_stream_if gate (.clk(clk));
+  kd_stream_if map (.clk(clk));
 
   // Three ticks every 16 clocks give one 16 ns quantum per 5.33 clocks of 3 ns.
   logic [3:0] phase;
@@ -40,6 +41,48 @@ module kd_tb;
   end
 
   // DUT
+`ifdef KD_FRAMED
+  kd_top_frame u_dut (
+      .clk            (clk),
+      .rst_n          (tb.rst_n),
+      .mpcp_tick      (tb.tick),
+      .mpcp_load      (tb.load),
+      .mpcp_load_time (tb.load_time),
+      .s_axil_awvalid (axil.awvalid),
+      .s_axil_awready (axil.awready),
+      .s_axil_awaddr  (axil.awaddr),
+      .s_axil_awprot  (axil.awprot),
+      .s_axil_wvalid  (axil.wvalid),
+      .s_axil_wready  (axil.wready),
+      .s_axil_wdata   (axil.wdata),
+      .s_axil_wstrb   (axil.wstrb),
+      .s_axil_bvalid  (axil.bvalid),
+      .s_axil_bready  (axil.bready),
+      .s_axil_bresp   (axil.bresp),
+      .s_axil_arvalid (axil.arvalid),
+      .s_axil_arready (axil.arready),
+      .s_axil_araddr  (axil.araddr),
+      .s_axil_arprot  (axil.arprot),
+      .s_axil_rvalid  (axil.rvalid),
+      .s_axil_rready  (axil.rready),
+      .s_axil_rdata   (axil.rdata),
+      .s_axil_rresp   (axil.rresp),
+      .s_rpt_tvalid   (rpt.tvalid),
+      .s_rpt_tready   (rpt.tready),
+      .s_rpt_tdata    (rpt.tdata),
+      .s_burst_tvalid (burst.tvalid),
+      .s_burst_tready (burst.tready),
+      .s_burst_tdata  (burst.tdata),
+      .m_map_tvalid   (map.tvalid),
+      .m_map_tready   (map.tready),
+      .m_map_tdata    (map.tdata),
+      .m_map_tlast    (map.tlast),
+      .irq            (tb.irq)
+  );
+
+  assign gate.tvalid = 1'b0;
+  assign gate.tdata  = '0;
+`else
   kd_top_poll u_dut (
       .clk            (clk),
       .rst_n          (tb.rst_n),
@@ -77,6 +120,11 @@ module kd_tb;
       .irq            (tb.irq)
   );
 
+  assign map.tvalid = 1'b0;
+  assign map.tdata  = '0;
+  assign map.tlast  = 1'b0;
+`endif
+
   // RESET BEHAVIOUR
   // In reset and in the first clock after it, no port may take or offer a
   // transfer at the coming rising edge.
@@ -88,13 +136,15 @@ module kd_tb;
       if (axil.awready || axil.wready || axil.arready || rpt.tready || burst.tready)
         tb_error($sformatf("a port is ready %s (awready %0b wready %0b arready %0b s_rpt %0b s_burst %0b)",
                            when, axil.awready, axil.wready, axil.arready, rpt.tready, burst.tready));
-      if (gate.tvalid || axil.bvalid || axil.rvalid || tb.irq)
-        tb_error($sformatf("an output is valid %s (m_gate %0b bvalid %0b rvalid %0b irq %0b)",
-                           when, gate.tvalid, axil.bvalid, axil.rvalid, tb.irq));
+      if (gate.tvalid || map.tvalid || axil.bvalid || axil.rvalid || tb.irq)
+        tb_error($sformatf("an output is valid %s (m_gate %0b m_map %0b bvalid %0b rvalid %0b irq %0b)",
+                           when, gate.tvalid, map.tvalid, axil.bvalid, axil.rvalid, tb.irq));
     end
   end
 
   // COMMIT PROBE
+  // Polling build only, the framed tests do not use it.
+`ifndef KD_FRAMED
   int unsigned hold_clocks;
   int unsigned hold_tables;
 
@@ -121,6 +171,7 @@ module kd_tb;
       else probe_table_zero[rpt_request[`KD_RQ_LINK]]++;
     end
   end
+`endif
 
   // WATCHDOG
   always @(posedge clk)
@@ -139,7 +190,16 @@ module kd_tb;
     if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_cycles = limit;
     trace = $test$plusargs("TRACE");
     env = new(tb, axil, rpt, burst, gate, test_seed);
+`ifdef KD_FRAMED
+    env.attach_map(map);
+`endif
+`ifdef KD_FRAMED
+    // framed tests share names with polling ones, so they are looked up first
+    test = create_test_frame(test_name, env);
+    if (test == null) test = create_test(test_name, env);
+`else
     test = create_test(test_name, env);
+`endif
     if (test == null) tb_finish($sformatf("no test named %s", test_name));
     tb_info($sformatf("test %s seed %0d", test_name, test_seed));
     test.run();

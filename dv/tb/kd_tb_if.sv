@@ -48,4 +48,5 @@ interface kd_stream_if (
   logic                  tvalid;
   logic                  tready;
   logic [`KD_REC_W-1:0]  tdata;
+  logic                  tlast;  // m_map only
 endinterface

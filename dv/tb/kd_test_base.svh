@@ -107,6 +107,7 @@ class kd_test_base;
     settle_by = env.tb.now + 60_000;
     forever begin
       bit busy = env.sink.pending || env.mac.reports.size() > 0;
+      if (env.map_sink != null) busy |= env.map_sink.pending || env.scoreboard.split.size() > 0;
       foreach (model.inflight[i]) if (model.inflight[i] != null) busy = 1;
       if (!busy) break;
       foreach (model.awaiting[i])
@@ -122,6 +123,18 @@ class kd_test_base;
     while (env.scoreboard.bmon.list.size() > 0 && tdiff(env.tb.now, settle_by) <= 0) env.clocks(50);
     env.clocks(500);
     env.scoreboard.step(env.tb.now, 1);
+    if (env.map_sink != null) settle_maps();
+  endtask
+
+  // Maps keep leaving while the block is disabled, so the counters are read
+  // just after one. A header one TQ from its deadline may count either way.
+  task automatic settle_maps();
+    bit [31:0] late;
+    kd_frame_model frames = env.scoreboard.frames;
+    env.map_sink.wait_map_done(64'd4 * model.gp(`KD_GP_FRAME_LEN) * 6 + 200_000);
+    read_counter(`KD_C_MAP_LATE, late);
+    if (late >= model.count[`KD_C_MAP_LATE] && late <= model.count[`KD_C_MAP_LATE] + frames.late_maybe)
+      model.count[`KD_C_MAP_LATE] = late;
   endtask
 
   task automatic check_counters();

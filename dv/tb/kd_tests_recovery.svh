@@ -775,6 +775,6 @@ function automatic kd_test_base create_test_recovery(string name, kd_env env);
     "bmon_reclaim":    begin kd_test_bmon_reclaim t = new(env); return t; end
     "commit_in_disc":  begin kd_test_commit_in_disc t = new(env); return t; end
     "event_overflow":  begin kd_test_event_overflow t = new(env); return t; end
-    default:           return null;
+    default:           return create_test_frame(name, env);
   endcase
 endfunction
