@@ -167,12 +167,13 @@ class kd_frame_model;
 
     // number, start and length
     if (restarted) begin
+      // a load keeps the number of the earliest open frame, after any closed maps it discarded
       bit [31:0] low;
       bit [31:0] high;
       values_in(len_steps, start_low, start_high, lengths);
       values_in(lead_steps, start_low, start_high, leads);
       if (!any_header && f.number != 0) error = $sformatf("first map is frame %0d, not 0", f.number);
-      if (any_header && (f.number <= last_number || f.number > last_number + 3))
+      if (any_header && (f.number <= last_number || f.number > last_number + 2 + `KD_MAP_CLOSE_Q))
         error = $sformatf("frame %0d after a time load, last frame sent %0d", f.number, last_number);
       foreach (lengths[i])
         foreach (leads[j]) begin
@@ -185,19 +186,18 @@ class kd_frame_model;
                           f.length, start_low, start_high);
     end else begin
       kd_frame last = frames[$];
+      bit [31:0] fixed_from = f.start - model.gp(`KD_GP_LOOKAHEAD) - 2 * last.length;
       if (f.number != last.number + 1) error = $sformatf("frame %0d follows frame %0d", f.number, last.number);
       if (f.start != last.start + last.length)
         error = $sformatf("frame %0d starts at %0d, previous frame ends at %0d", f.number, f.start,
                           last.start + last.length);
-      if (frames.size() >= 2) begin
-        // created when frame k-2 closed, so it takes the length active then
-        kd_frame older = frames[frames.size() - 2];
-        values_in(len_steps, older.start - 32'hffff, older.header_now, lengths);
-      end else begin
-        values_in(len_steps, start_low, start_high, lengths);
-      end
+      // fixed when the timeline first placed a window up to LOOKAHEAD ahead
+      values_in(len_steps, fixed_from, presented, lengths);
       foreach (lengths[i]) if (lengths[i] == f.length) found = 1;
       if (!found) error = $sformatf("frame %0d is %0d long, FRAME_LEN was %p", f.number, f.length, lengths);
+      if (len_steps.size() == 1 && f.length != last.length)
+        error = $sformatf("frame %0d is %0d long after a frame of %0d, FRAME_LEN never changed", f.number, f.length,
+                          last.length);
     end
 
     // close time
@@ -329,11 +329,6 @@ class kd_frame_model;
           error = $sformatf("start %0d needs placement at %0d, outside [%0d, %0d] (SEI %0d)", start, placed,
                             w.now_low, now_high, model.sei);
       end
-      // a leader's first part carries a data quantum unless it starts a frame
-      if (error == "" && w.kind == `KD_GT_GATE && !frame_start(start) && home != null &&
-          tdiff(home.start + home.length - start, heads) <= 0)
-        error = $sformatf("leader at %0d leaves no data quantum before the frame end %0d", start,
-                          home.start + home.length);
     end
     if (error == "" && w.start_by_sei && tdiff(start - model.gp(`KD_GP_LOOKAHEAD), now_high) > slack)
       error = $sformatf("start %0d placed more than LOOKAHEAD ahead of %0d", start, now_high);
@@ -374,12 +369,14 @@ class kd_frame_model;
       if (f == null) return $sformatf("no frame known at %0d", part_start);
       frame_end = f.start + f.length;
       room = (tdiff(frame_end - part_start, h) > 0) ? frame_end - part_start - h : 0;
-      last = tdiff(part_start + h + left + o.report, frame_end) <= 0 || (part_start == f.start && room == 0);
+      last = tdiff(part_start + h + left + o.report, frame_end) <= 0 ||
+             (part_start == f.start && (room == 0 || left == 0));
+      // a leader's first part carries a data quantum unless it starts a frame
+      if (index == 0 && !last && !w.bundle && (left == 0 || room == 0))
+        return $sformatf("leader at %0d split with no data quantum before the frame end %0d", part_start, frame_end);
       if (index >= w.parts.size())
         return $sformatf("%0d parts, the grant %0d needs more from %0d", w.parts.size(), w.grant, part_start);
       stop = last ? part_start + h + 32'(left) + o.report : frame_end;
-      if (part_start == f.start && index > 0 && f.windows > `KD_MAP_DEPTH)
-        return $sformatf("part in frame %0d beyond a full map", f.number);
       if (w.parts[index].s != part_start || w.parts[index].e != stop)
         return $sformatf("part %0d is [%0d, %0d), expected [%0d, %0d) (grant %0d)", index, w.parts[index].s,
                          w.parts[index].e, part_start, stop, w.grant);

@@ -295,17 +295,17 @@ class kd_onu;
     end
   endfunction
 
-  // Sends one part of a map window. The MAC gives the transmit start
-  // S - RTT with the RTT it holds for the link. A leader part and a continued
+  // Sends one part of a map window at S - RTT, with the RTT the entry
+  // carries. A leader part and a continued
   // part begin with laser-on and sync, a follower's first part does not,
   // and only the last part ends with the REPORT.
-  function void map_part(bit [127:0] entry, bit [31:0] now, int unsigned rtt_used, int unsigned quanta_scale,
+  function void map_part(bit [127:0] entry, bit [31:0] now, int unsigned quanta_scale,
                          ref kd_upstream reports[$], ref kd_upstream bursts[$], output longint unsigned used);
     int link = entry[`KD_M_LINK];
     bit follower = entry[`KD_M_BUNDLE] && !entry[`KD_M_CONT];
     bit last = !entry[`KD_M_MORE];
     bit [31:0] length = entry[`KD_M_STOP] - entry[`KD_M_START];
-    bit [31:0] send = entry[`KD_M_START] - rtt_used;
+    bit [31:0] send = entry[`KD_M_START] - entry[`KD_M_RTT];
     bit [31:0] overhead = follower ? 0 : 32'(params.laser_on) + params.sync;
     bit [31:0] closing = last ? 32'(params.report) : 0;
     bit [31:0] data;

@@ -29,7 +29,7 @@ function automatic bit [31:0] gp_mask(int index);
     `KD_GP_RETRIES:     return 32'hf;
     `KD_GP_DISC_PERIOD: return 32'hffff_ffff;
     `KD_GP_BACKOFF:     return 32'h1f;
-    `KD_GP_FRAME_LEN:   return 32'hffff_ffff;
+    `KD_GP_FRAME_LEN:   return 32'hff_ffff;
     default:            return 32'hffff;
   endcase
 endfunction
@@ -51,7 +51,7 @@ function automatic bit [31:0] gp_reset(int index);
     `KD_GP_DISC_OH:     return 64;
     `KD_GP_BACKOFF:     return 6;
     `KD_GP_FRAME_LEN:   return 7812;
-    `KD_GP_MAP_LEAD:    return 1000;
+    `KD_GP_MAP_LEAD:    return 12800;
     default:            return 0;
   endcase
 endfunction
@@ -154,6 +154,7 @@ class kd_window;
   bit              cont;
   longint unsigned header_clock;  // presentation of the header of the map that holds it
   longint unsigned entry_clock;
+  int unsigned     entry_rtt;     // RTT the map entry carries
 endclass
 
 class kd_ref_model;
@@ -410,7 +411,7 @@ class kd_ref_model;
       span += longint'(p[`KD_GP_RTT_MAX]) - p[`KD_GP_RTT_MIN] + p[`KD_GP_DISC_OH] + p[`KD_GP_DISC_SPREAD];
     if (longint'(p[`KD_GP_LOOKAHEAD]) < longint'(p[`KD_GP_GATE_LEAD]) + p[`KD_GP_RTT_MAX] + span)
       return `KD_CE_LOOKAHEAD;
-    if (framed_build && p[`KD_GP_MAP_LEAD] < longint'(p[`KD_GP_RTT_MAX]) + p[`KD_GP_MAC_MARGIN])
+    if (framed_build && p[`KD_GP_MAP_LEAD] < longint'(p[`KD_GP_RTT_MAX]) + p[`KD_GP_MAC_MARGIN] + 16)
       return `KD_CE_MAP_LEAD;
     if (framed_build && p[`KD_GP_FRAME_LEN] < `KD_FRAME_LEN_MIN) return `KD_CE_FRAME_LEN;
     return `KD_CE_NONE;

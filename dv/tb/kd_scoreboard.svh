@@ -46,7 +46,6 @@ class kd_scoreboard;
   bit                map_stale;        // header presented before the last time load
   bit [31:0]         load_now;
   kd_window          split[int];       // windows continued in the next map, by link
-  int unsigned       split_rtt[int];
   int unsigned       map_latency_max;  // s_rpt transfer to the header of the map, clocks
   longint unsigned   map_latency_sum;
   int unsigned       entry_latency_max;  // the same to the first entry of the window
@@ -362,15 +361,17 @@ class kd_scoreboard;
     end
 
     // the other entries are checked as the m_gate records they replace
+    if ((kind == `KD_GT_DISC || kind == `KD_GT_RANGE) && record[`KD_M_RTT] != model.gp(`KD_GP_RTT_MIN))
+      tb_error($sformatf("type %0d entry carries RTT %0d, RTT_MIN is %0d", kind, record[`KD_M_RTT],
+                         model.gp(`KD_GP_RTT_MIN)));
     translated = record;
     translated[123:121] = 0;
     if (kind != `KD_GT_REGISTER && kind != `KD_GT_DEREGISTER) begin
       translated[`KD_G_START] = start - model.gp(`KD_GP_RTT_MIN);
       translated[`KD_G_LENGTH] = record[`KD_M_STOP] - start;
     end
-    // a discovery window is placed as early as the close of frame k-2, long before its map leaves
-    if (kind == `KD_GT_DISC && map_frame != null)
-      model.disc_last_now = map_frame.start - 3 * map_frame.length - model.gp(`KD_GP_MAP_LEAD);
+    // a discovery window may be placed up to LOOKAHEAD ahead, long before its map leaves
+    if (kind == `KD_GT_DISC) model.disc_last_now = start - model.gp(`KD_GP_LOOKAHEAD) - model.gp(`KD_GP_MAP_LEAD);
     presented_clock = clock_presented;
     gate(translated, presented, now, clock);
   endfunction
@@ -423,6 +424,7 @@ class kd_scoreboard;
     part.now_high = map_header_now;
     part.header_clock = map_header_clock;
     part.entry_clock = clock_presented;
+    part.entry_rtt = record[`KD_M_RTT];
     gates_seen++;
     model.bump(`KD_C_GATE_SENT);
     if (part.llid != entry.llid || onu != entry.onu)
@@ -436,7 +438,6 @@ class kd_scoreboard;
       end
       w = split[link];
     end else begin
-      kd_request r = model.inflight[link];
       if (split.exists(link)) tb_error($sformatf("link %0d starts a window while its split window is open", link));
       w = new();
       w.kind = `KD_GT_GATE;
@@ -449,17 +450,16 @@ class kd_scoreboard;
       w.now_high = map_header_now;
       w.header_clock = map_header_clock;
       w.entry_clock = clock_presented;
-      // the MAC turns a bundle into one burst with its leader's RTT
-      split_rtt[link] = (r != null) ? r.rtt : model.rtt[link];
-      if (part.bundle) split_rtt[link] = lead_rtt[onu];
-      else lead_rtt[onu] = split_rtt[link];
+      w.entry_rtt = part.entry_rtt;
     end
+    if (part.entry_rtt != w.entry_rtt)
+      tb_error($sformatf("parts of link %0d carry RTT %0d and %0d", link, w.entry_rtt, part.entry_rtt));
     w.parts.push_back(part);
 
     if (onus[onu] == null) begin
       tb_error($sformatf("map entry for ONU %0d, which has no model", onu));
     end else begin
-      onus[onu].map_part(record, now, split_rtt[link], model.gp(`KD_GP_QSCALE), replies, segments, used);
+      onus[onu].map_part(record, now, model.gp(`KD_GP_QSCALE), replies, segments, used);
       foreach (replies[i]) mac.push_report(replies[i]);
       foreach (segments[i]) mac.push_burst(segments[i]);
       w.used_bytes += used;
@@ -499,6 +499,10 @@ class kd_scoreboard;
     end
     error = model.gate_grant(request, data, clock);
     if (error != "") tb_error(error);
+    // a bundle is one burst, sent with its leader's RTT
+    if (!w.bundle) lead_rtt[w.onu] = request.rtt;
+    if (w.entry_rtt != lead_rtt[w.onu])
+      tb_error($sformatf("map window of link %0d carries RTT %0d, expected %0d", w.link, w.entry_rtt, lead_rtt[w.onu]));
 
     w.rtt = request.rtt;
     w.grant = request.grant;
