@@ -737,7 +737,7 @@ After the rule of Grant timeline has given a start ``S``:
    waits while the map builder's window store is full.
 #. A window whose frame already holds ``KD_MAP_DEPTH`` (256) windows starts
    at the next frame start instead, as a leader, and ``MAP_FULL``
-   increments. Step 3 is then applied again.
+   increments once for each such move. Step 3 is then applied again.
 
 A bundle follower is formed only when the tail ends inside an open frame,
 after ``F_C`` and not on a frame start. The conditions on the leader's
@@ -804,7 +804,8 @@ A time load discards every window not yet in a map of which a record has
 been presented, and every closed map of which no record has been presented,
 without counting anything. A map whose header was presented is still sent
 whole. REGISTER and DEREGISTER records in the queue are kept and go with the
-next map. The burst monitor forgets the discarded windows as in the polling
+next map, and so are those a discarded map held, in their order, because a
+lost DEREGISTER leaves its ONU holding the LLID. The burst monitor forgets the discarded windows as in the polling
 build. The new timeline does not avoid windows of a map presented before the
 load. They cannot overlap new windows when the load moves time forward or
 keeps it, unless a discovery or ranging window ran past its frame end or
@@ -814,7 +815,8 @@ GATEs sent before a load are not avoided either.
 In the framed build a commit also fails when ``MAP_LEAD`` is less than
 ``RTT_MAX + MAC_MARGIN + 16`` (cause 11, ``KD_CE_MAP_LEAD``), the 16 TQ
 covering a late close, or ``FRAME_LEN`` is below ``KD_FRAME_LEN_MIN`` (1024,
-cause 12, ``KD_CE_FRAME_LEN``).
+cause 12, ``KD_CE_FRAME_LEN``). These two are checked after LOOKAHEAD, cause
+11 first.
 
 Registration and ranging
 ------------------------

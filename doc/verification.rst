@@ -355,6 +355,135 @@ window.
      - event FIFO overflow
      - built
 
+Framed build
+~~~~~~~~~~~~
+
+The same bench runs the framed top ``kd_top_frame`` when it is compiled with
+``+define+KD_FRAMED``, and ``dv/tests.list`` names these tests with a
+``frame:`` prefix. The GATE sink is replaced by a map sink with random
+backpressure up to ``KD_GATE_STALL_MAX`` clocks and a long stall on request
+that holds a header past the deadline of the next map. The MAC hands each
+map entry to its ONU when the entry leaves, and the ONU transmits it at
+``S - RTT`` with the RTT the entry carries. A leader part and a continued
+part begin with laser-on and sync, a follower's first part does not, and
+only the last part ends with the REPORT. Every part gives its own
+``s_burst`` segment. An ONU that can no longer reach a part leaves it idle.
+
+The reference model keeps the frame grid from the headers it has checked.
+Each header must carry the next number and start where the previous frame
+ends. Its length must be a ``FRAME_LEN`` that was active at some time from
+``LOOKAHEAD`` before the frame to its header, because the grid is fixed when
+the timeline first places a window that far ahead. The first header after
+reset is frame 0 and starts ``MAP_LEAD + FRAME_LEN`` after the enable, and
+the first after a time load starts that far after the loaded time with a
+number above the last one sent. A commit is seen by software a few clocks
+after it lands, so around a commit both the old and the new value of
+``FRAME_LEN`` and ``MAP_LEAD`` are accepted.
+
+Each map is checked as it leaves:
+
+* the header is presented no earlier than the clock in which ``now``
+  reaches ``F_k - MAP_LEAD`` and, when the previous map left before that
+  clock, at most ``KD_MAP_CLOSE_LAT`` (16) clocks after it,
+* the count matches the entries and ``m_map_tlast`` is on the last record
+  only,
+* window entries come first, in strictly rising start order, each within
+  its frame, and the REGISTER and DEREGISTER entries follow,
+* a map never holds more than ``KD_MAP_DEPTH`` windows,
+* a header presented more than 1 TQ after ``F_k - RTT_MAX - MAC_MARGIN``
+  counts ``MAP_LATE`` and one exactly 1 TQ after it may count either way,
+  because the block may judge the header one clock before it is seen.
+
+A GATE window is checked once its last part has left. The sum of the data
+quanta of its parts must equal the model's grant, checked as the polling
+build checks a GATE length. The model then rebuilds the parts from the first
+start with the split rule and the frame ends it knows, and compares every
+part and its flags. The first start is checked like a polling start. A
+start at SEI must be reachable, and a start set by ``now + GATE_LEAD + RTT``
+must have a placement clock between the request's intake and the
+presentation of its map header, and no later than the close of its frame. A
+leader that starts on a frame start is accepted when the rule could have
+given a start at or before it (step 1, the no-data rule or a full map), and
+it counts ``MAP_FULL`` when the frame before it holds ``KD_MAP_DEPTH``
+windows. Ranging and discovery entries go through the polling checks with
+``S - RTT_MIN`` as their transmit start.
+
+The four invariants hold on the map records. The first and fourth are
+checked as in the polling build, on the parts and their windows. The second
+compares each window's grant with the model. For the third we count a link
+as granted in the polling cycle of its accepted request, as in the polling
+build, and require its window to reach a map. Its map can wait up to
+``LOOKAHEAD`` plus ``MAP_LEAD``, so in the framed build "within two cycles"
+bounds the request, and the end-of-test check that no request is left
+without its window bounds the map.
+
+No framed test measures a utilization figure, so none scales time.
+``frame:steady_256`` prints the REPORT-to-map latency, from the ``s_rpt``
+transfer to the presentation of the header of the map that holds the
+window's first part, and to the presentation of that entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``frame:steady_16``
+     - 16 links with bursty traffic in limited mode, ``GMAX`` 7812 in frames
+       of 4000 TQ, so large windows split. At least one split and no late
+       map.
+     - framed timeline, split rule
+     - built, not run
+   * - ``frame:steady_256``
+     - 256 links on 128 ONUs with two links each in frames of 3000 TQ, so
+       bundles form in every frame. Prints the REPORT-to-map latency.
+     - followers, latency
+     - built, not run
+   * - ``frame:steady_weighted``
+     - As ``frame:steady_16`` in weighted mode with weights 1 to 8.
+     - weighted grants in maps
+     - built, not run
+   * - ``frame:commit_traffic``
+     - Commits during traffic change ``GMAX``, ONU overheads,
+       ``FRAME_LEN`` to 2048 and ``MAP_LEAD``, remove a link and add one. A
+       later frame must take the new length, the removed link drains and the
+       added one is granted.
+     - frame grid changes
+     - built, not run
+   * - ``frame:reset_traffic``
+     - Reset while a map is presented and stalled. ``m_map_tvalid`` is low
+       in reset, and maps start again from frame 0 after the next enable.
+     - reset rule
+     - built, not run
+   * - ``frame:wrap_in_frame``
+     - A time load puts the wrap of local time 100 TQ before the end of the
+       second frame after it, with backlogged grants of 1200 TQ in frames of
+       2048 TQ. A frame must hold the wrap and a split window must span it.
+     - wrap-safe frame arithmetic
+     - built, not run
+   * - ``frame:map_full``
+     - Discovery windows of 1 TQ every TQ in frames of 1024 TQ fill each map
+       to 256 windows. ``MAP_FULL`` counts the moves. No link is enabled,
+       because a GATE segment that starts where a discovery window ends is
+       judged as a discovery segment.
+     - full map
+     - built, not run
+   * - ``frame:map_late``
+     - The sink holds a header for about 1.3 frames, so the next map is late.
+       ``MAP_LATE``, ``IRQ_STATUS.DEADLINE``, idle windows that retire as
+       misses, and three windows or more per link afterwards.
+     - late map
+     - built, not run
+   * - ``frame:frame_time_load``
+     - A map is held for 2.3 frames while a commit removes link 3, and time
+       is loaded while the following maps wait. The held map leaves whole,
+       the waiting ones are discarded, the next map starts on the loaded
+       time, and the DEREGISTER of link 3 is sent after the load.
+     - time load with maps pending
+     - built, not run
+
 Review findings
 ~~~~~~~~~~~~~~~
 

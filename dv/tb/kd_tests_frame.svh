@@ -315,7 +315,7 @@ class kd_test_frame_map_full extends kd_test_frame;
 endclass
 
 // LATE MAP
-// The sink holds a header for 1.2 frames, so the next map is presented after
+// The sink holds a header for about 1.3 frames, so the next map is presented after
 // its deadline. Windows the ONUs can no longer reach stay idle and retire as
 // misses, and every link is granted again afterwards.
 class kd_test_frame_map_late extends kd_test_frame;
@@ -360,11 +360,11 @@ class kd_test_frame_map_late extends kd_test_frame;
 endclass
 
 // TIME LOAD WITH MAPS PENDING
-// The sink holds a map for 1.5 frames, so the next map closes and waits. A
-// commit removes link 3, and the load clears its window, so its DEREGISTER
-// is queued when the time is loaded. The held map is sent whole on the old
-// timeline, the waiting one is discarded, and the DEREGISTER goes with the
-// first map after the load.
+// The sink holds a map for about 2.3 frames, so the next maps close and
+// wait. A commit removes link 3 meanwhile, so its DEREGISTER waits in the
+// queue or in a closed map when time is loaded. The held map is sent whole
+// on the old timeline, the waiting ones are discarded, and the DEREGISTER
+// goes with a map after the load.
 class kd_test_frame_time_load extends kd_test_frame;
   function new(kd_env env);
     super.new(env);
