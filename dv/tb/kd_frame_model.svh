@@ -123,8 +123,9 @@ class kd_frame_model;
     frames.delete();
     restarted = 1;
     start_low = now;
-    start_high = now + 1;
+    start_high = now + 2;
     map_done_valid = 0;
+    clock_at.delete();
   endfunction
 
   // FRAME LOOKUP

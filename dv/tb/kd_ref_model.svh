@@ -1326,6 +1326,8 @@ class kd_ref_model;
   function void block(int onu, bit [31:0] now);
     if (blocked[onu]) return;
     blocked[onu] = 1;
+    // the framed build still sends every window placed before the block
+    if (framed_build) return;
     foreach (inflight[i])
       if (inflight[i] != null && link_active[i].onu == onu && i != presented_link && !inflight[i].after_load) begin
         kd_request r = inflight[i];

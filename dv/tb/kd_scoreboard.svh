@@ -52,6 +52,9 @@ class kd_scoreboard;
   longint unsigned   entry_latency_sum;
   int unsigned       map_latency_count;
   int unsigned       stale_entries;
+  bit [127:0]        map_ranging[$];   // ranging entries, taken after the map's REGISTER
+  bit [31:0]         map_ranging_presented[$];
+  longint unsigned   map_ranging_clock[$];
 
   // LATENCY
   bit                keep_rx;          // keep the receive time of every REPORT
@@ -109,6 +112,9 @@ class kd_scoreboard;
     map_open = 0;
     map_frame = null;
     split.delete();
+    map_ranging.delete();
+    map_ranging_presented.delete();
+    map_ranging_clock.delete();
     early_records.delete();
     early_presented.delete();
     util_started = 0;
@@ -314,6 +320,12 @@ class kd_scoreboard;
     if (last) begin
       map_open = 0;
       map_finished(clock);
+      // A ranging window can share its map with the REGISTER sent before it,
+      // which comes after the windows, so ranging entries are taken last.
+      while (map_ranging.size() > 0) begin
+        presented_clock = map_ranging_clock.pop_front();
+        gate(map_ranging.pop_front(), map_ranging_presented.pop_front(), now, clock);
+      end
     end
   endfunction
 
@@ -372,6 +384,12 @@ class kd_scoreboard;
     end
     // a discovery window may be placed up to LOOKAHEAD ahead, long before its map leaves
     if (kind == `KD_GT_DISC) model.disc_last_now = start - model.gp(`KD_GP_LOOKAHEAD) - model.gp(`KD_GP_MAP_LEAD);
+    if (kind == `KD_GT_RANGE) begin
+      map_ranging.push_back(translated);
+      map_ranging_presented.push_back(presented);
+      map_ranging_clock.push_back(clock_presented);
+      return;
+    end
     presented_clock = clock_presented;
     gate(translated, presented, now, clock);
   endfunction

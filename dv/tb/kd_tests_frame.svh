@@ -335,6 +335,8 @@ class kd_test_frame_map_late extends kd_test_frame;
     if (!framed_or_fail()) return;
     sw.set_param(`KD_GP_MISS_LIMIT, 40);
     commit_ok();
+    // a link whose window stayed idle waits for its retirement
+    model.retire_wait = 1;
     env.clocks(40_000);
 
     env.map_sink.stall_permille = 0;
