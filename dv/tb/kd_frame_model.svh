@@ -199,6 +199,11 @@ class kd_frame_model;
       if (len_steps.size() == 1 && f.length != last.length)
         error = $sformatf("frame %0d is %0d long after a frame of %0d, FRAME_LEN never changed", f.number, f.length,
                           last.length);
+      // once the newest length has reached the grid it stays
+      if (len_steps.size() > 1 && last.length == len_steps[$].value && f.length != last.length &&
+          tdiff(last.header_now, len_steps[$].sure) > 0)
+        error = $sformatf("frame %0d is %0d long after frame %0d took the new FRAME_LEN %0d", f.number, f.length,
+                          last.number, last.length);
     end
 
     // close time
