@@ -41,6 +41,8 @@ class kd_frame_model;
   bit [31:0]       commit_from;
   longint unsigned map_done_clock;  // last record of the previous map left
   bit              map_done_valid;
+  bit              restart_due;
+  bit [31:0]       restart_now;
 
   // EXPECTED COUNTS AND FIGURES
   int unsigned     late_maybe;      // headers one TQ from their deadline
@@ -73,6 +75,7 @@ class kd_frame_model;
     any_header = 0;
     commit_seen = 0;
     map_done_valid = 0;
+    restart_due = 0;
   endfunction
 
   function kd_param_step param_step(bit [31:0] value, bit [31:0] may, bit [31:0] sure, bit from_reset = 0);
@@ -119,7 +122,19 @@ class kd_frame_model;
     end
   endfunction
 
-  function void time_load(bit [31:0] now);
+  // A header presented before the load still belongs to the old grid, so the
+  // restart waits until it has been checked.
+  function void time_load(bit [31:0] now, bit header_presented);
+    if (header_presented) begin
+      restart_due = 1;
+      restart_now = now;
+      return;
+    end
+    restart(now);
+  endfunction
+
+  function void restart(bit [31:0] now);
+    restart_due = 0;
     frames.delete();
     restarted = 1;
     start_low = now;
@@ -246,6 +261,7 @@ class kd_frame_model;
     last_number = f.number;
     frames.push_back(f);
     if (frames.size() > 8) void'(frames.pop_front());
+    if (restart_due) restart(restart_now);
     return error;
   endfunction
 

@@ -64,6 +64,7 @@ class kd_map_sink;
         pending_last = bus.tlast;
         presented = tb.now;
         presented_clock = tb.cycle;
+        scoreboard.map_presented = 1;
       end
       if (bus.tvalid && bus.tready) begin
         if (trace)
@@ -71,6 +72,7 @@ class kd_map_sink;
                             bus.tdata[`KD_M_TYPE], bus.tdata[`KD_M_LINK], bus.tdata[`KD_M_SERIAL],
                             bus.tdata[123:121], bus.tlast, bus.tdata[63:32], bus.tdata[31:0], presented, tb.now));
         pending = 0;
+        scoreboard.map_presented = 0;
         records++;
         if (bus.tlast) maps_done++;
         scoreboard.map(bus.tdata, bus.tlast, presented, presented_clock, tb.now, tb.cycle);

@@ -44,6 +44,8 @@ class kd_scoreboard;
   bit [31:0]         map_header_now;
   longint unsigned   map_header_clock;
   bit                map_stale;        // header presented before the last time load
+  bit                map_presented;    // a record is presented and not yet taken
+  bit                map_stale_header;
   bit [31:0]         load_now;
   kd_window          split[int];       // windows continued in the next map, by link
   int unsigned       map_latency_max;  // s_rpt transfer to the header of the map, clocks
@@ -111,6 +113,8 @@ class kd_scoreboard;
     if (frames != null) frames.reset();
     map_open = 0;
     map_frame = null;
+    map_presented = 0;
+    map_stale_header = 0;
     split.delete();
     map_ranging.delete();
     map_ranging_presented.delete();
@@ -302,7 +306,8 @@ class kd_scoreboard;
       map_windows = 0;
       map_messages = 0;
       map_has_start = 0;
-      map_stale = 0;
+      map_stale = map_stale_header;
+      map_stale_header = 0;
       map_header_now = presented;
       map_header_clock = clock_presented;
       if (last != (map_left == 0))
@@ -644,8 +649,9 @@ class kd_scoreboard;
       if (onus[i] != null) foreach (onus[i].sources[l]) onus[i].sources[l].started = 0;
     if (frames != null) begin
       // a map whose header has left is still sent whole, on the old timeline
-      frames.time_load(now);
+      frames.time_load(now, map_presented && !map_open);
       if (map_open) map_stale = 1;
+      if (map_presented && !map_open) map_stale_header = 1;
       split.delete();
       load_now = now;
     end
