@@ -7,6 +7,7 @@ class kd_expected;
   bit        bundle;
   bit [31:0] s;
   bit [31:0] e;
+  int unsigned quanta;
   bit        matched;
   bit        silent;   // a part of a split window other than the last
 endclass
@@ -63,6 +64,7 @@ class kd_bmon_model;
     x.bundle = w.bundle;
     x.s = w.s;
     x.e = w.e;
+    x.quanta = w.quanta;
     x.silent = w.more;
     while (i > 0 && tdiff(list[i-1].s, x.s) > 0) i--;
     list.insert(i, x);
@@ -86,6 +88,7 @@ class kd_bmon_model;
     if (x.kind != `KD_GT_GATE) return;
     if (!x.matched) begin
       missed++;
+      model.stat.retire_unmatched(x.link, x.quanta, now);
       model.bump(`KD_C_BURST_MISS);
       model.add_miss(x.link, now);
     end
@@ -147,6 +150,7 @@ class kd_bmon_model;
         kd_expected x = list[pair[k]];
         if (x.kind == `KD_GT_DISC || x.link != link || x.matched) continue;
         x.matched = 1;
+        if (x.kind == `KD_GT_GATE) model.stat.match(link, record[`KD_B_USED], x.quanta, now);
         if (tdiff(bs, x.s - tolerance) < 0) begin
           early++;
           model.bump(`KD_C_BURST_EARLY);

@@ -145,6 +145,7 @@ class kd_window;
   bit [31:0]       presented;
   int              cycle;
   int unsigned     used_bytes;
+  int unsigned     quanta;         // data quanta G of a GATE window
   bit              start_by_sei;
   kd_request       request;
 
@@ -272,8 +273,12 @@ class kd_ref_model;
   bit [31:0]       last_now;
   int              evt_fill = -1;    // event FIFO occupancy while software reads none, or -1
 
+  // STATISTICS
+  kd_stat_model    stat;
+
   function new();
     level_table = new();
+    stat = new();
     reset();
   endfunction
 
@@ -336,6 +341,7 @@ class kd_ref_model;
       retire_pending[i] = -1;
     end
     presented_link = -1;
+    stat.reset();
   endfunction
 
   function bit [31:0] gp(int index);
@@ -560,6 +566,7 @@ class kd_ref_model;
       return next;
     end
     tb_info($sformatf("GATE of link %0d serial %0d was cancelled, seen at %0d", link, r.serial, now));
+    stat.late_requests++;
     bump(`KD_C_GATE_CANCEL);
     unseen_windows++;
     if (r.cycle == cycle) begin
@@ -594,6 +601,7 @@ class kd_ref_model;
     sei = now;
     tail_valid = 0;
     unseen_windows = 0;
+    stat.restart();
     bump(`KD_C_TIME_LOAD);
     foreach (state[i]) begin
       awaiting[i] = 0;
@@ -734,6 +742,7 @@ class kd_ref_model;
     request.intake_clock = clock;
     request.unserved = unserved;
     request.onu = onu_active[link_active[link].onu];
+    stat.request(now, clock != 0, request.new_cycle);
     if (commit_open && request.new_cycle) commit_point(request);
     allocate(request, ledger, request.new_cycle);
     if (commit_open) begin

@@ -775,6 +775,10 @@ function automatic kd_test_base create_test_recovery(string name, kd_env env);
     "bmon_reclaim":    begin kd_test_bmon_reclaim t = new(env); return t; end
     "commit_in_disc":  begin kd_test_commit_in_disc t = new(env); return t; end
     "event_overflow":  begin kd_test_event_overflow t = new(env); return t; end
-    default:           return create_test_frame(name, env);
+    default: begin
+      kd_test_base t = create_test_stat(name, env);
+      if (t == null) t = create_test_frame(name, env);
+      return t;
+    end
   endcase
 endfunction
