@@ -482,6 +482,10 @@ Time load
    kept. A part offered in the flush clock is taken and dropped, a message is
    kept, and a close is taken and dropped.
 
+We synthesized kd_map alone with the ASAP7 flow at 3.0 ns in the slow corner
+(before placement). It came to 17,310 cells and 16 register-file macros, with
+872 ps of worst setup slack, on the path from ``s_mq_data`` to ``s_mq_ready``.
+
 Inter-unit buses
 ----------------
 

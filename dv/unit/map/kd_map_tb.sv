@@ -94,7 +94,7 @@ class kd_map_model;
     return n;
   endfunction
 
-  // Entry fields as in the m_map record table.
+  // Map entry of a part or message
   static function rec_t entry_of(mq_t q);
     rec_t r = '0;
     bit [3:0] t = q[`KD_MQ_TYPE];
