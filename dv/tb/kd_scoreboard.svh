@@ -410,6 +410,7 @@ class kd_scoreboard;
     stale_entries++;
     gates_seen++;
     model.bump(`KD_C_GATE_SENT);
+    if (record[`KD_M_TYPE] == `KD_GT_GATE) model.stat.present(link, part_quanta(record), map_header_now);
     if (record[`KD_M_TYPE] != `KD_GT_GATE || record[`KD_M_CONT]) return;
     if (r == null || r.serial != record[`KD_M_SERIAL]) return;
     model.inflight[link] = null;
@@ -451,6 +452,8 @@ class kd_scoreboard;
     part.header_clock = map_header_clock;
     part.entry_clock = clock_presented;
     part.entry_rtt = record[`KD_M_RTT];
+    part.quanta = part_quanta(record);
+    model.stat.present(link, part.quanta, presented);
     gates_seen++;
     model.bump(`KD_C_GATE_SENT);
     if (part.llid != entry.llid || onu != entry.onu)
@@ -497,6 +500,16 @@ class kd_scoreboard;
     end
     split.delete(link);
     map_window(w, now, clock);
+  endfunction
+
+  // Data quanta of one part: a follower's first part pays no laser-on and
+  // sync, and only the last part pays the report time.
+  function int unsigned part_quanta(bit [127:0] record);
+    kd_onu_entry_t o = model.onu_active[record[`KD_M_ONU]];
+    bit follower = record[`KD_M_BUNDLE] && !record[`KD_M_CONT];
+    bit [31:0] overhead = (follower ? 0 : 32'(o.laser_on) + o.sync) + (record[`KD_M_MORE] ? 0 : 32'(o.report));
+    bit [31:0] length = record[`KD_M_STOP] - record[`KD_M_START];
+    return (length > overhead) ? length - overhead : 0;
   endfunction
 
   // A whole window: its grant is the sum of its parts' data quanta.
