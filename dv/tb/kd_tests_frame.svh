@@ -33,7 +33,6 @@ class kd_test_frame extends kd_test_base;
   // Programs the links, commits while disabled and then enables, so that
   // the frame timer starts with the frame length of the test.
   task automatic bring_up();
-    frames = env.scoreboard.frames;
     sw.set_param(`KD_GP_MODE, mode);
     sw.set_param(`KD_GP_RTT_MIN, rtt_low - rtt_margin);
     sw.set_param(`KD_GP_RTT_MAX, rtt_high + rtt_margin);
@@ -54,6 +53,7 @@ class kd_test_frame extends kd_test_base;
   endtask
 
   function bit framed_or_fail();
+    frames = env.scoreboard.frames;
     if (framed_build && frames != null) return 1;
     tb_error("framed test run on a bench without kd_top_frame");
     return 0;
@@ -94,8 +94,8 @@ class kd_test_frame_steady extends kd_test_frame;
   endfunction
 
   task automatic body();
-    bring_up();
     if (!framed_or_fail()) return;
+    bring_up();
     env.clocks(duration);
     frame_summary(test_name);
     report_map_latency(test_name);
@@ -122,8 +122,8 @@ class kd_test_frame_steady_256 extends kd_test_frame_steady;
   endfunction
 
   task automatic body();
-    bring_up();
     if (!framed_or_fail()) return;
+    bring_up();
     env.clocks(duration);
     frame_summary(test_name);
     report_map_latency(test_name);
@@ -160,8 +160,8 @@ class kd_test_frame_commit_traffic extends kd_test_frame;
     int unsigned maps_from;
     bit new_length_seen = 0;
 
-    bring_up();
     if (!framed_or_fail()) return;
+    bring_up();
     for (int i = 0; i < links; i += 3) env.onus[i / 2].sources[i].mode = KD_SRC_BACKLOG;
     env.clocks(60_000);
 
@@ -214,8 +214,8 @@ class kd_test_frame_reset_traffic extends kd_test_frame;
 
   task automatic body();
     int unsigned tries = 0;
-    bring_up();
     if (!framed_or_fail()) return;
+    bring_up();
     env.clocks(60_000);
 
     sw.stop_isr();
@@ -264,8 +264,8 @@ class kd_test_frame_wrap extends kd_test_frame;
   task automatic body();
     bit [31:0] target;
     int unsigned wrapped_from;
-    bring_up();
     if (!framed_or_fail()) return;
+    bring_up();
     env.clocks(30_000);
         target = 32'h0 - map_lead() - 3 * frame_len + 100;
     time_load(target);
@@ -295,7 +295,6 @@ class kd_test_frame_map_full extends kd_test_frame;
   endfunction
 
   task automatic body();
-    frames = env.scoreboard.frames;
     if (!framed_or_fail()) return;
     sw.set_param(`KD_GP_RTT_MIN, 100);
     sw.set_param(`KD_GP_RTT_MAX, 100);
@@ -331,8 +330,8 @@ class kd_test_frame_map_late extends kd_test_frame;
   task automatic body();
     bit [31:0] value;
     int unsigned gates_from[4];
-    bring_up();
     if (!framed_or_fail()) return;
+    bring_up();
     sw.set_param(`KD_GP_MISS_LIMIT, 40);
     commit_ok();
     // a link whose window stayed idle waits for its retirement
@@ -379,8 +378,8 @@ class kd_test_frame_time_load extends kd_test_frame;
   task automatic body();
     int unsigned last_before;
     int unsigned deregisters_from;
-    bring_up();
     if (!framed_or_fail()) return;
+    bring_up();
     env.clocks(40_000);
 
     env.map_sink.stall_permille = 0;
