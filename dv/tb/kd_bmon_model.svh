@@ -9,6 +9,7 @@ class kd_expected;
   bit [31:0] e;
   int unsigned quanta;
   bit        matched;
+  bit        silent;   // a part of a split window other than the last
 endclass
 
 // BURST MONITOR MODEL
@@ -64,6 +65,7 @@ class kd_bmon_model;
     x.s = w.s;
     x.e = w.e;
     x.quanta = w.quanta;
+    x.silent = w.more;
     while (i > 0 && tdiff(list[i-1].s, x.s) > 0) i--;
     list.insert(i, x);
     if (w.kind == `KD_GT_DISC) collision_since_request = 0;
@@ -90,6 +92,7 @@ class kd_bmon_model;
       model.bump(`KD_C_BURST_MISS);
       model.add_miss(x.link, now);
     end
+    if (x.silent) return;
     retire_log.push_back(x.link);
     retire_now.push_back(now);
     model.retire(x.link, x.serial, now);
@@ -129,7 +132,7 @@ class kd_bmon_model;
     // discovery window
     foreach (pair[k]) begin
       kd_expected x = list[pair[k]];
-      if (x.kind == `KD_GT_DISC && tdiff(bs, x.s) >= 0 && tdiff(bs, x.e) <= 0) begin
+      if (x.kind == `KD_GT_DISC && tdiff(bs, x.s) >= 0 && tdiff(bs, x.e) < 0) begin
         disc_segments++;
         if (!good) begin
           collisions++;

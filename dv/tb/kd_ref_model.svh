@@ -148,6 +148,14 @@ class kd_window;
   int unsigned     quanta;         // data quanta G of a GATE window
   bit              start_by_sei;
   kd_request       request;
+
+  // FRAMED BUILD
+  kd_window        parts[$];      // map entries of the window, in order
+  bit              more;
+  bit              cont;
+  longint unsigned header_clock;  // presentation of the header of the map that holds it
+  longint unsigned entry_clock;
+  int unsigned     entry_rtt;     // RTT the map entry carries
 endclass
 
 class kd_ref_model;
@@ -409,6 +417,9 @@ class kd_ref_model;
       span += longint'(p[`KD_GP_RTT_MAX]) - p[`KD_GP_RTT_MIN] + p[`KD_GP_DISC_OH] + p[`KD_GP_DISC_SPREAD];
     if (longint'(p[`KD_GP_LOOKAHEAD]) < longint'(p[`KD_GP_GATE_LEAD]) + p[`KD_GP_RTT_MAX] + span)
       return `KD_CE_LOOKAHEAD;
+    if (framed_build && p[`KD_GP_MAP_LEAD] < longint'(p[`KD_GP_RTT_MAX]) + p[`KD_GP_MAC_MARGIN] + 16)
+      return `KD_CE_MAP_LEAD;
+    if (framed_build && p[`KD_GP_FRAME_LEN] < `KD_FRAME_LEN_MIN) return `KD_CE_FRAME_LEN;
     return `KD_CE_NONE;
   endfunction
 
@@ -594,6 +605,7 @@ class kd_ref_model;
     bump(`KD_C_TIME_LOAD);
     foreach (state[i]) begin
       awaiting[i] = 0;
+      drain_check(i);
       if (inflight[i] != null) begin
         if (i == presented_link) begin
           // the presented window took its serial when it was placed
@@ -1323,6 +1335,8 @@ class kd_ref_model;
   function void block(int onu, bit [31:0] now);
     if (blocked[onu]) return;
     blocked[onu] = 1;
+    // the framed build still sends every window placed before the block
+    if (framed_build) return;
     foreach (inflight[i])
       if (inflight[i] != null && link_active[i].onu == onu && i != presented_link && !inflight[i].after_load) begin
         kd_request r = inflight[i];
