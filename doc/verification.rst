@@ -441,6 +441,22 @@ discovery request comes before it is due, that a due one starts within 10
 clocks while the port is free, the collision factor ``1 + k``, the restart
 at a time load and at a period change, and the frozen request fields.
 
+The kd_map bench (``dv/unit/map``) plays kd_tl and kd_frame around kd_map
+and checks every record on ``m_map`` against a model of the map rules kept
+in the bench. It checks the header fields and count, each frame's windows in
+order with their RTT, the messages taken up to the start of the map,
+``m_map_tlast``, ``pr_valid`` and ``pr_data`` for every GATE entry,
+``MAP_LATE`` and ``irq_deadline`` with ``now`` of the header's first clock,
+``close_ready`` against the close queue, and the ``GATE_SENT`` and
+``MAP_SENT`` totals. Its phases reach frames of 256 parts, parts up to about
+150 frames ahead, a full store, a full close queue, a full message queue,
+stalls up to and beyond ``KD_GATE_STALL_MAX``, time loads with a map in
+progress, with maps waiting and with open parts, wrap of ``now`` and of the
+frame numbers, and resets in mid-traffic, and it fails when one of them was
+not reached. Seeds 1 to 20 pass. Eight single-line faults put into kd_map by
+hand (lateness, store pointer after a time load, run count, frame match,
+message count and timing, presentation report) were each caught by seed 1.
+
 Level table bench
 ~~~~~~~~~~~~~~~~~
 
