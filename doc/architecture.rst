@@ -451,11 +451,11 @@ Runs
    because kd_tl holds ``close_hold`` high around every hand-over.
 
 Close queue
-   A close pushes the frame's number, start, length, window count and late
-   deadline ``F_k - RTT_MAX - MAC_MARGIN`` into a queue of four maps
-   (``KD_MAP_CLOSE_Q``). The deadline uses the sum registered in the clock
-   before the close, so a commit landing in the close clock does not apply
-   yet. ``close_ready`` is low while the queue is full.
+   A close pushes the frame's number, start, length, window count and
+   ``RTT_MAX + MAC_MARGIN`` of the bank active in the close clock into a
+   queue of four maps (``KD_MAP_CLOSE_Q``). The late deadline
+   ``F_k - RTT_MAX - MAC_MARGIN`` is formed when the map starts, which keeps
+   one adder in each stage. ``close_ready`` is low while the queue is full.
 
 Emission
    When no map is in progress, the oldest waiting map starts. Its header

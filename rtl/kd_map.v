@@ -65,17 +65,12 @@ module kd_map #(
   reg run_reg;
 
   // LATE MARGIN
-  // The sum is registered, so a close judges its map with the bank active one clock earlier.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GP_VW-1:0] params = epoch[0] ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] rtt_max = `KD_GP(params, `KD_GP_RTT_MAX, 16);
   wire [15:0] mac_margin = `KD_GP(params, `KD_GP_MAC_MARGIN, 16);
-  reg [16:0] margin_reg;
-
-  always @(posedge clk) begin
-    margin_reg <= {1'b0, rtt_max} + {1'b0, mac_margin};
-  end
+  wire [16:0] margin = {1'b0, rtt_max} + {1'b0, mac_margin};
 
   // STORE STATE
   // Parts sit in one circular store in arrival order. The windows of closed maps are at its
@@ -102,7 +97,7 @@ module kd_map #(
   reg [TW-1:0] q_number_reg[0:CLOSE_Q-1];
   reg [TW-1:0] q_start_reg[0:CLOSE_Q-1];
   reg [TW-1:0] q_len_reg[0:CLOSE_Q-1];
-  reg [TW-1:0] q_deadline_reg[0:CLOSE_Q-1];
+  reg [16:0] q_margin_reg[0:CLOSE_Q-1];  // RTT_MAX + MAC_MARGIN at the close
   reg [COUNT_W-1:0] q_wins_reg[0:CLOSE_Q-1];
   reg [Q_W-1:0] q_count_reg;
 
@@ -308,13 +303,13 @@ module kd_map #(
           q_number_reg[m] <= close_number;
           q_start_reg[m] <= close_start;
           q_len_reg[m] <= close_data[`KD_FT_LEN];
-          q_deadline_reg[m] <= close_start - {15'd0, margin_reg};
+          q_margin_reg[m] <= margin;
           q_wins_reg[m] <= close_wins;
         end else if (start_map) begin
           q_number_reg[m] <= q_number_reg[ABOVE];
           q_start_reg[m] <= q_start_reg[ABOVE];
           q_len_reg[m] <= q_len_reg[ABOVE];
-          q_deadline_reg[m] <= q_deadline_reg[ABOVE];
+          q_margin_reg[m] <= q_margin_reg[ABOVE];
           q_wins_reg[m] <= q_wins_reg[ABOVE];
         end
       end
@@ -492,7 +487,7 @@ module kd_map #(
       map_sent_reg <= last_fire;
     end
 
-    if (start_map) map_deadline_reg <= q_deadline_reg[0];
+    if (start_map) map_deadline_reg <= q_start_reg[0] - {15'd0, q_margin_reg[0]};
 
     if (present) begin
       pr_reg[`KD_PR_LINK]   <= present_link;

@@ -194,9 +194,10 @@ module kd_map_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       run_reg && s_mq_valid && in_message |-> msg_room && s_mq_ready);
 
+  // A time load withdraws the part on offer.
   a_mq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_mq_valid && !s_mq_ready |=> s_mq_valid && $stable(
+      s_mq_valid && !s_mq_ready && !flush |=> s_mq_valid && $stable(
       s_mq_data
   ));
 

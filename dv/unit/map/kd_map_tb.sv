@@ -47,7 +47,6 @@ class kd_map_model;
   kd_map_frame active;
   bit header_due;
   bit late_due;
-  int margin_prev;
 
   longint entries_sent;
   longint maps_sent;
@@ -150,6 +149,7 @@ class kd_map_stim;
   int flush_pct = 0;  // per ten thousand
   int reset_pct = 0;
   int epoch_pct = 0;  // per ten thousand
+  int epoch_close_pct = 0;  // closes that meet a bank change
   int gap_min = 300;
   int gap_max = 900;
   int late_min = 10;  // frame start less margin less now at the close
@@ -416,7 +416,7 @@ module kd_map_tb;
       m.number = close_data[`KD_FT_NUMBER];
       m.start = close_data[`KD_FT_START];
       m.len = close_data[`KD_FT_LEN];
-      m.deadline = m.start - tq_t'(model.margin_prev);
+      m.deadline = m.start - tq_t'(margin_of(epoch));
       while (model.part_frames.size() > 0 && model.part_frames[0] == m.number) begin
         m.windows.push_back(model.parts.pop_front());
         m.grants.push_back(model.part_grants.pop_front());
@@ -441,7 +441,6 @@ module kd_map_tb;
     if (model.frames_open() > model.max_frames_open) model.max_frames_open = model.frames_open();
 
     quiet = (close_taken || mq_taken) ? 0 : quiet + 1;
-    model.margin_prev = margin_of(epoch);
     prev_valid = m_map_tvalid;
     prev_ready = m_map_tready;
     run = 1;
@@ -503,6 +502,7 @@ module kd_map_tb;
       close_valid <= 1;
       close_data  <= {32'd0, len, len, start, frame_c};
       close_gap = $urandom_range(stim.gap_max, stim.gap_min);
+      if ($urandom_range(99, 0) < stim.epoch_close_pct) epoch <= epoch + 1'b1;
     end else if (!offered && !(close_valid && !close_taken && !flush) && traffic) begin
       if ($urandom_range(99, 0) < stim.msg_pct) begin
         if (msg_room) begin
@@ -675,6 +675,7 @@ module kd_map_tb;
     if (only == "" || only == "flush") begin
       stim.flush_pct = 30;
       stim.epoch_pct = 20;
+      stim.epoch_close_pct = 30;
       stim.msg_pct = 15;
       stim.ready_pct = 40;
       stim.gap_min = 50;
@@ -692,6 +693,7 @@ module kd_map_tb;
       stim.stall_max = `KD_GATE_STALL_MAX;
       stim.flush_pct = 0;
       stim.epoch_pct = 0;
+      stim.epoch_close_pct = 0;
       stim.msg_pct = 3;
       stim.ready_pct = 80;
       stim.gap_min = 300;
@@ -701,9 +703,13 @@ module kd_map_tb;
       stim.advance_pct = 2;
     end
 
+    // A reset lets the frame numbers start again just below the wrap.
     if (only == "" || only == "wrap") begin
       @(negedge clk);
-      now <= 32'hffff_f000;
+      rst_n <= 0;
+      @(negedge clk);
+      rst_n <= 1;
+      now   <= 32'hffff_f000;
       stim.last_start = 32'hffff_f000;
       frame_c = 32'hffff_fff0;
       frame_w = frame_c;
