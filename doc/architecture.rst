@@ -460,17 +460,18 @@ Close queue
 Emission
    When no map is in progress, the oldest waiting map starts. Its header
    goes straight into the output register, and the messages taken up to
-   that clock are counted into it. The entries follow,
-   first the windows read from the store and then the messages from the
-   32-entry flop FIFO. The store read takes one clock, so two skid slots sit
+   that clock are counted into it. The entries follow, first the windows
+   read from the store and then the messages from the 32-entry flop FIFO.
+   The store read takes one clock, so two skid slots sit
    behind the output register and a read is issued only while the slots and
    the read in flight leave room. One record leaves per clock while
    ``m_map_tready`` is high, and the next map starts in the clock after the
    previous map's last record has left.
 
 Presentation and counters
-   A record is presented when it enters the output register. ``pr_valid``
-   is high in that clock for every GATE entry. Lateness is judged with
+   A record is presented when it enters the output register, and
+   ``pr_valid`` is high in the first clock in which a GATE entry is
+   presented. Lateness is judged with
    ``now`` in the first clock in which the header is presented, and
    ``MAP_LATE`` and ``irq_deadline`` pulse in the clock after it.
    ``GATE_SENT`` and ``MAP_SENT`` pulse in the clock after the transfer.
@@ -483,8 +484,9 @@ Time load
    kept, and a close is taken and dropped.
 
 We synthesized kd_map alone with the ASAP7 flow at 3.0 ns in the slow corner
-(before placement). It came to 17,310 cells and 16 register-file macros, with
-872 ps of worst setup slack, on the path from ``s_mq_data`` to ``s_mq_ready``.
+(before placement). It came to 16,907 cells and 16 register-file macros, with
+867 ps of worst setup slack, on the path from ``s_mq_data`` to ``s_mq_ready``.
+The worst path between registers has 2,146 ps of slack.
 
 Inter-unit buses
 ----------------

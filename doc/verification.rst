@@ -453,9 +453,10 @@ order with their RTT, the messages taken up to the start of the map,
 stalls up to and beyond ``KD_GATE_STALL_MAX``, time loads with a map in
 progress, with maps waiting and with open parts, wrap of ``now`` and of the
 frame numbers, and resets in mid-traffic, and it fails when one of them was
-not reached. Seeds 1 to 20 pass. Eight single-line faults put into kd_map by
-hand (lateness, store pointer after a time load, run count, frame match,
-message count and timing, presentation report) were each caught by seed 1.
+not reached. Seeds 1 to 30 pass. Nine single-line faults put into kd_map by
+hand (lateness and its clock, the bank of the late deadline, the store
+pointer after a time load, the run count, the frame match, the message
+count, the presentation report) were each caught by seed 1.
 
 Level table bench
 ~~~~~~~~~~~~~~~~~
