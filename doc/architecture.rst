@@ -410,39 +410,38 @@ Burst monitoring
 
 Statistics
    kd_stat keeps its counters in two banks split by writer, granted amounts
-   from ``pr`` in one RAM and used and wasted amounts from ``us`` in the
-   other. Each bank is a read-modify-write pipeline that takes one operation
-   per clock: the RAM read, then a register stage, then the saturating add
-   and the write. The operation behind takes the sum of the one ahead
-   straight from the add stage when both name one link, and the RAM wrapper's
-   write bypass covers the operation two behind, so back-to-back updates of
-   one link need no stall. 256 flop valid bits sit beside each RAM. A word
-   whose bit is clear reads as zero, so CNT_CLEAR clears every link in one
-   clock and no RAM word is read before it is written.
+   from ``pr`` in one and used and wasted amounts from ``us`` in the other.
+   Each clock forms one slot per bank from the update that arrives and the
+   snapshot or CNT_CLEAR that arrives, in that order, so nothing is queued.
+   A slot takes three clocks: the RAM reads, a register stage, then the
+   saturating add and the write. The update and the snapshot read different
+   copies of the bank RAM, which take the same writes. A slot behind takes
+   the sum of the slot ahead straight from the add stage when they share a
+   link, and the RAM wrapper's write bypass covers the slot two behind, so
+   back-to-back updates of one link need no stall. 256 flop valid bits sit
+   beside each bank. A word whose bit is clear reads as zero, so CNT_CLEAR
+   clears every link in one clock and no RAM word is read before it is
+   written.
 
-   A snapshot and a clear are operations of their own, queued in both banks
-   behind any update of the same clock. This is what puts a snapshot in the
-   specified order against the updates. An operation that finds the queue
-   empty goes straight to the read, and the queue fills only while a
-   snapshot or clear meets a run of updates, which costs one clock of delay
-   per command. An update reaches its RAM word three clocks after the event
-   that causes it, or later by one clock for each queued operation ahead of
-   it. The checker holds the queue to four entries, which keeps every update
-   within ``KD_STAT_LAT`` and every snapshot within 8 clocks, half the BUSY
-   bound. The
-   two banks can answer a snapshot in different clocks, so kd_stat holds the
-   first half until the second arrives.
+   An update is in its RAM word three clocks after the event that causes it,
+   and a snapshot is answered in the same slot, so BUSY stays high for four
+   clocks. The price is the second RAM copy in each bank. One copy with the
+   snapshot queued behind the updates would let a run of presentations at
+   one per clock, as kd_gq sends after a MAC stall, push updates past
+   ``KD_STAT_LAT`` whenever software reads snapshots during the run.
 
    kd_rpt pulses ``cycle_open`` in the clock after it decides a request that
    opens a cycle, including a held request that its re-check drains or drops,
    and kd_stat takes the ``now`` of the decision clock from a register. The
    difference to the previous opening is registered and then compared with
-   the minimum and maximum in the next clock. A time load, CNT_CLEAR or a rise of
-   ``CTRL.ENABLE`` drops the previous opening time. The utilization interval
+   the minimum and maximum in the next clock. A time load, CNT_CLEAR or a
+   rise of ``CTRL.ENABLE`` drops the previous opening time. The utilization interval
    keeps its end time, not its start, and both of its sums are taken from
-   ``us`` (used plus wasted, and used). Reaching the end is registered and
-   acted on one clock later, and masked in the clock after the close, so the
-   compare and the 32-bit saturating sums sit in different stages. kd_reg
+   ``us`` (used plus wasted, and used). The record is registered before the
+   sums, so reaching the end is registered, acted on two clocks later and
+   masked meanwhile. The compare, the add of used and wasted and the 32-bit
+   saturating sums then sit in different stages, and an amount still counts
+   in the interval in which it arrived. kd_reg
    holds ``STAT_CMD``, the snapshot words and ``UTIL_INTERVAL`` in
    kd_reg_stat, and reads the cycle and utilization figures from kd_stat.
 
@@ -733,13 +732,13 @@ table commands, commit validation, ranging) wait a few clocks.
      - kd_tl placements, read by cancellations
    * - granted counters
      - kd_stat
-     - 256 x 48
-     - one read, one write
+     - 2 copies x 256 x 48
+     - one read, one write per copy
      - kd_stat, from ``pr``
    * - used and wasted counters
      - kd_stat
-     - 256 x 96
-     - one read, one write
+     - 2 copies x 256 x 96
+     - one read, one write per copy
      - kd_stat, from ``us``
    * - frame maps (later)
      - kd_map

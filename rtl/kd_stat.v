@@ -85,40 +85,15 @@ module kd_stat #(
       .done_data (use_done_data)
   );
 
-  // SNAPSHOT COLLECTION
-  // The two banks can finish a snapshot in different clocks, so each half is held until the
-  // other arrives. Only one snapshot is outstanding at a time.
-  reg snap_wait_reg;
-  reg grant_held_reg;
-  reg use_held_reg;
-  reg [CW-1:0] grant_held_data_reg;
-  reg [2*CW-1:0] use_held_data_reg;
+  // SNAPSHOT RESULT
+  // Both banks answer in the same clock, because their slots take the same time.
   reg snap_done_reg;
   reg [`KD_STAT_W-1:0] snap_data_reg;
 
-  wire grant_ready = grant_held_reg | grant_done;
-  wire use_ready = use_held_reg | use_done;
-  wire snap_finish = snap_wait_reg & grant_ready & use_ready;
-
   always @(posedge clk) begin
-    if (!rst_n) begin
-      snap_wait_reg  <= 1'b0;
-      grant_held_reg <= 1'b0;
-      use_held_reg   <= 1'b0;
-      snap_done_reg  <= 1'b0;
-    end else begin
-      if (snap_valid) snap_wait_reg <= 1'b1;
-      else if (snap_finish) snap_wait_reg <= 1'b0;
-      grant_held_reg <= grant_ready & ~snap_finish;
-      use_held_reg   <= use_ready & ~snap_finish;
-      snap_done_reg  <= snap_finish;
-    end
-    if (grant_done) grant_held_data_reg <= grant_done_data;
-    if (use_done) use_held_data_reg <= use_done_data;
-    snap_data_reg <= {
-      use_done ? use_done_data : use_held_data_reg,
-      grant_done ? grant_done_data : grant_held_data_reg
-    };
+    if (!rst_n) snap_done_reg <= 1'b0;
+    else snap_done_reg <= grant_done & use_done;
+    snap_data_reg <= {use_done_data, grant_done_data};
   end
 
   assign snap_done = snap_done_reg;

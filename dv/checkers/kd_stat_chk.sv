@@ -16,7 +16,8 @@ module kd_stat_chk #(
     input logic                  snap_valid,
     input logic [`KD_LINK_W-1:0] snap_link,
     input logic                  snap_clear,
-    input logic                  snap_wait,
+    input logic                  grant_done,
+    input logic                  use_done,
     input logic                  snap_done,
     input logic [`KD_STAT_W-1:0] snap_data,
 
@@ -31,16 +32,15 @@ module kd_stat_chk #(
 
   // verilog_format: off
   // SNAPSHOT HANDSHAKE
-  // The register file starts a snapshot only when the last one has finished, and the data
-  // must come back within 7 clocks, which keeps BUSY well inside its 16 clocks.
-  a_snap_one :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> !snap_wait);
+  // Both banks answer three clocks after the command, which keeps BUSY at four clocks.
+  a_banks_together :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_done == use_done);
 
   a_snap_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_done |-> $past(snap_wait));
+  assert property (@(posedge clk) disable iff (!rst_n) snap_done |-> $past(snap_valid, 3));
 
   a_snap_time :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> ##[1:7] snap_done);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> ##3 snap_done);
 
   a_snap_or_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !(snap_valid && cnt_clear));
@@ -127,7 +127,8 @@ bind kd_stat kd_stat_chk #(
     .snap_valid (snap_valid),
     .snap_link  (snap_link),
     .snap_clear (snap_clear),
-    .snap_wait  (snap_wait_reg),
+    .grant_done (grant_done),
+    .use_done   (use_done),
     .snap_done  (snap_done),
     .snap_data  (snap_data),
     .cycle_last (cycle_last),
