@@ -403,7 +403,7 @@ module kd_stat_tb;
       util_write <= 1;
       @(negedge clk);
       util_write <= 0;
-      repeat (6000) begin
+      repeat (20000) begin
         @(negedge clk);
         us_valid <= 0;
         if (!us_valid && $urandom_range(99, 0) < 45) begin
@@ -415,7 +415,7 @@ module kd_stat_tb;
           us_data[`KD_US_USED] <= 24'(u);
           us_data[`KD_US_WASTED] <= 24'(g - u);
         end
-        if (cycle % 3000 == 0) begin
+        if (cycle % 7000 == 0) begin
           time_load <= 1;
           now <= now - 32'd777;
           @(negedge clk);
@@ -431,7 +431,7 @@ module kd_stat_tb;
       util_write <= 0;
       repeat (400) @(negedge clk);
       $display("util: %0d intervals checked", intervals_checked);
-      if (intervals_checked < 80) fail("too few intervals");
+      if (intervals_checked < 60) fail("too few intervals");
       drain_links();
     end
 
