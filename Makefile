@@ -13,7 +13,7 @@ BUILD     ?= build
 # SELECTION
 LINT_BUILDS  := poll          # one rtl/kd_<build>.f and top kd_top_<build> each
 UNIT_BENCHES := tl gq fair bmon disc_win stat  # dv/unit/<unit>/ with top kd_<unit>_tb
-MUTANT_UNITS := kd_ctx kd_cfg kd_disc kd_rpt kd_reg kd_tl kd_gq kd_alloc kd_fair kd_bmon  # units whose rows of dv/mutants.tsv run in CI
+MUTANT_UNITS := kd_ctx kd_cfg kd_disc kd_rpt kd_reg kd_tl kd_gq kd_alloc kd_fair kd_bmon kd_stat  # units whose rows of dv/mutants.tsv run in CI
 
 # COMPILER CACHE
 # A mutant differs from the plain build in one line, so most of its generated C++ comes from the

@@ -334,7 +334,7 @@ module kd_bmon #(
       // A ranging window expects its segment anywhere up to its end.
       always @(posedge clk) begin
         if (state_reg == ST_TEST) begin
-          t_disc_reg[w] <= exists_reg & is_disc & (from_start >= 0) & (from_end <= 0);
+          t_disc_reg[w] <= exists_reg & is_disc & (from_start >= 0) & (from_end < 0);
           t_own_reg[w] <= exists_reg & ~is_disc & own_reg;
           t_early_reg[w] <= from_start < tol_neg;
           t_late_reg[w] <= is_range ? (from_end > tol_pos) : (from_start > tol_pos);

@@ -156,7 +156,7 @@ class kd_bmon_model;
       kd_bmon_window w;
       if (idx[k] < 0) continue;
       w = list[idx[k]];
-      if (w.kind == `KD_GT_DISC && $signed(bs - w.s) >= 0 && $signed(bs - w.e) <= 0) begin
+      if (w.kind == `KD_GT_DISC && $signed(bs - w.s) >= 0 && $signed(bs - w.e) < 0) begin
         if (!good) count[`KD_C_DISC_COLL]++;
         return;
       end
