@@ -1,4 +1,4 @@
-// Frame timer of the framed build: numbers, starts and closes the frames.
+// Frame timer of the framed build: frame grid, frame numbers and closes.
 `include "kd_defs.vh"
 
 module kd_frame (
@@ -15,6 +15,8 @@ module kd_frame (
     input wire [  `KD_GP_VW-1:0] gp_bank1,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                   close_hold,
+    input wire                   close_ready,
+    input wire [ `KD_TIME_W-1:0] wr_frame,
 
     output wire                ft_run,
     output wire [`KD_FT_W-1:0] ft,
@@ -37,75 +39,79 @@ module kd_frame (
 
   // TIMER STATE
   reg run_reg;
-  reg settle_reg;  // starts were just written, the close time is not yet valid
-  reg restart_seen_reg;
+  reg settle_reg;  // the grid just changed, so the close time is recomputed
   reg [TW-1:0] number_reg;
   reg [TW-1:0] start_reg;
-  reg [TW-1:0] len_reg;
-  reg [TW-1:0] next_len_reg;
-  reg [TW-1:0] next_start_reg;  // start of frame C + 1
+  reg [TW-1:0] len_reg;  // frames C to CHANGE - 1
+  reg [TW-1:0] next_len_reg;  // frames from CHANGE on
+  reg [TW-1:0] change_reg;
   reg [TW-1:0] close_at_reg;  // F_C - MAP_LEAD
-  reg close_valid_reg;
-  reg [`KD_FT_W-1:0] close_data_reg;
 
   wire begin_run = ~run_reg & ctrl_enable;
   wire reload = run_reg & restart;
   wire init = begin_run | reload;
 
-  // A restart lasts two clocks, and the frames are written in both so that the
-  // second one sees the loaded time. The number moves on only in the first.
-  wire first_reload = reload & ~restart_seen_reg;
-
+  // CLOSE
   wire [TW-1:0] close_gap = now - close_at_reg;
-  wire close = run_reg & ~settle_reg & ~init & ~close_hold & ~close_gap[TW-1];
+  assign close_valid = run_reg & ~settle_reg & ~init & ~close_hold & ~close_gap[TW-1];
+  wire close = close_valid & close_ready;
 
-  // FRAMES
+  wire [TW-1:0] next_number = number_reg + 1'b1;
+  wire [TW-1:0] change_after_close = change_reg - next_number;
+
+  // LENGTH CHANGE
+  // A new FRAME_LEN takes the frames after the write frame. While frames of an earlier
+  // change already hold windows it waits until that change has reached frame C.
+  wire [TW-1:0] pending_gap = change_reg - number_reg;
+  wire pending = ~pending_gap[TW-1] & (pending_gap != {TW{1'b0}});
+  wire [TW-1:0] write_gap = wr_frame - change_reg;
+  wire [TW-1:0] write_ahead = wr_frame - number_reg;
+  wire len_differs = (frame_len != next_len_reg);
+  wire regrid = run_reg & ~init & ~close & ~close_hold & ~settle_reg & len_differs &
+      (~pending | write_gap[TW-1]);
+  wire write_behind = write_ahead[TW-1];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       run_reg <= 1'b0;
       settle_reg <= 1'b0;
-      restart_seen_reg <= 1'b0;
       number_reg <= {TW{1'b0}};
       start_reg <= {TW{1'b0}};
       len_reg <= {TW{1'b0}};
       next_len_reg <= {TW{1'b0}};
+      change_reg <= {TW{1'b0}};
     end else begin
-      restart_seen_reg <= reload;
-      settle_reg <= init;
+      settle_reg <= init | close;
       if (begin_run) run_reg <= 1'b1;
 
+      // A load keeps the number of frame C and starts it afresh.
       if (init) begin
         if (begin_run) number_reg <= {TW{1'b0}};
-        else if (first_reload) number_reg <= number_reg + 32'd2;
         start_reg <= now + first_offset_reg;
         len_reg <= frame_len;
         next_len_reg <= frame_len;
+        change_reg <= begin_run ? {TW{1'b0}} : number_reg;
       end else if (close) begin
-        number_reg <= number_reg + 1'b1;
-        start_reg <= next_start_reg;
-        len_reg <= next_len_reg;
+        number_reg <= next_number;
+        start_reg  <= start_reg + len_reg;
+        if (change_after_close[TW-1] | (change_after_close == {TW{1'b0}})) len_reg <= next_len_reg;
+      end else if (regrid) begin
         next_len_reg <= frame_len;
+        if (write_behind) begin
+          len_reg <= frame_len;
+          change_reg <= number_reg;
+        end else begin
+          change_reg <= wr_frame + 1'b1;
+        end
       end
     end
   end
 
-  // CLOSE TIME
-  always @(posedge clk) begin
-    if (close) next_start_reg <= next_start_reg + next_len_reg;
-    else next_start_reg <= start_reg + len_reg;
-    close_at_reg <= (close ? next_start_reg : start_reg) - map_lead;
-  end
+  always @(posedge clk) close_at_reg <= start_reg - map_lead;
 
-  // CLOSE NOTICE
-  always @(posedge clk) begin
-    if (!rst_n) close_valid_reg <= 1'b0;
-    else close_valid_reg <= close;
-    if (close) close_data_reg <= ft;
-  end
-
+  // OUTPUTS
   assign ft_run = run_reg;
-  assign ft = {next_len_reg, len_reg, start_reg, number_reg};
-  assign close_valid = close_valid_reg;
-  assign close_data = close_data_reg;
+  assign ft = {change_reg, next_len_reg, len_reg, start_reg, number_reg};
+  assign close_data = {{(`KD_FT_W - 3 * TW) {1'b0}}, len_reg, start_reg, number_reg};
 
 endmodule

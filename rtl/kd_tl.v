@@ -52,14 +52,14 @@ module kd_tl #(
     output wire [`KD_CX_W-1:0] rc_data,
 
     // FRAMES AND MAP QUEUE
-    input  wire                ft_run,
-    input  wire [`KD_FT_W-1:0] ft,
-    output wire                close_hold,
-    input  wire [         1:0] frame_full,
-    input  wire                next_free,
-    output wire                m_mq_valid,
-    input  wire                m_mq_ready,
-    output wire [`KD_MQ_W-1:0] m_mq_data,
+    input  wire                  ft_run,
+    input  wire [  `KD_FT_W-1:0] ft,
+    output wire                  close_hold,
+    output wire [`KD_TIME_W-1:0] wr_frame,
+    input  wire                  msg_room,
+    output wire                  m_mq_valid,
+    input  wire                  m_mq_ready,
+    output wire [  `KD_MQ_W-1:0] m_mq_data,
 
     // LINK WINDOW FOR THE REPORT CHECK
     output wire                lw_valid,
@@ -155,7 +155,6 @@ module kd_tl #(
   reg [15:0] gate_lead_reg;
   reg [15:0] mac_margin_reg;
   reg [TW-1:0] lookahead_reg;
-  reg [TW-1:0] frame_len_reg;
 
   // PLACEMENT PIPELINE
   reg [TW-1:0] now_snap_reg;
@@ -189,10 +188,15 @@ module kd_tl #(
 
   // PARAMETER BANKS
   /* verilator lint_off UNUSEDSIGNAL */
-  wire grant_pick = s_grant_valid & ~s_disc_valid;
-  wire [`KD_GR_W-1:0] in_data = s_disc_valid ? s_disc_data : s_grant_data;
+  // A message waits on s_disc while kd_map has no room for it, and grants pass it.
+  wire [`KD_GT_W-1:0] disc_type = s_disc_data[`KD_GR_TYPE];
+  wire disc_blocked = (FRAMED != 0) & ~msg_room &
+      ((disc_type == `KD_GT_REGISTER) | (disc_type == `KD_GT_DEREGISTER));
+  wire disc_pick = s_disc_valid & ~disc_blocked;
+  wire grant_pick = s_grant_valid & ~disc_pick;
+  wire [`KD_GR_W-1:0] in_data = disc_pick ? s_disc_data : s_grant_data;
   wire [`KD_EPOCH_W-1:0] grant_epoch = s_grant_data[`KD_GR_EPOCH];
-  wire in_bank = s_disc_valid ? epoch[0] : grant_epoch[0];
+  wire in_bank = disc_pick ? epoch[0] : grant_epoch[0];
   wire [`KD_GP_VW-1:0] in_params = in_bank ? gp_bank1 : gp_bank0;
   wire [`KD_GP_VW-1:0] cur_params = epoch[0] ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -202,11 +206,11 @@ module kd_tl #(
 
   // HANDSHAKES
   wire idle = (state_reg == ST_IDLE);
-  wire accept = idle & (s_disc_valid | s_grant_valid);
+  wire accept = idle & (disc_pick | s_grant_valid);
   wire in_message = (in_type == `KD_GT_REGISTER) | (in_type == `KD_GT_DEREGISTER);
 
-  assign s_disc_ready  = idle;
-  assign s_grant_ready = idle & ~s_disc_valid;
+  assign s_disc_ready  = idle & ~disc_blocked;
+  assign s_grant_ready = idle & ~disc_pick;
 
   wire emit = (state_reg == ST_EMIT);
 
@@ -265,6 +269,8 @@ module kd_tl #(
   // COMMIT STEP
   wire part_done;
   wire part_retake;
+  wire part_follower;
+  wire placed_follower = (FRAMED != 0) ? part_follower : follower_reg;
   wire [TW-1:0] part_last_end;
   wire [TW-1:0] place_end = (FRAMED != 0) ? part_last_end : end_reg;
   wire [TW-1:0] sei_new = place_end + {15'd0, clear_ovh_reg};
@@ -341,7 +347,6 @@ module kd_tl #(
       gate_lead_reg <= `KD_GP(in_params, `KD_GP_GATE_LEAD, 16);
       mac_margin_reg <= `KD_GP(in_params, `KD_GP_MAC_MARGIN, 16);
       lookahead_reg <= `KD_GP(in_params, `KD_GP_LOOKAHEAD, 32);
-      frame_len_reg <= `KD_GP(in_params, `KD_GP_FRAME_LEN, 32);
     end
   end
 
@@ -449,7 +454,7 @@ module kd_tl #(
       tail_onu_reg <= req_onu_reg;
       tail_end_reg <= place_end;
       tail_clear_reg <= sei_new;
-      if (follower_reg) begin
+      if (placed_follower) begin
         tail_lead_presented_reg <= tail_lead_presented_reg | tail_pr_hit;
       end else begin
         tail_lead_link_reg <= req_link_reg;
@@ -539,6 +544,7 @@ module kd_tl #(
   wire part_lw_valid;
   wire [`KD_PW_W-1:0] part_lw_data;
   wire part_close_hold;
+  wire [TW-1:0] part_wr_frame;
   wire part_map_full;
   wire part_frame_split;
   wire part_go = (FRAMED != 0) & (commit_go | (accept & in_message));
@@ -551,8 +557,7 @@ module kd_tl #(
       .ft_run         (ft_run),
       .ft             (ft),
       .close_hold     (part_close_hold),
-      .frame_full     (frame_full),
-      .next_free      (next_free),
+      .wr_frame       (part_wr_frame),
       .go             (part_go),
       .go_message     (idle),
       .go_type        (idle ? in_type : req_type_reg),
@@ -561,6 +566,8 @@ module kd_tl #(
       .go_llid        (idle ? in_data[`KD_GR_LLID] : req_llid_reg),
       .go_serial      (idle ? in_data[`KD_GR_SERIAL] : req_serial_reg),
       .go_grant       (req_grant_reg),
+      .go_rtt         (req_rtt_reg),
+      .go_lead_rtt    (tail_lead_rtt_reg),
       .go_follower    (follower_reg),
       .go_start       (start_reg),
       .go_lead_start  (lead_start_reg),
@@ -569,7 +576,6 @@ module kd_tl #(
       .go_len_lead    (len_lead_reg),
       .go_len_follow  (data_len_reg),
       .go_report      (report_reg),
-      .go_frame_len   (frame_len_reg),
       .m_mq_valid     (part_mq_valid),
       .m_mq_ready     (m_mq_ready),
       .m_mq_data      (part_mq_data),
@@ -580,10 +586,12 @@ module kd_tl #(
       .lw_data        (part_lw_data),
       .retake         (part_retake),
       .done           (part_done),
+      .placed_follower(part_follower),
       .last_end       (part_last_end),
       .cnt_map_full   (part_map_full),
       .cnt_frame_split(part_frame_split)
   );
+
 
   // OUTPUT SELECT
   assign m_gq_valid = (FRAMED != 0) ? 1'b0 : poll_gq_valid;
@@ -595,6 +603,7 @@ module kd_tl #(
   assign m_mq_valid = (FRAMED != 0) & part_mq_valid;
   assign m_mq_data  = part_mq_data;
   assign close_hold = (FRAMED != 0) & part_close_hold;
+  assign wr_frame   = (FRAMED != 0) ? part_wr_frame : {TW{1'b0}};
 
   // STATUS PULSES
   always @(posedge clk) begin

@@ -1,7 +1,9 @@
-// Framed placement: fits a placed window into the open frames, one part at a time.
+// Framed placement: fits a placed window into the frame grid, one part at a time.
 `include "kd_defs.vh"
 
-module kd_tl_part (
+module kd_tl_part #(
+    parameter DEPTH = `KD_MAP_DEPTH
+) (
     input wire clk,
     input wire rst_n,
 
@@ -9,13 +11,10 @@ module kd_tl_part (
     input wire tl_restart,
 
     // FRAMES
-    input  wire                ft_run,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`KD_FT_W-1:0] ft,          // number not read
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire                close_hold,
-    input  wire [         1:0] frame_full,
-    input  wire                next_free,
+    input  wire                  ft_run,
+    input  wire [  `KD_FT_W-1:0] ft,
+    output wire                  close_hold,
+    output wire [`KD_TIME_W-1:0] wr_frame,
 
     // WINDOW FROM THE TIMELINE
     input wire                    go,
@@ -26,6 +25,8 @@ module kd_tl_part (
     input wire [  `KD_LLID_W-1:0] go_llid,
     input wire [`KD_SERIAL_W-1:0] go_serial,
     input wire [     `KD_Q_W-1:0] go_grant,
+    input wire [   `KD_RTT_W-1:0] go_rtt,
+    input wire [   `KD_RTT_W-1:0] go_lead_rtt,    // RTT_lead of the tail's bundle
     input wire                    go_follower,
     input wire [  `KD_TIME_W-1:0] go_start,       // S of the timeline rule
     input wire [  `KD_TIME_W-1:0] go_lead_start,  // S had the window been a leader
@@ -34,7 +35,6 @@ module kd_tl_part (
     input wire [     `KD_Q_W+1:0] go_len_lead,    // laser-on, sync, grant and report
     input wire [     `KD_Q_W+1:0] go_len_follow,  // grant and report
     input wire [    `KD_OH_W-1:0] go_report,
-    input wire [  `KD_TIME_W-1:0] go_frame_len,
 
     // OUTPUTS
     output wire                  m_mq_valid,
@@ -47,6 +47,7 @@ module kd_tl_part (
     output wire [  `KD_PW_W-1:0] lw_data,
     output wire                  retake,
     output wire                  done,
+    output wire                  placed_follower,
     output wire [`KD_TIME_W-1:0] last_end,
     output wire                  cnt_map_full,
     output wire                  cnt_frame_split
@@ -56,53 +57,54 @@ module kd_tl_part (
   localparam QW = `KD_Q_W;
   localparam LEN_W = `KD_Q_W + 2;
   localparam HW = `KD_OH_W + 1;
+  localparam CW = 9;  // parts in the write frame, up to DEPTH
+  localparam [CW-1:0] FULL_COUNT = DEPTH;
 
   // SEQUENCER STATES
   localparam [3:0] PS_IDLE = 4'd0;
-  localparam [3:0] PS_SETTLE = 4'd1;
-  localparam [3:0] PS_ANCHOR = 4'd2;
-  localparam [3:0] PS_BOUND = 4'd3;
-  localparam [3:0] PS_FIT = 4'd4;
-  localparam [3:0] PS_DECIDE = 4'd5;
-  localparam [3:0] PS_HAND = 4'd6;
-  localparam [3:0] PS_ANNOUNCE = 4'd7;
-  localparam [3:0] PS_WAIT = 4'd8;
-  localparam [3:0] PS_MESSAGE = 4'd9;
+  localparam [3:0] PS_ENTRY = 4'd1;
+  localparam [3:0] PS_STEP_A = 4'd2;
+  localparam [3:0] PS_STEP_B = 4'd3;
+  localparam [3:0] PS_STEP_C = 4'd4;
+  localparam [3:0] PS_SETTLE = 4'd5;
+  localparam [3:0] PS_BOUND = 4'd6;
+  localparam [3:0] PS_FIT = 4'd7;
+  localparam [3:0] PS_DECIDE = 4'd8;
+  localparam [3:0] PS_HAND = 4'd9;
+  localparam [3:0] PS_ANNOUNCE = 4'd10;
+  localparam [3:0] PS_WAIT = 4'd11;
+  localparam [3:0] PS_MESSAGE = 4'd12;
 
-  // FRAME BOUNDARIES
-  // Both ends are registered from the timer, so they lag it by a clock. The hold is
-  // raised a clock before they are read to cover that.
+  wire [TW-1:0] frame_c = ft[`KD_FT_NUMBER];
   wire [TW-1:0] frame_start = ft[`KD_FT_START];
-  reg  [TW-1:0] bound1_reg;  // start of frame C + 1
-  reg  [TW-1:0] bound2_reg;  // start of frame C + 2
-
-  always @(posedge clk) begin
-    bound1_reg <= ft[`KD_FT_START] + ft[`KD_FT_LEN];
-    bound2_reg <= ft[`KD_FT_START] + ft[`KD_FT_LEN] + ft[`KD_FT_NEXT_LEN];
-  end
 
   // WINDOW
   reg [3:0] state_reg;
   reg hold_reg;
   reg handed_reg;  // the part was taken in the previous clock
-  reg message_reg;
   reg [`KD_GT_W-1:0] type_reg;
   reg [`KD_LINK_W-1:0] link_reg;
   reg [`KD_ONU_W-1:0] onu_reg;
   reg [`KD_LLID_W-1:0] llid_reg;
   reg [`KD_SERIAL_W-1:0] serial_reg;
+  reg [`KD_RTT_W-1:0] rtt_reg;
+  reg [`KD_RTT_W-1:0] lead_rtt_reg;
   reg [`KD_OH_W:0] start_ovh_reg;
   reg [`KD_OH_W-1:0] report_reg;
-  reg [TW-1:0] frame_len_reg;
   reg [TW-1:0] lead_start_reg;
   reg [TW-1:0] sei_reg;
-  reg [LEN_W-1:0] len_follow_reg;
   reg first_reg;
   reg follower_reg;
-  reg part_moved_reg;  // moved on from a full frame in this attempt
-  reg full_moved_reg;
+  reg window_follower_reg;
+  reg part_moved_reg;  // moved on from a full frame
   reg split_reg;
   reg [TW-1:0] first_start_reg;
+
+  // WRITE FRAME
+  reg w_valid_reg;
+  reg [TW-1:0] w_number_reg;
+  reg [TW-1:0] w_start_reg;
+  reg [CW-1:0] w_count_reg;
 
   // PART
   reg [TW-1:0] part_start_reg;
@@ -111,29 +113,31 @@ module kd_tl_part (
   reg [LEN_W-1:0] len_lead_reg;
   reg [LEN_W-1:0] len_reg;
   reg [LEN_W-1:0] data_report_reg;
+  reg [TW-1:0] next_start_reg;
 
-  // DECISION PIPELINE
+  // FRAME SEARCH
+  reg [TW-1:0] q_number_reg;
+  reg [TW-1:0] q_start_reg;
+  reg [TW-1:0] q_len_reg;
+  reg [TW-1:0] q_end_reg;
+
+  // DECISION
   reg [TW-1:0] part_end_reg;
   reg [TW-1:0] part_head_end_reg;
-  reg before1_reg;
-  reg before2_reg;
   reg at_start_reg;
-  reg sei_after1_reg;
-  reg sei_after2_reg;
   reg too_long_reg;
-  reg [TW-1:0] bound_reg;
-  reg [TW-1:0] room_reg;
-  reg fits_reg;
-  reg wait_reg;
+  reg closed_reg;
+  reg tail_bad_reg;
   reg full_reg;
-  reg next_reg;
+  reg fits_reg;
+  reg [TW-1:0] room_reg;
   reg sei_after_reg;
 
   // RECORDS
   reg [`KD_MQ_W-1:0] mq_reg;
   reg [`KD_PW_W-1:0] pw_reg;
   reg last_reg;
-  reg [TW-1:0] next_start_reg;
+  reg moved_count_reg;
   reg full_count_reg;
   reg split_count_reg;
 
@@ -147,47 +151,50 @@ module kd_tl_part (
   wire mq_fire = m_mq_valid & m_mq_ready;
   wire pw_fire = pw_valid & pw_ready;
 
-  // ANCHOR STEP
-  // A follower needs its tail inside an open frame, after F_C and not on a frame
-  // start. Otherwise it is placed as the leader it would have been. A later part
-  // whose frame closed while the part before it was announced moves up to F_C.
+  // ENTRY STEP
+  // The store is checked before the search, so a part is taken in the clock it is
+  // offered. kd_tl alone fills the store and nothing but a close drains it. The type
+  // of the record is set at the start, because kd_map's ready depends on it.
+  wire entry = (state_reg == PS_ENTRY);
+  wire entry_wait = ~ft_run | ~m_mq_ready;
+  wire [TW-1:0] c_past_w = frame_c - w_number_reg;
+  wire w_stale = ~w_valid_reg | (~c_past_w[TW-1] & (c_past_w != {TW{1'b0}}));
   wire [TW-1:0] start_after_c = part_start_reg - frame_start;
-  wire [TW-1:0] start_before2 = part_start_reg - bound2_reg;
-  wire tail_inside = ~start_after_c[TW-1] & (start_after_c != {TW{1'b0}}) & start_before2[TW-1] &
-      (part_start_reg != bound1_reg);
-  wire [TW-1:0] lead_after_c = lead_start_reg - frame_start;
-  wire [TW-1:0] lead_anchor = lead_after_c[TW-1] ? frame_start : lead_start_reg;
-  wire [TW-1:0] own_anchor = start_after_c[TW-1] ? frame_start : part_start_reg;
-  wire keep_follower = follower_reg & tail_inside;
+  wire keep_start = (first_reg & follower_reg) | ~start_after_c[TW-1];
+
+  // SEARCH STEPS
+  wire [TW-1:0] q_change_gap = q_number_reg - ft[`KD_FT_CHANGE];
+  wire [TW-1:0] q_end_gap = part_start_reg - q_end_reg;
+  wire in_q = q_end_gap[TW-1];
 
   // BOUND STEP
-  wire [TW-1:0] before1_diff = part_start_reg - bound1_reg;
-  wire [TW-1:0] before2_diff = part_start_reg - bound2_reg;
-  wire [TW-1:0] sei_after1_diff = bound1_reg - sei_reg;
-  wire [TW-1:0] sei_after2_diff = bound2_reg - sei_reg;
+  wire [TW-1:0] q_past_c = q_number_reg - frame_c;
+  wire [TW-1:0] tail_after_c = part_start_reg - frame_start;
+  wire tail_open = ~tail_after_c[TW-1] & (tail_after_c != {TW{1'b0}});
 
   // FIT STEP
-  wire [TW-1:0] bound = before1_reg ? bound1_reg : bound2_reg;
-  wire [TW-1:0] fit_gap = bound - part_end_reg;
-  wire [TW-1:0] room = bound - part_head_end_reg;
+  wire [TW-1:0] fit_gap = q_end_reg - part_end_reg;
+  wire [TW-1:0] room = q_end_reg - part_head_end_reg;
+  wire [TW-1:0] sei_gap = q_end_reg - sei_reg;
 
   // DECIDE STEP
+  wire decide = (state_reg == PS_DECIDE);
   wire room_left = ~room_reg[TW-1] & (room_reg != {TW{1'b0}});
   wire [TW:0] data_over = {{(TW - QW + 1) {1'b0}}, data_left_reg} - {1'b0, room_reg};
   wire data_exceeds = ~data_over[TW] & (data_over != {(TW + 1) {1'b0}});
   wire [QW-1:0] part_data = data_exceeds ? room_reg[QW-1:0] : data_left_reg;
   wire [QW-1:0] data_after = data_exceeds ? data_over[QW-1:0] : {QW{1'b0}};
   wire no_data = (data_left_reg == {QW{1'b0}}) | ~room_left;
-  wire decide = (state_reg == PS_DECIDE);
 
-  wire leader_skip = gate & first_reg & ~follower_reg & ~at_start_reg & ~room_left;
-  wire window_skip = ~gate & ~at_start_reg & ~too_long_reg;
+  wire restart_search = closed_reg | tail_bad_reg;
+  wire leader_skip = gate & first_reg & ~follower_reg & ~at_start_reg & no_data;
+  wire window_skip = ~gate & ~too_long_reg;
   wire last_anyway = at_start_reg & no_data;
-  wire move_full = ~wait_reg & full_reg;
-  wire move_on = ~wait_reg & ~full_reg & ~fits_reg & (leader_skip | window_skip);
-  wire place_last = ~wait_reg & ~full_reg & (fits_reg | (gate ? last_anyway : ~window_skip));
-  wire place_split = ~wait_reg & ~full_reg & ~fits_reg & gate & ~last_anyway & ~leader_skip;
-  wire [TW-1:0] moved_start = (follower_reg & sei_after_reg) ? sei_reg : bound_reg;
+  wire move_full = ~restart_search & full_reg;
+  wire move_on = ~restart_search & ~full_reg & ~fits_reg & (leader_skip | window_skip);
+  wire place_last = ~restart_search & ~full_reg & (fits_reg | (gate ? last_anyway : ~window_skip));
+  wire place_split = ~restart_search & ~full_reg & ~fits_reg & gate & ~last_anyway & ~leader_skip;
+  wire place = place_last | place_split;
 
   // SEQUENCER
   always @(posedge clk) begin
@@ -198,15 +205,26 @@ module kd_tl_part (
     end else begin
       case (state_reg)
         PS_IDLE: begin
-          if (go) state_reg <= go_message ? PS_MESSAGE : PS_SETTLE;
+          if (go) state_reg <= go_message ? PS_MESSAGE : PS_ENTRY;
         end
-        PS_SETTLE: state_reg <= PS_ANCHOR;
-        PS_ANCHOR: state_reg <= PS_BOUND;
+        PS_ENTRY: begin
+          if (entry_wait) state_reg <= first_reg ? PS_IDLE : PS_WAIT;
+          else state_reg <= PS_STEP_A;
+        end
+        // A frame that closed during the search has left the grid, so the search
+        // starts again from C.
+        PS_STEP_A: state_reg <= q_past_c[TW-1] ? PS_ENTRY : PS_STEP_B;
+        PS_STEP_B: state_reg <= PS_STEP_C;
+        PS_STEP_C: begin
+          if (~in_q) state_reg <= PS_STEP_A;
+          else state_reg <= hold_reg ? PS_BOUND : PS_SETTLE;
+        end
+        PS_SETTLE: state_reg <= PS_BOUND;
         PS_BOUND: state_reg <= PS_FIT;
         PS_FIT: state_reg <= PS_DECIDE;
         PS_DECIDE: begin
-          if (wait_reg) state_reg <= first_reg ? PS_IDLE : PS_WAIT;
-          else if (move_full | move_on) state_reg <= PS_BOUND;
+          if (restart_search) state_reg <= PS_ENTRY;
+          else if (move_full | move_on) state_reg <= PS_STEP_A;
           else state_reg <= PS_HAND;
         end
         PS_HAND: begin
@@ -215,7 +233,7 @@ module kd_tl_part (
         PS_ANNOUNCE: begin
           if (pw_fire) state_reg <= last_reg ? PS_IDLE : PS_WAIT;
         end
-        PS_WAIT: state_reg <= PS_SETTLE;
+        PS_WAIT: state_reg <= PS_ENTRY;
         default: begin
           if (mq_fire) state_reg <= PS_IDLE;
         end
@@ -224,18 +242,18 @@ module kd_tl_part (
   end
 
   // CLOSE HOLD
-  // Raised on entry to the settle step and dropped after the hand-over, so a close
-  // never falls between the decision on a part and kd_map taking it. The wait step
-  // between two parts keeps it low for a clock, which lets a due close in.
+  // Raised for the decision on the part's own frame and dropped after the hand-over.
+  // The search before it runs with the hold low, because the write frame it reports
+  // keeps the lengths of every frame it has looked at.
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_reg   <= 1'b0;
       handed_reg <= 1'b0;
     end else begin
-      handed_reg <= mq_fire & ~message_reg;
+      handed_reg <= mq_fire & (state_reg == PS_HAND);
       if (mpcp_load) hold_reg <= 1'b0;
-      else if ((go & ~go_message) | (state_reg == PS_WAIT)) hold_reg <= 1'b1;
-      else if (decide & wait_reg) hold_reg <= 1'b0;
+      else if ((state_reg == PS_STEP_C) & in_q) hold_reg <= 1'b1;
+      else if (decide & restart_search) hold_reg <= 1'b0;
       else if (mq_fire) hold_reg <= 1'b0;
     end
   end
@@ -245,26 +263,23 @@ module kd_tl_part (
   // WINDOW CAPTURE
   always @(posedge clk) begin
     if (!rst_n) begin
-      message_reg <= 1'b0;
       first_reg <= 1'b0;
       follower_reg <= 1'b0;
+      window_follower_reg <= 1'b0;
       part_moved_reg <= 1'b0;
-      full_moved_reg <= 1'b0;
       split_reg <= 1'b0;
     end else if (go) begin
-      message_reg <= go_message;
       first_reg <= 1'b1;
       follower_reg <= go_follower;
+      window_follower_reg <= 1'b0;
       part_moved_reg <= 1'b0;
-      full_moved_reg <= 1'b0;
       split_reg <= 1'b0;
     end else begin
-      if (state_reg == PS_ANCHOR) follower_reg <= first_reg & keep_follower;
       if (state_reg == PS_WAIT) part_moved_reg <= 1'b0;
+      if (decide & (tail_bad_reg | move_full | move_on)) follower_reg <= 1'b0;
       if (decide & move_full) part_moved_reg <= 1'b1;
-      if (decide & (place_last | place_split) & part_moved_reg) full_moved_reg <= 1'b1;
-      if (decide & (move_full | move_on)) follower_reg <= 1'b0;
       if (decide & place_split) split_reg <= 1'b1;
+      if (decide & place & first_reg) window_follower_reg <= follower_reg;
       if ((state_reg == PS_ANNOUNCE) & pw_fire) first_reg <= 1'b0;
     end
   end
@@ -276,86 +291,139 @@ module kd_tl_part (
       onu_reg <= go_onu;
       llid_reg <= go_llid;
       serial_reg <= go_serial;
+      rtt_reg <= go_rtt;
+      lead_rtt_reg <= go_lead_rtt;
       start_ovh_reg <= go_start_ovh;
       report_reg <= go_report;
-      frame_len_reg <= go_frame_len;
       lead_start_reg <= go_lead_start;
       sei_reg <= go_sei;
-      len_follow_reg <= go_len_follow;
     end
   end
+
+  // WRITE FRAME
+  // The frame of the last part taken, moved up to C when C has passed it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_reg  <= 1'b0;
+      w_number_reg <= {TW{1'b0}};
+      w_start_reg  <= {TW{1'b0}};
+      w_count_reg  <= {CW{1'b0}};
+      q_number_reg <= {TW{1'b0}};
+    end else if (tl_restart | ~ft_run) begin
+      w_valid_reg  <= 1'b0;
+      q_number_reg <= frame_c;
+    end else begin
+      if (entry & ~entry_wait) begin
+        if (w_stale) begin
+          w_valid_reg  <= 1'b1;
+          w_number_reg <= frame_c;
+          w_start_reg  <= frame_start;
+          w_count_reg  <= {CW{1'b0}};
+          q_number_reg <= frame_c;
+        end else begin
+          q_number_reg <= w_number_reg;
+        end
+      end
+
+      if ((state_reg == PS_STEP_C) & ~in_q) q_number_reg <= q_number_reg + 1'b1;
+      if (decide & (move_full | move_on)) q_number_reg <= q_number_reg + 1'b1;
+
+      if ((state_reg == PS_HAND) & mq_fire) begin
+        w_number_reg <= q_number_reg;
+        w_start_reg <= q_start_reg;
+        w_count_reg  <= (q_number_reg == w_number_reg) ? w_count_reg + 1'b1 : {{(CW - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // The reported write frame covers every frame a window's searches have read, so no
+  // length they depend on can change before the hand-over. It falls back to W after it.
+  reg [TW-1:0] reported_reg;
+  wire [TW-1:0] reported_gap = q_number_reg - reported_reg;
+  wire q_ahead = ~reported_gap[TW-1] & (reported_gap != {TW{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) reported_reg <= {TW{1'b0}};
+    else if (tl_restart | ~ft_run) reported_reg <= frame_c;
+    else if (~window_state | q_ahead) reported_reg <= q_number_reg;
+  end
+
+  assign wr_frame = (q_ahead | ~window_state) ? q_number_reg : reported_reg;
 
   // PART DATAPATH
   always @(posedge clk) begin
     if (go) begin
       part_start_reg <= go_start;
       head_reg <= go_follower ? {HW{1'b0}} : go_start_ovh;
+      len_reg <= go_follower ? go_len_follow : go_len_lead;
       data_left_reg <= go_grant;
       len_lead_reg <= go_len_lead;
     end
 
-    if (state_reg == PS_ANCHOR) begin
-      if (first_reg & keep_follower) begin
-        head_reg <= {HW{1'b0}};
-        len_reg  <= len_follow_reg;
-      end else begin
-        head_reg <= start_ovh_reg;
-        len_reg <= len_lead_reg;
-        part_start_reg <= (first_reg & follower_reg) ? lead_anchor : own_anchor;
-      end
+    if (entry) begin
+      if (~keep_start) part_start_reg <= frame_start;
+      q_start_reg <= w_stale ? frame_start : w_start_reg;
     end
+
+    // The length is read in one clock, because a change can land between two clocks.
+    if (state_reg == PS_STEP_A)
+      q_len_reg <= q_change_gap[TW-1] ? ft[`KD_FT_LEN] : ft[`KD_FT_NEXT_LEN];
+    if (state_reg == PS_STEP_B) q_end_reg <= q_start_reg + q_len_reg;
+    if ((state_reg == PS_STEP_C) & ~in_q) q_start_reg <= q_end_reg;
 
     if (state_reg == PS_BOUND) begin
       part_end_reg <= part_start_reg + {{(TW - LEN_W) {1'b0}}, len_reg};
       part_head_end_reg <= part_start_reg + {{(TW - HW) {1'b0}}, head_reg};
-      before1_reg <= before1_diff[TW-1];
-      before2_reg <= before2_diff[TW-1];
-      at_start_reg <= (part_start_reg == frame_start) | (part_start_reg == bound1_reg);
-      sei_after1_reg <= sei_after1_diff[TW-1];
-      sei_after2_reg <= sei_after2_diff[TW-1];
-      too_long_reg <= {{(TW - LEN_W) {1'b0}}, len_reg} > frame_len_reg;
+      at_start_reg <= (part_start_reg == q_start_reg);
+      too_long_reg <= {{(TW - LEN_W) {1'b0}}, len_reg} > q_len_reg;
+      closed_reg <= q_past_c[TW-1];
+      tail_bad_reg <= first_reg & follower_reg & ((part_start_reg == q_start_reg) | ~tail_open);
+      full_reg <= w_valid_reg & (q_number_reg == w_number_reg) & (w_count_reg >= FULL_COUNT);
     end
 
     if (state_reg == PS_FIT) begin
-      bound_reg <= bound;
-      room_reg <= room;
       fits_reg <= ~fit_gap[TW-1];
-      wait_reg <= ~ft_run | ~before2_reg | (~before1_reg & ~next_free);
-      full_reg <= before1_reg ? frame_full[0] : frame_full[1];
-      next_reg <= ~before1_reg;
-      sei_after_reg <= before1_reg ? sei_after1_reg : sei_after2_reg;
+      room_reg <= room;
+      sei_after_reg <= sei_gap[TW-1];
     end
 
-    // A move is decided again on the same frames, with the hold kept up, so that a
-    // close cannot fall between a move and the placement it leads to.
+    // A follower that fails the frame test is placed as the leader it would have been.
+    // A move is decided again on the same frames with the hold kept up. A follower
+    // moved on from a full frame keeps clear of its tail's laser-off and guard.
     if (decide) begin
-      if (move_full | move_on) begin
-        part_start_reg <= move_full ? moved_start : bound_reg;
+      if (tail_bad_reg) begin
+        part_start_reg <= lead_start_reg;
+        head_reg <= start_ovh_reg;
+        len_reg <= len_lead_reg;
+      end else if (move_full | move_on) begin
+        part_start_reg <= (follower_reg & sei_after_reg) ? sei_reg : q_end_reg;
+        q_start_reg <= q_end_reg;
         head_reg <= start_ovh_reg;
         len_reg <= len_lead_reg;
       end else if (place_split) begin
         data_left_reg  <= data_after;
-        next_start_reg <= bound_reg;
+        next_start_reg <= q_end_reg;
       end
     end
 
     // The next part's length is summed over the hand-over and announce clocks.
     if (state_reg == PS_HAND)
       data_report_reg <= {2'd0, data_left_reg} + {{(LEN_W - `KD_OH_W) {1'b0}}, report_reg};
-    // A later part that waited is taken up again from where the part before it ended.
-    if (state_reg == PS_WAIT) part_start_reg <= next_start_reg;
-    if (state_reg == PS_ANNOUNCE) begin
+    if (state_reg == PS_ANNOUNCE)
       len_lead_reg <= data_report_reg + {{(LEN_W - HW) {1'b0}}, start_ovh_reg};
-      if (pw_fire & ~last_reg) begin
-        part_start_reg <= next_start_reg;
-        head_reg <= start_ovh_reg;
-      end
+    if (state_reg == PS_WAIT) begin
+      part_start_reg <= next_start_reg;
+      head_reg <= start_ovh_reg;
+      len_reg <= len_lead_reg;
     end
   end
 
   // PART RECORDS
-  wire [TW-1:0] part_stop = place_split ? bound_reg : part_end_reg;
+  wire [TW-1:0] part_stop = place_split ? q_end_reg : part_end_reg;
   wire [QW-1:0] part_grant = place_split ? part_data : data_left_reg;
+  wire part_bundle = first_reg & follower_reg;
+  wire window_bundle = first_reg ? follower_reg : window_follower_reg;
+  wire [`KD_RTT_W-1:0] part_rtt = window_bundle ? lead_rtt_reg : rtt_reg;
 
   always @(posedge clk) begin
     if (go & go_message) begin
@@ -365,25 +433,28 @@ module kd_tl_part (
       mq_reg[`KD_MQ_ONU] <= go_onu;
       mq_reg[`KD_MQ_LLID] <= go_llid;
       mq_reg[`KD_MQ_SERIAL] <= go_serial;
-    end else if (decide & (place_last | place_split)) begin
+    end else if (go) begin
+      mq_reg[`KD_MQ_TYPE] <= go_type;
+    end else if (decide & place) begin
       mq_reg[`KD_MQ_TYPE] <= type_reg;
       mq_reg[`KD_MQ_LINK] <= link_reg;
       mq_reg[`KD_MQ_ONU] <= onu_reg;
       mq_reg[`KD_MQ_LLID] <= llid_reg;
       mq_reg[`KD_MQ_SERIAL] <= serial_reg;
       mq_reg[`KD_MQ_GRANT] <= part_grant;
-      mq_reg[`KD_MQ_BUNDLE] <= first_reg & follower_reg;
+      mq_reg[`KD_MQ_BUNDLE] <= part_bundle;
       mq_reg[`KD_MQ_MORE] <= place_split;
       mq_reg[`KD_MQ_CONT] <= ~first_reg;
-      mq_reg[`KD_MQ_NEXT] <= next_reg;
       mq_reg[`KD_MQ_START] <= part_start_reg;
       mq_reg[`KD_MQ_STOP] <= part_stop;
+      mq_reg[`KD_MQ_RTT] <= part_rtt;
+      mq_reg[`KD_MQ_FRAME] <= q_number_reg;
 
       pw_reg[`KD_PW_TYPE] <= type_reg;
       pw_reg[`KD_PW_LINK] <= link_reg;
       pw_reg[`KD_PW_ONU] <= onu_reg;
       pw_reg[`KD_PW_SERIAL] <= serial_reg;
-      pw_reg[`KD_PW_BUNDLE] <= first_reg & follower_reg;
+      pw_reg[`KD_PW_BUNDLE] <= part_bundle;
       pw_reg[`KD_PW_START] <= part_start_reg;
       pw_reg[`KD_PW_END] <= part_stop;
       pw_reg[`KD_PW_GRANT] <= part_grant;
@@ -411,19 +482,22 @@ module kd_tl_part (
   // COMPLETION
   always @(posedge clk) begin
     if (!rst_n) begin
+      moved_count_reg <= 1'b0;
       full_count_reg  <= 1'b0;
       split_count_reg <= 1'b0;
     end else begin
-      full_count_reg  <= (state_reg == PS_ANNOUNCE) & pw_fire & last_reg & full_moved_reg;
+      if (decide & place) moved_count_reg <= part_moved_reg;
+      full_count_reg  <= (state_reg == PS_HAND) & mq_fire & moved_count_reg;
       split_count_reg <= (state_reg == PS_ANNOUNCE) & pw_fire & last_reg & split_reg;
     end
   end
 
   // Both are seen by the timeline in the clock they happen. A fire never falls in a
   // load clock, so a finished window is never placed again.
-  assign retake = decide & wait_reg & first_reg;
+  assign retake = entry & entry_wait & first_reg;
   assign done = ((state_reg == PS_ANNOUNCE) & pw_fire & last_reg) |
       ((state_reg == PS_MESSAGE) & mq_fire);
+  assign placed_follower = window_follower_reg;
   assign last_end = pw_reg[`KD_PW_END];
   assign cnt_map_full = full_count_reg;
   assign cnt_frame_split = split_count_reg;

@@ -222,6 +222,7 @@ module kd_top_poll #(
   // kd_tl drives them in the framed build only, and the link window here is the pw bus.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                          tl_close_hold;
+  wire [        `KD_TIME_W-1:0] tl_wr_frame;
   wire                          tl_mq_valid;
   wire [          `KD_MQ_W-1:0] tl_mq_data;
   wire                          tl_lw_valid;
@@ -564,8 +565,8 @@ module kd_top_poll #(
       .ft_run        (1'b0),
       .ft            ({`KD_FT_W{1'b0}}),
       .close_hold    (tl_close_hold),
-      .frame_full    (2'b00),
-      .next_free     (1'b0),
+      .wr_frame      (tl_wr_frame),
+      .msg_room      (1'b1),
       .m_mq_valid    (tl_mq_valid),
       .m_mq_ready    (1'b0),
       .m_mq_data     (tl_mq_data),

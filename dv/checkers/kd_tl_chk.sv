@@ -39,8 +39,10 @@ module kd_tl_chk #(
     input logic [`KD_MQ_W-1:0] m_mq_data,
     input logic                lw_valid,
     input logic [`KD_PW_W-1:0] lw_data,
+    input logic [      TW-1:0] wr_frame,
     input logic [      TW-1:0] sei_reg,
-    input logic [      TW-1:0] frame_len_reg
+    input logic [      TW-1:0] tail_end_reg,
+    input logic                place
 );
 
   // STREAM RULES
@@ -67,7 +69,8 @@ module kd_tl_chk #(
   ));
 
   a_disc_first :
-  assert property (@(posedge clk) disable iff (!rst_n) s_disc_valid |-> !s_grant_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_disc_valid && s_disc_ready |-> !s_grant_ready);
 
   // REQUEST TRACKING
   logic busy;
@@ -77,7 +80,7 @@ module kd_tl_chk #(
   logic [`KD_OH_W:0] clear_ovh;
   // Only the type and the laser-off and guard fields of a request are tracked.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`KD_GR_W-1:0] taken = s_disc_valid ? s_disc_data : s_grant_data;
+  wire [`KD_GR_W-1:0] taken = (s_disc_valid && s_disc_ready) ? s_disc_data : s_grant_data;
   wire [`KD_OP_W-1:0] taken_op = taken[`KD_GR_OP];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`KD_GT_W-1:0] taken_type = taken[`KD_GR_TYPE];
@@ -97,7 +100,7 @@ module kd_tl_chk #(
       if (take) begin
         busy <= 1'b1;
         window <= taken_type != `KD_GT_REGISTER && taken_type != `KD_GT_DEREGISTER;
-        from_grant <= !s_disc_valid;
+        from_grant <= !(s_disc_valid && s_disc_ready);
         clear_ovh <= {1'b0, taken_op[`KD_OP_LOFF]} + {1'b0, taken_op[`KD_OP_GUARD]};
         announced <= 1'b0;
       end else if (done) begin
@@ -200,15 +203,29 @@ module kd_tl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pw_fire |-> !span[TW-1]);
 
   // FRAMED PLACEMENT
+  // Frame k of the grid starts LEN times the frames before CHANGE and NEXT_LEN times
+  // the frames from CHANGE on after F_C.
   wire mq_window = m_mq_data[`KD_MQ_TYPE] != `KD_GT_REGISTER &&
       m_mq_data[`KD_MQ_TYPE] != `KD_GT_DEREGISTER;
-  wire [TW-1:0] f_start = ft[`KD_FT_START];
-  wire [TW-1:0] f_bound1 = f_start + ft[`KD_FT_LEN];
-  wire [TW-1:0] f_bound2 = f_bound1 + ft[`KD_FT_NEXT_LEN];
   wire [TW-1:0] q_start = m_mq_data[`KD_MQ_START];
   wire [TW-1:0] q_stop = m_mq_data[`KD_MQ_STOP];
-  wire [TW-1:0] f_low = m_mq_data[`KD_MQ_NEXT] ? f_bound1 : f_start;
-  wire [TW-1:0] f_high = m_mq_data[`KD_MQ_NEXT] ? f_bound2 : f_bound1;
+  wire [TW-1:0] q_frame = m_mq_data[`KD_MQ_FRAME];
+  wire [TW-1:0] g_c = ft[`KD_FT_NUMBER];
+  wire [TW-1:0] g_change = ft[`KD_FT_CHANGE];
+  wire [TW-1:0] frames_in = q_frame - g_c;
+  wire [TW-1:0] change_in = g_change - g_c;
+  wire [TW-1:0] frames_old = ($signed(
+      change_in
+  ) <= 0) ? '0 : ($signed(
+      change_in
+  ) < $signed(
+      frames_in
+  )) ? change_in : frames_in;
+  wire [TW-1:0] frames_new = frames_in - frames_old;
+  wire [TW-1:0] f_low = ft[`KD_FT_START] + frames_old * ft[`KD_FT_LEN] +
+      frames_new * ft[`KD_FT_NEXT_LEN];
+  wire [TW-1:0] f_len = ($signed(q_frame - g_change) >= 0) ? ft[`KD_FT_NEXT_LEN] : ft[`KD_FT_LEN];
+  wire [TW-1:0] f_high = f_low + f_len;
   wire [TW-1:0] from_low = q_start - f_low;
   wire [TW-1:0] to_high = q_start - f_high;
   wire [TW-1:0] stop_over = q_stop - f_high;
@@ -231,6 +248,10 @@ module kd_tl_chk #(
   a_mq_running :
   assert property (@(posedge clk) disable iff (!rst_n) m_mq_valid && mq_window |-> ft_run);
 
+  a_mq_open_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window |-> !frames_in[TW-1] && wr_frame == q_frame);
+
   a_mq_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_mq_valid && mq_window |-> !from_low[TW-1] && to_high[TW-1]);
@@ -240,32 +261,42 @@ module kd_tl_chk #(
       m_mq_valid && mq_window && m_mq_data[`KD_MQ_MORE] |-> q_stop == f_high);
 
   // Only a part that starts on a frame start, or a discovery or ranging window longer
-  // than FRAME_LEN, may run past its frame.
+  // than its frame, may run past the frame end.
   a_mq_overrun :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_mq_valid && mq_window && overrun |->
-      on_frame_start || (m_mq_data[`KD_MQ_TYPE] != `KD_GT_GATE && q_len > frame_len_reg));
+      (m_mq_data[`KD_MQ_TYPE] == `KD_GT_GATE) ? on_frame_start : q_len > f_len);
 
   a_mq_split_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_mq_valid && mq_window && m_mq_data[`KD_MQ_MORE] |-> m_mq_data[`KD_MQ_TYPE] == `KD_GT_GATE);
 
-  // Parts of one window are handed over back to back, each starting where the last
-  // ended or, when moved on, at a frame start.
+  // Parts are handed over in frame order. Those of one window follow each other, each
+  // starting where the last ended or, when moved on, at a later frame start.
+  logic q_valid;
   logic q_more;
   logic [TW-1:0] q_prev_stop;
+  logic [TW-1:0] q_prev_frame;
   logic [`KD_LINK_W-1:0] q_prev_link;
   logic [`KD_SERIAL_W-1:0] q_prev_serial;
+  wire [TW-1:0] frame_step = q_frame - q_prev_frame;
   always_ff @(posedge clk) begin
     if (!rst_n || tl_restart) begin
-      q_more <= 1'b0;
+      q_valid <= 1'b0;
+      q_more  <= 1'b0;
     end else if (mq_fire && mq_window) begin
+      q_valid <= 1'b1;
       q_more <= m_mq_data[`KD_MQ_MORE];
       q_prev_stop <= q_stop;
+      q_prev_frame <= q_frame;
       q_prev_link <= m_mq_data[`KD_MQ_LINK];
       q_prev_serial <= m_mq_data[`KD_MQ_SERIAL];
     end
   end
+
+  a_mq_frame_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_fire && mq_window && q_valid && !frames_in[TW-1] |-> !frame_step[TW-1]);
 
   a_mq_continued :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -273,7 +304,8 @@ module kd_tl_chk #(
 
   a_mq_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mq_fire && mq_window && q_more |-> (q_start == q_prev_stop || on_frame_start) &&
+      mq_fire && mq_window && q_more |->
+      (q_start == q_prev_stop || (on_frame_start && frame_step != '0)) &&
       m_mq_data[`KD_MQ_LINK] == q_prev_link && m_mq_data[`KD_MQ_SERIAL] == q_prev_serial);
 
   a_mq_no_message_inside :
@@ -289,18 +321,24 @@ module kd_tl_chk #(
   a_hold_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) hold_run < `KD_MAP_CLOSE_LAT);
 
-  // SEI only moves forward in the framed build, where nothing is reclaimed.
+  // SEI only moves forward in the framed build, where nothing is reclaimed. A follower
+  // whose ONU parameters changed may end its guard sooner, but never before its tail.
   logic [TW-1:0] sei_prev;
+  logic [TW-1:0] tail_prev;
   logic sei_prev_valid;
+  logic placed_prev;
   always_ff @(posedge clk) begin
     sei_prev <= sei_reg;
+    tail_prev <= tail_end_reg;
+    placed_prev <= place;
     sei_prev_valid <= rst_n && !mpcp_load;
   end
 
   wire [TW-1:0] sei_step = sei_reg - sei_prev;
+  wire [TW-1:0] sei_past_tail = sei_reg - tail_prev;
   a_sei_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-      FRAMED != 0 && sei_prev_valid |-> !sei_step[TW-1]);
+      FRAMED != 0 && sei_prev_valid |-> !sei_step[TW-1] || (placed_prev && !sei_past_tail[TW-1]));
 
 endmodule
 
@@ -337,6 +375,8 @@ bind kd_tl kd_tl_chk #(
     .m_mq_data    (m_mq_data),
     .lw_valid     (lw_valid),
     .lw_data      (lw_data),
+    .wr_frame     (wr_frame),
     .sei_reg      (sei_reg),
-    .frame_len_reg(frame_len_reg)
+    .tail_end_reg (tail_end_reg),
+    .place        (place)
 );

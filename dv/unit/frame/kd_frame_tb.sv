@@ -40,6 +40,8 @@ module kd_frame_tb;
   logic [`KD_GP_VW-1:0] f_bank0 = '0;
   logic [`KD_GP_VW-1:0] f_bank1 = '0;
   logic f_hold = 0;
+  logic f_ready = 1;
+  logic [`KD_TIME_W-1:0] f_write = 0;
   wire f_run;
   wire [`KD_FT_W-1:0] f_ft;
   wire f_close_valid;
@@ -55,80 +57,101 @@ module kd_frame_tb;
       .gp_bank0   (f_bank0),
       .gp_bank1   (f_bank1),
       .close_hold (f_hold),
+      .close_ready(f_ready),
+      .wr_frame   (f_write),
       .ft_run     (f_run),
       .ft         (f_ft),
       .close_valid(f_close_valid),
       .close_data (f_close_data)
   );
 
-  // Timer model. Parameters reach the close time and a new start one clock after they
-  // change, which the model follows with the values of the clock before.
+  // Timer model. MAP_LEAD and the first start reach the timer a clock after a commit,
+  // and two grid changes are at least two clocks apart, as in the RTL.
   bit ft_m_run = 0;
-  tq_t ft_m_number, ft_m_start, ft_m_len, ft_m_next_len;
-  bit ft_m_close = 0;
-  bit [`KD_FT_W-1:0] ft_m_close_data;
-  bit ft_m_restart_seen = 0;
+  tq_t ft_m_number, ft_m_start, ft_m_len, ft_m_next_len, ft_m_change;
+  bit ft_m_settle = 0;
   tq_t ft_m_lead_prev = 0, ft_m_flen_prev = 0;
-  int ft_closes = 0, ft_restarts = 0, ft_held_closes = 0, ft_commits = 0;
+  int ft_closes = 0, ft_restarts = 0, ft_held_closes = 0, ft_commits = 0, ft_regrids = 0;
+  int ft_deferred = 0, ft_stalled = 0;
   bit ft_due_held = 0;
 
   function automatic tq_t param(logic [`KD_GP_VW-1:0] bank, int index);
     return bank[32*index+:32];
   endfunction
 
-  task automatic frame_timer_step(bit load, tq_t load_time);
+  function automatic void frame_timer_step();
     tq_t lead, flen;
     bit [`KD_FT_W-1:0] ft_expect;
+    bit due, valid, pending;
     lead = param(f_epoch[0] ? f_bank1 : f_bank0, `KD_GP_MAP_LEAD);
     flen = param(f_epoch[0] ? f_bank1 : f_bank0, `KD_GP_FRAME_LEN);
-    ft_expect = ft_m_run ? {ft_m_next_len, ft_m_len, ft_m_start, ft_m_number} : '0;
+    ft_expect = ft_m_run ? {ft_m_change, ft_m_next_len, ft_m_len, ft_m_start, ft_m_number} : '0;
+    due = ft_m_run && !earlier(f_now, ft_m_start - ft_m_lead_prev);
+    valid = due && !ft_m_settle && !f_hold && !f_restart && !(!ft_m_run && f_enable);
 
-    if (f_run !== ft_m_run) fail("ft_run differs from the timer model");
-    if (f_ft !== ft_expect) fail($sformatf("ft %h expected %h", f_ft, ft_expect));
-    if (f_close_valid !== ft_m_close) fail("close_valid differs from the timer model");
-    else if (ft_m_close && f_close_data !== ft_m_close_data) fail("close_data differs");
-
-    ft_m_close = 0;
     if (!rst_n) begin
       ft_m_run = 0;
-      ft_m_restart_seen = 0;
-    end else if (!ft_m_run && f_enable) begin
+      ft_m_settle = 0;
+      ft_m_lead_prev = lead;
+      ft_m_flen_prev = flen;
+      return;
+    end
+    if (f_run !== ft_m_run) fail("ft_run differs from the timer model");
+    if (f_ft !== ft_expect) fail($sformatf("ft %h expected %h", f_ft, ft_expect));
+    if (f_close_valid !== valid)
+      fail($sformatf("close_valid %b expected %b (now %h start %h lead %h settle %b hold %b)",
+                     f_close_valid, valid, f_now, ft_m_start, ft_m_lead_prev, ft_m_settle, f_hold));
+    else if (valid && f_close_data !== {64'd0, ft_m_len, ft_m_start, ft_m_number})
+      fail("close_data differs from the timer model");
+
+    pending = later(ft_m_change, ft_m_number);
+    if (!ft_m_run && f_enable) begin
       ft_m_run = 1;
       ft_m_number = 0;
       ft_m_start = f_now + ft_m_lead_prev + ft_m_flen_prev;
       ft_m_len = flen;
       ft_m_next_len = flen;
-      ft_m_restart_seen = 0;
+      ft_m_change = 0;
+      ft_m_settle = 1;
     end else if (ft_m_run && f_restart) begin
-      if (!ft_m_restart_seen) begin
-        ft_m_number += 2;
-        ft_restarts++;
-      end
       ft_m_start = f_now + ft_m_lead_prev + ft_m_flen_prev;
       ft_m_len = flen;
       ft_m_next_len = flen;
-      ft_m_restart_seen = 1;
-    end else begin
-      ft_m_restart_seen = 0;
-      if (ft_m_run && !earlier(f_now, ft_m_start - ft_m_lead_prev)) begin
-        if (f_hold) begin
-          ft_due_held = 1;
+      ft_m_change = ft_m_number;
+      ft_m_settle = 1;
+      ft_restarts++;
+    end else if (ft_m_settle || !ft_m_run) begin
+      ft_m_settle = 0;
+    end else if (f_hold) begin
+      if (due) ft_due_held = 1;
+    end else if (valid && f_ready) begin
+      ft_m_start += ft_m_len;
+      ft_m_number += 1;
+      if (!later(ft_m_change, ft_m_number)) ft_m_len = ft_m_next_len;
+      ft_m_settle = 1;
+      ft_closes++;
+      if (ft_due_held) ft_held_closes++;
+      ft_due_held = 0;
+    end else if (flen != ft_m_next_len) begin
+      if (valid) ft_stalled++;
+      if (!pending || earlier(f_write, ft_m_change)) begin
+        ft_m_next_len = flen;
+        if (earlier(f_write, ft_m_number)) begin
+          ft_m_len = flen;
+          ft_m_change = ft_m_number;
         end else begin
-          ft_m_close = 1;
-          ft_m_close_data = {ft_m_next_len, ft_m_len, ft_m_start, ft_m_number};
-          ft_m_number += 1;
-          ft_m_start += ft_m_len;
-          ft_m_len = ft_m_next_len;
-          ft_m_next_len = flen;
-          ft_closes++;
-          if (ft_due_held) ft_held_closes++;
-          ft_due_held = 0;
+          ft_m_change = f_write + 1;
         end
+        ft_regrids++;
+      end else begin
+        ft_deferred++;
       end
+    end else if (valid) begin
+      ft_stalled++;
     end
     ft_m_lead_prev = lead;
     ft_m_flen_prev = flen;
-  endtask
+  endfunction
 
   // Timer stimulus, driven at the falling edge for the next rising edge.
   int ft_hold_left = 0;
@@ -152,13 +175,17 @@ module kd_frame_tb;
     else if (cycle > 100 && $urandom_range(1500, 0) == 0) begin
       ft_restart_left = 2;
       ft_load_next = 1;
-      ft_load_value = $urandom_range(1, 0) ? $urandom : f_now + $urandom_range(100, 0);
+      ft_load_value = $urandom_range(1, 0) != 0 ? $urandom : f_now + $urandom_range(100, 0);
     end
     f_restart = ft_restart_left > 0;
 
     if (ft_hold_left > 0) ft_hold_left--;
     else if ($urandom_range(6, 0) == 0) ft_hold_left = $urandom_range(`KD_MAP_CLOSE_LAT, 1);
     f_hold = ft_hold_left > 0;
+    f_ready = $urandom_range(3, 0) != 0;
+
+    // The write frame wanders a few frames around C, as kd_tl's does.
+    if ($urandom_range(7, 0) == 0) f_write = f_ft[`KD_FT_NUMBER] + $urandom_range(4, 0) - 1;
 
     if ($urandom_range(400, 0) == 0) begin
       v = 32'($urandom_range(300, 16));
@@ -199,8 +226,8 @@ module kd_frame_tb;
   logic ft_run = 0;
   logic [`KD_FT_W-1:0] ft = '0;
   wire close_hold;
-  logic [1:0] frame_full = 0;
-  logic next_free = 1;
+  wire [`KD_TIME_W-1:0] wr_frame;
+  logic msg_room = 1;
   wire m_mq_valid;
   logic m_mq_ready = 1;
   wire [`KD_MQ_W-1:0] m_mq_data;
@@ -247,8 +274,8 @@ module kd_frame_tb;
       .ft_run        (ft_run),
       .ft            (ft),
       .close_hold    (close_hold),
-      .frame_full    (frame_full),
-      .next_free     (next_free),
+      .wr_frame      (wr_frame),
+      .msg_room      (msg_room),
       .m_mq_valid    (m_mq_valid),
       .m_mq_ready    (m_mq_ready),
       .m_mq_data     (m_mq_data),
@@ -269,64 +296,85 @@ module kd_frame_tb;
   int ovh_max = 30;
   int len_min = 600;
   int len_max = 3000;
-  int depth = 512;
-  int close_pct = 3;
-  int busy_max = 30;
+  int store_size = 512;
+  int close_rate = 300;  // closes per 10000 clocks
+  int regrid_pct = 1;
   int bundle_pct = 30;
   int onu_count = 4;
   int disc_pct = 10;
   int message_pct = 5;
+  int room_pct = 80;
   int load_permille = 0;
   int pw_stall_pct = 20;
-  int mq_stall_pct = 50;
   int gap_max = 6;
-  tq_t frame_len_param = 1500;
   bit [15:0] gate_lead = 40;
 
-  // BENCH FRAMES (the part of kd_frame and kd_map that the timeline sees)
+  // BENCH FRAMES
+  // The part of kd_frame and kd_map that the timeline sees: the grid, the closes and
+  // the window store. Changes are decided in one clock and seen after the next edge.
   tq_t fr_number = 0;
   tq_t fr_start = 0;
-  tq_t fr_len0 = 0;
-  tq_t fr_len1 = 0;
-  int fr_count0 = 0;
-  int fr_count1 = 0;
-  int fr_busy = 0;
+  tq_t fr_len = 0;
+  tq_t fr_next_len = 0;
+  tq_t fr_change = 0;
   bit fr_run = 0;
   bit fr_close_due = 0;
   bit fr_restart_due = 0;
-  int fr_count_add = -1;  // frame of the part taken at the last edge
+  bit fr_regrid_due = 0;
+  tq_t fr_regrid_len;
+  tq_t fr_regrid_write;
+  int store_used = 0;
+  int part_count[tq_t];  // parts per frame number since the last load
+
+  function automatic tq_t frame_len_of(tq_t k);
+    return later(fr_change, k) ? fr_len : fr_next_len;
+  endfunction
+
+  // Start of frame k, which is at or after C.
+  function automatic tq_t frame_start_of(tq_t k);
+    tq_t start = fr_start;
+    for (tq_t j = fr_number; j != k; j++) start += frame_len_of(j);
+    return start;
+  endfunction
+
+  // Frame that holds time t, at or after F_C.
+  function automatic tq_t frame_of(tq_t t);
+    tq_t k = fr_number;
+    tq_t start = fr_start;
+    while (!earlier(t, start + frame_len_of(k))) begin
+      start += frame_len_of(k);
+      k++;
+    end
+    return k;
+  endfunction
 
   task automatic frames_apply();
     if (fr_restart_due) begin
-      fr_number += 2;
       fr_start = now + tq_t'($urandom_range(3000, 0));
-      fr_len0 = tq_t'($urandom_range(len_max, len_min));
-      fr_len1 = tq_t'($urandom_range(len_max, len_min));
-      fr_count0 = 0;
-      fr_count1 = 0;
-      fr_busy = 0;
-      fr_count_add = -1;
+      fr_len = tq_t'($urandom_range(len_max, len_min));
+      fr_next_len = fr_len;
+      fr_change = fr_number;
+      store_used = 0;
+      part_count.delete();
     end else if (fr_close_due) begin
+      if (part_count.exists(fr_number)) store_used -= part_count[fr_number];
+      fr_start += fr_len;
       fr_number += 1;
-      fr_start += fr_len0;
-      fr_len0 = fr_len1;
-      fr_len1 = tq_t'($urandom_range(len_max, len_min));
-      fr_count0 = fr_count1;
-      fr_count1 = 0;
-      fr_busy = $urandom_range(busy_max, 0);
-    end else if (fr_busy > 0) begin
-      fr_busy--;
+      if (!later(fr_change, fr_number)) fr_len = fr_next_len;
+    end else if (fr_regrid_due) begin
+      fr_next_len = fr_regrid_len;
+      if (earlier(fr_regrid_write, fr_number)) begin
+        fr_len = fr_regrid_len;
+        fr_change = fr_number;
+      end else begin
+        fr_change = fr_regrid_write + 1;
+      end
     end
-    if (fr_count_add == 0) fr_count0++;
-    else if (fr_count_add == 1) fr_count1++;
-    fr_count_add = -1;
     fr_close_due = 0;
     fr_restart_due = 0;
-
+    fr_regrid_due = 0;
     ft_run = fr_run;
-    ft = fr_run ? {fr_len1, fr_len0, fr_start, fr_number} : '0;
-    frame_full = {fr_count1 >= depth, fr_count0 >= depth};
-    next_free = (fr_busy == 0);
+    ft = fr_run ? {fr_change, fr_next_len, fr_len, fr_start, fr_number} : '0;
   endtask
 
   // REQUESTS
@@ -352,8 +400,8 @@ module kd_frame_tb;
     tq_t stop;
     int unsigned data;
     bit more;
-    bit next;
     bit bundle;
+    tq_t frame;
   } part_t;
 
   bit [15:0] onu_lon[128];
@@ -375,7 +423,6 @@ module kd_frame_tb;
 
   function automatic request_t make_request(bit from_disc);
     request_t r;
-    int pick = $urandom_range(99, 0);
     r.onu = 7'($urandom_range(onu_count - 1, 0));
     r.link = {1'b0, r.onu};
     r.llid = 15'($urandom);
@@ -392,11 +439,11 @@ module kd_frame_tb;
     r.kind = `KD_GT_GATE;
     if (from_disc) begin
       r.bundle = 0;
-      if (pick < message_pct * 100 / (message_pct + disc_pct))
-        r.kind = $urandom_range(1, 0) ? `KD_GT_REGISTER : `KD_GT_DEREGISTER;
+      if ($urandom_range(disc_pct + message_pct - 1, 0) < message_pct)
+        r.kind = $urandom_range(1, 0) != 0 ? `KD_GT_REGISTER : `KD_GT_DEREGISTER;
       else begin
-        r.kind = $urandom_range(1, 0) ? `KD_GT_DISC : `KD_GT_RANGE;
-        if ($urandom_range(3, 0) == 0) r.grant = frame_len_param + $urandom_range(500, 0);
+        r.kind = $urandom_range(1, 0) != 0 ? `KD_GT_DISC : `KD_GT_RANGE;
+        if ($urandom_range(3, 0) == 0) r.grant = len_max + $urandom_range(500, 0);
       end
       if (r.kind == `KD_GT_DISC) begin
         r.link = 0;
@@ -439,25 +486,30 @@ module kd_frame_tb;
   bit m_tail_gate = 0;
   bit [6:0] m_tail_onu;
   tq_t m_tail_end;
+  bit [15:0] m_tail_lead_rtt;
+  bit m_write_valid = 0;
+  tq_t m_write;  // furthest frame that holds a part
 
   bit m_flight = 0;
   request_t m_req;
   int m_part = 0;  // parts handed over
+  bit m_window_follower;
   tq_t m_next_start;
   int unsigned m_data_left;
-  bit m_moved_full = 0;
   tq_t m_first_start;
   bit [`KD_PW_W-1:0] m_pw_expect[$];
   bit m_pw_last[$];
   longint m_flight_since;
   int m_ready_run = 0;
 
-  bit count_due = 0, count_split_due, count_full_due;
+  bit full_due = 0, full_expect = 0;
+  bit count_due = 0, count_split_due;
   int exp_map_full = 0, got_map_full = 0;
   int exp_split = 0, got_split = 0;
   int n_windows = 0, n_split = 0, n_full = 0, n_followers = 0, n_fallback = 0;
   int n_skip = 0, n_last_anyway = 0, n_disc_moved = 0, n_disc_long = 0, n_messages = 0;
-  int n_loads_mid = 0, n_waits = 0, n_next = 0, n_step1 = 0, n_follower_full = 0;
+  int n_loads_mid = 0, n_waits = 0, n_later_frame = 0, n_step1 = 0, n_follower_full = 0;
+  int n_regrids = 0, n_store_full = 0, n_room_blocked = 0, n_grant_past = 0;
 
   function automatic bit is_message(bit [3:0] kind);
     return kind == `KD_GT_REGISTER || kind == `KD_GT_DEREGISTER;
@@ -465,32 +517,30 @@ module kd_frame_tb;
 
   // Part the rules give now for the window in flight, or 0 while it must wait.
   function automatic bit plan(output part_t p, output bit moved, input bit count);
-    tq_t f0 = fr_start;
-    tq_t f1 = fr_start + fr_len0;
-    tq_t f2 = f1 + fr_len1;
-    tq_t s, x, reach;
+    tq_t s, x, reach, fs, k, kt;
     int h;
     int unsigned d = m_data_left;
     int unsigned head = m_req.laser_on + m_req.sync;
     bit first = (m_part == 0);
     bit follower = 0;
+    bit candidate;
     bit gate = (m_req.kind == `KD_GT_GATE);
-    bit k;
     longint len;
     longint room;
     bit at_start;
     moved = 0;
     p = '{default: 0};
-    if (!fr_run) return 0;
+    if (!fr_run || store_used >= store_size) return 0;
 
     if (first) begin
       reach = m_now + tq_t'(gate_lead) + tq_t'(m_req.rtt);
-      follower = gate && m_req.bundle && m_tail_valid && m_tail_gate &&
-          m_tail_onu == m_req.onu && !earlier(m_tail_end, reach) && later(m_tail_end, f0) &&
-          earlier(m_tail_end, f2) && m_tail_end != f1;
-      if (count && gate && m_req.bundle && m_tail_valid && m_tail_gate &&
-          m_tail_onu == m_req.onu && !earlier(m_tail_end, reach) && !follower)
-        n_fallback++;
+      candidate = gate && m_req.bundle && m_tail_valid && m_tail_gate &&
+          m_tail_onu == m_req.onu && !earlier(m_tail_end, reach);
+      if (candidate && later(m_tail_end, fr_start)) begin
+        kt = frame_of(m_tail_end);
+        follower = m_tail_end != frame_start_of(kt);
+      end
+      if (count && candidate && !follower) n_fallback++;
       s = follower ? m_tail_end : (later(m_sei, reach) ? m_sei : reach);
       h = follower ? 0 : head;
     end else begin
@@ -499,17 +549,15 @@ module kd_frame_tb;
     end
 
     for (int guard_loop = 0; guard_loop < 8; guard_loop++) begin
-      if (!follower && earlier(s, f0)) begin
-        s = f0;
+      if (!follower && earlier(s, fr_start)) begin
+        s = fr_start;
         if (count) n_step1++;
       end
-      if (earlier(s, f1)) k = 0;
-      else if (earlier(s, f2)) k = 1;
-      else return 0;
-      if (k && !next_free) return 0;
-      x = k ? f2 : f1;
+      k = frame_of(s);
+      fs = frame_start_of(k);
+      x = fs + frame_len_of(k);
 
-      if (k ? (fr_count1 >= depth) : (fr_count0 >= depth)) begin
+      if (part_count.exists(k) && part_count[k] >= `KD_MAP_DEPTH) begin
         if (count && follower) n_follower_full++;
         s = (follower && later(m_sei, x)) ? m_sei : x;
         follower = 0;
@@ -519,9 +567,9 @@ module kd_frame_tb;
       end
 
       len = longint'(h) + d + m_req.report;
-      at_start = (s == f0) || (s == f1);
+      at_start = (s == fs);
       p.start = s;
-      p.next = k;
+      p.frame = k;
       p.bundle = first && follower;
       if (!later(s + tq_t'(len), x)) begin
         p.stop = s + tq_t'(len);
@@ -536,7 +584,7 @@ module kd_frame_tb;
           p.data = d;
           return 1;
         end
-        if (first && !follower && room <= 0) begin
+        if (first && !follower && (d == 0 || room <= 0)) begin
           if (count) n_skip++;
           s = x;
           continue;
@@ -546,12 +594,12 @@ module kd_frame_tb;
         p.more = 1;
         return 1;
       end
-      if (!at_start && len <= frame_len_param) begin
+      if (len <= frame_len_of(k)) begin
         if (count) n_disc_moved++;
         s = x;
         continue;
       end
-      if (count && len > frame_len_param) n_disc_long++;
+      if (count) n_disc_long++;
       p.stop = s + tq_t'(len);
       p.data = d;
       return 1;
@@ -564,11 +612,11 @@ module kd_frame_tb;
     m_now = value;
     m_sei = value;
     m_tail_valid = 0;
+    m_write_valid = 0;
     if (m_flight && !is_message(m_req.kind)) begin
       if (m_part > 0 || m_pw_expect.size() > 0) n_loads_mid++;
       m_part = 0;
       m_data_left = m_req.grant;
-      m_moved_full = 0;
       m_pw_expect.delete();
       m_pw_last.delete();
     end
@@ -579,7 +627,6 @@ module kd_frame_tb;
     m_req = r;
     m_part = 0;
     m_data_left = r.grant;
-    m_moved_full = 0;
     m_flight_since = cycle;
     m_ready_run = 0;
     if (later(m_now, m_sei)) m_sei = m_now;
@@ -608,19 +655,29 @@ module kd_frame_tb;
                      m_part));
       return;
     end
+    if (m_part == 0) m_window_follower = p.bundle;
     want[`KD_MQ_GRANT] = 24'(p.data);
     want[`KD_MQ_BUNDLE] = p.bundle;
     want[`KD_MQ_MORE] = p.more;
     want[`KD_MQ_CONT] = m_part > 0;
-    want[`KD_MQ_NEXT] = p.next;
     want[`KD_MQ_START] = p.start;
     want[`KD_MQ_STOP] = p.stop;
-    if (seen !== want)
+    want[`KD_MQ_RTT] = m_window_follower ? m_tail_lead_rtt : m_req.rtt;
+    want[`KD_MQ_FRAME] = p.frame;
+    if (seen !== want) begin
       fail($sformatf("part %0d of link %0d: %h expected %h", m_part, m_req.link, seen, want));
+      $display("  grid C %h F_C %h len %h next %h change %h, write %h, sei %h tail %b/%h",
+               fr_number, fr_start, fr_len, fr_next_len, fr_change, m_write, m_sei,
+               m_tail_valid, m_tail_end);
+    end
     if (p.bundle) n_followers++;
-    if (p.next) n_next++;
-    if (moved) n_full++;
-    m_moved_full |= moved;
+    if (p.frame != fr_number) n_later_frame++;
+    if (moved) begin
+      n_full++;
+      exp_map_full++;
+    end
+    full_due = 1;
+    full_expect = moved;
     if (m_part == 0) m_first_start = p.start;
     pw[`KD_PW_TYPE] = m_req.kind;
     pw[`KD_PW_LINK] = m_req.link;
@@ -636,7 +693,11 @@ module kd_frame_tb;
     m_part++;
     m_data_left -= p.data;
     m_next_start = p.stop;
-    fr_count_add = p.next;
+    if (!part_count.exists(p.frame)) part_count[p.frame] = 0;
+    part_count[p.frame]++;
+    store_used++;
+    m_write_valid = 1;
+    m_write = p.frame;
   endfunction
 
   function automatic void check_announce(bit [`KD_PW_W-1:0] seen, bit lw, bit rq_end);
@@ -657,15 +718,14 @@ module kd_frame_tb;
     if (rq_end !== (last && m_req.from_grant)) fail("rq_end_valid not with the last part");
     if (!last) return;
     n_windows++;
+    count_due = 1;
+    count_split_due = m_part > 1;
     if (m_part > 1) begin
       exp_split++;
       n_split++;
     end
-    if (m_moved_full) exp_map_full++;
-    count_due = 1;
-    count_split_due = m_part > 1;
-    count_full_due = m_moved_full;
     m_sei = want[`KD_PW_END] + tq_t'(m_req.laser_off) + tq_t'(m_req.guard);
+    if (!m_window_follower || m_req.kind != `KD_GT_GATE) m_tail_lead_rtt = m_req.rtt;
     m_tail_valid = 1;
     m_tail_gate = m_req.kind == `KD_GT_GATE;
     m_tail_onu = m_req.onu;
@@ -676,15 +736,16 @@ module kd_frame_tb;
   // MAIN LOOP
   longint cycle = 0;
   int quiet = 0;
-  request_t offer;
-  bit offering = 0;
-  bit offer_disc = 0;
+  request_t grant_offer;
+  request_t disc_offer;
+  bit grant_offering = 0;
+  bit disc_offering = 0;
   int requests_left = 0;
   int gap_left = 0;
   int timer_start_at = 0;
 
   task automatic step();
-    bit grant_fire, disc_fire, mq_fire, pw_fire, load;
+    bit grant_fire, disc_fire, mq_fire, pw_fire, load, idle, disc_message;
     tq_t load_value;
     part_t p;
     bit moved;
@@ -692,28 +753,39 @@ module kd_frame_tb;
     frames_apply();
 
     // inputs for this clock
+    idle = !m_flight && !grant_offering && !disc_offering;
     load = rst_n && load_permille > 0 && $urandom_range(999, 0) < load_permille;
-    load_value = $urandom_range(1, 0) ? m_now + $urandom_range(5000, 0) : $urandom;
+    load_value = $urandom_range(1, 0) != 0 ? m_now + $urandom_range(5000, 0) : $urandom;
     mpcp_load = load;
     mpcp_load_time = load_value;
-    mpcp_tick = rst_n && !m_flight && !offering && $urandom_range(1, 0);
+    mpcp_tick = rst_n && idle && $urandom_range(1, 0) != 0;
     pw_ready = $urandom_range(99, 0) >= pw_stall_pct;
-    m_mq_ready = !is_message(m_mq_data[`KD_MQ_TYPE]) || $urandom_range(99, 0) >= mq_stall_pct;
+    m_mq_ready = is_message(m_mq_data[`KD_MQ_TYPE]) || store_used < store_size;
+    msg_room = $urandom_range(99, 0) < room_pct;
     if (mpcp_tick) quiet = 0;
     else quiet++;
-    if (!offering && !m_flight && requests_left > 0 && quiet >= 3) begin
+    if (!m_flight && requests_left > 0 && quiet >= 3 && !grant_offering && !disc_offering) begin
       if (gap_left > 0) gap_left--;
       else begin
-        offer_disc = $urandom_range(99, 0) < disc_pct + message_pct;
-        offer = make_request(offer_disc);
-        offering = 1;
+        if ($urandom_range(99, 0) < disc_pct + message_pct) begin
+          disc_offer = make_request(1);
+          disc_offering = 1;
+          // A message can meet a grant that must pass it while kd_map has no room.
+          if (is_message(disc_offer.kind) && $urandom_range(1, 0) != 0) begin
+            grant_offer = make_request(0);
+            grant_offering = 1;
+          end
+        end else begin
+          grant_offer = make_request(0);
+          grant_offering = 1;
+        end
         mpcp_tick = 0;
       end
     end
-    s_grant_valid = offering && !offer_disc;
-    s_disc_valid = offering && offer_disc;
-    s_grant_data = request_word(offer);
-    s_disc_data = request_word(offer);
+    s_grant_valid = grant_offering;
+    s_disc_valid = disc_offering;
+    s_grant_data = request_word(grant_offer);
+    s_disc_data = request_word(disc_offer);
     #1;
 
     // outputs of this clock
@@ -727,19 +799,35 @@ module kd_frame_tb;
     if (cnt_inc[`KD_C_OVERLAP]) fail("overlap guard fired");
     if (cnt_inc[`KD_C_MAP_FULL]) got_map_full++;
     if (cnt_inc[`KD_C_FRAME_SPLIT]) got_split++;
-    if (cnt_inc[`KD_C_MAP_FULL] !== (count_due && count_full_due) ||
-        cnt_inc[`KD_C_FRAME_SPLIT] !== (count_due && count_split_due))
-      fail($sformatf("MAP_FULL or FRAME_SPLIT pulse differs from the window of link %0d",
-                     m_req.link));
+    if (cnt_inc[`KD_C_MAP_FULL] !== (full_due && full_expect))
+      fail("MAP_FULL pulse differs from the part before it");
+    if (cnt_inc[`KD_C_FRAME_SPLIT] !== (count_due && count_split_due))
+      fail("FRAME_SPLIT pulse differs from the window before it");
+    full_due = 0;
     count_due = 0;
     if (lw_valid && !pw_fire) fail("link window write without an announced part");
     if (rq_end_valid && !pw_fire) fail("rq_end_valid without an announced part");
     if ((grant_fire || disc_fire) && m_flight) fail("request taken while one is in flight");
+    if (grant_fire && disc_fire) fail("both request inputs taken in one clock");
+
+    // A message waits while kd_map has no room for it, and a grant passes it.
+    disc_message = disc_offering && is_message(disc_offer.kind);
+    if (!m_flight && quiet > 1 && disc_offering && !load) begin
+      if (disc_message && !msg_room) begin
+        n_room_blocked++;
+        if (disc_fire) fail("message taken while kd_map has no room");
+        if (grant_offering) begin
+          n_grant_past++;
+          if (!grant_fire) fail("grant held behind a message that has no room");
+        end
+      end
+    end
 
     if (grant_fire || disc_fire) begin
-      model_accept(offer, cycle);
-      offering = 0;
-      requests_left--;
+      model_accept(grant_fire ? grant_offer : disc_offer, cycle);
+      if (grant_fire) grant_offering = 0;
+      else disc_offering = 0;
+      if (!grant_offering && !disc_offering) requests_left--;
       gap_left = $urandom_range(gap_max, 0);
     end
     if (mq_fire) begin
@@ -754,26 +842,45 @@ module kd_frame_tb;
     else if (mpcp_tick) m_now++;
 
     // A part the rules allow must not wait for long.
-    if (m_flight && !is_message(m_req.kind) && m_pw_expect.size() == 0 && !load &&
-        plan(p, moved, 0)) begin
-      m_ready_run++;
-      if (m_ready_run > 300) begin
-        fail($sformatf("link %0d part %0d not handed over although its frame is open",
-                       m_req.link, m_part));
+    if (m_flight && !is_message(m_req.kind) && m_pw_expect.size() == 0 && !load) begin
+      if (plan(p, moved, 0)) begin
+        m_ready_run++;
+        // The search walks one frame in three clocks, and a long discovery window can
+        // leave the next start a few hundred tiny frames ahead.
+        if (m_ready_run > 3000) begin
+          fail($sformatf("link %0d part %0d not handed over although the rules allow it",
+                         m_req.link, m_part));
+          m_ready_run = 0;
+        end
+      end else begin
         m_ready_run = 0;
+        n_waits++;
+        if (fr_run && store_used >= store_size) n_store_full++;
       end
     end else begin
       m_ready_run = 0;
-      if (m_flight && m_pw_expect.size() == 0) n_waits++;
     end
-    if (m_flight && cycle - m_flight_since > 20000) begin
-      fail("window in flight for 20000 clocks");
+    if (m_flight && cycle - m_flight_since > 30000) begin
+      fail("window in flight for 30000 clocks");
       m_flight_since = cycle;
     end
 
     // frame changes at the coming edge
-    if (load) fr_restart_due = fr_run;
-    else if (fr_run && !close_hold && $urandom_range(99, 0) < close_pct) fr_close_due = 1;
+    if (load) begin
+      fr_restart_due = fr_run;
+    end else if (fr_run && !close_hold) begin
+      if ($urandom_range(9999, 0) < close_rate) begin
+        fr_close_due = 1;
+      end else if ($urandom_range(99, 0) < regrid_pct &&
+                   (!later(fr_change, fr_number) || earlier(wr_frame, fr_change))) begin
+        fr_regrid_due = 1;
+        fr_regrid_len = tq_t'($urandom_range(len_max, len_min));
+        fr_regrid_write = wr_frame;
+        n_regrids++;
+        if (m_write_valid && earlier(wr_frame, m_write))
+          fail("write frame behind the furthest frame holding a part");
+      end
+    end
     if (!fr_run && cycle >= timer_start_at) begin
       fr_run = 1;
       fr_restart_due = 1;
@@ -782,11 +889,12 @@ module kd_frame_tb;
 
   task automatic run_phase(string name, int count);
     requests_left = count;
-    while (requests_left > 0 || m_flight || offering) begin
+    while (requests_left > 0 || m_flight || grant_offering || disc_offering) begin
       @(negedge clk);
       step();
       frame_timer_drive(cycle);
-      frame_timer_step(0, 0);
+      #1;
+      frame_timer_step();
       if (cycle > 4000000) begin
         fail({"phase ", name, " did not finish"});
         return;
@@ -796,10 +904,9 @@ module kd_frame_tb;
   endtask
 
   task automatic set_params();
-    gp_bank0[32*`KD_GP_GATE_LEAD+:32] = gate_lead;
+    gp_bank0[32*`KD_GP_GATE_LEAD+:32] = 32'(gate_lead);
     gp_bank0[32*`KD_GP_MAC_MARGIN+:32] = 32'd10;
     gp_bank0[32*`KD_GP_LOOKAHEAD+:32] = 32'hffff_ffff;
-    gp_bank0[32*`KD_GP_FRAME_LEN+:32] = frame_len_param;
     gp_bank1 = gp_bank0;
   endtask
 
@@ -815,7 +922,7 @@ module kd_frame_tb;
     timer_start_at = 400;
     repeat (5) begin
       @(negedge clk);
-      frame_timer_step(0, 0);
+      frame_timer_step();
     end
     rst_n = 1;
 
@@ -829,10 +936,19 @@ module kd_frame_tb;
     gap_max = 1;
     run_phase("bundle", 600);
 
-    depth = 2;
-    close_pct = 2;
-    run_phase("full", 600);
-    depth = 512;
+    // Small windows in long frames fill a frame with KD_MAP_DEPTH parts.
+    grant_max = 6;
+    ovh_max = 3;
+    new_onus();
+    len_min = 2500;
+    len_max = 4000;
+    close_rate = 2;
+    disc_pct = 0;
+    message_pct = 0;
+    run_phase("full", 1500);
+    close_rate = 300;
+    disc_pct = 10;
+    message_pct = 5;
 
     len_min = 8;
     len_max = 60;
@@ -847,23 +963,33 @@ module kd_frame_tb;
     ovh_max = 20;
     new_onus();
     disc_pct = 40;
-    frame_len_param = 600;
-    set_params();
+    regrid_pct = 10;
     run_phase("discovery", 500);
     disc_pct = 10;
+
+    message_pct = 40;
+    room_pct = 30;
+    run_phase("messages", 300);
+    message_pct = 5;
+    room_pct = 80;
 
     load_permille = 2;
     bundle_pct = 50;
     run_phase("time_load", 800);
     load_permille = 0;
 
-    busy_max = 200;
-    close_pct = 8;
-    depth = 3;
+    store_size = 3;
+    close_rate = 800;
     pw_stall_pct = 60;
-    run_phase("busy_buffer", 500);
+    run_phase("store_full", 500);
 
-    repeat (20) @(negedge clk);
+    repeat (20) begin
+      @(negedge clk);
+      step();
+      frame_timer_drive(cycle);
+      #1;
+      frame_timer_step();
+    end
     if (got_map_full != exp_map_full)
       fail($sformatf("MAP_FULL counted %0d expected %0d", got_map_full, exp_map_full));
     if (got_split != exp_split)
@@ -873,19 +999,25 @@ module kd_frame_tb;
              n_split, n_full, n_followers, n_fallback);
     $display("leader skips %0d last at frame start %0d discovery moved %0d long %0d", n_skip,
              n_last_anyway, n_disc_moved, n_disc_long);
-    $display("messages %0d loads mid-window %0d wait clocks %0d next-frame parts %0d", n_messages,
-             n_loads_mid, n_waits, n_next);
-    $display("step-1 moves %0d follower full moves %0d", n_step1, n_follower_full);
-    $display("timer closes %0d (held %0d) restarts %0d commits %0d", ft_closes, ft_held_closes,
-             ft_restarts, ft_commits);
+    $display("messages %0d (blocked clocks %0d, grants past %0d) loads mid-window %0d",
+             n_messages, n_room_blocked, n_grant_past, n_loads_mid);
+    $display("wait clocks %0d (store full %0d) later-frame parts %0d step-1 moves %0d", n_waits,
+             n_store_full, n_later_frame, n_step1);
+    $display("follower full moves %0d grid changes %0d", n_follower_full, n_regrids);
+    $display("timer closes %0d (held %0d, stalled %0d) restarts %0d commits %0d", ft_closes,
+             ft_held_closes, ft_stalled, ft_restarts, ft_commits);
+    $display("timer grid changes %0d (deferred %0d)", ft_regrids, ft_deferred);
     if (n_split == 0 || n_full == 0 || n_followers == 0 || n_fallback == 0)
       fail("split, full move, follower or follower fallback never seen");
     if (n_skip == 0 || n_last_anyway == 0 || n_disc_moved == 0 || n_disc_long == 0)
       fail("a no-data rule or a discovery rule never seen");
-    if (n_messages == 0 || n_loads_mid == 0 || n_next == 0 || n_follower_full == 0)
-      fail("message, load mid-window, next-frame part or follower full move never seen");
-    if (ft_closes == 0 || ft_held_closes == 0 || ft_restarts == 0 || ft_commits == 0)
-      fail("timer close, held close, restart or commit never seen");
+    if (n_messages == 0 || n_grant_past == 0 || n_loads_mid == 0 || n_later_frame == 0)
+      fail("message, grant past a message, load mid-window or later-frame part never seen");
+    if (n_store_full == 0 || n_regrids == 0)
+      fail("full window store or grid change never seen");
+    if (ft_closes == 0 || ft_held_closes == 0 || ft_restarts == 0 || ft_commits == 0 ||
+        ft_regrids == 0 || ft_deferred == 0)
+      fail("timer close, held close, restart, commit, grid change or deferral never seen");
 
     if (errors == 0) $display("TEST PASSED kd_frame_unit");
     else $display("TEST FAILED kd_frame_unit: %s", first_error);

@@ -331,6 +331,7 @@ module kd_tl_tb;
   bit [`KD_CX_W-1:0] rc_expect;
   wire [`KD_NCNT-1:0] cnt_inc;
   wire close_hold;
+  wire [`KD_TIME_W-1:0] wr_frame;
   wire mq_valid;
   wire [`KD_MQ_W-1:0] mq_data;
   wire lw_valid;
@@ -367,8 +368,8 @@ module kd_tl_tb;
       .ft_run        (1'b0),
       .ft            ({`KD_FT_W{1'b0}}),
       .close_hold    (close_hold),
-      .frame_full    (2'b00),
-      .next_free     (1'b0),
+      .wr_frame      (wr_frame),
+      .msg_room      (1'b1),
       .m_mq_valid    (mq_valid),
       .m_mq_ready    (1'b0),
       .m_mq_data     (mq_data),
