@@ -304,6 +304,77 @@ The table entries are kept in per-position registers and the reciprocal table
 is split on the high nibble of the weight, because synthesis would otherwise
 infer memories larger than the flow's memory limit.
 
+Framed timeline
+---------------
+
+In the framed build kd_frame keeps the frame grid and kd_tl places each window
+into it, one part at a time. kd_tl runs its usual placement up to the commit
+step and then hands the window to kd_tl_part, which splits it, talks to
+kd_map on ``m_mq`` and announces every part on ``pw``. kd_tl updates SEI and
+the tail when the last part has been announced.
+
+Frame timer
+~~~~~~~~~~~
+
+kd_frame holds C, ``F_C``, the two lengths of the grid and the frame
+``CHANGE`` from which the second length applies. The close time
+``F_C - MAP_LEAD`` is registered, so a committed ``MAP_LEAD`` reaches the
+close compare one clock after the commit, and so does the first start after
+an enable or a time load. We offer ``close_valid`` only while ``close_hold``
+is low, and the frame closes when kd_map's ``close_ready`` is also high. A
+close or a restart blocks the next close for one clock while the close time
+is recomputed, so two closes are at least two clocks apart. A new
+``FRAME_LEN`` is taken in a clock without a close:
+
+* frames after kd_tl's ``wr_frame`` get it, when no change is pending or when
+  the pending change has not reached a frame holding a window,
+* it waits otherwise, until C has passed ``CHANGE``,
+* every frame from C on gets it at once when ``wr_frame`` is behind C, since
+  no open frame holds a window then.
+
+Parts
+~~~~~
+
+kd_tl_part keeps the write frame W (number, start and the number of parts in
+it), which moves up to C when C has passed it. For each part it:
+
+#. checks that the timer runs and that kd_map's store has room, and moves a
+   start before ``F_C`` up to ``F_C`` (a follower keeps its tail's end),
+#. walks the grid from W to the part's frame, three clocks per frame, with the
+   hold low,
+#. raises ``close_hold`` and decides on that frame: the follower test, a full
+   W, the fit, the split and the two no-data rules, and the discovery rule,
+#. hands the part to kd_map and then announces it on ``pw``.
+
+A move (full W, leader without data, discovery window) walks on to the next
+frame and decides again with the hold kept up, so no close falls between a
+move and the placement it leads to. A follower that fails the frame test is
+started again as the leader it would have been, from step 1. One decision
+with one move holds closes for 12 clocks.
+
+The walk runs with the hold low, so ``wr_frame`` reports the furthest frame
+that the window's walks have read, never less than W. kd_frame then cannot
+change a length that the window depends on. A frame that closes during the
+walk has left the grid, so the walk starts again from step 1.
+
+The walk is linear in the number of frames between W and the part. Starts are
+near W except after a discovery or ranging window that ran past many short
+frames, and ``FRAME_LEN`` is at least 1024 TQ in use.
+
+kd_tl takes up a first part that must wait (timer stopped, store full) again
+from its snapshot, as it does after a lookahead hold, so ``now + GATE_LEAD``
+is taken anew. A later part waits in kd_tl_part and keeps its start. A time
+load drops every part not yet announced as the last one. The window is then
+placed again from scratch, and kd_map discards the parts it already holds. A
+window whose last part was announced is complete, and its link restarts
+through its START re-poll.
+
+The parts go to kd_bmon and kd_disc on ``pw`` as windows of their own, with
+``KD_PW_MORE`` on every part but the last. kd_ctx needs one window per link
+for the REPORT check, so kd_tl drives ``lw`` with the last part, from the
+first part's start to the last part's end. In the polling build ``lw`` is the
+``pw`` handshake.
+
 Side paths
 ----------
 

@@ -759,7 +759,10 @@ A leader whose first part would carry no data quantum (``d`` is zero or
 and would still carry no data quantum becomes the last part, however long it
 is, so that placement always ends. Every part passes step 3 for its own
 frame, and a part moved by step 3 starts at the next frame start with
-``h = laser_on + sync``. SEI becomes the last part's end plus
+``h = laser_on + sync``. A follower moved by step 3 starts at SEI instead
+when SEI is later, so that its tail keeps its laser-off and guard time. A
+later part whose frame has closed before the part was placed (its map is
+then on its way) starts at ``F_C`` as a continued part. SEI becomes the last part's end plus
 ``laser_off + guard``. Each split window counts one ``FRAME_SPLIT``, and its
 parts carry the more and continued flags. The link's window for the REPORT
 check runs from the first part's start to the last part's end.
