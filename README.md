@@ -41,21 +41,47 @@ The polling build (`kd_top_poll`, file list `rtl/kd_poll.f`) runs end to end in 
 
 ## Building and testing
 
-The test command is `make ci`, which runs lint, test, elab and mutants and prints the regression summary last. `bash .ci/run` installs what CI needs and runs it. Its last run on this 8-core machine, shared at the time with a full-size synthesis, took 41 minutes: about 20 in `make test` and 20 in the mutant builds of the top-level testbench, which `ccache` shortens. That is well past the ten minutes we aim at. Outputs go to `build/`.
+The test command is `make ci`, which runs lint, test, elab and mutants and prints the regression summary last. `bash .ci/run` installs what CI needs and runs it. Outputs go to `build/`. On a shared machine, pass `NPROC=2` (for example `make NPROC=2 test`).
 
 | command | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` with the waivers in `rtl/kd_lint.vlt`, and slang with `-Wextra -Werror`, over `rtl/kd_poll.f` |
-| `make test` | builds the top-level testbench (`dv/tb`) and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon and the discovery schedule (`dv/unit`), runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
-| `make elab` | Yosys (`read_slang`) elaborates `kd_top_poll` and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` with the waivers in `rtl/kd_lint.vlt`, and slang with `-Wextra -Werror`, over `rtl/kd_poll.f` (top `kd_top_poll`) and `rtl/kd_frame.f` (top `kd_top_frame`) |
+| `make test` | builds the top-level testbench (`dv/tb`) once per build and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon, the discovery schedule, kd_map, kd_frame and kd_stat (`dv/unit`), runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
+| `make elab` | Yosys (`read_slang`) elaborates `kd_top_poll` and `kd_top_frame` and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | runs the rows of `dv/mutants.tsv` for the units in `MUTANT_UNITS` |
 | `make model` | runs the two Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | synthesizes and times the full polling build in the ASAP7 OpenROAD flow (outside CI) |
 | `make pnr` | lays out each unit on its own from one config and SDC (`syn/`), because the full design is past 40,000 cells (outside CI) |
 
-Simulation uses Verilator with `--assert`, random initial state (`--x-assign unique --x-initial unique`, `+verilator+rand+reset+2`) and the bound checkers in `dv/checkers/`. A test passes when it prints exactly one line `TEST PASSED <name>` and exits with zero. A line of `dv/tests.list` that carries `xfail <reason>` is a known issue: its failure is listed but not counted.
+Simulation uses Verilator with `--assert`, random initial state (`--x-assign unique --x-initial unique`, `+verilator+rand+reset+2`) and the bound checkers in `dv/checkers/`. A test passes when it prints exactly one line `TEST PASSED <name>` and exits with zero.
 
-`dv/mutants.tsv` holds one-line faults planted on purpose in copies of the RTL, as deliberate test bugs. `scripts/mutant_draw` draws them, and `scripts/mutant_run` applies each to a copy of `rtl/` and runs its test. A mutant is killed when its test fails.
+Each line of `dv/tests.list` is one run, `<test> <seed>` on the polling build or `frame:<test> <seed>` on the framed build, optionally followed by `xfail <reason>`. The framed build is the same testbench compiled with `+define+KD_FRAMED` and `rtl/kd_frame.f` into `build/test/kd_tb_frame/`. A line that carries `xfail` is a known issue: its failure is listed but not counted. The tests of a bench that did not build count as failed, xfail or not.
+
+`scripts/run_tests` runs `NPROC` tests at a time and prints the results in list order. A run that lasts longer than `TEST_TIMEOUT` (900 s) fails. Wall and CPU seconds of every run go to `build/test/times.txt`, longest CPU time first.
+
+`dv/mutants.tsv` holds one-line faults planted on purpose in copies of the RTL, as deliberate test bugs. `scripts/mutant_draw` draws them, and `scripts/mutant_run` applies each to a copy of `rtl/` and runs its test (`unit:<unit>`, `<test>:<seed>` or `frame:<test>:<seed>`). A mutant is killed when its test fails. Every test that a row names first runs once without a mutant, and all of these runs go in parallel. The rows then run `NPROC / 2` at a time with two compile jobs each.
+
+### Build and CI time
+
+The last CI run before the framed build took 2,028 s, about half in `make test` and half in the mutant builds of the top-level testbench. Before that, Verilator grouped the generated C++ into `NPROC` large files, so a mutant build at two jobs recompiled the whole model, and the unmutated runs of the mutant table ran one after the other. The flow now works as follows:
+
+- Verilator writes one object per source file (`--output-groups 0`), and the compile runs under the job server of `make test`, so every bench builds at once in `NPROC` slots.
+- The `__Slow` files, which hold construction and initial code, are compiled at `-O0` and the rest at `-O1` as before.
+- A mutant build reuses every object that its one-line change leaves alone through ccache. `make mutants` prints the hit count.
+- `make ci` runs lint and elab beside the test stage.
+
+We measured on this machine at `NPROC=2` while it was shared with synthesis and other runs (load 15 to 23 on 8 cores). CPU seconds are the figures to compare, and the wall times are longer than on a CI runner.
+
+| step | before | now |
+| --- | --- | --- |
+| cold build of the top-level testbench (verilation and C++) | 401 CPU s, 30 of them in Verilator | 503 CPU s, 37 of them in Verilator |
+| largest `__Slow` file | 21.7 CPU s at `-O1` | 6.5 CPU s at `-O0` |
+| top-level testbench rebuilt for one mutant | every C++ file again | 1 of 194 files compiled, 193 ccache hits |
+| two kd_cfg mutant rows with their `lookahead_cycle` runs and both unmutated runs | not measured | 125 s wall, 85 CPU s |
+
+A cold build costs about a quarter more CPU time than before (on a model with 3% more C++), because each of the 188 files loads the 105 MB precompiled header. The build runs twice per CI run (both builds), while about 15 top-level mutant rebuilds now drop from a full compile to verilation, one file and the link.
+
+CPU seconds of single polling-build tests, from `build/test/times.txt`: `steady_256` 365, `steady_16` 280, `miss_quarantine` 71, `drop_report` 48, `reset_traffic` 16, `link_add` 11 to 14, `regmap` 1. The two steady tests dominate. The test stage cannot end before `steady_256` does, about six minutes after the benches are built on an idle runner, so these two tests keep a CI run above ten minutes until they are scaled. Under the load of this machine, `steady_16` took 849 s of wall time against its 900 s time-out. The rest of the list and a full `make ci` were not timed.
 
 ## Measured results
 
