@@ -81,7 +81,7 @@ We measured on this machine at `NPROC=2` while it was shared with synthesis and 
 
 A cold build costs about a quarter more CPU time than before (on a model with 3% more C++), because each of the 188 files loads the 105 MB precompiled header. The build runs twice per CI run (both builds), while about 15 top-level mutant rebuilds now drop from a full compile to verilation, one file and the link.
 
-CPU seconds of single polling-build tests, from `build/test/times.txt`: `steady_256` 365, `steady_16` 280, `miss_quarantine` 71, `drop_report` 48, `reset_traffic` 16, `link_add` 11 to 14, `regmap` 1. The two steady tests dominate. The test stage cannot end before `steady_256` does, about six minutes after the benches are built on an idle runner, so these two tests keep a CI run above ten minutes until they are scaled. Under the load of this machine, `steady_16` took 849 s of wall time against its 900 s time-out. The rest of the list and a full `make ci` were not timed.
+CPU seconds of single polling-build tests, from `build/test/times.txt`: `steady_256` 365, `steady_16` 280, `commit_rederive` 216, `miss_quarantine` 71, `drop_report` 48, `reset_traffic` 16, `link_add` 11 to 14, `regmap` 1. The two steady tests and `commit_rederive` dominate. The test stage cannot end before `steady_256` does, about six minutes after the benches are built on an idle runner, so these tests keep a CI run above ten minutes until they are scaled. Under the load of this machine, `steady_16` took 849 s of wall time against its 900 s time-out. The rest of the list and a full `make ci` were not timed.
 
 ## Measured results
 
