@@ -123,7 +123,7 @@ The P2 knee measures 0.050 against 0.037 from equation (22). Below it the weight
 
 ## Known issues
 
-- The framed build (`kd_top_frame`, file list `rtl/kd_frame.f`) passes lint and elab, and its testbench builds. Of its tests, `map_late`, `map_full` and `reset_traffic` pass, and `frame_time_load`, `wrap_in_frame`, `commit_traffic`, `steady_16` and `steady_weighted` fail. `steady_256` on the framed build was not run to the end.
+- The framed build (`kd_top_frame`, file list `rtl/kd_frame.f`) passes lint and elab, and its testbench builds. Of its tests, `map_late`, `map_full` and `reset_traffic` pass, and `frame_time_load`, `wrap_in_frame`, `commit_traffic`, `steady_16`, `steady_weighted` and `steady_256` fail. The framed `steady_256` is the longest single run measured, 553 CPU s.
 - `ledger_binds_tiered` fails (listed as `xfail`): its stimulus does not yet make the tiered-mode ledger bind while an assured part is in the reserve, so that path of the reserve is not shown by a test. The weighted-mode reserve is (`ledger_binds`).
 - A REGISTER_REQ is judged against the last discovery window placed. When the timeline places the next discovery window before the previous window's REGISTER_REQs arrive (a short `DISC_PERIOD` under long polling cycles), valid requests are dropped as `DROP_WINDOW`. The `discovery` test keeps `DISC_PERIOD` long enough to avoid it.
 - Among windows closer together than `RX_TOLERANCE`, an unmatched window can make a neighbour's on-time segment look rogue. No test builds that case.
