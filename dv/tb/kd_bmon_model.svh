@@ -129,7 +129,7 @@ class kd_bmon_model;
     // discovery window
     foreach (pair[k]) begin
       kd_expected x = list[pair[k]];
-      if (x.kind == `KD_GT_DISC && tdiff(bs, x.s) >= 0 && tdiff(bs, x.e) <= 0) begin
+      if (x.kind == `KD_GT_DISC && tdiff(bs, x.s) >= 0 && tdiff(bs, x.e) < 0) begin
         disc_segments++;
         if (!good) begin
           collisions++;
