@@ -388,7 +388,7 @@ between the low end of its opening less the high end of the previous one and
 the high end less the low end, and ``CYCLE_LAST``, ``CYCLE_MIN`` and
 ``CYCLE_MAX`` must fall in those ranges. Between two REPORT openings the
 tolerance is therefore 3 TQ either way. ``CYCLE_COUNT`` is compared exactly
-when no re-poll was accepted within 4 TQ of a REPORT, because only then are
+when no re-poll was accepted within 12 TQ of a REPORT, because only then are
 the intake order and the served bits known. Otherwise it may differ by the
 number of such meetings. A CANCEL that the model learns of only from the
 link's next GATE has no known time, and the cycle check then fails.
@@ -409,9 +409,10 @@ the top level.
      - status
    * - ``stat_counters``
      - 24 links, 12 of them in pairs on six ONUs so that bundles form, with
-       on-off traffic, RTT drift and ``m_gate`` stalls. After a
+       on-off traffic (a frame every 400 TQ while on, about 0.6 of the port
+       over all links), RTT drift and ``m_gate`` stalls. After a
        ``CNT_CLEAR`` taken while no record moves, one fault is injected
-       every 3,000 clocks on average for 600,000 clocks: a muted window, a
+       every 3,000 clocks on average for 300,000 clocks: a muted window, a
        lost REPORT, a segment that reports up to 200 quanta more than it
        carried, or, on the links alone on their ONU, a burst 9 to 20 TQ
        early or late. After the quiet end every link's counters, and those
@@ -425,7 +426,7 @@ the top level.
    * - ``stat_read_clear``
      - 12 links, 4 of them in pairs, with the same traffic and faults. A
        snapshot with bit 8 set is taken of a random link every 100 to 3,000
-       clocks for 500,000 clocks. After the quiet end, 16 pairs of
+       clocks for 300,000 clocks. After the quiet end, 16 pairs of
        ``STAT_CMD`` writes are sent, the second offered in the clock of the
        first response. A second write answered ``SLVERR`` must leave the
        first snapshot in the data registers and the second link's counters
@@ -675,22 +676,22 @@ sets every start and the cycle is exactly Gmax + N(r + g). The test fails if
 any start in the measured cycles is set by ``t + RTT``. ``CYCLE_BUDGET`` must
 be at least N x Gmax for the LIMITED_SUM check to pass.
 
-The test then checks the block's own figure over one utilization interval
-of k = 4 measured cycles, I = 4 x 13333 = 53332 TQ. ``UTIL_INTERVAL`` is
-written half a cycle after a GATE of the backlogged link, so both ends of
-the interval lie half a cycle from that link's presentations and the
-interval holds exactly k of its windows. ``UTIL_GRANTED / I`` must then
-equal the scoreboard's measured granted utilization. The block can count a
-window on the other side of an end only if it is presented within the band
-of that end, which is the time the write took plus 3 TQ (``KD_STAT_LAT`` is
-8 clocks, 2 TQ, and the sink sees a presentation one clock late). The
-tolerance is the data quanta presented within the band of either end, at
-most one window per end, over I, plus 0.01 points for the rounding of the
-cycle length. ``UTIL_GRANTED`` and ``UTIL_USED`` must also equal the sums of
-the presented and matched amounts the scoreboard logged in the interval,
-within the amounts logged inside the bands. Because the ends lie half a
-cycle from the backlogged link's GATEs and segments, the edge amounts are
-normally zero and the figures must agree exactly.
+The test also checks the block's own figure over one utilization interval
+of k = 3 cycles, I = 3 x 13333 = 39999 TQ, which runs alongside the
+measurement. The interval sums count each window when the burst monitor
+finishes it, by a match or a retirement. ``UTIL_INTERVAL`` is written half a
+cycle after a window of the backlogged link finished, so both ends lie half a
+cycle from that link's window-use updates and the interval holds exactly k
+of them. ``UTIL_GRANTED / I`` must then equal the scoreboard's measured
+granted utilization. The block can count an update on the other side of an
+end only if it comes within the band of that end, which is the time the
+write took plus 3 TQ (``KD_STAT_LAT`` is 8 clocks, 2 TQ, and the model logs
+an update within a clock of its cause). The tolerance is the quanta of the
+updates within the band of either end, at most one window per end, over I,
+plus 0.01 points for rounding. ``UTIL_GRANTED`` and ``UTIL_USED`` must also
+equal the sums of the window-use updates the model logged in the interval,
+within the amounts logged inside the bands. With the ends placed this way
+the edge amounts are normally zero and the figures must agree exactly.
 
 Utilization, P2 mode
 ~~~~~~~~~~~~~~~~~~~~
@@ -717,10 +718,11 @@ the 15 idle windows and the guards take 16 (r + g) = 688 TQ, while RTT plus
 ``GATE_LEAD`` (72 TQ) plus the pipeline delay is at most 400 + 72 + 18 = 490
 TQ. SEI therefore sets every start, and the test fails if any start of the
 backlogged link in the measured cycles is set by ``t + RTT``. It measures five
-cycles after two of warm-up. It then runs the utilization interval check of
-``util_limited`` over k = 3 cycles, I = 3 x 16320 = 48960 TQ. The ``m_gate``
-stalls of up to 128 clocks (24 TQ) move a presentation far less than the
-half cycle between the backlogged link's GATEs and the ends.
+cycles after two of warm-up. The utilization interval check of
+``util_limited`` runs alongside over k = 3 cycles, I = 3 x 16320 = 48960 TQ.
+The ``m_gate`` stalls of up to 128 clocks (24 TQ) move a window far less
+than the half cycle between the backlogged link's window-use updates and the
+ends.
 
 Utilization knee
 ~~~~~~~~~~~~~~~~

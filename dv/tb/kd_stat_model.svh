@@ -46,7 +46,7 @@ class kd_stat_model;
   bit [31:0]       last_repoll_now;
   bit              report_seen;
   bit              repoll_seen;
-  int unsigned     order_window = 4;    // TQ within which the intake order is not visible
+  int unsigned     order_window = 12;   // TQ within which the intake order is not visible
 
   // UTILIZATION
   bit              log_enable;

@@ -155,6 +155,7 @@ class kd_test_util_limited extends kd_test_base;
     real granted;
     real used;
     kd_scoreboard sb = env.scoreboard;
+    kd_util_probe probe = new(env);
 
     sw.set_param(`KD_GP_GMAX, gmax);
     sw.set_param(`KD_GP_BUDGET, 131072);
@@ -169,8 +170,12 @@ class kd_test_util_limited extends kd_test_base;
 
     sb.util_link = 0;
     sb.util_enable = 1;
+    fork
+      probe.run(0, gmax + links * (onu_params.report + onu_params.guard), 3);
+    join_none
     env.clocks(5 * 72_000);
     sb.util_enable = 0;
+    probe.wait_done();
     if (sb.util_cycles < 3) begin
       tb_error($sformatf("only %0d cycles measured", sb.util_cycles));
       return;
@@ -181,10 +186,7 @@ class kd_test_util_limited extends kd_test_base;
                       sb.util_cycles, granted, used, target));
     if (granted < target - 0.5 || granted > target + 0.5)
       tb_error($sformatf("utilization %0.2f%% outside %0.2f%% +- 0.5", granted, target));
-    begin
-      kd_util_probe probe = new();
-      probe.run(env, 0, sb.util_time / sb.util_cycles, 4);
-    end
+    probe.judge(granted);
   endtask
 endclass
 

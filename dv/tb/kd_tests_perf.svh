@@ -202,12 +202,17 @@ class kd_test_util_p2 extends kd_test_perf;
 
   task automatic body();
     real target = 100.0 * budget / (budget + links * (report + guard));
+    kd_util_probe probe = new(env);
     sw.set_param(`KD_GP_GATE_LEAD, 72);
     sw.set_param(`KD_GP_MAC_MARGIN, 64);
     env.sink.stall_permille = 4;
     setup(`KD_MODE_WEIGHTED);
     set_load(0.0);
+    fork
+      probe.run(0, budget + links * (report + guard), 3);
+    join_none
     measure(1_500_000);
+    probe.wait_done();
     tb_info($sformatf("P2 utilization over %0d cycles (s = %0d, B = %0d, r = %0d, g = %0d): granted %0.2f%%, used %0.2f%%, target %0.2f%%",
                       env.scoreboard.util_cycles, scale, budget, report, guard, granted, used, target));
     if (granted < target - 0.5 || granted > target + 0.5)
@@ -215,10 +220,7 @@ class kd_test_util_p2 extends kd_test_perf;
     if (env.scoreboard.util_rtt_starts != 0)
       tb_error($sformatf("%0d measured windows of link 0 started at now + GATE_LEAD + RTT, not at SEI",
                          env.scoreboard.util_rtt_starts));
-    if (env.scoreboard.util_cycles > 0) begin
-      kd_util_probe probe = new();
-      probe.run(env, 0, env.scoreboard.util_time / env.scoreboard.util_cycles, 3);
-    end
+    probe.judge(granted);
   endtask
 endclass
 

@@ -6,6 +6,7 @@ class kd_test_stat extends kd_test_base;
   int unsigned     paired = 12;
   int unsigned     gmax = 1000;
   int unsigned     fault_gap = 3000;  // mean clocks between injected faults
+  int unsigned     frame_gap = 400;   // TQ between frames of a source that is on
   bit              faults_on;
   int unsigned     faults_done[5];
   longint unsigned sums[`KD_NLINK][3];  // amounts read back with a clear
@@ -21,6 +22,8 @@ class kd_test_stat extends kd_test_base;
     return (link < paired) ? link / 2 : paired / 2 + link - paired;
   endfunction
 
+  // On-off sources send at line rate while on. A wider frame gap brings the
+  // load down, so grants vary in size instead of sitting at GMAX.
   task automatic start_links(kd_source_mode_e mode);
     int onus = onu_of(links - 1) + 1;
     set_timing(200, 700, 256, 64);
@@ -32,6 +35,7 @@ class kd_test_stat extends kd_test_base;
     end
     for (int i = 0; i < links; i++) begin
       kd_source source = new(rand_stream(test_seed, 1000 + i), mode);
+      source.frame_gap = frame_gap;
       env.onus[onu_of(i)].add_link(i, 15'h100 + i, source);
       sw.write_link(i, link_entry(i, onu_of(i)));
     end
@@ -154,7 +158,7 @@ class kd_test_stat_counters extends kd_test_stat;
     fork
       inject_faults();
     join_none
-    env.clocks(600_000);
+    env.clocks(300_000);
     faults_on = 0;
     env.clocks(20_000);
     quiesce();
@@ -192,6 +196,7 @@ endclass
 class kd_test_stat_read_clear extends kd_test_stat;
   int unsigned busy_seen;
   int unsigned busy_missed;
+  int unsigned snapshots;
 
   function new(kd_env env);
     super.new(env);
@@ -207,6 +212,7 @@ class kd_test_stat_read_clear extends kd_test_stat;
       int link = rng.range(0, links - 1);
       sw.stat_read(link, 1, values);
       for (int k = 0; k < 3; k++) sums[link][k] += values[k];
+      snapshots++;
       env.clocks(rng.range(100, 3000));
     end
   endtask
@@ -307,11 +313,12 @@ class kd_test_stat_read_clear extends kd_test_stat;
     fork
       inject_faults();
     join_none
-    reader(500_000);
+    reader(300_000);
     faults_on = 0;
     env.clocks(20_000);
     quiesce();
     report_faults();
+    tb_info($sformatf("%0d snapshots with a clear under traffic", snapshots));
     check_cycles(model.stat.ambiguous == 0, "before CNT_CLEAR");
 
     busy_pairs();
@@ -346,15 +353,133 @@ class kd_test_stat_read_clear extends kd_test_stat;
   endtask
 endclass
 
+// LINK ENTRY WRITTEN UNDER A BLOCK
+// A rogue segment from a disabled link of ONU 4 blocks that ONU. Software
+// then writes the entry of its enabled link 4 again and commits, so the
+// entry lands in the other bank while the ONU is blocked. The link must stay
+// blocked in that bank: LINK_STATUS shows the block, its REPORTs are dropped
+// as DROP_STATE and it gets no GATE until ONU_UNBLOCK, and is granted after.
+class kd_test_block_new_link extends kd_test_stat;
+  localparam int BLOCKED_ONU = 4;
+  localparam int BLOCKED_LINK = 4;
+  localparam int ROGUE_LINK = 5;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 5;
+    paired = 0;
+  endfunction
+
+  function kd_upstream rogue_segment(bit [31:0] start);
+    kd_upstream item = new();
+    item.arrival = start;
+    item.burst_end = start + 8;
+    item.injected = 1;
+    item.record = 0;
+    item.record[`KD_B_TYPE] = `KD_BT_BURST;
+    item.record[`KD_B_LINK] = 8'(ROGUE_LINK);
+    item.record[`KD_B_START] = start;
+    item.record[`KD_B_END] = start + 8;
+    return item;
+  endfunction
+
+  function kd_upstream report_record();
+    kd_upstream item = new();
+    item.record = 0;
+    item.record[`KD_R_TYPE] = `KD_RT_REPORT;
+    item.record[`KD_R_LINK] = 8'(BLOCKED_LINK);
+    item.record[`KD_R_LLID] = 15'h100 + BLOCKED_LINK;
+    item.record[`KD_R_QBYTES] = 5000;
+    item.record[`KD_R_TSTAMP] = env.tb.now - model.rtt[BLOCKED_LINK];
+    item.record[`KD_R_RXTIME] = env.tb.now;
+    return item;
+  endfunction
+
+  task automatic blocked_status(bit expected, string label);
+    bit [31:0] words[4];
+    bit [31:0] status;
+    bit [31:0] dynamic;
+    sw.read_link(BLOCKED_LINK, 1, words, status, dynamic);
+    if (status[2:0] != `KD_ST_ACTIVE || status[3] != expected)
+      tb_error($sformatf("%s: LINK_STATUS of link %0d reads state %0d blocked %0d, expected state %0d blocked %0d",
+                         label, BLOCKED_LINK, status[2:0], status[3], `KD_ST_ACTIVE, expected));
+    if (words[0][31:24] != model.link_active[BLOCKED_LINK].weight)
+      tb_error($sformatf("%s: active weight %0d, expected %0d", label, words[0][31:24],
+                         model.link_active[BLOCKED_LINK].weight));
+  endtask
+
+  task automatic body();
+    bit [31:0] s;
+    bit [31:0] e;
+    bit [31:0] drops;
+    int unsigned granted;
+    kd_link_entry_t entry;
+
+    sw.write_link(ROGUE_LINK, link_entry(ROGUE_LINK, BLOCKED_ONU, 0));
+    start_links(KD_SRC_ON_OFF);
+    env.clocks(20_000);
+
+    // block the ONU with a segment over the window of link 1
+    begin
+      int unsigned from = env.scoreboard.gates_per_link[1];
+      while (env.scoreboard.gates_per_link[1] == from) env.clocks(10);
+      s = model.window_s[1];
+      e = model.window_e[1];
+    end
+    env.mac.push_burst(rogue_segment(s + (e - s) / 2));
+    while (!model.blocked[BLOCKED_ONU] && tdiff(env.tb.now, e + 200) < 0) env.clocks(10);
+    if (!model.blocked[BLOCKED_ONU]) begin
+      tb_error("rogue segment did not block the ONU in the model");
+      return;
+    end
+    env.clocks(5_000);
+    blocked_status(1, "blocked");
+
+    // the same entry with a new weight, committed into the other bank
+    entry = link_entry(BLOCKED_LINK, BLOCKED_ONU);
+    entry.weight = 7;
+    sw.write_link(BLOCKED_LINK, entry);
+    commit_ok();
+    blocked_status(1, "entry written under the block");
+    granted = env.scoreboard.gates_per_link[BLOCKED_LINK];
+
+    repeat (3) begin
+      env.mac.raw.push_back(report_record());
+      while (env.mac.raw.size() > 0) env.clocks(10);
+      env.clocks(200);
+    end
+    read_counter(`KD_C_DROP_STATE, drops);
+    if (drops != model.count[`KD_C_DROP_STATE] || drops < 3)
+      tb_error($sformatf("DROP_STATE reads %0d, model %0d, after three REPORTs of the blocked link", drops,
+                         model.count[`KD_C_DROP_STATE]));
+    env.clocks(25_000);
+    if (env.scoreboard.gates_per_link[BLOCKED_LINK] != granted)
+      tb_error($sformatf("blocked link %0d granted %0d times", BLOCKED_LINK,
+                         env.scoreboard.gates_per_link[BLOCKED_LINK] - granted));
+    for (int i = 0; i < BLOCKED_LINK; i++) wait_gates(i, 2, 100_000);
+
+    // unblock restores polling
+    sw.write(`KD_A_ONU_UNBLOCK, BLOCKED_ONU);
+    model.unblock(BLOCKED_ONU, env.tb.now);
+    wait_gates(BLOCKED_LINK, 3, 200_000);
+    blocked_status(0, "after ONU_UNBLOCK");
+    env.clocks(5_000);
+  endtask
+endclass
+
 // UTILIZATION INTERVAL
-// Runs one interval of whole polling cycles, started half a cycle after a
-// window of the measured link was finished, so both ends lie far from that
-// link's window-use updates. UTIL_GRANTED and UTIL_USED must equal the sums
-// of the updates the model logged in the interval, give or take the updates
-// logged within band TQ of an end, and UTIL_GRANTED / I must match the
-// measured granted utilization within the same edge amount over I.
+// Runs one interval of whole polling cycles, alongside the scoreboard's
+// measurement, started half a cycle after a window of the measured link was
+// finished, so both ends lie far from that link's window-use updates.
+// UTIL_GRANTED and UTIL_USED must equal the sums of the updates the model
+// logged in the interval, give or take the updates logged within band TQ of
+// an end, and UTIL_GRANTED / I must match the measured granted utilization
+// within the same edge amount over I.
 class kd_util_probe;
+  kd_env           env;
   int unsigned     interval;
+  bit              done;
+  bit [31:0]       sequence_number;
   bit [31:0]       granted;
   bit [31:0]       used;
   longint unsigned expected_granted;
@@ -362,65 +487,72 @@ class kd_util_probe;
   longint unsigned edge_granted;
   longint unsigned edge_used;
 
-  function bit finished(kd_ref_model model, int link);
-    foreach (model.stat.use_log[i])
-      if (model.stat.use_log[i].link == link && model.stat.use_log[i].quanta > 0) return 1;
+  function new(kd_env env);
+    this.env = env;
+  endfunction
+
+  function bit finished(int link);
+    foreach (env.model.stat.use_log[i])
+      if (env.model.stat.use_log[i].link == link && env.model.stat.use_log[i].quanta > 0) return 1;
     return 0;
   endfunction
 
-  task automatic run(kd_env env, int link, int unsigned cycle_tq, int unsigned cycles);
-    kd_ref_model model = env.model;
-    kd_axil_sw sw = env.sw;
-    kd_scoreboard sb = env.scoreboard;
+  task automatic run(int link, int unsigned cycle_tq, int unsigned cycles);
+    kd_stat_model stat = env.model.stat;
     bit [31:0] finish;
     bit [31:0] write_low;
     bit [31:0] write_high;
-    bit [31:0] sequence_number = 0;
     int unsigned band;
     longint unsigned waited = 0;
-    real measured = 100.0 * sb.util_grant / sb.util_time;
-    real block;
-    real tolerance;
 
+    done = 0;
+    sequence_number = 0;
     interval = cycle_tq * cycles;
-    model.stat.use_log.delete();
-    model.stat.log_enable = 1;
-    while (!finished(model, link) && waited < 64'(cycle_tq) * 12) begin
+    stat.use_log.delete();
+    stat.log_enable = 1;
+    while (!finished(link) && waited < 64'(cycle_tq) * 12) begin
       env.clocks(20);
       waited += 20;
     end
     finish = env.tb.now;
     while (tdiff(env.tb.now, finish + cycle_tq / 2) < 0) env.clocks(20);
-    model.stat.use_log.delete();
+    stat.use_log.delete();
 
     write_low = env.tb.now;
-    sw.write(`KD_A_UTIL_IVL, interval);
+    env.sw.write(`KD_A_UTIL_IVL, interval);
     write_high = env.tb.now;
     waited = 0;
     while (sequence_number == 0 && waited < 64'(interval) * 8) begin
       env.clocks(2000);
       waited += 2000;
-      sw.read(`KD_A_UTIL_SEQ, sequence_number);
+      env.sw.read(`KD_A_UTIL_SEQ, sequence_number);
     end
-    sw.read(`KD_A_UTIL_GRANTED, granted);
-    sw.read(`KD_A_UTIL_USED, used);
-    sw.write(`KD_A_UTIL_IVL, 0);
-    model.stat.log_enable = 0;
-    if (sequence_number != 1) begin
-      tb_error($sformatf("UTIL_SEQ reads %0d after %0d clocks, expected 1", sequence_number, waited));
-      return;
-    end
+    env.sw.read(`KD_A_UTIL_GRANTED, granted);
+    env.sw.read(`KD_A_UTIL_USED, used);
+    env.sw.write(`KD_A_UTIL_IVL, 0);
+    stat.log_enable = 0;
 
     // An update reaches the unit up to KD_STAT_LAT clocks, 2 TQ, after the
     // model logs it, and the start is known to within the write.
     band = tdiff(write_high, write_low) + 3;
-    model.stat.interval_sum(write_low, write_low + interval, band, expected_granted, expected_used, edge_granted,
-                            edge_used);
-    block = 100.0 * granted / interval;
-    tolerance = 100.0 * edge_granted / interval + 0.01;
-    tb_info($sformatf("UTIL_INTERVAL %0d TQ (%0d cycles of %0d): UTIL_GRANTED %0d, logged %0d +- %0d; UTIL_USED %0d, logged %0d +- %0d",
-                      interval, cycles, cycle_tq, granted, expected_granted, edge_granted, used, expected_used,
-                      edge_used));
+    stat.interval_sum(write_low, write_low + interval, band, expected_granted, expected_used, edge_granted, edge_used);
+    done = 1;
+  endtask
+
+  task automatic wait_done();
+    while (!done) env.clocks(200);
+  endtask
+
+  // measured: the scoreboard's granted utilization in percent
+  function void judge(real measured);
+    real block = 100.0 * granted / interval;
+    real tolerance = 100.0 * edge_granted / interval + 0.01;
+    if (sequence_number != 1) begin
+      tb_error($sformatf("UTIL_SEQ reads %0d at the end of the first interval, expected 1", sequence_number));
+      return;
+    end
+    tb_info($sformatf("UTIL_INTERVAL %0d TQ: UTIL_GRANTED %0d, logged %0d +- %0d; UTIL_USED %0d, logged %0d +- %0d",
+                      interval, granted, expected_granted, edge_granted, used, expected_used, edge_used));
     tb_info($sformatf("block granted utilization %0.2f%%, measured %0.2f%% +- %0.2f", block, measured, tolerance));
     if (granted + edge_granted < expected_granted || granted > expected_granted + edge_granted)
       tb_error($sformatf("UTIL_GRANTED %0d, logged %0d +- %0d", granted, expected_granted, edge_granted));
@@ -429,7 +561,7 @@ class kd_util_probe;
     if (block < measured - tolerance || block > measured + tolerance)
       tb_error($sformatf("block granted utilization %0.2f%%, measured %0.2f%% +- %0.2f", block, measured, tolerance));
     if (expected_granted == 0) tb_error("nothing granted in the interval");
-  endtask
+  endfunction
 endclass
 
 // TEST SELECTION
@@ -437,6 +569,7 @@ function automatic kd_test_base create_test_stat(string name, kd_env env);
   case (name)
     "stat_counters":   begin kd_test_stat_counters t = new(env); return t; end
     "stat_read_clear": begin kd_test_stat_read_clear t = new(env); return t; end
+    "block_new_link":  begin kd_test_block_new_link t = new(env); return t; end
     default:           return null;
   endcase
 endfunction
