@@ -56,14 +56,13 @@ module kd_frame (
   assign close_valid = run_reg & ~settle_reg & ~init & ~close_hold & ~close_gap[TW-1];
   wire close = close_valid & close_ready;
 
-  wire [TW-1:0] next_number = number_reg + 1'b1;
-  wire [TW-1:0] change_after_close = change_reg - next_number;
 
   // LENGTH CHANGE
   // A new FRAME_LEN takes the frames after the write frame. While frames of an earlier
   // change already hold windows it waits until that change has reached frame C.
   wire [TW-1:0] pending_gap = change_reg - number_reg;
   wire pending = ~pending_gap[TW-1] & (pending_gap != {TW{1'b0}});
+  wire change_reached = ~pending | (pending_gap == {{(TW - 1) {1'b0}}, 1'b1});  // by C + 1
   wire [TW-1:0] write_gap = wr_frame - change_reg;
   wire [TW-1:0] write_ahead = wr_frame - number_reg;
   wire len_differs = (frame_len != next_len_reg);
@@ -92,9 +91,9 @@ module kd_frame (
         next_len_reg <= frame_len;
         change_reg <= begin_run ? {TW{1'b0}} : number_reg;
       end else if (close) begin
-        number_reg <= next_number;
+        number_reg <= number_reg + 1'b1;
         start_reg  <= start_reg + len_reg;
-        if (change_after_close[TW-1] | (change_after_close == {TW{1'b0}})) len_reg <= next_len_reg;
+        if (change_reached) len_reg <= next_len_reg;
       end else if (regrid) begin
         next_len_reg <= frame_len;
         if (write_behind) begin

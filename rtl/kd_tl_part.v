@@ -195,6 +195,7 @@ module kd_tl_part #(
   wire place_last = ~restart_search & ~full_reg & (fits_reg | (gate ? last_anyway : ~window_skip));
   wire place_split = ~restart_search & ~full_reg & ~fits_reg & gate & ~last_anyway & ~leader_skip;
   wire place = place_last | place_split;
+  wire q_step = ((state_reg == PS_STEP_C) & ~in_q) | (decide & (move_full | move_on));
 
   // SEQUENCER
   always @(posedge clk) begin
@@ -325,8 +326,7 @@ module kd_tl_part #(
         end
       end
 
-      if ((state_reg == PS_STEP_C) & ~in_q) q_number_reg <= q_number_reg + 1'b1;
-      if (decide & (move_full | move_on)) q_number_reg <= q_number_reg + 1'b1;
+      if (q_step) q_number_reg <= q_number_reg + 1'b1;
 
       if ((state_reg == PS_HAND) & mq_fire) begin
         w_number_reg <= q_number_reg;
@@ -337,18 +337,26 @@ module kd_tl_part #(
   end
 
   // The reported write frame covers every frame a window's searches have read, so no
-  // length they depend on can change before the hand-over. It falls back to W after it.
-  reg [TW-1:0] reported_reg;
-  wire [TW-1:0] reported_gap = q_number_reg - reported_reg;
-  wire q_ahead = ~reported_gap[TW-1] & (reported_gap != {TW{1'b0}});
+  // length they depend on can change before the hand-over. It steps up with the
+  // search in the same clock and falls back to W between windows.
+  reg  [TW-1:0] reported_reg;
+  wire [TW-1:0] c_past_reported = frame_c - reported_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) reported_reg <= {TW{1'b0}};
-    else if (tl_restart | ~ft_run) reported_reg <= frame_c;
-    else if (~window_state | q_ahead) reported_reg <= q_number_reg;
+    if (!rst_n) begin
+      reported_reg <= {TW{1'b0}};
+    end else if (tl_restart | ~ft_run) begin
+      reported_reg <= frame_c;
+    end else if (~window_state) begin
+      reported_reg <= q_number_reg;
+    end else if (entry & ~entry_wait & w_stale) begin
+      if (~c_past_reported[TW-1]) reported_reg <= frame_c;
+    end else if (q_step & (q_number_reg == reported_reg)) begin
+      reported_reg <= reported_reg + 1'b1;
+    end
   end
 
-  assign wr_frame = (q_ahead | ~window_state) ? q_number_reg : reported_reg;
+  assign wr_frame = reported_reg;
 
   // PART DATAPATH
   always @(posedge clk) begin

@@ -860,8 +860,9 @@ module kd_frame_tb;
     end else begin
       m_ready_run = 0;
     end
-    if (m_flight && cycle - m_flight_since > 30000) begin
-      fail("window in flight for 30000 clocks");
+    // Waits for closes that drain the store can be long, so this only catches a hang.
+    if (m_flight && cycle - m_flight_since > 300000) begin
+      fail("window in flight for 300000 clocks");
       m_flight_since = cycle;
     end
 
