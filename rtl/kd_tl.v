@@ -226,11 +226,14 @@ module kd_tl #(
   // RECLAIM AND PRESENTATION
   // Ranging windows number their serials apart from GATE windows, so a window is
   // identified by its type as well as its link and serial.
-  wire reclaim = (FRAMED == 0) & idle & cx_valid & last_valid_reg & (cx_data[`KD_CX_TYPE] == last_type_reg) &
-      (cx_data[`KD_CX_LINK] == last_link_reg) & (cx_data[`KD_CX_SERIAL] == last_serial_reg);
-  wire tail_pr_hit = (FRAMED == 0) & pr_valid & tail_gate_reg & (pr_data[`KD_PR_LINK] == tail_lead_link_reg) &
+  wire reclaim = (FRAMED == 0) & idle & cx_valid & last_valid_reg &
+      (cx_data[`KD_CX_TYPE] == last_type_reg) & (cx_data[`KD_CX_LINK] == last_link_reg) &
+      (cx_data[`KD_CX_SERIAL] == last_serial_reg);
+  wire tail_pr_hit = (FRAMED == 0) & pr_valid & tail_gate_reg &
+      (pr_data[`KD_PR_LINK] == tail_lead_link_reg) &
       (pr_data[`KD_PR_SERIAL] == tail_lead_serial_reg);
-  wire saved_pr_hit = (FRAMED == 0) & pr_valid & saved_gate_reg & (pr_data[`KD_PR_LINK] == saved_lead_link_reg) &
+  wire saved_pr_hit = (FRAMED == 0) & pr_valid & saved_gate_reg &
+      (pr_data[`KD_PR_LINK] == saved_lead_link_reg) &
       (pr_data[`KD_PR_SERIAL] == saved_lead_serial_reg);
 
   // BACKGROUND AGEING

@@ -330,8 +330,9 @@ module kd_tl_part #(
 
       if ((state_reg == PS_HAND) & mq_fire) begin
         w_number_reg <= q_number_reg;
-        w_start_reg <= q_start_reg;
-        w_count_reg  <= (q_number_reg == w_number_reg) ? w_count_reg + 1'b1 : {{(CW - 1) {1'b0}}, 1'b1};
+        w_start_reg  <= q_start_reg;
+        if (q_number_reg == w_number_reg) w_count_reg <= w_count_reg + 1'b1;
+        else w_count_reg <= {{(CW - 1) {1'b0}}, 1'b1};
       end
     end
   end

@@ -156,7 +156,8 @@ module kd_tl_chk #(
   wire [TW-1:0] span = new_end - new_start;
   // A cancel rolls back only the window it names by type, link and serial, and only
   // while no later request has been taken.
-  wire rollback = FRAMED == 0 && cx_valid && !busy && prev_valid && cx_data[`KD_CX_TYPE] == prev_type &&
+  wire rollback = FRAMED == 0 && cx_valid && !busy && prev_valid &&
+      cx_data[`KD_CX_TYPE] == prev_type &&
       cx_data[`KD_CX_LINK] == prev_link && cx_data[`KD_CX_SERIAL] == prev_serial;
 
   always_ff @(posedge clk) begin

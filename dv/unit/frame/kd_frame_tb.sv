@@ -1,4 +1,4 @@
-// Unit testbench of the frame timer and the framed placement of kd_tl against models of their rules.
+// Unit testbench of the frame timer and of kd_tl's framed placement against models of their rules.
 `include "kd_defs.vh"
 
 /* verilator lint_off UNUSEDSIGNAL */
