@@ -38,7 +38,9 @@ module kd_tl_chk #(
     input logic                m_mq_ready,
     input logic [`KD_MQ_W-1:0] m_mq_data,
     input logic                lw_valid,
-    input logic [`KD_PW_W-1:0] lw_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`KD_PW_W-1:0] lw_data,        // end only
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [      TW-1:0] wr_frame,
     input logic [      TW-1:0] sei_reg,
     input logic [      TW-1:0] tail_end_reg,

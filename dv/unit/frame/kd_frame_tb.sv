@@ -16,7 +16,8 @@ module kd_frame_tb;
     return $signed(a - b) < 0;
   endfunction
 
-  logic clk = 0;
+  logic clk;
+  initial clk = 0;
   always #5 clk = ~clk;
 
   int errors = 0;
@@ -520,7 +521,7 @@ module kd_frame_tb;
     tq_t s, x, reach, fs, k, kt;
     int h;
     int unsigned d = m_data_left;
-    int unsigned head = m_req.laser_on + m_req.sync;
+    int unsigned head = 32'(m_req.laser_on) + 32'(m_req.sync);
     bit first = (m_part == 0);
     bit follower = 0;
     bit candidate;
@@ -566,7 +567,7 @@ module kd_frame_tb;
         continue;
       end
 
-      len = longint'(h) + d + m_req.report;
+      len = longint'(h) + longint'(d) + longint'(m_req.report);
       at_start = (s == fs);
       p.start = s;
       p.frame = k;
@@ -577,7 +578,7 @@ module kd_frame_tb;
         return 1;
       end
       if (gate) begin
-        room = longint'($signed(x - s)) - h;
+        room = longint'($signed(x - s)) - longint'(h);
         if (at_start && (d == 0 || room <= 0)) begin
           if (count) n_last_anyway++;
           p.stop = s + tq_t'(len);
@@ -590,11 +591,11 @@ module kd_frame_tb;
           continue;
         end
         p.stop = x;
-        p.data = (d > room) ? int'(room) : d;
+        p.data = (longint'(d) > room) ? int'(room) : d;
         p.more = 1;
         return 1;
       end
-      if (len <= frame_len_of(k)) begin
+      if (len <= longint'(frame_len_of(k))) begin
         if (count) n_disc_moved++;
         s = x;
         continue;
@@ -882,7 +883,7 @@ module kd_frame_tb;
           fail("write frame behind the furthest frame holding a part");
       end
     end
-    if (!fr_run && cycle >= timer_start_at) begin
+    if (!fr_run && cycle >= longint'(timer_start_at)) begin
       fr_run = 1;
       fr_restart_due = 1;
     end
