@@ -169,8 +169,7 @@ module kd_tl_part #(
 
   // BOUND STEP
   wire [TW-1:0] q_past_c = q_number_reg - frame_c;
-  wire [TW-1:0] tail_after_c = part_start_reg - frame_start;
-  wire tail_open = ~tail_after_c[TW-1] & (tail_after_c != {TW{1'b0}});
+  wire tail_open = ~start_after_c[TW-1] & (start_after_c != {TW{1'b0}});
 
   // FIT STEP
   wire [TW-1:0] fit_gap = q_end_reg - part_end_reg;
