@@ -38,7 +38,9 @@ module kd_tl_chk #(
     input logic                m_mq_ready,
     input logic [`KD_MQ_W-1:0] m_mq_data,
     input logic                lw_valid,
-    input logic [`KD_PW_W-1:0] lw_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`KD_PW_W-1:0] lw_data,        // end only
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [      TW-1:0] wr_frame,
     input logic [      TW-1:0] sei_reg,
     input logic [      TW-1:0] tail_end_reg,
@@ -156,7 +158,8 @@ module kd_tl_chk #(
   wire [TW-1:0] span = new_end - new_start;
   // A cancel rolls back only the window it names by type, link and serial, and only
   // while no later request has been taken.
-  wire rollback = FRAMED == 0 && cx_valid && !busy && prev_valid && cx_data[`KD_CX_TYPE] == prev_type &&
+  wire rollback = FRAMED == 0 && cx_valid && !busy && prev_valid &&
+      cx_data[`KD_CX_TYPE] == prev_type &&
       cx_data[`KD_CX_LINK] == prev_link && cx_data[`KD_CX_SERIAL] == prev_serial;
 
   always_ff @(posedge clk) begin
