@@ -332,6 +332,15 @@ window.
        then raises a ROGUE event with ONU 0xFF and blocks nothing.
      - rogue detection, blocking
      - built
+   * - ``block_new_link``
+     - A rogue segment blocks ONU 4. Software then writes the entry of its
+       link 4 again with a new weight and commits, so the entry lands in the
+       other bank while the ONU is blocked. ``LINK_STATUS`` must show the
+       block, three REPORTs of the link count ``DROP_STATE``, and the link
+       gets no GATE for 25,000 clocks. After ``ONU_UNBLOCK`` it is granted
+       again and the block bit is clear.
+     - link entry written under a block
+     - built
    * - ``discovery``
      - Five unregistered ONUs with RTTs of 400 to 440 TQ answer discovery
        windows at random offsets within a ``DISC_SPREAD`` of 40 TQ. Overlapping REGISTER_REQ bursts reach the
@@ -1123,3 +1132,29 @@ minutes on a machine shared with a synthesis run.
 formal harnesses of kd_tl and kd_gq were updated for the new ports and not
 run. Not run yet: coverage, the gate-level check from X in Icarus, and any
 completed layout.
+
+The statistics tests ran on the polling build with kd_stat merged, as single
+runs of the binary, not as a full ``make test``. ``regmap``,
+``stat_counters`` (seeds 201 and 1), ``stat_read_clear`` (seeds 202 and 2),
+``block_new_link``, ``util_limited``, ``util_p2``, ``steady_16`` and
+``early_late`` passed. On a loaded machine they took 20 s
+(``block_new_link``) to 100 s of processor time, except ``util_limited`` at
+258 s, most of it the ranging of its 16 links before the measurement.
+
+=============================  ==========================  ==============================================
+test                           target                      measured
+=============================  ==========================  ==============================================
+``stat_counters`` 201          exact per link              24 links, 281 windows matched (17 capped),
+                                                           28 retired unmatched, 12 cycle openings
+``stat_read_clear`` 202        sums exact                  179 snapshots under traffic, 16 of 16 writes
+                                                           while BUSY answered ``SLVERR``
+``util_limited`` interval      58.60% +- edge              23439 of 23439 logged, 58.60%, edge 0
+``util_p2`` interval           95.78% +- edge              46896 of 46896 logged, 95.78%, edge 0
+=============================  ==========================  ==============================================
+
+In every run the cycle figures fell inside the model's ranges and
+``CYCLE_COUNT`` matched exactly, but no cycle was opened by a re-poll, so
+the re-poll range of 2 TQ before and 8 TQ after its cause is not yet tried.
+To see that the per-link comparison can fail, we built the testbench once
+with the model's cap of used at ``G`` removed: ``stat_counters`` then failed
+with 29 mismatches.
