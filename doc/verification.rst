@@ -1138,8 +1138,9 @@ runs of the binary, not as a full ``make test``. ``regmap``,
 ``stat_counters`` (seeds 201 and 1), ``stat_read_clear`` (seeds 202 and 2),
 ``block_new_link``, ``util_limited``, ``util_p2``, ``steady_16`` and
 ``early_late`` passed. On a loaded machine they took 20 s
-(``block_new_link``) to 100 s of processor time, except ``util_limited`` at
-258 s, most of it the ranging of its 16 links before the measurement.
+(``block_new_link``) to 107 s of processor time, except ``util_limited`` at
+258 s and ``steady_16`` at 291 s, most of it the ranging of their 16 links.
+The utilization interval runs alongside the measurement and adds no time.
 
 =============================  ==========================  ==============================================
 test                           target                      measured
