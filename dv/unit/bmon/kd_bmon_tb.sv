@@ -156,7 +156,7 @@ class kd_bmon_model;
       kd_bmon_window w;
       if (idx[k] < 0) continue;
       w = list[idx[k]];
-      if (w.kind == `KD_GT_DISC && $signed(bs - w.s) >= 0 && $signed(bs - w.e) <= 0) begin
+      if (w.kind == `KD_GT_DISC && $signed(bs - w.s) >= 0 && $signed(bs - w.e) < 0) begin
         if (!good) count[`KD_C_DISC_COLL]++;
         return;
       end
@@ -383,7 +383,7 @@ module kd_bmon_tb;
       end
       if (block_valid) seen_blocked[block_onu] = 1;
       if (us_valid) begin
-        int l = us_data[`KD_US_LINK];
+        automatic int l = us_data[`KD_US_LINK];
         if (!seen_used.exists(l)) begin
           seen_used[l] = 0;
           seen_wasted[l] = 0;
