@@ -1117,8 +1117,10 @@ loaded and is waived as equivalent. The unserved-count row is back in force
 with ``ledger_binds``, now that the ledger binds in weighted mode. The row of
 the per-link copy of an ONU's blocked bit was put back with ``rogue_block``
 and survived it, because that line only feeds a link entry written while its
-ONU is already blocked, which no test does yet. It is waived for that reason
-and listed as a known issue.
+ONU is already blocked, which no test did then. ``block_new_link`` now
+writes such an entry. It kills the mutant (the kd_ctx checker stops the run
+on the stale copy), so the row is active again with that test, at its moved
+line.
 
 The last ``bash .ci/run`` on a clean clone with an empty HOME ran on the
 landed design before the mutant table was corrected. Lint, test (57 passed,
