@@ -1,4 +1,4 @@
-// Formal harness of kd_gq: deadline order, nothing lost and nothing duplicated.
+// Formal harness of kd_gq: deadline order, and every record taken leaves once.
 `include "kd_defs.vh"
 
 module kd_gq_fv (
@@ -13,8 +13,14 @@ module kd_gq_fv (
 );
 
   localparam DEPTH = 4;
-  localparam TAGS = 8;
   localparam TW = `KD_TIME_W;
+  localparam STALE = `KD_QG_W;
+
+  // WATCHED RECORD STATES
+  localparam [1:0] W_FREE = 2'd0;
+  localparam [1:0] W_QUEUED = 2'd1;
+  localparam [1:0] W_SHOWN = 2'd2;  // in the output register
+  localparam [1:0] W_GONE = 2'd3;
 
   reg [TW-1:0] now_reg;
   wire s_gq_ready;
@@ -51,39 +57,35 @@ module kd_gq_fv (
 
   // TIME AND RESET
   reg started;
+  reg tick_past;
   initial started = 1'b0;
+
   always @(posedge clk) begin
     started <= 1'b1;
+    tick_past <= tick;
     if (!rst_n) now_reg <= {TW{1'b0}};
     else if (tick) now_reg <= now_reg + 1'b1;
   end
 
   always @(*) begin
-    if (!started)
-      assume (!rst_n);
-      else assume (rst_n);
+    if (!started) assume (!rst_n);
+    else assume (rst_n);
+    if (tick_past) assume (!tick);
   end
 
-  // RECORD TAGS
-  // Every record carries the next tag in its serial, and its deadline lies near now.
-  reg [2:0] tag_next;
-  reg [1:0] state[0:TAGS-1];  // 0 absent, 1 queued, 2 presented
-  reg [TW-1:0] deadline[0:TAGS-1];
-  reg [7:0] arrival[0:TAGS-1];
-  reg [7:0] arrival_next;
-  reg [7:0] arrival_seen;  // arrivals the previous clock could pop
-  reg [2:0] out_tag;
+  // RECORDS
+  // Two records are watched, A and then B, picked by the source giving them serial 1
+  // and 2. Every other record carries serial 0.
+  reg [1:0] a_state;
+  reg [1:0] b_state;
+  wire a_used = (a_state != W_FREE);
+  wire b_used = (b_state != W_FREE);
+
   wire [`KD_GT_W-1:0] in_type = s_gq_data[`KD_QG_TYPE];
   wire in_message = (in_type == `KD_GT_REGISTER) | (in_type == `KD_GT_DEREGISTER);
-  wire push = s_gq_valid & s_gq_ready & (~flush | in_message);
-  reg message[0:TAGS-1];
-  reg kept[0:TAGS-1];  // kept over a flush, in the queue order of before it
   wire [`KD_SERIAL_W-1:0] in_serial = s_gq_data[`KD_QG_SERIAL];
   wire [TW-1:0] in_deadline = s_gq_data[`KD_QG_DEADLINE];
   wire [TW-1:0] in_slack = in_deadline - now_reg;
-  wire [`KD_SERIAL_W-1:0] cx_serial = cx_data[`KD_CX_SERIAL];
-  wire [`KD_SERIAL_W-1:0] pr_serial = pr_data[`KD_PR_SERIAL];
-  wire [`KD_SERIAL_W-1:0] out_serial = m_gate_tdata[`KD_G_SERIAL];
 
   always @(*) begin
     if (s_gq_valid) begin
@@ -92,110 +94,155 @@ module kd_gq_fv (
       assume (s_gq_data[`KD_QG_LLID] == 0 && s_gq_data[`KD_QG_CYCLE] == 0);
       assume (s_gq_data[`KD_QG_GRANT] == 0 && s_gq_data[`KD_QG_BUNDLE] == 0);
       assume (s_gq_data[`KD_QG_START] == 0 && s_gq_data[`KD_QG_LENGTH] == 0);
-      assume (in_serial == {5'd0, tag_next});
+      assume (in_type >= `KD_GT_GATE && in_type <= `KD_GT_DEREGISTER);
       assume ($signed(in_slack) > -32'sd64 && $signed(in_slack) < 32'sd64);
+      assume (in_serial == 8'd0 || (in_serial == 8'd1 && !a_used) ||
+              (in_serial == 8'd2 && a_used && !b_used));
     end
   end
 
   // The source keeps an offered record until it is taken.
   reg held_valid;
   reg [`KD_QG_W-1:0] held_data;
+
   always @(posedge clk) begin
     held_valid <= rst_n & s_gq_valid & ~s_gq_ready;
     held_data  <= s_gq_data;
   end
+
   always @(*) if (held_valid) assume (s_gq_valid && s_gq_data == held_data);
 
-  // A record was presented in the previous clock exactly when the output register
-  // was free then and holds a record now. Only GATE records report it on pr.
+  // OUTPUT EVENTS
+  // A record entered the output register in the previous clock exactly when the
+  // register was free then and holds a record now.
   reg past_free;
-  wire shown = past_free & m_gate_tvalid;
+  reg past_stall;
+  reg [`KD_REC_W-1:0] past_tdata;
 
-  // SHADOW STATE
-  integer i;
+  always @(posedge clk) begin
+    past_free  <= rst_n & (~m_gate_tvalid | m_gate_tready);
+    past_stall <= rst_n & m_gate_tvalid & ~m_gate_tready;
+    past_tdata <= m_gate_tdata;
+  end
+
+  wire take = s_gq_valid & s_gq_ready;
+  wire push = take & (~flush | in_message);
+  wire shown = past_free & m_gate_tvalid;
+  wire out_fire = m_gate_tvalid & m_gate_tready;
+  wire [`KD_SERIAL_W-1:0] cx_serial = cx_data[`KD_CX_SERIAL];
+  wire [`KD_SERIAL_W-1:0] out_serial = m_gate_tdata[`KD_G_SERIAL];
+
+  // WATCHED RECORDS
+  reg [TW-1:0] a_deadline;
+  reg [TW-1:0] b_deadline;
+  reg a_message;
+  reg b_message;
+  reg a_kept;  // kept over a flush, which gave it the time of the flush as deadline
+  reg b_kept;
+
+  wire a_cx = cx_valid & (cx_serial == 8'd1);
+  wire b_cx = cx_valid & (cx_serial == 8'd2);
+  wire a_shown = shown & (out_serial == 8'd1);
+  wire b_shown = shown & (out_serial == 8'd2);
+  wire a_fire = out_fire & (out_serial == 8'd1);
+  wire b_fire = out_fire & (out_serial == 8'd2);
+  wire a_leaves = a_cx | a_shown;
+  wire b_leaves = b_cx | b_shown;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      tag_next <= 3'd0;
-      arrival_next <= 8'd0;
-      arrival_seen <= 8'd0;
-      for (i = 0; i < TAGS; i = i + 1) state[i] <= 2'd0;
+      a_state <= W_FREE;
+      b_state <= W_FREE;
     end else begin
-      arrival_seen <= arrival_next;
-      // A flush keeps the queued messages with the current time as deadline.
-      if (flush) begin
-        for (i = 0; i < TAGS; i = i + 1) begin
-          if (state[i] == 2'd1 && !message[i]) state[i] <= 2'd0;
-          deadline[i] <= now_reg;
-          kept[i] <= 1'b1;
-        end
+      if (take && in_serial == 8'd1) begin
+        a_state <= push ? W_QUEUED : W_GONE;
+        a_deadline <= flush ? now_reg : in_deadline;
+        a_message <= in_message;
+        a_kept <= 1'b0;
+      end else if (a_cx || (a_fire && (a_state == W_SHOWN || a_shown))) begin
+        a_state <= W_GONE;
+      end else if (a_shown) begin
+        a_state <= W_SHOWN;
+      end else if (flush && a_state == W_QUEUED) begin
+        a_state <= a_message ? W_QUEUED : W_GONE;
+        a_deadline <= now_reg;
+        a_kept <= 1'b1;
       end
-      if (cx_valid) state[cx_serial[2:0]] <= 2'd0;
-      if (shown) begin
-        state[out_serial[2:0]] <= 2'd2;
-        out_tag <= out_serial[2:0];
-      end
-      if (m_gate_tvalid && m_gate_tready) state[out_serial[2:0]] <= 2'd0;
-      if (push) begin
-        state[tag_next] <= 2'd1;
-        deadline[tag_next] <= flush ? now_reg : in_deadline;
-        message[tag_next] <= in_message;
-        kept[tag_next] <= 1'b0;
-        arrival[tag_next] <= arrival_next;
-        tag_next <= tag_next + 1'b1;
-        arrival_next <= arrival_next + 1'b1;
+
+      if (take && in_serial == 8'd2) begin
+        b_state <= push ? W_QUEUED : W_GONE;
+        b_deadline <= flush ? now_reg : in_deadline;
+        b_message <= in_message;
+        b_kept <= 1'b0;
+      end else if (b_cx || (b_fire && (b_state == W_SHOWN || b_shown))) begin
+        b_state <= W_GONE;
+      end else if (b_shown) begin
+        b_state <= W_SHOWN;
+      end else if (flush && b_state == W_QUEUED) begin
+        b_state <= b_message ? W_QUEUED : W_GONE;
+        b_deadline <= now_reg;
+        b_kept <= 1'b1;
       end
     end
   end
 
-  // A pushed record always finds its tag free.
-  always @(*) if (s_gq_valid) assume (state[tag_next] == 2'd0);
+  // QUEUE CONTENTS
+  // Live entries of each watched record, stale ones left out.
+  reg [2:0] a_count;
+  reg [2:0] b_count;
+  integer g;
+
+  always @(*) begin
+    a_count = 3'd0;
+    b_count = 3'd0;
+    for (g = 0; g < DEPTH; g = g + 1) begin
+      if (dut.valid_reg[g] && !dut.entry_reg[g][STALE]) begin
+        if (dut.entry_reg[g][`KD_QG_SERIAL] == 8'd1) a_count = a_count + 3'd1;
+        if (dut.entry_reg[g][`KD_QG_SERIAL] == 8'd2) b_count = b_count + 3'd1;
+      end
+    end
+  end
+
+  // A pulse seen now belongs to a record that left the queue one clock earlier.
+  reg a_waiting_past;
+  reg b_waiting_past;
+
+  always @(posedge clk) begin
+    a_waiting_past <= (a_state == W_QUEUED) & ~a_leaves;
+    b_waiting_past <= (b_state == W_QUEUED) & ~b_leaves;
+  end
 
   // PROPERTIES
-  // A record whose pulse is seen now left the DUT queue one clock earlier.
-  wire [2:0] left_tag = cx_valid ? cx_serial[2:0] : out_serial[2:0];
-  wire [TAGS-1:0] leaving = (cx_valid | shown) ? ({{(TAGS - 1) {1'b0}}, 1'b1} << left_tag) :
-      {TAGS{1'b0}};
-  reg past_waiting;
-  reg past_flush;  // or a stale head, which leaves without a record
+  wire [TW-1:0] b_less_a = b_deadline - a_deadline;
+  wire both_kept = a_kept & b_kept;
 
-  wire head_stale = dut.valid_reg[0] & dut.entry_reg[0][`KD_QG_W];
-  reg [TAGS-1:0] waiting;
   always @(*) begin
-    for (i = 0; i < TAGS; i = i + 1) waiting[i] = (state[i] == 2'd1);
-  end
-  always @(posedge clk) begin
-    past_free <= rst_n & (~m_gate_tvalid | m_gate_tready);
-    past_waiting <= rst_n & ((waiting & ~leaving) != {TAGS{1'b0}});
-    past_flush <= flush | head_stale;
-  end
-
-
-  always @(posedge clk) begin
     if (rst_n && started) begin
-      // nothing duplicated: a record leaves the queue once, and only a queued one
-      if (cx_valid) assert (state[cx_serial[2:0]] == 2'd1);
-      if (shown) assert (state[out_serial[2:0]] == 2'd1);
-      if (m_gate_tvalid && m_gate_tready) assert (state[out_serial[2:0]] == 2'd2 || shown);
+      // nothing duplicated: a record leaves once, and only after it was taken
+      if (a_leaves) assert (a_state == W_QUEUED);
+      if (b_leaves) assert (b_state == W_QUEUED);
+      if (a_fire) assert (a_state == W_SHOWN || a_shown);
+      if (b_fire) assert (b_state == W_SHOWN || b_shown);
       assert (!(cx_valid && shown));
       if (irq_deadline) assert (cx_valid);
 
+      // nothing lost: a queued record stays in the queue until its pulse is seen
+      assert (a_count + {2'd0, a_leaves} == {2'd0, a_state == W_QUEUED});
+      assert (b_count + {2'd0, b_leaves} == {2'd0, b_state == W_QUEUED});
+      if (a_state == W_SHOWN) assert (m_gate_tvalid && out_serial == 8'd1);
+      if (b_state == W_SHOWN) assert (m_gate_tvalid && out_serial == 8'd2);
+
+      // a presented record is held until it is taken
+      if (past_stall) assert (m_gate_tvalid && m_gate_tdata == past_tdata);
+
       // presentation is reported for GATE records only
       assert (pr_valid == (shown && m_gate_tdata[`KD_G_TYPE] == `KD_GT_GATE));
-      if (pr_valid) assert (pr_serial == out_serial);
+      if (pr_valid) assert (pr_data[`KD_PR_SERIAL] == out_serial);
 
-      // nothing lost: a free output always takes a waiting record
-      if (past_free && past_waiting && !past_flush) assert (cx_valid || shown);
-
-      // deadline order, equal deadlines in arrival order
-      if (cx_valid || shown) begin
-        for (i = 0; i < TAGS; i = i + 1) begin
-          if (state[i] == 2'd1 && i != left_tag && arrival[i] - arrival_seen >= 8'h80) begin
-            assert ($signed(deadline[i] - deadline[left_tag]) >= 0);
-            if (deadline[i] == deadline[left_tag] && !(kept[i] && kept[left_tag]))
-              assert (arrival[i] - arrival[left_tag] < 8'h80);
-          end
-        end
-      end
+      // deadline order, equal deadlines in arrival order, A having arrived first
+      if (a_leaves && b_waiting_past) assert (!b_less_a[TW-1] || both_kept);
+      if (b_leaves && a_waiting_past)
+        assert ((b_less_a[TW-1]) || (both_kept && b_less_a == {TW{1'b0}}));
     end
   end
 

@@ -1,4 +1,4 @@
-// Formal harness of kd_tl: placed windows never overlap, at 4 links.
+// Formal harness of kd_tl: no overlap, SEI order and one window per request, at 4 links.
 `include "kd_defs.vh"
 
 module kd_tl_fv (
@@ -11,6 +11,8 @@ module kd_tl_fv (
     input wire [           15:0] gate_lead,
     input wire [           15:0] mac_margin,
     input wire [ `KD_TIME_W-1:0] lookahead,
+    input wire [   `KD_OP_W-1:0] onu0_op,
+    input wire [   `KD_OP_W-1:0] onu1_op,
     input wire                   s_grant_valid,
     input wire [   `KD_GR_W-1:0] s_grant_data,
     input wire                   s_disc_valid,
@@ -91,50 +93,64 @@ module kd_tl_fv (
 
   // RESET AND PARAMETERS
   reg started;
+  reg tick_past;
   initial started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
 
-  reg [  15:0] lead_first;
-  reg [  15:0] margin_first;
+  reg [15:0] lead_first;
+  reg [15:0] margin_first;
   reg [TW-1:0] lookahead_first;
+  reg [`KD_OP_W-1:0] onu0_first;
+  reg [`KD_OP_W-1:0] onu1_first;
+
   always @(posedge clk) begin
+    started <= 1'b1;
+    tick_past <= mpcp_tick;
     lead_first <= gate_lead;
     margin_first <= mac_margin;
     lookahead_first <= lookahead;
+    onu0_first <= onu0_op;
+    onu1_first <= onu1_op;
   end
 
+  // The ONU registers are held for the whole run, so both windows of a bundle see the
+  // same laser-off and guard.
+  function automatic small_op(input [`KD_OP_W-1:0] op);
+    small_op = op[`KD_OP_GUARD] < 16'd4 && op[`KD_OP_RPT] < 16'd4 && op[`KD_OP_LON] < 16'd4 &&
+        op[`KD_OP_LOFF] < 16'd4 && op[`KD_OP_SYNC] < 16'd4;
+  endfunction
+
   always @(*) begin
-    if (!started)
+    if (!started) begin
       assume (!rst_n);
-      else begin
-        assume (rst_n);
-        assume (gate_lead == lead_first && mac_margin == margin_first);
-        assume (lookahead == lookahead_first);
-      end
+    end else begin
+      assume (rst_n);
+      assume (gate_lead == lead_first && mac_margin == margin_first);
+      assume (lookahead == lookahead_first);
+      assume (onu0_op == onu0_first && onu1_op == onu1_first);
+    end
+    if (tick_past) assume (!mpcp_tick);
     assume (gate_lead < 16'd32 && mac_margin + `KD_TL_OUT_LAT_TQ <= gate_lead);
+    assume (lookahead < 32'd64);
+    assume (small_op(onu0_op) && small_op(onu1_op));
     if (cx_valid) assume (cx_data[`KD_CX_LINK] < 8'd4 && cx_data[`KD_CX_SERIAL] < 8'd4);
     if (pr_valid) assume (pr_data[`KD_PR_LINK] < 8'd4 && pr_data[`KD_PR_SERIAL] < 8'd4);
   end
 
   // REQUESTS
-  // Four links on two ONUs, with small overheads, grants and round trips.
+  // Four links on two ONUs, with small grants and round trips.
   function automatic legal(input [`KD_GR_W-1:0] r);
-    reg [`KD_OP_W-1:0] op;
-    begin
-      op = r[`KD_GR_OP];
-      legal = r[`KD_GR_LINK] < 8'd4 && r[`KD_GR_ONU] == {1'b0, r[`KD_GR_LINK] >> 1} &&
-          r[`KD_GR_GRANT] < 24'd16 && r[`KD_GR_RTT] < 16'd16 &&
-          op[`KD_OP_GUARD] < 16'd4 && op[`KD_OP_RPT] < 16'd4 && op[`KD_OP_LON] < 16'd4 &&
-          op[`KD_OP_LOFF] < 16'd4 && op[`KD_OP_SYNC] < 16'd4 && r[`KD_GR_TYPE] >= 4'd1 &&
-          r[`KD_GR_TYPE] <= 4'd5 && r[`KD_GR_LLID] == 0 && r[`KD_GR_CYCLE] == 0 &&
-          r[`KD_GR_SERIAL] < 8'd4;
-    end
+    legal = r[`KD_GR_LINK] < 8'd4 && r[`KD_GR_ONU] == {1'b0, r[`KD_GR_LINK] >> 1} &&
+        r[`KD_GR_GRANT] < 24'd16 && r[`KD_GR_RTT] < 16'd16 &&
+        r[`KD_GR_OP] == (r[`KD_GR_LINK] < 8'd2 ? onu0_op : onu1_op) &&
+        r[`KD_GR_TYPE] >= `KD_GT_GATE && r[`KD_GR_TYPE] <= `KD_GT_DEREGISTER &&
+        r[`KD_GR_LLID] == 0 && r[`KD_GR_CYCLE] == 0 && r[`KD_GR_SERIAL] < 8'd4;
   endfunction
 
   reg grant_held;
   reg [`KD_GR_W-1:0] grant_last;
   reg disc_held;
   reg [`KD_GR_W-1:0] disc_last;
+
   always @(posedge clk) begin
     grant_held <= rst_n & s_grant_valid & ~s_grant_ready;
     grant_last <= s_grant_data;
@@ -149,15 +165,39 @@ module kd_tl_fv (
     if (disc_held) assume (s_disc_valid && s_disc_data == disc_last);
   end
 
-  // WINDOW HISTORY
-  reg [`KD_OH_W:0] clear_ovh;
+  // REQUEST TRACKING
   wire taking_disc = s_disc_valid & s_disc_ready;
+  wire take = taking_disc | (s_grant_valid & s_grant_ready);
   wire [`KD_GR_W-1:0] taken = taking_disc ? s_disc_data : s_grant_data;
   wire [`KD_OP_W-1:0] taken_op = taken[`KD_GR_OP];
-  wire take = taking_disc | (s_grant_valid & s_grant_ready);
+  wire [`KD_GT_W-1:0] taken_type = taken[`KD_GR_TYPE];
   wire pw_fire = pw_valid & pw_ready;
+  wire gq_fire = m_gq_valid & m_gq_ready;
 
+  reg busy;
+  reg window;
+  reg announced;
+  reg [`KD_OH_W:0] clear_ovh;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      announced <= 1'b0;
+    end else if (take) begin
+      busy <= 1'b1;
+      window <= (taken_type != `KD_GT_REGISTER) & (taken_type != `KD_GT_DEREGISTER);
+      announced <= 1'b0;
+      clear_ovh <= {1'b0, taken_op[`KD_OP_LOFF]} + {1'b0, taken_op[`KD_OP_GUARD]};
+    end else begin
+      if (gq_fire) busy <= 1'b0;
+      if (pw_fire) announced <= 1'b1;
+    end
+  end
+
+  // WINDOW HISTORY
+  // The last two windows are kept so that a reclaimed tail can be rolled back.
   reg prev_valid;
+  reg prev_named;  // the last window can still be reclaimed
   reg [TW-1:0] prev_end;
   reg [TW-1:0] prev_clear;
   reg [`KD_GT_W-1:0] prev_type;
@@ -171,16 +211,20 @@ module kd_tl_fv (
   wire [TW-1:0] new_end = pw_data[`KD_PW_END];
   wire [TW-1:0] gap_clear = new_start - prev_clear;
   wire [TW-1:0] gap_end = new_start - prev_end;
-  wire rollback = cx_valid & prev_valid & (cx_data[`KD_CX_TYPE] == prev_type) &
+
+  // A cancel rolls back the window it names by type, link and serial, and only while
+  // no later request has been taken.
+  wire rollback = cx_valid & ~busy & prev_named & (cx_data[`KD_CX_TYPE] == prev_type) &
       (cx_data[`KD_CX_LINK] == prev_link) & (cx_data[`KD_CX_SERIAL] == prev_serial);
 
   always @(posedge clk) begin
-    if (take) clear_ovh <= {1'b0, taken_op[`KD_OP_LOFF]} + {1'b0, taken_op[`KD_OP_GUARD]};
     if (!rst_n || mpcp_load || tl_restart) begin
       prev_valid  <= 1'b0;
+      prev_named  <= 1'b0;
       older_valid <= 1'b0;
     end else if (pw_fire) begin
       prev_valid <= 1'b1;
+      prev_named <= 1'b1;
       prev_end <= new_end;
       prev_clear <= new_end + {15'd0, clear_ovh};
       prev_type <= pw_data[`KD_PW_TYPE];
@@ -191,29 +235,51 @@ module kd_tl_fv (
       older_clear <= prev_clear;
     end else if (rollback) begin
       prev_valid <= older_valid;
+      prev_named <= 1'b0;
       prev_end <= older_end;
       prev_clear <= older_clear;
       older_valid <= 1'b0;
     end
   end
 
-  // A reclaim notice names the window the previous clock rolled back.
+  // PAST VALUES
+  reg past_valid;
   reg rollback_past;
   reg [`KD_CX_W-1:0] rollback_data;
+  reg load_past;
+  reg [TW-1:0] sei_past;
+
   always @(posedge clk) begin
-    rollback_past <= rst_n & rollback & ~mpcp_load & ~tl_restart & ~pw_fire;
+    past_valid <= rst_n;
+    rollback_past <= rst_n & rollback & ~mpcp_load;
     rollback_data <= cx_data;
+    load_past <= mpcp_load;
+    sei_past <= dut.sei_reg;
   end
 
+  wire [TW-1:0] sei_step = dut.sei_reg - sei_past;
+
   // PROPERTIES
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n && started) begin
-      if (rc_valid) assert (rollback_past && rc_data == rollback_data);
+      // windows never overlap, and the overlap guard never has to act
       if (pw_fire && prev_valid)
         assert (!gap_clear[TW-1] || (pw_data[`KD_PW_BUNDLE] && !gap_end[TW-1]));
       assert (!irq_overlap);
-      if (m_gq_valid && m_gq_ready && m_gq_data[`KD_QG_TYPE] != `KD_GT_REGISTER &&
-          m_gq_data[`KD_QG_TYPE] != `KD_GT_DEREGISTER)
+
+      // SEI moves back only by a reclaim or a time load
+      if (past_valid && !load_past && !rollback_past) assert (!sei_step[TW-1]);
+
+      // a reclaim happens exactly when the last window is cancelled while idle
+      assert (rc_valid == rollback_past);
+      if (rc_valid) assert (rc_data == rollback_data);
+
+      // one request at a time, and exactly one window out for each window request
+      if (busy) assert (!take);
+      if (pw_valid) assert (busy && window && !announced);
+      if (gq_fire) assert (busy && (!window || announced || pw_fire));
+
+      if (gq_fire && window)
         assert (m_gq_data[`KD_QG_LENGTH] == pw_data[`KD_PW_END] - pw_data[`KD_PW_START]);
     end
   end

@@ -1,7 +1,9 @@
 // Bound checker of the grant timeline: stream rules and window overlap.
 `include "kd_defs.vh"
 
-module kd_tl_chk (
+module kd_tl_chk #(
+    parameter TW = `KD_TIME_W
+) (
     input logic                clk,
     input logic                rst_n,
     input logic                mpcp_load,
@@ -21,14 +23,18 @@ module kd_tl_chk (
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [`KD_CX_W-1:0] cx_data,        // type, link and serial only
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                rc_valid,
+    input logic [`KD_CX_W-1:0] rc_data,
     input logic                tl_restart,
     input logic                rq_end_valid,
     input logic                evt_valid,
     input logic                evt_ready,
-    input logic [        31:0] evt_data
+    input logic [        31:0] evt_data,
+    input logic [      TW-1:0] sei_reg,
+    input logic                place,
+    input logic [      TW-1:0] sei_new
 );
 
-  localparam TW = `KD_TIME_W;
 
   // STREAM RULES
   a_gq_hold :
@@ -99,12 +105,16 @@ module kd_tl_chk (
   a_message_no_window :
   assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> busy && window);
 
+  a_one_window :
+  assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> !announced);
+
   a_rq_end_grant :
   assert property (@(posedge clk) disable iff (!rst_n) rq_end_valid |-> gq_fire && from_grant);
 
   // NO OVERLAP
   // The last two windows are kept so that a reclaimed tail can be rolled back.
   logic prev_valid;
+  logic prev_named;  // the last window can still be reclaimed
   logic [TW-1:0] prev_end;
   logic [TW-1:0] prev_clear;
   logic [`KD_GT_W-1:0] prev_type;
@@ -121,15 +131,17 @@ module kd_tl_chk (
   wire [TW-1:0] span = new_end - new_start;
   // A cancel rolls back only the window it names by type, link and serial, and only
   // while no later request has been taken.
-  wire rollback = cx_valid && !busy && prev_valid && cx_data[`KD_CX_TYPE] == prev_type &&
+  wire rollback = cx_valid && !busy && prev_named && cx_data[`KD_CX_TYPE] == prev_type &&
       cx_data[`KD_CX_LINK] == prev_link && cx_data[`KD_CX_SERIAL] == prev_serial;
 
   always_ff @(posedge clk) begin
     if (!rst_n || tl_restart || mpcp_load) begin
       prev_valid  <= 1'b0;
+      prev_named  <= 1'b0;
       older_valid <= 1'b0;
     end else if (pw_fire) begin
       prev_valid <= 1'b1;
+      prev_named <= 1'b1;
       prev_end <= new_end;
       prev_clear <= new_end + TW'(clear_ovh);
       prev_type <= pw_data[`KD_PW_TYPE];
@@ -140,6 +152,7 @@ module kd_tl_chk (
       older_clear <= prev_clear;
     end else if (rollback) begin
       prev_valid <= older_valid;
+      prev_named <= 1'b0;
       prev_end <= older_end;
       prev_clear <= older_clear;
       older_valid <= 1'b0;
@@ -153,6 +166,26 @@ module kd_tl_chk (
 
   a_window_forward :
   assert property (@(posedge clk) disable iff (!rst_n) pw_fire |-> !span[TW-1]);
+
+  // RECLAIM
+  logic rollback_past;
+  logic [`KD_CX_W-1:0] rollback_data;
+  always_ff @(posedge clk) begin
+    rollback_past <= rst_n && rollback && !mpcp_load;
+    rollback_data <= cx_data;
+  end
+
+  a_reclaim_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_valid == rollback_past && (!rc_valid || rc_data == rollback_data));
+
+  // SEI ORDER
+  // Checked on the placement update rather than on the register, because the kd_tl bench
+  // forces SEI back to provoke the overlap guard. Ageing only moves SEI up to now.
+  wire [TW-1:0] sei_step = sei_new - sei_reg;
+
+  a_sei_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) place |-> !sei_step[TW-1]);
 
 endmodule
 
@@ -174,9 +207,14 @@ bind kd_tl kd_tl_chk u_chk (
     .pw_data      (pw_data),
     .cx_valid     (cx_valid),
     .cx_data      (cx_data),
+    .rc_valid     (rc_valid),
+    .rc_data      (rc_data),
     .tl_restart   (tl_restart),
     .rq_end_valid (rq_end_valid),
     .evt_valid    (evt_valid),
     .evt_ready    (evt_ready),
-    .evt_data     (evt_data)
+    .evt_data     (evt_data),
+    .sei_reg      (sei_reg),
+    .place        (place),
+    .sei_new      (sei_new)
 );
