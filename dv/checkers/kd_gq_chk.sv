@@ -9,6 +9,7 @@ module kd_gq_chk #(
 ) (
     input logic                 clk,
     input logic                 rst_n,
+    input logic [`KD_TIME_W-1:0] now,
     input logic                 flush,
     input logic [     NONU-1:0] blocked_vec,
     input logic                 s_gq_valid,
@@ -20,6 +21,9 @@ module kd_gq_chk #(
     input logic                 m_gate_tready,
     input logic [`KD_REC_W-1:0] m_gate_tdata,
     input logic                 cx_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ `KD_CX_W-1:0] cx_data,              // type, link and serial only
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                 pr_valid,
     input logic                 irq_deadline,
     input logic [    DEPTH-1:0] valid_reg,
@@ -164,6 +168,143 @@ module kd_gq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pop && last_sent_valid && head_step[TW-1] |-> early_arrival);
 
+  // RECORD LEDGER
+  // Every record taken is kept here by arrival until its cancel or presentation is
+  // seen, and a window is dropped by a flush. A record leaving is matched by type, link
+  // and serial. Serials wrap, so two waiting records can share these, and then the one
+  // the queue would send first is taken.
+  typedef struct packed {
+    logic [`KD_GT_W-1:0]     kind;
+    logic [`KD_LINK_W-1:0]   link;
+    logic [`KD_SERIAL_W-1:0] serial;
+  } record_key_t;
+
+  typedef struct packed {
+    record_key_t   key;
+    logic [TW-1:0] deadline;
+    logic          kept;  // kept over a flush, with the time of the flush as deadline
+  } waiting_t;
+
+  waiting_t waiting[longint unsigned];
+  longint unsigned arrivals;
+  logic pushed_past;
+  logic out_free_past;
+  logic ledger_taken_ok;
+  logic ledger_count_ok;
+  logic ledger_order_ok;
+
+  wire shown = out_free_past && m_gate_tvalid;
+  wire leaving = cx_valid || shown;
+  wire record_key_t cx_key = '{cx_data[`KD_CX_TYPE], cx_data[`KD_CX_LINK], cx_data[`KD_CX_SERIAL]};
+  wire record_key_t out_key = '{
+      m_gate_tdata[`KD_G_TYPE],
+      m_gate_tdata[`KD_G_LINK],
+      m_gate_tdata[`KD_G_SERIAL]
+  };
+  wire record_key_t in_key = '{
+      s_gq_data[`KD_QG_TYPE],
+      s_gq_data[`KD_QG_LINK],
+      s_gq_data[`KD_QG_SERIAL]
+  };
+
+  int live;
+  always_comb begin
+    live = 0;
+    for (int e = 0; e < DEPTH; e++) if (valid_reg[e] && !entry_reg[e][STALE]) live++;
+  end
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    record_key_t leave_key;
+    longint unsigned newest;
+    longint unsigned match;
+    logic found;
+    logic [TW-1:0] later;
+    longint unsigned dropped[$];
+
+    if (!rst_n) begin
+      waiting.delete();
+      arrivals = 0;
+      pushed_past <= 1'b0;
+      out_free_past <= 1'b0;
+      ledger_taken_ok <= 1'b1;
+      ledger_count_ok <= 1'b1;
+      ledger_order_ok <= 1'b1;
+    end else begin
+      // A record pushed in the previous clock was not in the queue when this pulse popped.
+      newest = arrivals - 1;
+      ledger_count_ok <= waiting.size() == live + (leaving ? 1 : 0);
+      ledger_taken_ok <= 1'b1;
+      ledger_order_ok <= 1'b1;
+
+      // leaving record
+      if (leaving) begin
+        leave_key = cx_valid ? cx_key : out_key;
+        found = 1'b0;
+        match = 0;
+        foreach (waiting[a]) begin
+          if (waiting[a].key == leave_key && !(pushed_past && a == newest)) begin
+            if (found) begin
+              later = waiting[match].deadline - waiting[a].deadline;
+              if (!later[TW-1] && later != 0) match = a;
+            end else begin
+              match = a;
+            end
+            found = 1'b1;
+          end
+        end
+        ledger_taken_ok <= found;
+        if (found) begin
+          foreach (waiting[a]) begin
+            if (a != match && !(pushed_past && a == newest)) begin
+              later = waiting[a].deadline - waiting[match].deadline;
+              if (later[TW-1]) ledger_order_ok <= 1'b0;
+              if (later == 0 && a < match && !(waiting[a].kept && waiting[match].kept))
+                ledger_order_ok <= 1'b0;
+            end
+          end
+          waiting.delete(match);
+        end
+      end
+
+      // flush
+      if (flush) begin
+        dropped.delete();
+        foreach (waiting[a]) begin
+          if (is_message(waiting[a].key.kind)) begin
+            waiting[a].deadline = now;
+            waiting[a].kept = 1'b1;
+          end else begin
+            dropped.push_back(a);
+          end
+        end
+        foreach (dropped[d]) waiting.delete(dropped[d]);
+      end
+
+      // new record
+      pushed_past <= push;
+      if (push) begin
+        waiting[arrivals] = '{in_key, flush ? now : new_deadline, 1'b0};
+        arrivals++;
+      end
+      out_free_past <= !m_gate_tvalid || m_gate_tready;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Each flag judges the previous clock.
+  a_leaves_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_taken_ok);
+
+  a_nothing_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_count_ok);
+
+  a_leave_earliest :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_order_ok);
+
+  a_presented_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cx_valid && shown));
+
 endmodule
 
 bind kd_gq kd_gq_chk #(
@@ -174,6 +315,7 @@ bind kd_gq kd_gq_chk #(
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .now          (now),
     .flush        (flush),
     .blocked_vec  (blocked_vec),
     .s_gq_valid   (s_gq_valid),
@@ -183,6 +325,7 @@ bind kd_gq kd_gq_chk #(
     .m_gate_tready(m_gate_tready),
     .m_gate_tdata (m_gate_tdata),
     .cx_valid     (cx_valid),
+    .cx_data      (cx_data),
     .pr_valid     (pr_valid),
     .irq_deadline (irq_deadline),
     .valid_reg    (valid_reg),
