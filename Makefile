@@ -145,6 +145,28 @@ mutants:
 	  scripts/mutant_run $(BUILD) $(MUTANT_UNITS); \
 	fi
 
+# FORMAL PROOFS
+# sby returns non-zero for a failed, undecided, timed-out or broken proof, and each of these fails the target.
+SBY    ?= sby
+PROOFS := $(wildcard formal/*.sby)
+
+.PHONY: formal
+formal:
+	@command -v $(SBY) > /dev/null || { echo "sby not found"; exit 1; }
+	@command -v $(YOSYS) > /dev/null || { echo "$(YOSYS) not found"; exit 1; }
+	@test -n "$(PROOFS)" || { echo "no proofs in formal/"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@status=0; for p in $(PROOFS); do \
+	  n=$$(basename $$p .sby); echo "formal: $$n"; \
+	  if (cd $$(dirname $$p) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$n $$n.sby) > $(BUILD)/formal/$$n.log 2>&1; then \
+	    grep -E "summary: (engine|successful)|DONE" $(BUILD)/formal/$$n.log | sed 's/^SBY [0-9:]* //'; \
+	  else \
+	    grep -E "summary|DONE|ERROR|rror" $(BUILD)/formal/$$n.log | sed 's/^SBY [0-9:]* //' | head -20; \
+	    echo "proof $$n did not pass, log in $(BUILD)/formal/$$n.log"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "formal passed"; else echo "formal failed"; fi; exit $$status
+
 # CI
 # Every stage runs even after a failure, and the regression summary is repeated last.
 ci:

@@ -1,16 +1,22 @@
 [tasks]
-bmc
+prove
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 16
+timeout 600
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -I. kd_gq.v kd_gq_fv.sv --top kd_gq_fv
 prep -top kd_gq_fv
+memory_map
+opt -fast
 
 [files]
 ../rtl/kd_defs.vh

@@ -246,4 +246,84 @@ module kd_gq_fv (
     end
   end
 
+  // REACHABILITY
+  always @(*) begin
+    if (rst_n && started) begin
+      cover (dut.count_reg == DEPTH && a_state == W_QUEUED && b_state == W_QUEUED);
+      cover (a_leaves && b_waiting_past);
+      cover (b_leaves && a_waiting_past && !both_kept);
+      cover (a_kept && b_kept && b_leaves && a_waiting_past);
+      cover (a_cx && b_state == W_GONE);
+    end
+  end
+
+  // QUEUE INVARIANTS
+  // These hold in every reachable state. They are asserted so that the induction
+  // starts only from states the queue can reach.
+  reg rst_past;
+  always @(posedge clk) rst_past <= rst_n;
+
+  wire [DEPTH-1:0] packed_valid = (({{(DEPTH) {1'b0}}, 1'b1} << dut.count_reg) - 1'b1);
+
+  always @(*) begin
+    if (rst_n && started) begin
+      assert (dut.count_reg <= DEPTH && dut.valid_reg == packed_valid);
+      if (rst_past) assert (dut.run_reg);
+      if (b_used) assert (a_used);
+      if (dut.out_valid_reg) assert (out_serial <= 8'd2);
+      if (m_gate_tvalid && out_serial == 8'd1) assert (a_state == W_SHOWN || a_shown);
+      if (m_gate_tvalid && out_serial == 8'd2) assert (b_state == W_SHOWN || b_shown);
+      if (cx_valid && cx_serial == 8'd1) assert (a_state == W_QUEUED);
+      if (cx_valid && cx_serial == 8'd2) assert (b_state == W_QUEUED);
+    end
+  end
+
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : entry
+      wire [`KD_QG_W+TW:0] stored = dut.entry_reg[e];
+      wire [`KD_QG_W-1:0] record = stored[`KD_QG_W-1:0];
+      wire [`KD_GT_W-1:0] kind = record[`KD_QG_TYPE];
+      wire message = (kind == `KD_GT_REGISTER) | (kind == `KD_GT_DEREGISTER);
+      wire [TW-1:0] deadline = record[`KD_QG_DEADLINE];
+      wire [`KD_SERIAL_W-1:0] serial = record[`KD_QG_SERIAL];
+      wire live = dut.valid_reg[e] & ~stored[STALE];
+
+      always @(*) begin
+        if (rst_n && started && dut.valid_reg[e]) begin
+          assert (kind >= `KD_GT_GATE && kind <= `KD_GT_DEREGISTER);
+          assert (!record[`KD_QG_BUNDLE] && record[`KD_QG_ONU] == 0);
+          assert (stored[`KD_QG_W+TW:`KD_QG_W+1] == deadline);
+          assert (serial <= 8'd2);
+          if (stored[STALE]) assert (!message);
+          if (live && serial == 8'd1) assert (deadline == a_deadline && message == a_message);
+          if (live && serial == 8'd2) assert (deadline == b_deadline && message == b_message);
+        end
+      end
+
+      // A new record lies within 2^29 TQ of every record queued, stale ones included.
+      wire [TW-1:0] from_new = in_deadline - deadline;
+      always @(*) begin
+        if (s_gq_valid && dut.valid_reg[e])
+          assume ($signed(from_new) > -32'sd536870912 && $signed(from_new) < 32'sd536870912);
+      end
+
+      // sorted, and spanning less than 2^29 TQ
+      genvar h;
+      for (h = e + 1; h < DEPTH; h = h + 1) begin : later
+        wire [TW-1:0] step = dut.entry_reg[h][`KD_QG_DEADLINE] - deadline;
+        always @(*) begin
+          if (rst_n && started && dut.valid_reg[h]) begin
+            assert (step < 32'd536870912);
+
+            // B queued ahead of A only with an earlier deadline, or both kept over a flush
+            if (live && serial == 8'd2 && !dut.entry_reg[h][STALE] &&
+                dut.entry_reg[h][`KD_QG_SERIAL] == 8'd1)
+              assert (b_less_a[TW-1] || both_kept);
+          end
+        end
+      end
+    end
+  endgenerate
+
 endmodule
