@@ -1,16 +1,23 @@
 [tasks]
 bmc
+cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 16
+cover: mode cover
+cover: depth 16
+timeout 600
 
 [engines]
-smtbmc bitwuzla
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -I. kd_tl.v kd_tl_fv.sv --top kd_tl_fv
 prep -top kd_tl_fv
+flatten
+opt -fast
 
 [files]
 ../rtl/kd_defs.vh

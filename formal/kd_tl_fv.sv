@@ -284,4 +284,51 @@ module kd_tl_fv (
     end
   end
 
+  // REACHABILITY
+  reg after_rollback;
+  reg after_load;  // a window request was under way at a time load
+
+  always @(posedge clk) begin
+    if (!rst_n || mpcp_load) after_rollback <= 1'b0;
+    else if (rollback) after_rollback <= 1'b1;
+    if (!rst_n) after_load <= 1'b0;
+    else if (mpcp_load && busy && window) after_load <= 1'b1;
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      cover (pw_fire && prev_valid && !pw_data[`KD_PW_BUNDLE]);
+      cover (pw_fire && prev_valid && pw_data[`KD_PW_BUNDLE]);
+      cover (pw_fire && after_rollback);
+      cover (rc_valid && busy);
+      cover (pw_fire && after_load);
+    end
+  end
+
+  // HISTORY AGAINST THE TIMELINE STATE
+  wire [TW-1:0] prev_ovh = prev_clear - prev_end;
+
+  always @(*) begin
+    if (rst_n && started) begin
+      assert (busy == (dut.state_reg != 3'd0));
+      if (!busy) assert (!dut.pw_pending_reg);
+      if (busy && announced) assert (dut.state_reg == 3'd7 && !dut.pw_pending_reg);
+      if (dut.state_reg == 3'd7) begin
+        assert (window ? (announced || dut.pw_pending_reg) : !dut.pw_pending_reg);
+        if (window)
+          assert (dut.qg_reg[`KD_QG_LENGTH] == dut.pw_reg[`KD_PW_END] - dut.pw_reg[`KD_PW_START]);
+      end
+      if (dut.tail_valid_reg) assert (dut.sei_reg == dut.tail_clear_reg);
+      if (dut.saved_valid_reg) assert (dut.saved_sei_reg == dut.saved_clear_reg);
+      if (prev_valid) assert (prev_ovh < 32'd8);
+      if (!dut.pw_pending_reg) begin
+        assert (dut.last_valid_reg == prev_named);
+        if (dut.tail_valid_reg)
+          assert (prev_valid && prev_end == dut.tail_end_reg && prev_clear == dut.tail_clear_reg);
+      end else if (dut.saved_valid_reg) begin
+        assert (prev_valid && prev_end == dut.saved_end_reg && prev_clear == dut.saved_clear_reg);
+      end
+    end
+  end
+
 endmodule
