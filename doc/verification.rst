@@ -815,35 +815,147 @@ once every unit runs at the top level.
 Formal proofs
 -------------
 
-SymbiYosys proves, with 4 links and a small queue:
+SymbiYosys proves the properties that simulation misses most easily on the
+two units that order and own windows: kd_tl with 4 links on 2 ONUs, and kd_gq
+with ``DEPTH = 4``. ``make formal`` runs every ``formal/*.sby`` file from the
+``formal`` folder and fails when a task fails, ends undecided, times out
+(600 s per task) or cannot run because ``sby``, Yosys or a solver is missing.
+Yosys reads the RTL with its built-in ``read_slang``. The target is not part of
+``make ci``.
 
-* kd_tl never emits overlapping windows (a leader starts at or after the
-  previous end plus laser-off and guard, a follower at or after the previous
-  end),
-* kd_gq sends records in deadline order, wrap-safe, except across a flush,
-* kd_gq loses and duplicates nothing: every accepted record is either sent
-  once or cancelled once.
+Each harness (``formal/kd_tl_fv.sv``, ``formal/kd_gq_fv.sv``) states its
+properties as immediate assertions, because that is what the Yosys flow
+takes. The same properties are kept as concurrent SVA in the bound checkers
+``dv/checkers/kd_tl_chk.sv`` and ``dv/checkers/kd_gq_chk.sv``, which Verilator
+runs in the unit benches and at the top level.
 
-Each property is written as an immediate assertion or a one-expression
-``assert property`` in ``formal/kd_tl_fv.sv`` and ``formal/kd_gq_fv.sv``, and
-the same property is kept as concurrent SVA in the bound checker that
-Verilator runs. The engines are smtbmc and abc pdr. A bounded proof states
-its depth in the table below.
+GATE queue
+~~~~~~~~~~
 
-The harnesses hold pass-through fields at zero and limit the overheads to 4
-bits to keep the search small. They are run by hand with ``sby`` and are not
-in CI yet.
+The harness watches two records, A and then B, which the source marks with
+serials 1 and 2 while every other record carries serial 0. Because the source
+may pick any record as A and any later one as B, a property shown for the
+pair holds for every pair. The properties are:
 
-==============  =================================  =====  =================================
-harness         property                           depth  result
-==============  =================================  =====  =================================
-``kd_tl.sby``   no overlap, no guard fire, queued  20     passed on the first kd_tl; on the
-                length equals ``E - S``                   current kd_tl steps 0 to 18
-                                                          passed and step 19 did not finish
-``kd_gq.sby``   deadline order, nothing lost or    12     passed on the first kd_gq; on the
-                duplicated                                current kd_gq steps 0 to 10
-                                                          passed and step 11 did not finish
-==============  =================================  =====  =================================
+* a record leaves once, by a cancel or by entering the output register, and
+  only after it was taken, and a record sent on ``m_gate`` was presented
+  first,
+* nothing is lost: a record taken and not dropped by a flush stays in the
+  queue, exactly once and not stale, until its cancel or presentation is seen,
+* a presented record is held on ``m_gate`` until it is taken,
+* when A and B both wait, the one that leaves first has the earlier deadline
+  (wrap-safe), and with equal deadlines it is the one taken first, unless
+  both were kept over a flush,
+* ``pr`` reports exactly the presented GATE records, and an
+  ``irq_deadline`` comes with a cancel.
+
+The proof is by k-induction with depth 6, so it is unbounded. Induction needs
+the reachable states described, so the harness also asserts queue invariants:
+the valid bits are packed and match the count, entries are sorted by deadline
+and span less than 2^29 TQ, a stale entry is never a message, each entry's own
+deadline equals its queue deadline, and a live entry with serial 1 or 2
+matches the watched record's deadline and kind. The cover task reaches a full
+queue holding A and B, each order case and a pair kept over a flush within 16
+steps.
+
+The assumptions, and what they leave out:
+
+* ``now`` starts at zero after reset and ticks at most every other clock,
+* records have a type from GATE to DEREGISTER, and LINK, ONU, LLID, CYCLE,
+  GRANT, START, LENGTH and BUNDLE are zero. Followers and their own deadlines
+  are therefore not covered, and only ONU 0 can be blocked,
+* a deadline lies within 64 TQ of ``now`` and within 2^29 TQ of every queued
+  record. This leaves out a record that waits longer than 2^29 TQ, which the
+  ``m_gate`` stall limit and the lookahead range exclude,
+* an offered record is held until it is taken.
+
+Timeline
+~~~~~~~~
+
+The harness keeps the last two announced windows, rolls the last one back
+when a cancel names it while the timeline is idle, and forgets both at a time
+load. The properties are:
+
+* a window never overlaps the one before it: a leader starts at or after the
+  previous end plus its laser-off and guard, a follower at or after the
+  previous end, and the overlap guard never fires,
+* SEI never moves back except by a reclaim or a time load, checked on the
+  register from clock to clock and on every placement,
+* a reclaim notice comes exactly when the last window is cancelled while the
+  timeline is idle, and names that window,
+* one request is handled at a time, a window request announces exactly one
+  window before its GATE record is queued, and a message announces none,
+* the queued length equals ``E - S`` of the announced window.
+
+The harness also asserts timeline invariants that tie its history to SEI, the
+tail and the saved state. The proof is bounded at 16 steps (``abc bmc3``). A
+request takes 7 clocks from the clock it is taken to the clock its window is
+announced, so 16 steps hold two complete placements after reset, and with
+them every case that needs two windows: two leaders, a leader and its
+follower, a reclaim of the first window with the next request taken in the
+same clock, and a window placed again after a time load. The cover task
+reaches each of these by step 14. A third window needs 22 steps, so the
+overlap check against a window restored by a reclaim is left to simulation.
+
+The assumptions, and what they leave out:
+
+* ``GATE_LEAD`` below 32, ``MAC_MARGIN`` plus ``KD_TL_OUT_LAT_TQ`` at most
+  ``GATE_LEAD``, and ``LOOKAHEAD`` below 64, all held for the run,
+* ``now`` ticks at most every other clock, and a time load may come in any
+  clock with any time,
+* requests are legal, on links 0 to 3 with link i on ONU i/2, grants and
+  round trips below 16, serials below 4 and each ONU's overheads below 4 and
+  held for the run. A change of an ONU's laser-off or guard between two
+  windows of a bundle is therefore not covered,
+* grants arrive only on ``s_grant`` as GATE requests, and ranging, discovery
+  and messages only on ``s_disc``, each held until taken,
+* cancels and presentations name links and serials below 4.
+
+Checkers
+~~~~~~~~
+
+The checkers carry the same properties for every record and window of a
+simulation. The GATE queue checker keeps a ledger of the waiting records by
+arrival, so it checks every pair rather than a watched one. It matches a
+leaving record by type, link and serial, and where two waiting records share
+these it takes the one the queue would send first. The timeline checker
+states SEI order on the placement update only, because the kd_tl bench forces
+SEI back to provoke the overlap guard, and it leaves the guard itself to that
+bench.
+
+==================  ==========================================  ========================
+property            harness assertion                           checker
+==================  ==========================================  ========================
+no overlap          ``kd_tl_fv``, ``pw_fire && prev_valid``     ``a_no_overlap``
+SEI order           ``sei_step``, placement update              ``a_sei_place_forward``
+reclaim exact       ``rc_valid == rollback_past``               ``a_reclaim_exact``
+one window          ``pw_valid``, ``gq_fire``                   ``a_one_window``,
+                                                                ``a_gq_after_pw``,
+                                                                ``a_one_request``
+taken once          ``a_leaves``, ``a_fire``                    ``a_leaves_once``,
+                                                                ``a_presented_once``
+nothing lost        ``a_count``                                 ``a_nothing_lost``
+presented held      ``past_stall``                              ``a_gate_hold``
+deadline order      ``b_less_a``                                ``a_leave_earliest``,
+                                                                ``a_sorted``
+==================  ==========================================  ========================
+
+Results
+~~~~~~~
+
+================  ========================  =====  ================  ==========
+task              engine                    depth  result            wall time
+================  ========================  =====  ================  ==========
+``kd_gq prove``   smtbmc yices, induction   6      proved            51 s
+``kd_gq cover``   smtbmc yices              16     5 of 5 reached    12 s
+``kd_tl bmc``     abc bmc3                  16     passed            114 s
+``kd_tl cover``   smtbmc yices              16     5 of 5 reached    14 s
+================  ========================  =====  ================  ==========
+
+The times are from one ``make formal`` run (2 min 48 s in all) on a shared
+machine. As a check of the GATE queue proof, a copy of kd_gq whose insertion
+put a new record ahead of equal deadlines was run through the prove task, and
+it failed at step 5.
 
 Protocol models
 ---------------
