@@ -953,9 +953,13 @@ task              engine                    depth  result            wall time
 ================  ========================  =====  ================  ==========
 
 The times are from one ``make formal`` run (2 min 48 s in all) on a shared
-machine. As a check of the GATE queue proof, a copy of kd_gq whose insertion
-put a new record ahead of equal deadlines was run through the prove task, and
-it failed at step 5.
+machine. Each proof was also run once on a faulty copy of its unit, and both
+failed as they should:
+
+* kd_gq inserting a new record ahead of equal deadlines failed the prove task
+  at step 5,
+* kd_tl starting a leader at ``t + RTT_i`` without looking at SEI failed the
+  no-overlap assertion at step 14.
 
 Protocol models
 ---------------

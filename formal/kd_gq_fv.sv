@@ -6,7 +6,7 @@ module kd_gq_fv (
     input wire                rst_n,
     input wire                tick,
     input wire                flush,
-    input wire                blocked,        // ONU 0, the only ONU the records name
+    input wire                blocked,       // ONU 0, the only ONU the records name
     input wire                s_gq_valid,
     input wire [`KD_QG_W-1:0] s_gq_data,
     input wire                m_gate_tready
@@ -61,15 +61,18 @@ module kd_gq_fv (
   initial started = 1'b0;
 
   always @(posedge clk) begin
-    started <= 1'b1;
+    started   <= 1'b1;
     tick_past <= tick;
     if (!rst_n) now_reg <= {TW{1'b0}};
     else if (tick) now_reg <= now_reg + 1'b1;
   end
 
   always @(*) begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
     if (tick_past) assume (!tick);
   end
 

@@ -7,29 +7,29 @@ module kd_gq_chk #(
     parameter COUNT_W = $clog2(DEPTH + 1),
     parameter SW      = `KD_QG_W + 1 + `KD_TIME_W
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
+    input logic                  clk,
+    input logic                  rst_n,
     input logic [`KD_TIME_W-1:0] now,
-    input logic                 flush,
-    input logic [     NONU-1:0] blocked_vec,
-    input logic                 s_gq_valid,
-    input logic                 s_gq_ready,
+    input logic                  flush,
+    input logic [      NONU-1:0] blocked_vec,
+    input logic                  s_gq_valid,
+    input logic                  s_gq_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [ `KD_QG_W-1:0] s_gq_data,            // deadline only
+    input logic [  `KD_QG_W-1:0] s_gq_data,            // deadline only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 m_gate_tvalid,
-    input logic                 m_gate_tready,
-    input logic [`KD_REC_W-1:0] m_gate_tdata,
-    input logic                 cx_valid,
+    input logic                  m_gate_tvalid,
+    input logic                  m_gate_tready,
+    input logic [ `KD_REC_W-1:0] m_gate_tdata,
+    input logic                  cx_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [ `KD_CX_W-1:0] cx_data,              // type, link and serial only
+    input logic [  `KD_CX_W-1:0] cx_data,              // type, link and serial only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 pr_valid,
-    input logic                 irq_deadline,
-    input logic [    DEPTH-1:0] valid_reg,
-    input logic [  COUNT_W-1:0] count_reg,
+    input logic                  pr_valid,
+    input logic                  irq_deadline,
+    input logic [     DEPTH-1:0] valid_reg,
+    input logic [   COUNT_W-1:0] count_reg,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [       SW-1:0] entry_reg    [DEPTH]  // deadline, type and stale bit only
+    input logic [        SW-1:0] entry_reg    [DEPTH]  // deadline, type and stale bit only
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -182,7 +182,7 @@ module kd_gq_chk #(
   typedef struct packed {
     record_key_t   key;
     logic [TW-1:0] deadline;
-    logic          kept;  // kept over a flush, with the time of the flush as deadline
+    logic          kept;      // kept over a flush, with the time of the flush as deadline
   } waiting_t;
 
   waiting_t waiting[longint unsigned];
@@ -195,16 +195,12 @@ module kd_gq_chk #(
 
   wire shown = out_free_past && m_gate_tvalid;
   wire leaving = cx_valid || shown;
-  wire record_key_t cx_key = '{cx_data[`KD_CX_TYPE], cx_data[`KD_CX_LINK], cx_data[`KD_CX_SERIAL]};
-  wire record_key_t out_key = '{
-      m_gate_tdata[`KD_G_TYPE],
-      m_gate_tdata[`KD_G_LINK],
-      m_gate_tdata[`KD_G_SERIAL]
+  wire record_key_t cx_key = {cx_data[`KD_CX_TYPE], cx_data[`KD_CX_LINK], cx_data[`KD_CX_SERIAL]};
+  wire record_key_t out_key = {
+    m_gate_tdata[`KD_G_TYPE], m_gate_tdata[`KD_G_LINK], m_gate_tdata[`KD_G_SERIAL]
   };
-  wire record_key_t in_key = '{
-      s_gq_data[`KD_QG_TYPE],
-      s_gq_data[`KD_QG_LINK],
-      s_gq_data[`KD_QG_SERIAL]
+  wire record_key_t in_key = {
+    s_gq_data[`KD_QG_TYPE], s_gq_data[`KD_QG_LINK], s_gq_data[`KD_QG_SERIAL]
   };
 
   int live;
