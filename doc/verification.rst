@@ -880,7 +880,7 @@ load. The properties are:
   previous end plus its laser-off and guard, a follower at or after the
   previous end, and the overlap guard never fires,
 * SEI never moves back except by a reclaim or a time load, checked on the
-  register from clock to clock and on every placement,
+  register from clock to clock, and a placement never sets it earlier,
 * a reclaim notice comes exactly when the last window is cancelled while the
   timeline is idle, and names that window,
 * one request is handled at a time, a window request announces exactly one
@@ -896,6 +896,12 @@ follower, a reclaim of the first window with the next request taken in the
 same clock, and a window placed again after a time load. The cover task
 reaches each of these by step 14. A third window needs 22 steps, so the
 overlap check against a window restored by a reclaim is left to simulation.
+
+We tried k-induction on kd_tl as well, and it did not close. Besides
+invariants on every pipeline register, it needs a bound on how far SEI lags
+``now``. SEI is aged only in idle clocks without a reclaim, so a run of
+reclaims, each with the next request taken in the same clock, can keep SEI
+behind ``now`` without limit, and no invariant over a window of time holds.
 
 The assumptions, and what they leave out:
 
@@ -927,7 +933,7 @@ bench.
 property            harness assertion                           checker
 ==================  ==========================================  ========================
 no overlap          ``kd_tl_fv``, ``pw_fire && prev_valid``     ``a_no_overlap``
-SEI order           ``sei_step``, placement update              ``a_sei_place_forward``
+SEI order           ``sei_step``, ``sei_place_step``            ``a_sei_place_forward``
 reclaim exact       ``rc_valid == rollback_past``               ``a_reclaim_exact``
 one window          ``pw_valid``, ``gq_fire``                   ``a_one_window``,
                                                                 ``a_gq_after_pw``,
@@ -946,13 +952,13 @@ Results
 ================  ========================  =====  ================  ==========
 task              engine                    depth  result            wall time
 ================  ========================  =====  ================  ==========
-``kd_gq prove``   smtbmc yices, induction   6      proved            51 s
-``kd_gq cover``   smtbmc yices              16     5 of 5 reached    12 s
-``kd_tl bmc``     abc bmc3                  16     passed            114 s
-``kd_tl cover``   smtbmc yices              16     5 of 5 reached    14 s
+``kd_gq prove``   smtbmc yices, induction   6      proved            41 s
+``kd_gq cover``   smtbmc yices              16     5 of 5 reached    8 s
+``kd_tl bmc``     abc bmc3                  16     passed            99 s
+``kd_tl cover``   smtbmc yices              16     5 of 5 reached    12 s
 ================  ========================  =====  ================  ==========
 
-The times are from one ``make formal`` run (2 min 48 s in all) on a shared
+The times are from one ``make formal`` run (2 min 22 s in all) on a shared
 machine. Each proof was also run once on a faulty copy of its unit, and both
 failed as they should:
 

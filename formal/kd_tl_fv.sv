@@ -258,6 +258,7 @@ module kd_tl_fv (
   end
 
   wire [TW-1:0] sei_step = dut.sei_reg - sei_past;
+  wire [TW-1:0] sei_place_step = dut.sei_new - dut.sei_reg;
 
   // PROPERTIES
   always @(*) begin
@@ -269,6 +270,7 @@ module kd_tl_fv (
 
       // SEI moves back only by a reclaim or a time load
       if (past_valid && !load_past && !rollback_past) assert (!sei_step[TW-1]);
+      if (dut.place) assert (!sei_place_step[TW-1]);
 
       // a reclaim happens exactly when the last window is cancelled while idle
       assert (rc_valid == rollback_past);
