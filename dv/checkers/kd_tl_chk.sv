@@ -2,6 +2,7 @@
 `include "kd_defs.vh"
 
 module kd_tl_chk #(
+    parameter FRAMED = 0,
     parameter TW = `KD_TIME_W
 ) (
     input logic                clk,
@@ -21,7 +22,7 @@ module kd_tl_chk #(
     input logic [`KD_PW_W-1:0] pw_data,
     input logic                cx_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [`KD_CX_W-1:0] cx_data,        // type, link and serial only
+    input logic [`KD_CX_W-1:0] cx_data,         // type, link and serial only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                rc_valid,
     input logic [`KD_CX_W-1:0] rc_data,
@@ -30,11 +31,23 @@ module kd_tl_chk #(
     input logic                evt_valid,
     input logic                evt_ready,
     input logic [        31:0] evt_data,
+    input logic                ft_run,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`KD_FT_W-1:0] ft,              // number not read
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                close_hold,
+    input logic                m_mq_valid,
+    input logic                m_mq_ready,
+    input logic [`KD_MQ_W-1:0] m_mq_data,
+    input logic                lw_valid,
+    input logic [`KD_PW_W-1:0] lw_data,
+    input logic [      TW-1:0] wr_frame,
     input logic [      TW-1:0] sei_reg,
+    input logic [      TW-1:0] tail_end_reg,
     input logic                place,
-    input logic [      TW-1:0] sei_new
+    input logic [      TW-1:0] sei_new,
+    input logic                placed_follower
 );
-
 
   // STREAM RULES
   a_gq_hold :
@@ -60,7 +73,8 @@ module kd_tl_chk #(
   ));
 
   a_disc_first :
-  assert property (@(posedge clk) disable iff (!rst_n) s_disc_valid |-> !s_grant_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_disc_valid && s_disc_ready |-> !s_grant_ready);
 
   // REQUEST TRACKING
   logic busy;
@@ -70,13 +84,17 @@ module kd_tl_chk #(
   logic [`KD_OH_W:0] clear_ovh;
   // Only the type and the laser-off and guard fields of a request are tracked.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`KD_GR_W-1:0] taken = s_disc_valid ? s_disc_data : s_grant_data;
+  wire [`KD_GR_W-1:0] taken = (s_disc_valid && s_disc_ready) ? s_disc_data : s_grant_data;
   wire [`KD_OP_W-1:0] taken_op = taken[`KD_GR_OP];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`KD_GT_W-1:0] taken_type = taken[`KD_GR_TYPE];
   wire take = (s_disc_valid && s_disc_ready) || (s_grant_valid && s_grant_ready);
   wire pw_fire = pw_valid && pw_ready;
   wire gq_fire = m_gq_valid && m_gq_ready;
+  wire mq_fire = m_mq_valid && m_mq_ready;
+
+  // A framed window ends with its last part announced, a message when kd_map takes it.
+  wire done = FRAMED == 0 ? gq_fire : (mq_fire && !window) || (pw_fire && !pw_data[`KD_PW_MORE]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -86,10 +104,10 @@ module kd_tl_chk #(
       if (take) begin
         busy <= 1'b1;
         window <= taken_type != `KD_GT_REGISTER && taken_type != `KD_GT_DEREGISTER;
-        from_grant <= !s_disc_valid;
+        from_grant <= !(s_disc_valid && s_disc_ready);
         clear_ovh <= {1'b0, taken_op[`KD_OP_LOFF]} + {1'b0, taken_op[`KD_OP_GUARD]};
         announced <= 1'b0;
-      end else if (gq_fire) begin
+      end else if (done) begin
         busy <= 1'b0;
       end
       if (pw_fire) announced <= 1'b1;
@@ -102,14 +120,29 @@ module kd_tl_chk #(
   a_gq_after_pw :
   assert property (@(posedge clk) disable iff (!rst_n) gq_fire && window |-> announced || pw_fire);
 
+  a_gq_quiet_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) FRAMED != 0 |-> !m_gq_valid);
+
+  a_mq_quiet_polling :
+  assert property (@(posedge clk) disable iff (!rst_n) FRAMED == 0 |-> !m_mq_valid && !close_hold);
+
   a_message_no_window :
   assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> busy && window);
 
   a_one_window :
-  assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> !announced);
+  assert property (@(posedge clk) disable iff (!rst_n) FRAMED == 0 && pw_valid |-> !announced);
 
   a_rq_end_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_end_valid |-> gq_fire && from_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) rq_end_valid |-> done && from_grant);
+
+  // The link window is written once per window, with the last part.
+  a_lw_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lw_valid |-> pw_fire && !pw_data[`KD_PW_MORE] && lw_data[`KD_PW_END] == pw_data[`KD_PW_END]);
+
+  a_lw_every :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire && !pw_data[`KD_PW_MORE] |-> lw_valid);
 
   // NO OVERLAP
   // The last two windows are kept so that a reclaimed tail can be rolled back.
@@ -131,7 +164,8 @@ module kd_tl_chk #(
   wire [TW-1:0] span = new_end - new_start;
   // A cancel rolls back only the window it names by type, link and serial, and only
   // while no later request has been taken.
-  wire rollback = cx_valid && !busy && prev_named && cx_data[`KD_CX_TYPE] == prev_type &&
+  wire rollback = FRAMED == 0 && cx_valid && !busy && prev_named &&
+      cx_data[`KD_CX_TYPE] == prev_type &&
       cx_data[`KD_CX_LINK] == prev_link && cx_data[`KD_CX_SERIAL] == prev_serial;
 
   always_ff @(posedge clk) begin
@@ -159,10 +193,23 @@ module kd_tl_chk #(
     end
   end
 
+  // A later part of a split window starts where the part before it ends.
+  logic prev_more;
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart || mpcp_load) prev_more <= 1'b0;
+    else if (pw_fire) prev_more <= pw_data[`KD_PW_MORE];
+  end
+
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pw_fire && prev_valid |->
+      pw_fire && prev_valid && !prev_more |->
       !gap_clear[TW-1] || (pw_data[`KD_PW_BUNDLE] && !gap_end[TW-1]));
+
+  a_part_joined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire && prev_valid && prev_more |-> !gap_end[TW-1] && !pw_data[`KD_PW_BUNDLE] &&
+      pw_data[`KD_PW_LINK] == prev_link && pw_data[`KD_PW_SERIAL] == prev_serial &&
+      pw_data[`KD_PW_TYPE] == prev_type);
 
   a_window_forward :
   assert property (@(posedge clk) disable iff (!rst_n) pw_fire |-> !span[TW-1]);
@@ -181,40 +228,195 @@ module kd_tl_chk #(
 
   // SEI ORDER
   // Checked on the placement update rather than on the register, because the kd_tl bench
-  // forces SEI back to provoke the overlap guard. Ageing only moves SEI up to now.
-  wire [TW-1:0] sei_step = sei_new - sei_reg;
+  // forces SEI back to provoke the overlap guard. A follower whose ONU overheads shrank
+  // since its tail may end its guard sooner, but never before the tail end.
+  wire [TW-1:0] sei_place_step = sei_new - sei_reg;
+  wire [TW-1:0] sei_new_past_tail = sei_new - tail_end_reg;
 
+  a_sei_place_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      place && !mpcp_load |->
+      !sei_place_step[TW-1] || (placed_follower && !sei_new_past_tail[TW-1]));
+
+  // FRAMED PLACEMENT
+  // Frame k of the grid starts LEN times the frames before CHANGE and NEXT_LEN times
+  // the frames from CHANGE on after F_C.
+  wire mq_window = m_mq_data[`KD_MQ_TYPE] != `KD_GT_REGISTER &&
+      m_mq_data[`KD_MQ_TYPE] != `KD_GT_DEREGISTER;
+  wire [TW-1:0] q_start = m_mq_data[`KD_MQ_START];
+  wire [TW-1:0] q_stop = m_mq_data[`KD_MQ_STOP];
+  wire [TW-1:0] q_frame = m_mq_data[`KD_MQ_FRAME];
+  wire [TW-1:0] g_c = ft[`KD_FT_NUMBER];
+  wire [TW-1:0] g_change = ft[`KD_FT_CHANGE];
+  wire [TW-1:0] frames_in = q_frame - g_c;
+  wire [TW-1:0] change_in = g_change - g_c;
+  wire [TW-1:0] frames_old = ($signed(
+      change_in
+  ) <= 0) ? '0 : ($signed(
+      change_in
+  ) < $signed(
+      frames_in
+  )) ? change_in : frames_in;
+  wire [TW-1:0] frames_new = frames_in - frames_old;
+  wire [TW-1:0] f_low = ft[`KD_FT_START] + frames_old * ft[`KD_FT_LEN] +
+      frames_new * ft[`KD_FT_NEXT_LEN];
+  wire [TW-1:0] f_len = ($signed(q_frame - g_change) >= 0) ? ft[`KD_FT_NEXT_LEN] : ft[`KD_FT_LEN];
+  wire [TW-1:0] f_high = f_low + f_len;
+  wire [TW-1:0] from_low = q_start - f_low;
+  wire [TW-1:0] to_high = q_start - f_high;
+  wire [TW-1:0] stop_over = q_stop - f_high;
+  wire on_frame_start = q_start == f_low;
+  wire overrun = !stop_over[TW-1] && stop_over != '0;
+  wire [TW-1:0] q_len = q_stop - q_start;
+
+  a_mq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && !m_mq_ready |=> (m_mq_valid && $stable(
+      m_mq_data
+  )) || tl_restart);
+
+  a_mq_quiet_in_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) tl_restart |-> !m_mq_valid);
+
+  a_mq_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mq_valid && mq_window |-> close_hold);
+
+  a_mq_running :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mq_valid && mq_window |-> ft_run);
+
+  a_mq_open_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window |-> !frames_in[TW-1] && wr_frame == q_frame);
+
+  a_mq_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window |-> !from_low[TW-1] && to_high[TW-1]);
+
+  a_mq_more_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window && m_mq_data[`KD_MQ_MORE] |-> q_stop == f_high);
+
+  // Only a part that starts on a frame start, or a discovery or ranging window longer
+  // than its frame, may run past the frame end.
+  a_mq_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window && overrun |->
+      (m_mq_data[`KD_MQ_TYPE] == `KD_GT_GATE) ? on_frame_start : q_len > f_len);
+
+  a_mq_split_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window && m_mq_data[`KD_MQ_MORE] |-> m_mq_data[`KD_MQ_TYPE] == `KD_GT_GATE);
+
+  // Parts are handed over in frame order. Those of one window follow each other, each
+  // starting where the last ended or, when moved on, at a later frame start.
+  logic q_valid;
+  logic q_more;
+  logic [TW-1:0] q_prev_stop;
+  logic [TW-1:0] q_prev_frame;
+  logic [`KD_LINK_W-1:0] q_prev_link;
+  logic [`KD_SERIAL_W-1:0] q_prev_serial;
+  wire [TW-1:0] frame_step = q_frame - q_prev_frame;
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart) begin
+      q_valid <= 1'b0;
+      q_more  <= 1'b0;
+    end else if (mq_fire && mq_window) begin
+      q_valid <= 1'b1;
+      q_more <= m_mq_data[`KD_MQ_MORE];
+      q_prev_stop <= q_stop;
+      q_prev_frame <= q_frame;
+      q_prev_link <= m_mq_data[`KD_MQ_LINK];
+      q_prev_serial <= m_mq_data[`KD_MQ_SERIAL];
+    end
+  end
+
+  a_mq_frame_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_fire && mq_window && q_valid && !frames_in[TW-1] |-> !frame_step[TW-1]);
+
+  a_mq_continued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_fire && mq_window |-> m_mq_data[`KD_MQ_CONT] == q_more);
+
+  a_mq_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_fire && mq_window && q_more |->
+      (q_start == q_prev_stop || (on_frame_start && frame_step != '0)) &&
+      m_mq_data[`KD_MQ_LINK] == q_prev_link && m_mq_data[`KD_MQ_SERIAL] == q_prev_serial);
+
+  a_mq_no_message_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) mq_fire && q_more |-> mq_window);
+
+  // kd_map may delay a close by KD_MAP_CLOSE_LAT clocks at most.
+  int hold_run;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !close_hold) hold_run <= 0;
+    else hold_run <= hold_run + 1;
+  end
+
+  a_hold_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_run < `KD_MAP_CLOSE_LAT);
+
+  // SEI only moves forward in the framed build, where nothing is reclaimed. A follower
+  // whose ONU parameters changed may end its guard sooner, but never before its tail.
+  logic [TW-1:0] sei_prev;
+  logic [TW-1:0] tail_prev;
+  logic sei_prev_valid;
+  logic placed_prev;
+  always_ff @(posedge clk) begin
+    sei_prev <= sei_reg;
+    tail_prev <= tail_end_reg;
+    placed_prev <= place;
+    sei_prev_valid <= rst_n && !mpcp_load;
+  end
+
+  wire [TW-1:0] sei_step = sei_reg - sei_prev;
+  wire [TW-1:0] sei_past_tail = sei_reg - tail_prev;
   a_sei_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) place |-> !sei_step[TW-1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      FRAMED != 0 && sei_prev_valid |-> !sei_step[TW-1] || (placed_prev && !sei_past_tail[TW-1]));
 
 endmodule
 
-bind kd_tl kd_tl_chk u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .mpcp_load    (mpcp_load),
-    .s_grant_valid(s_grant_valid),
-    .s_grant_ready(s_grant_ready),
-    .s_grant_data (s_grant_data),
-    .s_disc_valid (s_disc_valid),
-    .s_disc_ready (s_disc_ready),
-    .s_disc_data  (s_disc_data),
-    .m_gq_valid   (m_gq_valid),
-    .m_gq_ready   (m_gq_ready),
-    .m_gq_data    (m_gq_data),
-    .pw_valid     (pw_valid),
-    .pw_ready     (pw_ready),
-    .pw_data      (pw_data),
-    .cx_valid     (cx_valid),
-    .cx_data      (cx_data),
-    .rc_valid     (rc_valid),
-    .rc_data      (rc_data),
-    .tl_restart   (tl_restart),
-    .rq_end_valid (rq_end_valid),
-    .evt_valid    (evt_valid),
-    .evt_ready    (evt_ready),
-    .evt_data     (evt_data),
-    .sei_reg      (sei_reg),
-    .place        (place),
-    .sei_new      (sei_new)
+bind kd_tl kd_tl_chk #(
+    .FRAMED(FRAMED)
+) u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .mpcp_load      (mpcp_load),
+    .s_grant_valid  (s_grant_valid),
+    .s_grant_ready  (s_grant_ready),
+    .s_grant_data   (s_grant_data),
+    .s_disc_valid   (s_disc_valid),
+    .s_disc_ready   (s_disc_ready),
+    .s_disc_data    (s_disc_data),
+    .m_gq_valid     (m_gq_valid),
+    .m_gq_ready     (m_gq_ready),
+    .m_gq_data      (m_gq_data),
+    .pw_valid       (pw_valid),
+    .pw_ready       (pw_ready),
+    .pw_data        (pw_data),
+    .cx_valid       (cx_valid),
+    .cx_data        (cx_data),
+    .rc_valid       (rc_valid),
+    .rc_data        (rc_data),
+    .tl_restart     (tl_restart),
+    .rq_end_valid   (rq_end_valid),
+    .evt_valid      (evt_valid),
+    .evt_ready      (evt_ready),
+    .evt_data       (evt_data),
+    .ft_run         (ft_run),
+    .ft             (ft),
+    .close_hold     (close_hold),
+    .m_mq_valid     (m_mq_valid),
+    .m_mq_ready     (m_mq_ready),
+    .m_mq_data      (m_mq_data),
+    .lw_valid       (lw_valid),
+    .lw_data        (lw_data),
+    .wr_frame       (wr_frame),
+    .sei_reg        (sei_reg),
+    .tail_end_reg   (tail_end_reg),
+    .place          (place),
+    .sei_new        (sei_new),
+    .placed_follower(placed_follower)
 );
