@@ -927,7 +927,9 @@ leaving record by type, link and serial, and where two waiting records share
 these it takes the one the queue would send first. The timeline checker
 states SEI order on the placement update only, because the kd_tl bench forces
 SEI back to provoke the overlap guard, and it leaves the guard itself to that
-bench.
+bench. It also lets a follower set SEI earlier, though never before the tail
+end, because the rule ``SEI = E + laser_off + guard`` allows that when the
+ONU's laser-off or guard shrank since its tail was placed.
 
 ==================  ==========================================  ========================
 property            harness assertion                           checker
@@ -952,14 +954,14 @@ Results
 ================  ========================  =====  ================  ==========
 task              engine                    depth  result            wall time
 ================  ========================  =====  ================  ==========
-``kd_gq prove``   smtbmc yices, induction   6      proved            41 s
-``kd_gq cover``   smtbmc yices              16     5 of 5 reached    8 s
-``kd_tl bmc``     abc bmc3                  16     passed            99 s
-``kd_tl cover``   smtbmc yices              16     5 of 5 reached    12 s
+``kd_gq prove``   smtbmc yices, induction   6      proved            42 s
+``kd_gq cover``   smtbmc yices              16     5 of 5 reached    7 s
+``kd_tl bmc``     abc bmc3                  16     passed            132 s
+``kd_tl cover``   smtbmc yices              16     5 of 5 reached    18 s
 ================  ========================  =====  ================  ==========
 
-The times are from one ``make formal`` run (2 min 22 s in all) on a shared
-machine. Each proof was also run once on a faulty copy of its unit, and both
+The times are from one ``make formal`` run (2 min 56 s in all) on a shared
+machine, on kd_tl with the framed additions and ``FRAMED = 0``. Each proof was also run once on a faulty copy of its unit, and both
 failed as they should:
 
 * kd_gq inserting a new record ahead of equal deadlines failed the prove task
