@@ -15,7 +15,7 @@ module kd_gq_chk #(
     input logic                  s_gq_valid,
     input logic                  s_gq_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [  `KD_QG_W-1:0] s_gq_data,            // deadline only
+    input logic [  `KD_QG_W-1:0] s_gq_data,            // deadline, type, link and serial
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                  m_gate_tvalid,
     input logic                  m_gate_tready,
