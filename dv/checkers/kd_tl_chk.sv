@@ -22,8 +22,10 @@ module kd_tl_chk #(
     input logic [`KD_PW_W-1:0] pw_data,
     input logic                cx_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [`KD_CX_W-1:0] cx_data,        // type, link and serial only
+    input logic [`KD_CX_W-1:0] cx_data,         // type, link and serial only
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                rc_valid,
+    input logic [`KD_CX_W-1:0] rc_data,
     input logic                tl_restart,
     input logic                rq_end_valid,
     input logic                evt_valid,
@@ -31,7 +33,7 @@ module kd_tl_chk #(
     input logic [        31:0] evt_data,
     input logic                ft_run,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [`KD_FT_W-1:0] ft,             // number not read
+    input logic [`KD_FT_W-1:0] ft,              // number not read
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                close_hold,
     input logic                m_mq_valid,
@@ -44,7 +46,9 @@ module kd_tl_chk #(
     input logic [      TW-1:0] wr_frame,
     input logic [      TW-1:0] sei_reg,
     input logic [      TW-1:0] tail_end_reg,
-    input logic                place
+    input logic                place,
+    input logic [      TW-1:0] sei_new,
+    input logic                placed_follower
 );
 
   // STREAM RULES
@@ -127,6 +131,9 @@ module kd_tl_chk #(
   a_message_no_window :
   assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> busy && window);
 
+  a_one_window :
+  assert property (@(posedge clk) disable iff (!rst_n) FRAMED == 0 && pw_valid |-> !announced);
+
   a_rq_end_grant :
   assert property (@(posedge clk) disable iff (!rst_n) rq_end_valid |-> done && from_grant);
 
@@ -142,6 +149,7 @@ module kd_tl_chk #(
   // NO OVERLAP
   // The last two windows are kept so that a reclaimed tail can be rolled back.
   logic prev_valid;
+  logic prev_named;  // the last window can still be reclaimed
   logic [TW-1:0] prev_end;
   logic [TW-1:0] prev_clear;
   logic [`KD_GT_W-1:0] prev_type;
@@ -158,16 +166,18 @@ module kd_tl_chk #(
   wire [TW-1:0] span = new_end - new_start;
   // A cancel rolls back only the window it names by type, link and serial, and only
   // while no later request has been taken.
-  wire rollback = FRAMED == 0 && cx_valid && !busy && prev_valid &&
+  wire rollback = FRAMED == 0 && cx_valid && !busy && prev_named &&
       cx_data[`KD_CX_TYPE] == prev_type &&
       cx_data[`KD_CX_LINK] == prev_link && cx_data[`KD_CX_SERIAL] == prev_serial;
 
   always_ff @(posedge clk) begin
     if (!rst_n || tl_restart || mpcp_load) begin
       prev_valid  <= 1'b0;
+      prev_named  <= 1'b0;
       older_valid <= 1'b0;
     end else if (pw_fire) begin
       prev_valid <= 1'b1;
+      prev_named <= 1'b1;
       prev_end <= new_end;
       prev_clear <= new_end + TW'(clear_ovh);
       prev_type <= pw_data[`KD_PW_TYPE];
@@ -178,6 +188,7 @@ module kd_tl_chk #(
       older_clear <= prev_clear;
     end else if (rollback) begin
       prev_valid <= older_valid;
+      prev_named <= 1'b0;
       prev_end <= older_end;
       prev_clear <= older_clear;
       older_valid <= 1'b0;
@@ -204,6 +215,30 @@ module kd_tl_chk #(
 
   a_window_forward :
   assert property (@(posedge clk) disable iff (!rst_n) pw_fire |-> !span[TW-1]);
+
+  // RECLAIM
+  logic rollback_past;
+  logic [`KD_CX_W-1:0] rollback_data;
+  always_ff @(posedge clk) begin
+    rollback_past <= rst_n && rollback && !mpcp_load;
+    rollback_data <= cx_data;
+  end
+
+  a_reclaim_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_valid == rollback_past && (!rc_valid || rc_data == rollback_data));
+
+  // SEI ORDER
+  // Checked on the placement update rather than on the register, because the kd_tl bench
+  // forces SEI back to provoke the overlap guard. A follower whose ONU overheads shrank
+  // since its tail may end its guard sooner, but never before the tail end.
+  wire [TW-1:0] sei_place_step = sei_new - sei_reg;
+  wire [TW-1:0] sei_new_past_tail = sei_new - tail_end_reg;
+
+  a_sei_place_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      place && !mpcp_load |->
+      !sei_place_step[TW-1] || (placed_follower && !sei_new_past_tail[TW-1]));
 
   // FRAMED PLACEMENT
   // Frame k of the grid starts LEN times the frames before CHANGE and NEXT_LEN times
@@ -348,38 +383,42 @@ endmodule
 bind kd_tl kd_tl_chk #(
     .FRAMED(FRAMED)
 ) u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .mpcp_load    (mpcp_load),
-    .s_grant_valid(s_grant_valid),
-    .s_grant_ready(s_grant_ready),
-    .s_grant_data (s_grant_data),
-    .s_disc_valid (s_disc_valid),
-    .s_disc_ready (s_disc_ready),
-    .s_disc_data  (s_disc_data),
-    .m_gq_valid   (m_gq_valid),
-    .m_gq_ready   (m_gq_ready),
-    .m_gq_data    (m_gq_data),
-    .pw_valid     (pw_valid),
-    .pw_ready     (pw_ready),
-    .pw_data      (pw_data),
-    .cx_valid     (cx_valid),
-    .cx_data      (cx_data),
-    .tl_restart   (tl_restart),
-    .rq_end_valid (rq_end_valid),
-    .evt_valid    (evt_valid),
-    .evt_ready    (evt_ready),
-    .evt_data     (evt_data),
-    .ft_run       (ft_run),
-    .ft           (ft),
-    .close_hold   (close_hold),
-    .m_mq_valid   (m_mq_valid),
-    .m_mq_ready   (m_mq_ready),
-    .m_mq_data    (m_mq_data),
-    .lw_valid     (lw_valid),
-    .lw_data      (lw_data),
-    .wr_frame     (wr_frame),
-    .sei_reg      (sei_reg),
-    .tail_end_reg (tail_end_reg),
-    .place        (place)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .mpcp_load      (mpcp_load),
+    .s_grant_valid  (s_grant_valid),
+    .s_grant_ready  (s_grant_ready),
+    .s_grant_data   (s_grant_data),
+    .s_disc_valid   (s_disc_valid),
+    .s_disc_ready   (s_disc_ready),
+    .s_disc_data    (s_disc_data),
+    .m_gq_valid     (m_gq_valid),
+    .m_gq_ready     (m_gq_ready),
+    .m_gq_data      (m_gq_data),
+    .pw_valid       (pw_valid),
+    .pw_ready       (pw_ready),
+    .pw_data        (pw_data),
+    .cx_valid       (cx_valid),
+    .cx_data        (cx_data),
+    .rc_valid       (rc_valid),
+    .rc_data        (rc_data),
+    .tl_restart     (tl_restart),
+    .rq_end_valid   (rq_end_valid),
+    .evt_valid      (evt_valid),
+    .evt_ready      (evt_ready),
+    .evt_data       (evt_data),
+    .ft_run         (ft_run),
+    .ft             (ft),
+    .close_hold     (close_hold),
+    .m_mq_valid     (m_mq_valid),
+    .m_mq_ready     (m_mq_ready),
+    .m_mq_data      (m_mq_data),
+    .lw_valid       (lw_valid),
+    .lw_data        (lw_data),
+    .wr_frame       (wr_frame),
+    .sei_reg        (sei_reg),
+    .tail_end_reg   (tail_end_reg),
+    .place          (place),
+    .sei_new        (sei_new),
+    .placed_follower(placed_follower)
 );
