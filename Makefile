@@ -47,7 +47,7 @@ VFLAGS := --binary --timing -Wall -Wno-fatal --assert \
           --x-assign unique --x-initial unique \
           -CFLAGS -O1 -Irtl -Idv/checkers -Idv/tb -y rtl -j $(NPROC)
 
-.PHONY: ci lint test elab model mutants benches clean check-poll-files
+.PHONY: ci lint test elab model mutants benches coverage clean check-poll-files
 
 # FILE CHECK
 # Make would otherwise skip a missing source and reuse an old binary.
@@ -144,6 +144,43 @@ mutants:
 	else \
 	  scripts/mutant_run $(BUILD) $(MUTANT_UNITS); \
 	fi
+
+# COVERAGE
+# Verilator line coverage places one point on every arm of an if or case and on every block, and
+# the report counts those arms as branches. Cover properties come from --coverage-user.
+COV_BUILD   := $(BUILD)/coverage
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_FLAGS   := --coverage-line --coverage-user
+# The coverage build leaves its one-time setup code unoptimized. That code registers every point,
+# makes up half of the generated C++ and took longest to compile at -O1.
+COV_VFLAGS  := $(subst -CFLAGS -O1,-MAKEFLAGS OPT_FAST=-O1,$(VFLAGS)) $(COV_FLAGS)
+COV_WAIVERS := dv/coverage_waivers.txt
+COV_MIN     ?= 90
+COV_BENCHES := kd_tb $(foreach u,$(UNIT_BENCHES),kd_$(u)_tb)
+
+# Runs write their data beside the wrapper of scripts/coverage_exec, one file each, because the
+# runner starts them all in this folder. nproc honours OMP_NUM_THREADS, which holds the runner to
+# NPROC jobs.
+coverage:
+	@start=$$SECONDS; status=0; \
+	rm -rf $(COV_BUILD)/run $(COV_BUILD)/data $(COV_BUILD)/report; \
+	mkdir -p $(COV_BUILD)/data $(COV_BUILD)/report; \
+	$(MAKE) -k --no-print-directory benches BUILD=$(COV_BUILD) VFLAGS="$(COV_VFLAGS)" || status=1; \
+	for b in $(COV_BENCHES); do \
+	  mkdir -p $(COV_BUILD)/run/$$b; \
+	  [ -x $(COV_BUILD)/test/$$b/V$$b ] && ln -s $(CURDIR)/scripts/coverage_exec $(COV_BUILD)/run/$$b/V$$b; \
+	done; \
+	COVERAGE_BINARIES=$(abspath $(COV_BUILD)/test) COVERAGE_DATA=$(abspath $(COV_BUILD)/data) \
+	  OMP_NUM_THREADS=$(NPROC) scripts/run_tests $(COV_BUILD)/run $(UNIT_BENCHES) || status=1; \
+	if ls $(COV_BUILD)/data/*.dat > /dev/null 2>&1; then \
+	  $(VERILATOR_COVERAGE) --write $(COV_BUILD)/report/coverage.dat $(COV_BUILD)/data/*.dat; \
+	  $(VERILATOR_COVERAGE) --write-info $(COV_BUILD)/report/coverage.info $(COV_BUILD)/report/coverage.dat; \
+	  $(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/report/annotated $(COV_BUILD)/report/coverage.dat > /dev/null; \
+	fi; \
+	scripts/coverage_report $(COV_BUILD)/report/coverage.dat $(COV_WAIVERS) $(COV_MIN) \
+	  $(COV_BUILD)/run/summary.txt $(COV_BUILD)/data | tee $(COV_BUILD)/report/summary.txt || status=1; \
+	echo "coverage took $$(( (SECONDS - start) / 60 )) min $$(( (SECONDS - start) % 60 )) s"; \
+	if [ $$status -eq 0 ]; then echo "coverage passed"; else echo "coverage failed"; fi; exit $$status
 
 # CI
 # Every stage runs even after a failure, and the regression summary is repeated last.

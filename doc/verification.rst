@@ -788,29 +788,123 @@ The weighted run also fails if the weight-1 link's allocation is under
 100 TQ, or if rounding each share down without the carry would still pass
 for it, so a missing carry cannot go unseen.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and the five unit benches a
+second time with ``--coverage-line --coverage-user``, in
+``build/coverage``, and runs every line of ``dv/tests.list`` and every unit
+bench through ``scripts/run_tests``, as ``make test`` does. The runs share
+one working folder, so each must write its own data file. The runner
+therefore starts them through ``scripts/coverage_exec``, which names the file
+after the bench, test and seed. ``verilator_coverage`` merges the files, and
+the merged data, an lcov file and the annotated sources are kept in
+``build/coverage/report``. ``scripts/coverage_report`` then prints the
+figures of every file of ``rtl/`` and lists what fails. The runner takes
+``NPROC`` jobs (``nproc`` honours ``OMP_NUM_THREADS``, which the target sets).
+
+We count two figures for each RTL file:
+
+* lines, the source lines spanned by Verilator's line points (statement
+  blocks, case items and ``else if`` arms). A line is covered when a point
+  on it counted at least once.
+* branches, every arm of an ``if`` (an ``if`` without ``else`` has an empty
+  ``else`` arm), every arm of a ``?:`` and every case item.
+
+Expression and toggle coverage are not collected. The points of every
+instance of a module are added together, and the unit benches add to the top
+level. The target fails when a file is below 90 % on either figure, a cover
+property of a checker was never hit, a run fails, a run that passed left no
+data, or a waiver no longer matches its line. A known failure (``xfail``)
+does not fail it, and its data counts when the run wrote any.
+
+Exclusions
+~~~~~~~~~~
+
+Code that cannot be reached in the shipped configuration is waived in
+``dv/coverage_waivers.txt``. Each line names the file and line, the point
+kind (``block``, ``if``, ``else``, ``case``, ``elsif``, ``cond_then``,
+``cond_else``) or the label of a cover property, the source text of that
+line, and the reason::
+
+   rtl/kd_x.v:120 else | end else begin | reason
+
+The report checks that the text is still on that line, so a waiver never
+slides onto other code when a file changes, and it fails a waiver whose
+point was hit. Code that a test could reach is never waived. It is a
+coverage hole and goes to the test owners with the stimulus that would reach
+it.
+
 Cover points
-------------
+~~~~~~~~~~~~
 
-The covergroups record:
+Every ``cover property`` of ``dv/checkers`` must be hit. The test plan asks
+for the points below.
 
-* the start set by SEI, by ``t + RTT`` and by the bundle tail,
-* a follower placed, and refused for each of its three conditions,
-* a follower taking the leader's deadline and its own,
-* the lookahead hold, and a window that spans the wrap of ``now``,
-* cancellation at the deadline, reclaim of the last window, and a cancel of
-  a window that is no longer the last,
-* each drop counter, each re-poll reason accepted and dropped as stale,
-* a REPORT and a re-poll for one link meeting at the intake,
-* every link state transition in the specification's table,
-* commits with 0, 1, 16 and 256 changed entries, a mode change, and every
-  commit error cause,
-* the ledger binding, a credit from a cancelled GATE, and a new cycle opened
-  by a re-poll,
-* the event and registration FIFOs full, and an ``m_gate`` stall of
-  ``KD_GATE_STALL_MAX`` clocks.
+.. list-table::
+   :header-rows: 1
 
-Coverage (90 % of lines and branches, every exclusion with a reason) joins CI
-once every unit runs at the top level.
+   * - test plan
+     - cover property
+   * - start set by SEI, by ``t + RTT`` and by the bundle tail
+     - kd_tl_chk ``c_start_sei``, ``c_start_reach``, ``c_start_tail``
+   * - a follower placed
+     - kd_tl_chk ``c_follower_placed``
+   * - a follower refused because the tail is another ONU's (or no GATE),
+       because the tail end is out of reach, or because the leader is
+       neither presented nor far enough from its deadline
+     - kd_tl_chk ``c_refused_other_onu``, ``c_refused_unreachable``,
+       ``c_refused_leader_late``
+   * - a follower taking the leader's deadline and its own
+     - kd_tl_chk ``c_follower_lead_deadline``, ``c_follower_own_deadline``
+   * - the lookahead hold
+     - kd_tl_chk ``c_lookahead_hold``
+   * - a window that spans the wrap of ``now``
+     - kd_tl_chk ``c_window_wraps``
+   * - cancellation at the deadline
+     - kd_gq_chk ``c_cancel_at_deadline``
+   * - reclaim of the last window, and a cancel of a window that is no
+       longer the last
+     - kd_tl_chk ``c_reclaim``, ``c_cancel_not_last``
+   * - each drop counter
+     - kd_reg_chk ``c_drop_malf``, ``c_drop_disable``, ``c_drop_state``,
+       ``c_drop_token``, ``c_drop_window``, ``c_drop_llid``,
+       ``c_drop_stale``, ``c_drop_drift``, ``c_burst_drop``
+   * - each re-poll reason accepted and dropped as stale
+     - kd_rpt_chk ``c_retire_granted``, ``c_retire_stale``,
+       ``c_cancel_granted``, ``c_cancel_stale``, ``c_start_granted``
+       (a START is never stale, its drops are ``c_start_dropped``)
+   * - a REPORT and a re-poll for one link meeting at the intake
+     - kd_rpt_chk ``c_report_meets_repoll``
+   * - every link state transition of the specification's table
+     - kd_ctx_chk ``c_free_to_ranging``, ``c_ranging_to_draining``,
+       ``c_active_to_draining``, ``c_quarantined_to_draining``,
+       ``c_ranging_to_active``, ``c_ranging_to_free``,
+       ``c_active_to_quarantined``, ``c_quarantined_to_ranging``,
+       ``c_draining_to_free``
+   * - commits with 0, 1, 16 and 256 changed entries (link entries written
+       since the last commit)
+     - kd_reg_chk ``c_commit_none``, ``c_commit_one``,
+       ``c_commit_sixteen``, ``c_commit_all``
+   * - a mode change
+     - kd_reg_chk ``c_mode_change``
+   * - every commit error cause of the polling build (1 to 10)
+     - kd_cfg_chk ``c_fail_base_sum``, ``c_fail_fa_peak``, ``c_fail_gmax``,
+       ``c_fail_weight``, ``c_fail_margin``, ``c_fail_lookahead``,
+       ``c_fail_limited_sum``, ``c_fail_rebind``, ``c_fail_rtt_range``,
+       ``c_fail_mode``
+   * - the ledger binding
+     - kd_alloc_chk ``c_ledger_binds``
+   * - a credit from a cancelled GATE
+     - kd_alloc_chk ``c_gate_credit``
+   * - a new cycle opened by a re-poll
+     - kd_alloc_chk ``c_repoll_opens_cycle``
+   * - the event and registration FIFOs full
+     - kd_reg_chk ``c_event_fifo_full``, ``c_regf_full``
+   * - an ``m_gate`` stall of ``KD_GATE_STALL_MAX`` clocks
+     - kd_gq_chk ``c_gate_stall_max``
+
+Causes 11 and 12 belong to the framed build and get their points with it.
 
 Formal proofs
 -------------

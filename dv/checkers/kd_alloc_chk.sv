@@ -25,7 +25,10 @@ module kd_alloc_chk (
     input wire [`KD_EPOCH_W-1:0] m_sync_end_epoch,
 
     input wire                cx_valid,
-    input wire [`KD_CX_W-1:0] cx_data
+    input wire [`KD_CX_W-1:0] cx_data,
+
+    input wire ledger_cut,
+    input wire credit_taken
 );
 
   // HANDSHAKES
@@ -206,6 +209,16 @@ module kd_alloc_chk (
   a_cycle_budget :
   assert property (@(posedge clk) disable iff (!rst_n) granted |-> net_after <= budget);
 
+  // COVER
+  c_ledger_binds :
+  cover property (@(posedge clk) disable iff (!rst_n) ledger_cut);
+  c_gate_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_taken);
+  c_repoll_opens_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_req_valid && s_req_ready && s_req_data[`KD_RQ_NEWCYC] && !s_req_data[`KD_RQ_SYNC] &&
+      s_req_data[`KD_RQ_KIND] != `KD_KIND_REPORT);
+
 endmodule
 
 bind kd_alloc kd_alloc_chk u_chk (
@@ -227,5 +240,7 @@ bind kd_alloc kd_alloc_chk u_chk (
     .m_sync_end_valid(m_sync_end_valid),
     .m_sync_end_epoch(m_sync_end_epoch),
     .cx_valid        (cx_valid),
-    .cx_data         (cx_data)
+    .cx_data         (cx_data),
+    .ledger_cut      (ledger_step & ~fits),
+    .credit_taken    (cx_current)
 );

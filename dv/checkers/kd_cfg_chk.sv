@@ -40,7 +40,8 @@ module kd_cfg_chk #(
     input wire [`KD_LINK_W-1:0] drain_link,
     input wire                  evt_valid,
     input wire                  evt_ready,
-    input wire [          31:0] evt_data
+    input wire [          31:0] evt_data,
+    input wire [  `KD_CE_W-1:0] cfg_cause
 );
 
   // verilog_format: off
@@ -153,6 +154,29 @@ module kd_cfg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(st_wr_valid && commit_swap));
   // verilog_format: on
 
+  // COVER COMMIT ERRORS
+  // Causes MAP_LEAD and FRAME_LEN belong to the framed build.
+  c_fail_base_sum :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_BASE_SUM);
+  c_fail_fa_peak :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_FA_PEAK);
+  c_fail_gmax :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_GMAX);
+  c_fail_weight :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_WEIGHT);
+  c_fail_margin :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_MARGIN);
+  c_fail_lookahead :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_LOOKAHEAD);
+  c_fail_limited_sum :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_LIMITED_SUM);
+  c_fail_rebind :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_REBIND);
+  c_fail_rtt_range :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_RTT_RANGE);
+  c_fail_mode :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_MODE);
+
 endmodule
 
 bind kd_cfg kd_cfg_chk #(
@@ -188,5 +212,6 @@ bind kd_cfg kd_cfg_chk #(
     .drain_link    (drain_link),
     .evt_valid     (evt_valid),
     .evt_ready     (evt_ready),
-    .evt_data      (evt_data)
+    .evt_data      (evt_data),
+    .cfg_cause     (cfg_cause)
 );

@@ -216,6 +216,43 @@ module kd_ctx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bmn_st_taken |-> bmn_st_valid)
   else $error("kd_ctx_chk: burst-monitor write taken without a request");
 
+  // COVER STATE TRANSITIONS
+  // Bit from * 8 + to is set in a clock where some link moved between those states.
+  logic [NLINK*`KD_ST_W-1:0] st_prev;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [63:0] moved;  // the table's nine transitions only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    st_prev <= st_vec;
+    moved   <= '0;
+    if (rst_n && st_vec != st_prev) begin
+      for (int l = 0; l < NLINK; l++) begin
+        if (st_vec[l*`KD_ST_W+:`KD_ST_W] != st_prev[l*`KD_ST_W+:`KD_ST_W])
+          moved[{st_prev[l*`KD_ST_W+:`KD_ST_W], st_vec[l*`KD_ST_W+:`KD_ST_W]}] <= 1'b1;
+      end
+    end
+  end
+
+  c_free_to_ranging :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[{`KD_ST_FREE, `KD_ST_RANGING}]);
+  c_ranging_to_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[{`KD_ST_RANGING, `KD_ST_DRAINING}]);
+  c_active_to_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[{`KD_ST_ACTIVE, `KD_ST_DRAINING}]);
+  c_quarantined_to_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[{`KD_ST_QUARANTINED, `KD_ST_DRAINING}]);
+  c_ranging_to_active :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[{`KD_ST_RANGING, `KD_ST_ACTIVE}]);
+  c_ranging_to_free :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[{`KD_ST_RANGING, `KD_ST_FREE}]);
+  c_active_to_quarantined :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[{`KD_ST_ACTIVE, `KD_ST_QUARANTINED}]);
+  c_quarantined_to_ranging :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[{`KD_ST_QUARANTINED, `KD_ST_RANGING}]);
+  c_draining_to_free :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[{`KD_ST_DRAINING, `KD_ST_FREE}]);
+
 endmodule
 
 bind kd_ctx kd_ctx_chk #(

@@ -14,7 +14,7 @@ module kd_gq_chk #(
     input logic                 s_gq_valid,
     input logic                 s_gq_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [ `KD_QG_W-1:0] s_gq_data,            // deadline only
+    input logic [ `KD_QG_W-1:0] s_gq_data,             // deadline only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                 m_gate_tvalid,
     input logic                 m_gate_tready,
@@ -25,8 +25,9 @@ module kd_gq_chk #(
     input logic [    DEPTH-1:0] valid_reg,
     input logic [  COUNT_W-1:0] count_reg,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [       SW-1:0] entry_reg    [DEPTH]  // deadline, type and stale bit only
+    input logic [       SW-1:0] entry_reg    [DEPTH],  // deadline, type and stale bit only
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 cancel_late
 );
 
   localparam TW = `KD_TIME_W;
@@ -164,6 +165,20 @@ module kd_gq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pop && last_sent_valid && head_step[TW-1] |-> early_arrival);
 
+  // COVER
+  // The stall is counted in clocks here, because consecutive repetition is avoided in SVA.
+  int unsigned stall_clocks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !m_gate_tvalid || m_gate_tready) stall_clocks <= 0;
+    else if (stall_clocks < `KD_GATE_STALL_MAX) stall_clocks <= stall_clocks + 1;
+  end
+
+  c_cancel_at_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_late);
+  c_gate_stall_max :
+  cover property (@(posedge clk) disable iff (!rst_n) stall_clocks == `KD_GATE_STALL_MAX);
+
 endmodule
 
 bind kd_gq kd_gq_chk #(
@@ -187,5 +202,6 @@ bind kd_gq kd_gq_chk #(
     .irq_deadline (irq_deadline),
     .valid_reg    (valid_reg),
     .count_reg    (count_reg),
-    .entry_reg    (entry_reg)
+    .entry_reg    (entry_reg),
+    .cancel_late  (cancel & head_late)
 );

@@ -48,7 +48,22 @@ module kd_reg_chk #(
     input wire                          link_load,
     input wire [        `KD_LINK_W-1:0] link_index,
     input wire [NLINK*`KD_SERIAL_W-1:0] serial_vec,
-    input wire [      `KD_SERIAL_W-1:0] status_serial
+    input wire [      `KD_SERIAL_W-1:0] status_serial,
+
+    // COUNTERS, FIFOS AND COMMITS
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                      `KD_NCNT-1:0] counter_inc,  // drop counters only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ $clog2(`KD_EVT_DEPTH + 1) - 1 : 0] evt_count,
+    input wire [$clog2(`KD_REGF_DEPTH + 1) - 1 : 0] regf_count,
+    input wire                                      commit_sw,
+    input wire                                      commit_swap,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                   `KD_EPOCH_W-1:0] epoch,        // bank select only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [                    `KD_MODE_W-1:0] shadow_mode,
+    input wire [                    `KD_MODE_W-1:0] bank0_mode,
+    input wire [                    `KD_MODE_W-1:0] bank1_mode
 );
 
   // PORTS OPEN
@@ -158,6 +173,56 @@ module kd_reg_chk #(
       link_load |=> status_serial == $past(link_serial));
   // verilog_format: on
 
+  // COVER DROP COUNTERS
+  c_drop_malf :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_inc[`KD_C_DROP_MALF]);
+  c_drop_disable :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_inc[`KD_C_DROP_DISABLE]);
+  c_drop_state :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_inc[`KD_C_DROP_STATE]);
+  c_drop_token :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_inc[`KD_C_DROP_TOKEN]);
+  c_drop_window :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_inc[`KD_C_DROP_WINDOW]);
+  c_drop_llid :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_inc[`KD_C_DROP_LLID]);
+  c_drop_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_inc[`KD_C_DROP_STALE]);
+  c_drop_drift :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_inc[`KD_C_DROP_DRIFT]);
+  c_burst_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) counter_inc[`KD_C_BURST_DROP]);
+
+  // COVER FIFOS FULL
+  c_event_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_count == `KD_EVT_DEPTH);
+  c_regf_full :
+  cover property (@(posedge clk) disable iff (!rst_n) regf_count == `KD_REGF_DEPTH);
+
+  // COVER COMMIT SIZE
+  // Link entries written to the shadow table since the last commit count as changed.
+  logic [NLINK-1:0] written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || commit_sw) written <= '0;
+    else if (aux_valid && aux_ready && aux_write && !aux_active && aux_tgt == `KD_TGT_LINKCFG)
+      written[aux_index] <= 1'b1;
+  end
+
+  c_commit_none :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_sw && written == '0);
+  c_commit_one :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_sw && $countones(written) == 1);
+  c_commit_sixteen :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_sw && $countones(written) == 16);
+  c_commit_all :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_sw && written == '1);
+  // The swap clock still shows the old epoch, so its bank holds the old mode.
+  wire [`KD_MODE_W-1:0] old_mode = epoch[0] ? bank1_mode : bank0_mode;
+
+  c_mode_change :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_swap && shadow_mode != old_mode);
+
 endmodule
 
 bind kd_reg kd_reg_chk #(
@@ -199,5 +264,14 @@ bind kd_reg kd_reg_chk #(
     .link_load     (u_tbl.link_load),
     .link_index    (u_tbl.link_index_reg),
     .serial_vec    (serial_vec),
-    .status_serial (link_status[15:8])
+    .status_serial (link_status[15:8]),
+    .counter_inc   (counter_inc),
+    .evt_count     (evt_count),
+    .regf_count    (regf_count),
+    .commit_sw     (commit_sw),
+    .commit_swap   (commit_swap),
+    .epoch         (epoch),
+    .shadow_mode   (`KD_GP(gp_shadow_reg, `KD_GP_MODE, `KD_MODE_W)),
+    .bank0_mode    (`KD_GP(gp_bank0_reg, `KD_GP_MODE, `KD_MODE_W)),
+    .bank1_mode    (`KD_GP(gp_bank1_reg, `KD_GP_MODE, `KD_MODE_W))
 );

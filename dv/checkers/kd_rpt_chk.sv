@@ -83,7 +83,15 @@ module kd_rpt_chk #(
     input wire                  hd_busy,
     input wire                  hd_await,
     input wire                  drop_state_inc,
-    input wire                  drop_stale_inc
+    input wire                  drop_stale_inc,
+    input wire                  hd_granted,
+    input wire                  hd_stale,
+
+    // INTAKE MEETING
+    input wire                  report_waiting,
+    input wire [`KD_LINK_W-1:0] report_link,
+    input wire                  repoll_waiting,
+    input wire [`KD_LINK_W-1:0] repoll_link
 );
 
   // RESET
@@ -310,6 +318,29 @@ module kd_rpt_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       take && window_pend[take_link] && start_pend[take_link]);
 
+  // COVER RE-POLL OUTCOMES
+  wire repoll_decided = decide && hd_repoll;
+
+  c_retire_granted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      repoll_decided && hd_kind == `KD_KIND_RETIRE && hd_granted);
+  c_retire_stale :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      repoll_decided && hd_kind == `KD_KIND_RETIRE && hd_stale);
+  c_cancel_granted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      repoll_decided && hd_kind == `KD_KIND_CANCEL && hd_granted);
+  c_cancel_stale :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      repoll_decided && hd_kind == `KD_KIND_CANCEL && hd_stale);
+  c_start_granted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      repoll_decided && hd_kind == `KD_KIND_START && hd_granted);
+
+  c_report_meets_repoll :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      report_waiting && repoll_waiting && report_link == repoll_link);
+
 endmodule
 
 bind kd_rpt kd_rpt_chk #(
@@ -391,5 +422,11 @@ bind kd_rpt kd_rpt_chk #(
     .hd_busy       (hd_busy),
     .hd_await      (hd_await),
     .drop_state_inc(cnt_inc[`KD_C_DROP_STATE]),
-    .drop_stale_inc(cnt_inc[`KD_C_DROP_STALE])
+    .drop_stale_inc(cnt_inc[`KD_C_DROP_STALE]),
+    .hd_granted    (outcome == OUT_GRANT),
+    .hd_stale      (outcome == OUT_DROP_STALE),
+    .report_waiting(in_valid_reg & in_to_pipe),
+    .report_link   (in_link),
+    .repoll_waiting(rp_cand_valid & ctrl_enable),
+    .repoll_link   (rp_cand_link)
 );

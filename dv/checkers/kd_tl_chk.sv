@@ -25,7 +25,28 @@ module kd_tl_chk (
     input logic                rq_end_valid,
     input logic                evt_valid,
     input logic                evt_ready,
-    input logic [        31:0] evt_data
+    input logic [        31:0] evt_data,
+
+    input logic                    start_step,
+    input logic                    commit_step,
+    input logic                    can_follow,
+    input logic                    sei_later,
+    input logic                    req_bundle,
+    input logic                    req_gate,
+    input logic                    tail_same_onu,
+    input logic                    tail_reachable,
+    input logic                    lead_ok,
+    input logic                    place,
+    input logic                    follower,
+    input logic                    presented,
+    input logic                    hold,
+    input logic [  `KD_TIME_W-1:0] window_start,
+    input logic [  `KD_TIME_W-1:0] window_end,
+    input logic                    reclaim,
+    input logic                    last_valid,
+    input logic [    `KD_GT_W-1:0] last_type,
+    input logic [  `KD_LINK_W-1:0] last_link,
+    input logic [`KD_SERIAL_W-1:0] last_serial
 );
 
   localparam TW = `KD_TIME_W;
@@ -154,29 +175,88 @@ module kd_tl_chk (
   a_window_forward :
   assert property (@(posedge clk) disable iff (!rst_n) pw_fire |-> !span[TW-1]);
 
+  // COVER START RULE
+  wire candidate = start_step && req_bundle && req_gate;
+
+  c_start_sei :
+  cover property (@(posedge clk) disable iff (!rst_n) start_step && !can_follow && sei_later);
+  c_start_reach :
+  cover property (@(posedge clk) disable iff (!rst_n) start_step && !can_follow && !sei_later);
+  c_start_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) start_step && can_follow);
+
+  // COVER FOLLOWERS
+  c_follower_placed :
+  cover property (@(posedge clk) disable iff (!rst_n) place && follower);
+  c_refused_other_onu :
+  cover property (@(posedge clk) disable iff (!rst_n) candidate && !tail_same_onu);
+  c_refused_unreachable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      candidate && tail_same_onu && !tail_reachable);
+  c_refused_leader_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      candidate && tail_same_onu && tail_reachable && !lead_ok);
+  c_follower_lead_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) place && follower && !presented);
+  c_follower_own_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) place && follower && presented);
+
+  // COVER LOOKAHEAD, WRAP AND RECLAIM
+  wire last_named = last_valid && cx_data[`KD_CX_TYPE] == last_type &&
+      cx_data[`KD_CX_LINK] == last_link && cx_data[`KD_CX_SERIAL] == last_serial;
+
+  c_lookahead_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_step && hold);
+  c_window_wraps :
+  cover property (@(posedge clk) disable iff (!rst_n) place && window_end < window_start);
+  c_reclaim :
+  cover property (@(posedge clk) disable iff (!rst_n) reclaim);
+  c_cancel_not_last :
+  cover property (@(posedge clk) disable iff (!rst_n) cx_valid && !last_named);
+
 endmodule
 
 bind kd_tl kd_tl_chk u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .mpcp_load    (mpcp_load),
-    .s_grant_valid(s_grant_valid),
-    .s_grant_ready(s_grant_ready),
-    .s_grant_data (s_grant_data),
-    .s_disc_valid (s_disc_valid),
-    .s_disc_ready (s_disc_ready),
-    .s_disc_data  (s_disc_data),
-    .m_gq_valid   (m_gq_valid),
-    .m_gq_ready   (m_gq_ready),
-    .m_gq_data    (m_gq_data),
-    .pw_valid     (pw_valid),
-    .pw_ready     (pw_ready),
-    .pw_data      (pw_data),
-    .cx_valid     (cx_valid),
-    .cx_data      (cx_data),
-    .tl_restart   (tl_restart),
-    .rq_end_valid (rq_end_valid),
-    .evt_valid    (evt_valid),
-    .evt_ready    (evt_ready),
-    .evt_data     (evt_data)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mpcp_load     (mpcp_load),
+    .s_grant_valid (s_grant_valid),
+    .s_grant_ready (s_grant_ready),
+    .s_grant_data  (s_grant_data),
+    .s_disc_valid  (s_disc_valid),
+    .s_disc_ready  (s_disc_ready),
+    .s_disc_data   (s_disc_data),
+    .m_gq_valid    (m_gq_valid),
+    .m_gq_ready    (m_gq_ready),
+    .m_gq_data     (m_gq_data),
+    .pw_valid      (pw_valid),
+    .pw_ready      (pw_ready),
+    .pw_data       (pw_data),
+    .cx_valid      (cx_valid),
+    .cx_data       (cx_data),
+    .tl_restart    (tl_restart),
+    .rq_end_valid  (rq_end_valid),
+    .evt_valid     (evt_valid),
+    .evt_ready     (evt_ready),
+    .evt_data      (evt_data),
+    .start_step    (state_reg == ST_START),
+    .commit_step   (state_reg == ST_COMMIT),
+    .can_follow    (can_follow),
+    .sei_later     (sei_later),
+    .req_bundle    (req_bundle_reg),
+    .req_gate      (req_type_reg == `KD_GT_GATE),
+    .tail_same_onu (tail_valid_reg & tail_gate_reg & (tail_onu_reg == req_onu_reg)),
+    .tail_reachable(tail_reachable),
+    .lead_ok       (lead_ok_reg),
+    .place         (place),
+    .follower      (follower_reg),
+    .presented     (presented_reg),
+    .hold          (hold_reg),
+    .window_start  (start_reg),
+    .window_end    (end_reg),
+    .reclaim       (reclaim),
+    .last_valid    (last_valid_reg),
+    .last_type     (last_type_reg),
+    .last_link     (last_link_reg),
+    .last_serial   (last_serial_reg)
 );
