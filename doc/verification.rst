@@ -833,7 +833,14 @@ The report checks that the text is still on that line, so a waiver never
 slides onto other code when a file changes, and it fails a waiver whose
 point was hit. Code that a test could reach is never waived. It is a
 coverage hole and goes to the test owners with the stimulus that would reach
-it.
+it. The waivers so far:
+
+=====================  =====================  ===============================================
+file                   points                 reason
+=====================  =====================  ===============================================
+``kd_fair_recip.v``    17 ``default`` arms    every value of the 4-bit case selector is listed
+``kd_fair_div.v``      ``default`` of state   reset and every state lead to IDLE, RUN or DONE
+=====================  =====================  ===============================================
 
 Cover points
 ~~~~~~~~~~~~
