@@ -146,10 +146,10 @@ mutants:
 	fi
 
 # COVERAGE
-# Verilator line coverage places one point on every arm of an if or case and on every block, and
-# the report counts those arms as branches. Cover properties come from --coverage-user.
-COV_BUILD   := $(BUILD)/coverage
+# --coverage-line gives line points (blocks, case items) and branch points (if, else and ?: arms).
+# The report counts case items as branches too. Cover properties come from --coverage-user.
 VERILATOR_COVERAGE ?= verilator_coverage
+COV_BUILD   := $(BUILD)/coverage
 COV_FLAGS   := --coverage-line --coverage-user
 # The coverage build leaves its one-time setup code unoptimized. That code registers every point,
 # makes up half of the generated C++ and took longest to compile at -O1.
