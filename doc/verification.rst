@@ -840,6 +840,7 @@ file                   points                 reason
 =====================  =====================  ===============================================
 ``kd_fair_recip.v``    17 ``default`` arms    every value of the 4-bit case selector is listed
 ``kd_fair_div.v``      ``default`` of state   reset and every state lead to IDLE, RUN or DONE
+``kd_disc.v``          ``default`` of drg     all four codes of the 2-bit state are named
 =====================  =====================  ===============================================
 
 Cover points
@@ -912,6 +913,62 @@ for the points below.
      - kd_gq_chk ``c_gate_stall_max``
 
 Causes 11 and 12 belong to the framed build and get their points with it.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The full target has not run to its end. On ``next`` alone every top-level
+test that checks the counters at its end fails on the read of counter 32
+(``0x280`` answers SLVERR), and a failing run leaves through ``$fatal``
+before Verilator writes its data, so that base gives figures for the unit
+benches only. We therefore measured with the ``stat`` branch merged into the
+worktree for the build and not committed. Its kd_reg decodes the new
+counters. The coverage binaries of that tree ran 36 lines of
+``dv/tests.list`` and the six unit benches, two at a time. Not run were
+``model_check``, ``link_add`` seed 7, ``steady_16``, ``steady_256``,
+``latency``, the utilization, knee and latency-mode tests, the two
+``fair_`` tests, ``reconfig_weighted``, ``commit_hold`` and
+``ledger_binds_tiered``.
+``discovery``, ``disc_window`` and ``commit_in_disc`` failed on the
+``BURST_OK`` count (counter 24) in that tree and wrote no data, and the kd_gq
+bench fails because its model leaves the new ``KD_PR_GRANT`` field of
+``pr_data`` at zero.
+
+=====================  ===============  ===============  ========
+file                   lines            branches         waived
+=====================  ===============  ===============  ========
+kd_alloc.v             57/57 100 %      68/70 97.1 %     0
+kd_bmon.v              61/61 100 %      75/77 97.4 %     0
+kd_cfg.v               44/44 100 %      41/45 91.1 %     0
+kd_cfg_check.v         65/67 97.0 %     63/64 98.4 %     0
+kd_ctx.v               94/95 98.9 %     74/75 98.7 %     0
+kd_disc.v              92/100 92.0 %    127/143 88.8 %   1
+kd_fair_recip.v        290/290 100 %    272/272 100 %    17
+kd_gq.v                24/25 96.0 %     28/28 100 %      0
+kd_rpt.v               90/92 97.8 %     89/89 100 %      0
+kd_tl.v                117/119 98.3 %   88/90 97.8 %     0
+all 30 files           1425/1441 98.9 % 1464/1497 97.8 % 19
+=====================  ===============  ===============  ========
+
+The other 20 files are at 96 % or more on both figures. kd_disc is the only
+file below 90 %. Its missed arms are the waits of the ranging sequence on
+``aux_ready``, ``m_grant_ready`` and ``evt_ready``, and a link that leaves
+RANGING while its sequence runs. They went to the test owners, and the
+failed discovery tests may reach some of them. 59 of the 74 cover
+properties were hit. The 15 that were not are ``c_two_ends``,
+``c_fail_rebind``, ``c_ranging_to_draining``, ``c_quarantined_to_draining``,
+``c_drec_stalled_by_reset``, ``c_disc_sent``, ``c_disc_waits``,
+``c_drop_window`` and ``c_window_deferred`` of kd_disc_rec,
+``c_drop_token``, ``c_drop_llid``, ``c_drop_stale``, ``c_retire_stale``,
+``c_cancel_stale`` and ``c_report_meets_repoll``.
+
+With the setup code at ``-O1`` the kd_tb coverage build was stopped
+unfinished after 33 minutes. Unoptimized, it took 14 and 9 minutes with
+``NPROC=2`` on this machine under a load of about 22, and the unit benches
+one to two minutes each. With coverage a top-level test ran from 2 s
+(``regmap``) to 393 s (``discovery``), and the 36 took 28 minutes of wall
+time at two jobs. The whole list, with the
+long measurement tests, will not fit in half an hour on two cores.
 
 Formal proofs
 -------------
@@ -1116,5 +1173,5 @@ minutes on a machine shared with a synthesis run.
 
 ``make model`` passed both Murphi models (47,944 and 1,655,262 states). The
 formal harnesses of kd_tl and kd_gq were updated for the new ports and not
-run. Not run yet: coverage, the gate-level check from X in Icarus, and any
-completed layout.
+run. Not run yet: the gate-level check from X in Icarus, and any completed
+layout. Coverage has run in part, as stated under Coverage results.
