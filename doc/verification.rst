@@ -934,21 +934,21 @@ counters. The coverage binaries of that tree ran 36 lines of
 bench fails because its model leaves the new ``KD_PR_GRANT`` field of
 ``pr_data`` at zero.
 
-=====================  ===============  ===============  ========
-file                   lines            branches         waived
-=====================  ===============  ===============  ========
-kd_alloc.v             57/57 100 %      68/70 97.1 %     0
-kd_bmon.v              61/61 100 %      75/77 97.4 %     0
-kd_cfg.v               44/44 100 %      41/45 91.1 %     0
-kd_cfg_check.v         65/67 97.0 %     63/64 98.4 %     0
-kd_ctx.v               94/95 98.9 %     74/75 98.7 %     0
-kd_disc.v              92/100 92.0 %    127/143 88.8 %   1
-kd_fair_recip.v        290/290 100 %    272/272 100 %    17
-kd_gq.v                24/25 96.0 %     28/28 100 %      0
-kd_rpt.v               90/92 97.8 %     89/89 100 %      0
-kd_tl.v                117/119 98.3 %   88/90 97.8 %     0
-all 30 files           1425/1441 98.9 % 1464/1497 97.8 % 19
-=====================  ===============  ===============  ========
+===============  ================  ================  ======
+file             lines             branches          waived
+===============  ================  ================  ======
+kd_alloc.v       57/57 100 %       68/70 97.1 %      0
+kd_bmon.v        61/61 100 %       75/77 97.4 %      0
+kd_cfg.v         44/44 100 %       41/45 91.1 %      0
+kd_cfg_check.v   65/67 97.0 %      63/64 98.4 %      0
+kd_ctx.v         94/95 98.9 %      74/75 98.7 %      0
+kd_disc.v        92/100 92.0 %     127/143 88.8 %    1
+kd_fair_recip.v  290/290 100 %     272/272 100 %     17
+kd_gq.v          24/25 96.0 %      28/28 100 %       0
+kd_rpt.v         90/92 97.8 %      89/89 100 %       0
+kd_tl.v          117/119 98.3 %    88/90 97.8 %      0
+all 30 files     1425/1441 98.9 %  1464/1497 97.8 %  19
+===============  ================  ================  ======
 
 The other 20 files are at 96 % or more on both figures. kd_disc is the only
 file below 90 %. Its missed arms are the waits of the ranging sequence on
