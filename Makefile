@@ -158,9 +158,8 @@ COV_WAIVERS := dv/coverage_waivers.txt
 COV_MIN     ?= 90
 COV_BENCHES := kd_tb $(foreach u,$(UNIT_BENCHES),kd_$(u)_tb)
 
-# Runs write their data beside the wrapper of scripts/coverage_exec, one file each, because the
-# runner starts them all in this folder. nproc honours OMP_NUM_THREADS, which holds the runner to
-# NPROC jobs.
+# The runner starts every run in this folder, so each is started through scripts/coverage_exec to
+# write its own data file. nproc honours OMP_NUM_THREADS, which holds the runner to NPROC jobs.
 coverage:
 	@start=$$SECONDS; status=0; \
 	rm -rf $(COV_BUILD)/run $(COV_BUILD)/data $(COV_BUILD)/report; \

@@ -791,7 +791,7 @@ for it, so a missing carry cannot go unseen.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench and the five unit benches a
+``make coverage`` builds the top-level testbench and the unit benches a
 second time with ``--coverage-line --coverage-user``, in
 ``build/coverage``, and runs every line of ``dv/tests.list`` and every unit
 bench through ``scripts/run_tests``, as ``make test`` does. The runs share
@@ -802,6 +802,9 @@ the merged data, an lcov file and the annotated sources are kept in
 ``build/coverage/report``. ``scripts/coverage_report`` then prints the
 figures of every file of ``rtl/`` and lists what fails. The runner takes
 ``NPROC`` jobs (``nproc`` honours ``OMP_NUM_THREADS``, which the target sets).
+Stopping the target does not stop the tests already running, because
+``timeout`` gives each its own process group, so they must be ended by
+their ids.
 
 We count two figures for each RTL file:
 
