@@ -929,9 +929,9 @@ worktree for the build and not committed. Its kd_reg decodes the new
 counters. The coverage binaries of that tree ran 36 lines of
 ``dv/tests.list`` and the six unit benches, two at a time. Not run were
 ``model_check``, ``link_add`` seed 7, ``steady_16``, ``steady_256``,
-``latency``, the utilization, knee and latency-mode tests, the two
-``fair_`` tests, ``reconfig_weighted``, ``commit_hold`` and
-``ledger_binds_tiered``.
+``latency``, the utilization, knee and latency-mode tests,
+``fair_tiered``, ``reconfig_weighted``, ``commit_hold`` and
+``ledger_binds_tiered``, and ``fair_weighted`` was stopped unfinished.
 ``discovery``, ``disc_window`` and ``commit_in_disc`` failed on the
 ``BURST_OK`` count (counter 24) in that tree and wrote no data, and the kd_gq
 bench fails because its model leaves the new ``KD_PR_GRANT`` field of
@@ -972,6 +972,12 @@ one to two minutes each. With coverage a top-level test ran from 2 s
 (``regmap``) to 393 s (``discovery``), and the 36 took 28 minutes of wall
 time at two jobs. The whole list, with the
 long measurement tests, will not fit in half an hour on two cores.
+
+``make NPROC=2 coverage`` itself was run on ``next`` with ``dv/tests.list``
+cut to three lines for the check. It built from the compiler cache, ran the
+three tests and five unit benches two at a time, merged and reported in 21 s,
+and failed as it must on the two counter-read failures, the kd_gq bench and
+the files below 90 %.
 
 Formal proofs
 -------------
