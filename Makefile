@@ -56,7 +56,7 @@ VFLAGS := --cc --exe --main --timing -Wall -Wno-fatal --assert \
 # without optimization.
 VOPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: ci lint test elab model mutants benches clean check-files check-poll-files check-frame-files
+.PHONY: ci lint test elab model mutants benches clean check-files check-poll-files check-frame-files coverage
 
 # FILE CHECK
 # Make would otherwise skip a missing source and reuse an old binary.
@@ -206,6 +206,42 @@ formal:
 	  fi; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "formal passed"; else echo "formal failed"; fi; exit $$status
+
+# COVERAGE
+# --coverage-line gives line points (blocks, case items) and branch points (if, else and ?: arms).
+# The report counts case items as branches too. Cover properties come from --coverage-user.
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_BUILD   := $(BUILD)/coverage
+COV_FLAGS   := --coverage-line --coverage-user
+# The coverage build leaves its one-time setup code unoptimized. That code registers every point,
+# makes up half of the generated C++ and took longest to compile at -O1.
+COV_VFLAGS  := $(subst -CFLAGS -O1,-MAKEFLAGS OPT_FAST=-O1,$(VFLAGS)) $(COV_FLAGS)
+COV_WAIVERS := dv/coverage_waivers.txt
+COV_MIN     ?= 90
+COV_BENCHES := kd_tb $(foreach u,$(UNIT_BENCHES),kd_$(u)_tb)
+
+# The runner starts every run in this folder, so each is started through scripts/coverage_exec to
+# write its own data file. nproc honours OMP_NUM_THREADS, which holds the runner to NPROC jobs.
+coverage:
+	@start=$$SECONDS; status=0; \
+	rm -rf $(COV_BUILD)/run $(COV_BUILD)/data $(COV_BUILD)/report; \
+	mkdir -p $(COV_BUILD)/data $(COV_BUILD)/report; \
+	$(MAKE) -k --no-print-directory benches BUILD=$(COV_BUILD) VFLAGS="$(COV_VFLAGS)" || status=1; \
+	for b in $(COV_BENCHES); do \
+	  mkdir -p $(COV_BUILD)/run/$$b; \
+	  [ -x $(COV_BUILD)/test/$$b/V$$b ] && ln -s $(CURDIR)/scripts/coverage_exec $(COV_BUILD)/run/$$b/V$$b; \
+	done; \
+	COVERAGE_BINARIES=$(abspath $(COV_BUILD)/test) COVERAGE_DATA=$(abspath $(COV_BUILD)/data) \
+	  OMP_NUM_THREADS=$(NPROC) scripts/run_tests $(COV_BUILD)/run $(UNIT_BENCHES) || status=1; \
+	if ls $(COV_BUILD)/data/*.dat > /dev/null 2>&1; then \
+	  $(VERILATOR_COVERAGE) --write $(COV_BUILD)/report/coverage.dat $(COV_BUILD)/data/*.dat; \
+	  $(VERILATOR_COVERAGE) --write-info $(COV_BUILD)/report/coverage.info $(COV_BUILD)/report/coverage.dat; \
+	  $(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/report/annotated $(COV_BUILD)/report/coverage.dat > /dev/null; \
+	fi; \
+	scripts/coverage_report $(COV_BUILD)/report/coverage.dat $(COV_WAIVERS) $(COV_MIN) \
+	  $(COV_BUILD)/run/summary.txt $(COV_BUILD)/data | tee $(COV_BUILD)/report/summary.txt || status=1; \
+	echo "coverage took $$(( (SECONDS - start) / 60 )) min $$(( (SECONDS - start) % 60 )) s"; \
+	if [ $$status -eq 0 ]; then echo "coverage passed"; else echo "coverage failed"; fi; exit $$status
 
 # CI
 # Lint and elab are single-threaded, so they run beside the test stage and their output is shown

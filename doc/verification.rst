@@ -1049,29 +1049,196 @@ The weighted run also fails if the weight-1 link's allocation is under
 100 TQ, or if rounding each share down without the carry would still pass
 for it, so a missing carry cannot go unseen.
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and the unit benches a
+second time with ``--coverage-line --coverage-user``, in
+``build/coverage``, and runs every line of ``dv/tests.list`` and every unit
+bench through ``scripts/run_tests``, as ``make test`` does. The runs share
+one working folder, so each must write its own data file. The runner
+therefore starts them through ``scripts/coverage_exec``, which names the file
+after the bench, test and seed. ``verilator_coverage`` merges the files, and
+the merged data, an lcov file and the annotated sources are kept in
+``build/coverage/report``. ``scripts/coverage_report`` then prints the
+figures of every file of ``rtl/`` and lists what fails. The runner takes
+``NPROC`` jobs (``nproc`` honours ``OMP_NUM_THREADS``, which the target sets).
+Stopping the target does not stop the tests already running, because
+``timeout`` gives each its own process group, so they must be ended by
+their ids.
+
+We count two figures for each RTL file:
+
+* lines, the source lines spanned by Verilator's line points (statement
+  blocks, case items and ``else if`` arms). A line is covered when a point
+  on it counted at least once.
+* branches, every arm of an ``if`` (an ``if`` without ``else`` has an empty
+  ``else`` arm), every arm of a ``?:`` and every case item.
+
+Expression and toggle coverage are not collected. The points of every
+instance of a module are added together, and the unit benches add to the top
+level. The target fails when a file is below 90 % on either figure, a cover
+property of a checker was never hit, a run fails, a run that passed left no
+data, or a waiver no longer matches its line. A known failure (``xfail``)
+does not fail it, and its data counts when the run wrote any.
+
+Exclusions
+~~~~~~~~~~
+
+Code that cannot be reached in the shipped configuration is waived in
+``dv/coverage_waivers.txt``. Each line names the file and line, the point
+kind (``block``, ``if``, ``else``, ``case``, ``elsif``, ``cond_then``,
+``cond_else``) or the label of a cover property, the source text of that
+line, and the reason::
+
+   rtl/kd_x.v:120 else | end else begin | reason
+
+The report checks that the text is still on that line, so a waiver never
+slides onto other code when a file changes, and it fails a waiver whose
+point was hit. Code that a test could reach is never waived. It is a
+coverage hole and goes to the test owners with the stimulus that would reach
+it. The waivers so far:
+
+=====================  =====================  ===============================================
+file                   points                 reason
+=====================  =====================  ===============================================
+``kd_fair_recip.v``    17 ``default`` arms    every value of the 4-bit case selector is listed
+``kd_fair_div.v``      ``default`` of state   reset and every state lead to IDLE, RUN or DONE
+``kd_disc.v``          ``default`` of drg     all four codes of the 2-bit state are named
+=====================  =====================  ===============================================
+
 Cover points
-------------
+~~~~~~~~~~~~
 
-The covergroups record:
+Every ``cover property`` of ``dv/checkers`` must be hit. The test plan asks
+for the points below.
 
-* the start set by SEI, by ``t + RTT`` and by the bundle tail,
-* a follower placed, and refused for each of its three conditions,
-* a follower taking the leader's deadline and its own,
-* the lookahead hold, and a window that spans the wrap of ``now``,
-* cancellation at the deadline, reclaim of the last window, and a cancel of
-  a window that is no longer the last,
-* each drop counter, each re-poll reason accepted and dropped as stale,
-* a REPORT and a re-poll for one link meeting at the intake,
-* every link state transition in the specification's table,
-* commits with 0, 1, 16 and 256 changed entries, a mode change, and every
-  commit error cause,
-* the ledger binding, a credit from a cancelled GATE, and a new cycle opened
-  by a re-poll,
-* the event and registration FIFOs full, and an ``m_gate`` stall of
-  ``KD_GATE_STALL_MAX`` clocks.
+.. list-table::
+   :header-rows: 1
 
-Coverage (90 % of lines and branches, every exclusion with a reason) joins CI
-once every unit runs at the top level.
+   * - test plan
+     - cover property
+   * - start set by SEI, by ``t + RTT`` and by the bundle tail
+     - kd_tl_chk ``c_start_sei``, ``c_start_reach``, ``c_start_tail``
+   * - a follower placed
+     - kd_tl_chk ``c_follower_placed``
+   * - a follower refused because the tail is another ONU's (or no GATE),
+       because the tail end is out of reach, or because the leader is
+       neither presented nor far enough from its deadline
+     - kd_tl_chk ``c_refused_other_onu``, ``c_refused_unreachable``,
+       ``c_refused_leader_late``
+   * - a follower taking the leader's deadline and its own
+     - kd_tl_chk ``c_follower_lead_deadline``, ``c_follower_own_deadline``
+   * - the lookahead hold
+     - kd_tl_chk ``c_lookahead_hold``
+   * - a window that spans the wrap of ``now``
+     - kd_tl_chk ``c_window_wraps``
+   * - cancellation at the deadline
+     - kd_gq_chk ``c_cancel_at_deadline``
+   * - reclaim of the last window, and a cancel of a window that is no
+       longer the last
+     - kd_tl_chk ``c_reclaim``, ``c_cancel_not_last``
+   * - each drop counter
+     - kd_reg_chk ``c_drop_malf``, ``c_drop_disable``, ``c_drop_state``,
+       ``c_drop_token``, ``c_drop_window``, ``c_drop_llid``,
+       ``c_drop_stale``, ``c_drop_drift``, ``c_burst_drop``
+   * - each re-poll reason accepted and dropped as stale
+     - kd_rpt_chk ``c_retire_granted``, ``c_retire_stale``,
+       ``c_cancel_granted``, ``c_cancel_stale``, ``c_start_granted``
+       (a START is never stale, its drops are ``c_start_dropped``)
+   * - a REPORT and a re-poll for one link meeting at the intake
+     - kd_rpt_chk ``c_report_meets_repoll``
+   * - every link state transition of the specification's table
+     - kd_ctx_chk ``c_free_to_ranging``, ``c_ranging_to_draining``,
+       ``c_active_to_draining``, ``c_quarantined_to_draining``,
+       ``c_ranging_to_active``, ``c_ranging_to_free``,
+       ``c_active_to_quarantined``, ``c_quarantined_to_ranging``,
+       ``c_draining_to_free``
+   * - commits with 0, 1, 16 and 256 changed entries (link entries written
+       since the last commit)
+     - kd_reg_chk ``c_commit_none``, ``c_commit_one``,
+       ``c_commit_sixteen``, ``c_commit_all``
+   * - a mode change
+     - kd_reg_chk ``c_mode_change``
+   * - every commit error cause of the polling build (1 to 10)
+     - kd_cfg_chk ``c_fail_base_sum``, ``c_fail_fa_peak``, ``c_fail_gmax``,
+       ``c_fail_weight``, ``c_fail_margin``, ``c_fail_lookahead``,
+       ``c_fail_limited_sum``, ``c_fail_rebind``, ``c_fail_rtt_range``,
+       ``c_fail_mode``
+   * - the ledger binding
+     - kd_alloc_chk ``c_ledger_binds``
+   * - a credit from a cancelled GATE
+     - kd_alloc_chk ``c_gate_credit``
+   * - a new cycle opened by a re-poll
+     - kd_alloc_chk ``c_repoll_opens_cycle``
+   * - the event and registration FIFOs full
+     - kd_reg_chk ``c_event_fifo_full``, ``c_regf_full``
+   * - an ``m_gate`` stall of ``KD_GATE_STALL_MAX`` clocks
+     - kd_gq_chk ``c_gate_stall_max``
+
+Causes 11 and 12 belong to the framed build and get their points with it.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The full target has not run to its end. On ``next`` alone every top-level
+test that checks the counters at its end fails on the read of counter 32
+(``0x280`` answers SLVERR), and a failing run leaves through ``$fatal``
+before Verilator writes its data, so that base gives figures for the unit
+benches only. We therefore measured with the ``stat`` branch merged into the
+worktree for the build and not committed. Its kd_reg decodes the new
+counters. The coverage binaries of that tree ran 36 lines of
+``dv/tests.list`` and the six unit benches, two at a time. Not run were
+``model_check``, ``link_add`` seed 7, ``steady_16``, ``steady_256``,
+``latency``, the utilization, knee and latency-mode tests,
+``fair_tiered``, ``reconfig_weighted``, ``commit_hold`` and
+``ledger_binds_tiered``, and ``fair_weighted`` was stopped unfinished.
+``discovery``, ``disc_window`` and ``commit_in_disc`` failed on the
+``BURST_OK`` count (counter 24) in that tree and wrote no data, and the kd_gq
+bench fails because its model leaves the new ``KD_PR_GRANT`` field of
+``pr_data`` at zero.
+
+===============  ================  ================  ======
+file             lines             branches          waived
+===============  ================  ================  ======
+kd_alloc.v       57/57 100 %       68/70 97.1 %      0
+kd_bmon.v        61/61 100 %       75/77 97.4 %      0
+kd_cfg.v         44/44 100 %       41/45 91.1 %      0
+kd_cfg_check.v   65/67 97.0 %      63/64 98.4 %      0
+kd_ctx.v         94/95 98.9 %      74/75 98.7 %      0
+kd_disc.v        92/100 92.0 %     127/143 88.8 %    1
+kd_fair_recip.v  290/290 100 %     272/272 100 %     17
+kd_gq.v          24/25 96.0 %      28/28 100 %       0
+kd_rpt.v         90/92 97.8 %      89/89 100 %       0
+kd_tl.v          117/119 98.3 %    88/90 97.8 %      0
+all 30 files     1425/1441 98.9 %  1464/1497 97.8 %  19
+===============  ================  ================  ======
+
+The other 20 files are at 96 % or more on both figures. kd_disc is the only
+file below 90 %. Its missed arms are the waits of the ranging sequence on
+``aux_ready``, ``m_grant_ready`` and ``evt_ready``, and a link that leaves
+RANGING while its sequence runs. They went to the test owners, and the
+failed discovery tests may reach some of them. 59 of the 74 cover
+properties were hit. The 15 that were not are ``c_two_ends``,
+``c_fail_rebind``, ``c_ranging_to_draining``, ``c_quarantined_to_draining``,
+``c_drec_stalled_by_reset``, ``c_disc_sent``, ``c_disc_waits``,
+``c_drop_window`` and ``c_window_deferred`` of kd_disc_rec,
+``c_drop_token``, ``c_drop_llid``, ``c_drop_stale``, ``c_retire_stale``,
+``c_cancel_stale`` and ``c_report_meets_repoll``.
+
+With the setup code at ``-O1`` the kd_tb coverage build was stopped
+unfinished after 33 minutes. Unoptimized, it took 14 and 9 minutes with
+``NPROC=2`` on this machine under a load of about 22, and the unit benches
+one to two minutes each. With coverage a top-level test ran from 2 s
+(``regmap``) to 393 s (``discovery``), and the 36 took 28 minutes of wall
+time at two jobs. The whole list, with the
+long measurement tests, will not fit in half an hour on two cores.
+
+``make NPROC=2 coverage`` itself was run on ``next`` with ``dv/tests.list``
+cut to three lines for the check. It built from the compiler cache, ran the
+three tests and five unit benches two at a time, merged and reported in 21 s,
+and failed as it must on the two counter-read failures, the kd_gq bench and
+the files below 90 %.
 
 Formal proofs
 -------------
@@ -1402,19 +1569,6 @@ minutes on a machine shared with a synthesis run.
 
 ``make model`` passed both Murphi models (47,944 and 1,655,262 states). The
 formal harnesses of kd_tl and kd_gq were updated for the new ports and not
-run. Not run yet: coverage, the gate-level check from X in Icarus, and any
-completed layout.
-
-The statistics tests ran on the polling build with kd_stat merged, as single
-runs of the binary, not as a full ``make test``. ``regmap``,
-``stat_counters`` (seeds 201 and 1), ``stat_read_clear`` (seeds 202 and 2),
-``block_new_link``, ``util_limited``, ``util_p2``, ``steady_16`` and
-``early_late`` passed. On a loaded machine they took 20 s
-(``block_new_link``) to 107 s of processor time, except ``util_limited`` at
-258 s and ``steady_16`` at 291 s, most of it the ranging of their 16 links.
-The utilization interval runs alongside the measurement and adds no time.
-
-=============================  ==========================  ==============================================
 test                           target                      measured
 =============================  ==========================  ==============================================
 ``stat_counters`` 201          exact per link              24 links, 281 windows matched (17 capped),
@@ -1431,3 +1585,17 @@ the re-poll range of 2 TQ before and 8 TQ after its cause is not yet tried.
 To see that the per-link comparison can fail, we built the testbench once
 with the model's cap of used at ``G`` removed: ``stat_counters`` then failed
 with 29 mismatches.
+=======
+run. Not run yet: the gate-level check from X in Icarus, and any completed
+layout. Coverage has run in part, as stated under Coverage results.
+
+The statistics tests ran on the polling build with kd_stat merged, as single
+runs of the binary, not as a full ``make test``. ``regmap``,
+``stat_counters`` (seeds 201 and 1), ``stat_read_clear`` (seeds 202 and 2),
+``block_new_link``, ``util_limited``, ``util_p2``, ``steady_16`` and
+``early_late`` passed. On a loaded machine they took 20 s
+(``block_new_link``) to 107 s of processor time, except ``util_limited`` at
+258 s and ``steady_16`` at 291 s, most of it the ranging of their 16 links.
+The utilization interval runs alongside the measurement and adds no time.
+
+=============================  ==========================  =======================================

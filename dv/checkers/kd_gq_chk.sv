@@ -29,8 +29,9 @@ module kd_gq_chk #(
     input logic [     DEPTH-1:0] valid_reg,
     input logic [   COUNT_W-1:0] count_reg,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [        SW-1:0] entry_reg    [DEPTH]  // deadline, type and stale bit only
+    input logic [        SW-1:0] entry_reg    [DEPTH],  // deadline, type and stale bit only
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 cancel_late
 );
 
   localparam TW = `KD_TIME_W;
@@ -300,6 +301,19 @@ module kd_gq_chk #(
 
   a_presented_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(cx_valid && shown));
+  // COVER
+  // The stall is counted in clocks here, because consecutive repetition is avoided in SVA.
+  int unsigned stall_clocks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !m_gate_tvalid || m_gate_tready) stall_clocks <= 0;
+    else if (stall_clocks < `KD_GATE_STALL_MAX) stall_clocks <= stall_clocks + 1;
+  end
+
+  c_cancel_at_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel_late);
+  c_gate_stall_max :
+  cover property (@(posedge clk) disable iff (!rst_n) stall_clocks == `KD_GATE_STALL_MAX);
 
 endmodule
 
@@ -326,5 +340,6 @@ bind kd_gq kd_gq_chk #(
     .irq_deadline (irq_deadline),
     .valid_reg    (valid_reg),
     .count_reg    (count_reg),
-    .entry_reg    (entry_reg)
+    .entry_reg    (entry_reg),
+    .cancel_late  (cancel & head_late)
 );
