@@ -57,6 +57,7 @@ class kd_frame_model;
   int unsigned     wrap_frames;     // frames that hold the wrap of local time
   int unsigned     wrap_splits;     // split windows that span it
   int              slack = 2;
+  int              placed_counters[2] = '{`KD_C_FRAME_SPLIT, `KD_C_MAP_FULL};
 
   function new(kd_ref_model model);
     this.model = model;

@@ -361,46 +361,55 @@ class kd_test_frame_map_late extends kd_test_frame;
 endclass
 
 // TIME LOAD WITH MAPS PENDING
-// The sink holds a map for about 2.3 frames, so the next maps close and
-// wait. A commit removes link 3 meanwhile, so its DEREGISTER waits in the
-// queue or in a closed map when time is loaded. The held map is sent whole
-// on the old timeline, the waiting ones are discarded, and the DEREGISTER
-// goes with a map after the load.
+// Link 3 loses its REPORT and is removed by a commit, and a MISS_TIMEOUT of
+// 30000 TQ keeps its window open until the load, which ends its drain. The
+// sink holds a map for about 2.3 frames, so the next maps close and wait
+// when time is loaded. The held map is sent whole on the old timeline, the
+// waiting ones are discarded, and the DEREGISTER of link 3 goes with a map
+// after the load.
 class kd_test_frame_time_load extends kd_test_frame;
   function new(kd_env env);
     super.new(env);
     links = 4;
     frame_len = 2048;
     gmax = 1000;
-        irq_allowed[`KD_IRQ_DEADLINE] = 1;
+    irq_allowed[`KD_IRQ_DEADLINE] = 1;
   endfunction
 
   task automatic body();
     int unsigned last_before;
     int unsigned deregisters_from;
+    longint unsigned waited = 0;
     if (!framed_or_fail()) return;
+    sw.set_param(`KD_GP_MISS_TMO, 30000);
     bring_up();
+    model.retire_wait = 1;
     env.clocks(40_000);
 
+    env.mac.drop_link = 3;
+    while (env.mac.drop_link >= 0 && waited < 200_000) begin
+      env.clocks(100);
+      waited += 100;
+    end
+    sw.write_link(3, link_entry(3, 3, 0));
+    commit_ok();
     env.map_sink.stall_permille = 0;
     env.map_sink.long_stall = frame_len * 12;
     while (env.map_sink.long_stalls == 0) env.clocks(50);
-    sw.write_link(3, link_entry(3, 3, 0));
-    pend_commit();
-    while (!commit_done && env.map_sink.stall_left > 2000) env.clocks(100);
-    while (model.state[3] != `KD_ST_FREE && env.map_sink.stall_left > 2000) env.clocks(100);
+    env.clocks(frame_len * 5);
     if (env.map_sink.stall_left == 0) tb_error("the map stall ended before the load");
+    if (model.state[3] != `KD_ST_DRAINING || !model.awaiting[3])
+      tb_error($sformatf("link 3 in state %0d, awaiting %0d, at the load", model.state[3], model.awaiting[3]));
     last_before = frames.last_number;
     deregisters_from = env.scoreboard.deregisters;
     time_load(env.tb.now + 32'h1000_0000);
     env.map_sink.stall_left = 0;
-    while (!commit_done) env.clocks(100);
     env.clocks(60_000);
 
     frame_summary(test_name);
     if (env.scoreboard.stale_entries == 0) tb_error("the held map sent no entry after the load");
     if (frames.last_number <= last_before) tb_error("no map after the load");
-    if (env.scoreboard.deregisters == deregisters_from) tb_error("the DEREGISTER of link 3 was not sent");
+    if (env.scoreboard.deregisters == deregisters_from) tb_error("the DEREGISTER of link 3 was not sent after the load");
     if (model.state[3] != `KD_ST_FREE) tb_error("link 3 did not drain");
     links = 3;
     expect_traffic(20);
