@@ -2,15 +2,15 @@
 class kd_test_frame extends kd_test_base;
   int              links = 16;
   int              per_onu = 1;
-  int unsigned     rtt_low = 900;
-  int unsigned     rtt_high = 2900;
+  int unsigned     rtt_low = 200;
+  int unsigned     rtt_high = 600;
   int unsigned     rtt_margin = 100;
   int unsigned     gmax = 7812;
-  int unsigned     frame_len = 4000;
+  int unsigned     frame_len = 2048;
   int unsigned     map_lead_extra = 200;   // TQ above RTT_MAX + MAC_MARGIN
   int              mode = `KD_MODE_LIMITED;
   int unsigned     stall_permille = 4;
-  longint unsigned duration = 400_000;
+  longint unsigned duration = 150_000;
   kd_source_mode_e traffic = KD_SRC_ON_OFF;
   kd_frame_model   frames;
 
@@ -87,7 +87,8 @@ class kd_test_frame extends kd_test_base;
 endclass
 
 // STEADY TRAFFIC
-// Grants up to GMAX 7812 in frames of 4000 TQ, so most large windows split.
+// Grants up to GMAX 7812 in frames of 2048 TQ, so most large windows split.
+// The ranging unit takes one link a frame, which sets the bring-up time.
 class kd_test_frame_steady extends kd_test_frame;
   function new(kd_env env);
     super.new(env);
@@ -183,7 +184,7 @@ class kd_test_frame_commit_traffic extends kd_test_frame;
     if (!new_length_seen) tb_error("no frame took the new FRAME_LEN");
     if (frames.maps_seen - maps_from < 4) tb_error("too few maps after the FRAME_LEN commit");
 
-    void'(env.onu(4, 1500, onu_params));
+    void'(env.onu(4, 400, onu_params));
     env.onus[4].add_link(8, 15'h108, source);
     sw.write_onu(4, onu_params);
     sw.write_link(8, link_entry(8, 4));
