@@ -134,8 +134,12 @@ class kd_frame_model;
     restart(now);
   endfunction
 
+  // Step times are on the old time base after a load, so only the values in
+  // force are kept.
   function void restart(bit [31:0] now);
     restart_due = 0;
+    len_steps = '{param_step(len_steps[$].value, 0, 0, 1)};
+    lead_steps = '{param_step(lead_steps[$].value, 0, 0, 1)};
     frames.delete();
     restarted = 1;
     start_low = now;

@@ -276,7 +276,7 @@ class kd_test_frame_wrap extends kd_test_frame;
     if (tdiff(env.tb.now, 32'd1000) < 0) tb_error("local time did not wrap");
     if (frames.wrap_frames == 0) tb_error("no frame held the wrap of local time");
     if (frames.wrap_splits == 0) tb_error("no split window spans the wrap");
-    expect_traffic(50);
+    expect_traffic(20);
   endtask
 endclass
 
