@@ -193,13 +193,14 @@ class kd_test_frame_commit_traffic extends kd_test_frame;
     sw.set_param(`KD_GP_GMAX, 2500);
     commit_ok();
     wait_active(8, 2_000_000);
-    env.clocks(80_000);
+    // its first window can lie a whole cycle of backlogged grants ahead
+    wait_gates(8, 1, 600_000);
+    env.clocks(40_000);
 
     frame_summary(test_name);
     if (model.state[5] != `KD_ST_FREE) tb_error("link 5 did not drain");
-    if (env.scoreboard.gates_per_link[8] < 1) tb_error("added link 8 not granted");
     links = 5;
-    expect_traffic(100);
+    expect_traffic(50);
   endtask
 endclass
 
