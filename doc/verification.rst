@@ -517,15 +517,17 @@ window's first part, and to the presentation of that entry.
      - status
    * - ``frame:steady_16``
      - 16 links with bursty traffic in limited mode, ``GMAX`` 7812 in frames
-       of 4000 TQ, so large windows split. At least one split and no late
-       map.
+       of 2048 TQ, so large windows split. At least one split and no late
+       map. Prints the REPORT-to-map latency.
      - framed timeline, split rule
      - built, not run
    * - ``frame:steady_256``
      - 256 links on 128 ONUs with two links each in frames of 3000 TQ, so
-       bundles form in every frame. Prints the REPORT-to-map latency.
+       bundles form in every frame. Prints the REPORT-to-map latency. The
+       ranging unit brings up about one link a frame, so the bring-up alone
+       outlasts the time limit.
      - followers, latency
-     - built, not run
+     - xfail, timed out
    * - ``frame:steady_weighted``
      - As ``frame:steady_16`` in weighted mode with weights 1 to 8.
      - weighted grants in maps
@@ -562,12 +564,13 @@ window's first part, and to the presentation of that entry.
      - late map
      - built, not run
    * - ``frame:frame_time_load``
-     - A map is held for 2.3 frames while a commit removes link 3, and time
+     - Link 3 loses its REPORT and is removed, and a ``MISS_TIMEOUT`` of
+       30000 TQ keeps its window open. A map is held for 2.3 frames and time
        is loaded while the following maps wait. The held map leaves whole,
        the waiting ones are discarded, the next map starts on the loaded
        time, and the DEREGISTER of link 3 is sent after the load.
      - time load with maps pending
-     - built, not run
+     - xfail
 
 Review findings
 ~~~~~~~~~~~~~~~

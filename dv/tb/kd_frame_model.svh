@@ -395,7 +395,8 @@ class kd_frame_model;
       longint unsigned room;
       if (f == null) return $sformatf("no frame known at %0d", part_start);
       frame_end = f.start + f.length;
-      room = (tdiff(frame_end - part_start, h) > 0) ? frame_end - part_start - h : 0;
+      // 32-bit differences, so that a frame across the wrap of local time works
+      room = (tdiff(frame_end - part_start, h) > 0) ? 32'(frame_end - part_start - h) : 0;
       last = tdiff(part_start + h + left + o.report, frame_end) <= 0 ||
              (part_start == f.start && (room == 0 || left == 0));
       // a leader's first part carries a data quantum unless it starts a frame

@@ -537,7 +537,12 @@ class kd_scoreboard;
       data += w.parts[i].length - heads - closing;
     end
     error = model.gate_grant(request, data, clock);
-    if (error != "") tb_error(error);
+    if (error != "") begin
+      foreach (w.parts[i])
+        error = {error, $sformatf(", part [%0d, %0d) more %0d cont %0d", w.parts[i].s, w.parts[i].e, w.parts[i].more,
+                                  w.parts[i].cont)};
+      tb_error(error);
+    end
     // a bundle is one burst, sent with its leader's RTT
     if (!w.bundle) lead_rtt[w.onu] = request.rtt;
     if (w.entry_rtt != lead_rtt[w.onu])

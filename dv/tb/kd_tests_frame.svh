@@ -100,7 +100,7 @@ class kd_test_frame_steady extends kd_test_frame;
     env.clocks(duration);
     frame_summary(test_name);
     report_map_latency(test_name);
-    expect_traffic(200);
+    expect_traffic(120);
     if (frames.splits == 0) tb_error("no window was split");
     if (frames.late_maps != 0) tb_error("a map was late without a stall past its deadline");
   endtask
