@@ -502,10 +502,37 @@ build, and require its window to reach a map. Its map can wait up to
 bounds the request, and the end-of-test check that no request is left
 without its window bounds the map.
 
-No framed test measures a utilization figure, so none scales time.
-``frame:steady_256`` prints the REPORT-to-map latency, from the ``s_rpt``
-transfer to the presentation of the header of the map that holds the
-window's first part, and to the presentation of that entry.
+No framed test measures a utilization figure, so none scales time. The
+steady tests print the REPORT-to-map latency, from the ``s_rpt`` transfer to
+the presentation of the header of the map that holds the window's first
+part, and to the presentation of that entry. The ranging unit brings up
+about one link a frame in this build, which sets the length of every framed
+test and keeps ``frame:steady_256`` beyond the time limit.
+
+The first runs on the merged framed top (build, map, tl2 and stat branches
+as of 20:46) gave these results.
+
+==========================  ========  =====================================================
+test                        result    notes
+==========================  ========  =====================================================
+``frame:map_full``          passed    14 maps of 256 windows, 13 moves, counters exact
+``frame:map_late``          passed    one late map, ``MAP_LATE`` 1 as modelled, links recover
+``frame:reset_traffic``     passed    32 maps, close at most 2 clocks after its time
+``frame:commit_traffic``    passed    second run, after it waits for the added link's window
+``frame:wrap_in_frame``     failed    first runs: two model faults across the load and the wrap
+``frame:steady_16``         failed    one grant 105 against 79 in the model, cause open
+``frame:steady_weighted``   failed    fewer windows than the test asked, no grant error
+``frame:frame_time_load``   xfail     ``REPOLL`` 7 against 8, ``BURST_MISS`` 4 against 6
+``frame:steady_256``        xfail     timed out in bring-up
+==========================  ========  =====================================================
+
+In ``frame:steady_16`` and ``frame:steady_weighted`` the REPORT-to-map
+latency was about 10,000 clocks on average and 74,000 clocks at most, with
+16 links, frames of 2048 TQ and a ``MAP_LEAD`` of 1064 TQ. Every counter and
+event matched the model in ``frame:commit_traffic`` across the ``FRAME_LEN``
+and ``MAP_LEAD`` changes. The threshold and model faults found in the first
+runs are fixed in the bench, and the runs after those fixes are listed in
+the report of this change only where they finished.
 
 .. list-table::
    :header-rows: 1
@@ -538,12 +565,12 @@ window's first part, and to the presentation of that entry.
        later frame must take the new length, the removed link drains and the
        added one is granted.
      - frame grid changes
-     - built, not run
+     - passed
    * - ``frame:reset_traffic``
      - Reset while a map is presented and stalled. ``m_map_tvalid`` is low
        in reset, and maps start again from frame 0 after the next enable.
      - reset rule
-     - built, not run
+     - passed
    * - ``frame:wrap_in_frame``
      - A time load puts the wrap of local time 100 TQ before the end of the
        second frame after it, with backlogged grants of 1200 TQ in frames of
@@ -556,13 +583,13 @@ window's first part, and to the presentation of that entry.
        because a GATE segment that starts where a discovery window ends is
        judged as a discovery segment.
      - full map
-     - built, not run
+     - passed
    * - ``frame:map_late``
      - The sink holds a header for about 1.3 frames, so the next map is late.
        ``MAP_LATE``, ``IRQ_STATUS.DEADLINE``, idle windows that retire as
        misses, and three windows or more per link afterwards.
      - late map
-     - built, not run
+     - passed
    * - ``frame:frame_time_load``
      - Link 3 loses its REPORT and is removed, and a ``MISS_TIMEOUT`` of
        30000 TQ keeps its window open. A map is held for 2.3 frames and time
