@@ -540,8 +540,8 @@ class kd_scoreboard;
     // carries none the grant is only bounded by the layout, which the split
     // check then rebuilds from the model's grant.
     if (w.parts.size() > 1 && w.parts[$].length == 32'(request.onu.laser_on) + request.onu.sync + request.onu.report) begin
-      kd_window before = w.parts[w.parts.size() - 2];
-      int unsigned spare = before.length - ((w.parts.size() == 2 && w.bundle) ? 0 : 32'(request.onu.laser_on) +
+      kd_window previous = w.parts[w.parts.size() - 2];
+      int unsigned spare = previous.length - ((w.parts.size() == 2 && w.bundle) ? 0 : 32'(request.onu.laser_on) +
                                             request.onu.sync);
       if (request.grant <= data && request.grant + spare > data) data = request.grant;
     end
