@@ -529,7 +529,7 @@ test                        result    notes
 In ``frame:steady_16`` and ``frame:steady_weighted`` the REPORT-to-map
 latency was 10,867 and 9,130 clocks on average to the header and 73,282 and
 74,504 clocks at most, with 16 links, frames of 2048 TQ and a ``MAP_LEAD``
-of 1064 TQ. The latency to the entry was at most 103 clocks more on
+of 1064 TQ. The entry was presented 8 and 19 clocks after its header on
 average. Every counter and event matched the model in ``frame:commit_traffic`` across the
 ``FRAME_LEN`` and ``MAP_LEAD`` changes.
 
