@@ -520,7 +520,7 @@ test                        result    notes
 ``frame:reset_traffic``     passed    32 maps, close at most 2 clocks after its time
 ``frame:commit_traffic``    passed    second run, after it waits for the added link's window
 ``frame:wrap_in_frame``     passed    after two model fixes, 9 splits, one across the wrap
-``frame:steady_16``         failed    a part that runs to the frame end holds fewer quanta
+``frame:steady_16``         passed    after the layout bound below, 181 windows, 11 splits
 ``frame:steady_weighted``   passed    185 windows, 7 splits
 ``frame:frame_time_load``   xfail     ``REPOLL`` 7 against 8, ``BURST_MISS`` 4 against 6
 ``frame:steady_256``        xfail     timed out in bring-up
@@ -538,7 +538,9 @@ and ``[62711, 62775)`` for a grant of 79 TQ with ``h`` and the report time
 at 32 TQ each. The rule gives the first part ``min(d, X - P - h)`` quanta,
 so it holds 79 quanta in 105 TQ, and the entry cannot tell the ONU so. The
 bench now accepts every grant that such a layout allows and rebuilds the
-parts from the model's grant.
+parts from the model's grant, and ``frame:steady_16`` then passed.
+``frame:map_full``, ``frame:map_late`` and ``frame:reset_traffic`` ran on
+the bench before its last three fixes and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -553,7 +555,7 @@ parts from the model's grant.
        of 2048 TQ, so large windows split. At least one split and no late
        map. Prints the REPORT-to-map latency.
      - framed timeline, split rule
-     - failed, bench fixed
+     - passed
    * - ``frame:steady_256``
      - 256 links on 128 ONUs with two links each in frames of 3000 TQ, so
        bundles form in every frame. Prints the REPORT-to-map latency. The
