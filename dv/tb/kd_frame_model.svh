@@ -57,6 +57,7 @@ class kd_frame_model;
   int unsigned     wrap_frames;     // frames that hold the wrap of local time
   int unsigned     wrap_splits;     // split windows that span it
   int              slack = 2;
+  int              placed_counters[2] = '{`KD_C_FRAME_SPLIT, `KD_C_MAP_FULL};
 
   function new(kd_ref_model model);
     this.model = model;
@@ -133,8 +134,12 @@ class kd_frame_model;
     restart(now);
   endfunction
 
+  // Step times are on the old time base after a load, so only the values in
+  // force are kept.
   function void restart(bit [31:0] now);
     restart_due = 0;
+    len_steps = '{param_step(len_steps[$].value, 0, 0, 1)};
+    lead_steps = '{param_step(lead_steps[$].value, 0, 0, 1)};
     frames.delete();
     restarted = 1;
     start_low = now;
@@ -390,7 +395,8 @@ class kd_frame_model;
       longint unsigned room;
       if (f == null) return $sformatf("no frame known at %0d", part_start);
       frame_end = f.start + f.length;
-      room = (tdiff(frame_end - part_start, h) > 0) ? frame_end - part_start - h : 0;
+      // 32-bit differences, so that a frame across the wrap of local time works
+      room = (tdiff(frame_end - part_start, h) > 0) ? 32'(frame_end - part_start - h) : 0;
       last = tdiff(part_start + h + left + o.report, frame_end) <= 0 ||
              (part_start == f.start && (room == 0 || left == 0));
       // a leader's first part carries a data quantum unless it starts a frame

@@ -536,8 +536,22 @@ class kd_scoreboard;
       end
       data += w.parts[i].length - heads - closing;
     end
+    // A part [P, X) carries min(d, X - P - h) quanta, so when the last part
+    // carries none the grant is only bounded by the layout, which the split
+    // check then rebuilds from the model's grant.
+    if (w.parts.size() > 1 && w.parts[$].length == 32'(request.onu.laser_on) + request.onu.sync + request.onu.report) begin
+      kd_window previous = w.parts[w.parts.size() - 2];
+      int unsigned spare = previous.length - ((w.parts.size() == 2 && w.bundle) ? 0 : 32'(request.onu.laser_on) +
+                                            request.onu.sync);
+      if (request.grant <= data && request.grant + spare > data) data = request.grant;
+    end
     error = model.gate_grant(request, data, clock);
-    if (error != "") tb_error(error);
+    if (error != "") begin
+      foreach (w.parts[i])
+        error = {error, $sformatf(", part [%0d, %0d) more %0d cont %0d", w.parts[i].s, w.parts[i].e, w.parts[i].more,
+                                  w.parts[i].cont)};
+      tb_error(error);
+    end
     // a bundle is one burst, sent with its leader's RTT
     if (!w.bundle) lead_rtt[w.onu] = request.rtt;
     if (w.entry_rtt != lead_rtt[w.onu])

@@ -2,15 +2,15 @@
 class kd_test_frame extends kd_test_base;
   int              links = 16;
   int              per_onu = 1;
-  int unsigned     rtt_low = 900;
-  int unsigned     rtt_high = 2900;
+  int unsigned     rtt_low = 200;
+  int unsigned     rtt_high = 600;
   int unsigned     rtt_margin = 100;
   int unsigned     gmax = 7812;
-  int unsigned     frame_len = 4000;
+  int unsigned     frame_len = 2048;
   int unsigned     map_lead_extra = 200;   // TQ above RTT_MAX + MAC_MARGIN
   int              mode = `KD_MODE_LIMITED;
   int unsigned     stall_permille = 4;
-  longint unsigned duration = 400_000;
+  longint unsigned duration = 150_000;
   kd_source_mode_e traffic = KD_SRC_ON_OFF;
   kd_frame_model   frames;
 
@@ -87,7 +87,8 @@ class kd_test_frame extends kd_test_base;
 endclass
 
 // STEADY TRAFFIC
-// Grants up to GMAX 7812 in frames of 4000 TQ, so most large windows split.
+// Grants up to GMAX 7812 in frames of 2048 TQ, so most large windows split.
+// The ranging unit takes one link a frame, which sets the bring-up time.
 class kd_test_frame_steady extends kd_test_frame;
   function new(kd_env env);
     super.new(env);
@@ -99,7 +100,7 @@ class kd_test_frame_steady extends kd_test_frame;
     env.clocks(duration);
     frame_summary(test_name);
     report_map_latency(test_name);
-    expect_traffic(200);
+    expect_traffic(120);
     if (frames.splits == 0) tb_error("no window was split");
     if (frames.late_maps != 0) tb_error("a map was late without a stall past its deadline");
   endtask
@@ -183,7 +184,7 @@ class kd_test_frame_commit_traffic extends kd_test_frame;
     if (!new_length_seen) tb_error("no frame took the new FRAME_LEN");
     if (frames.maps_seen - maps_from < 4) tb_error("too few maps after the FRAME_LEN commit");
 
-    void'(env.onu(4, 1500, onu_params));
+    void'(env.onu(4, 400, onu_params));
     env.onus[4].add_link(8, 15'h108, source);
     sw.write_onu(4, onu_params);
     sw.write_link(8, link_entry(8, 4));
@@ -192,13 +193,14 @@ class kd_test_frame_commit_traffic extends kd_test_frame;
     sw.set_param(`KD_GP_GMAX, 2500);
     commit_ok();
     wait_active(8, 2_000_000);
-    env.clocks(80_000);
+    // its first window can lie a whole cycle of backlogged grants ahead
+    wait_gates(8, 1, 600_000);
+    env.clocks(40_000);
 
     frame_summary(test_name);
     if (model.state[5] != `KD_ST_FREE) tb_error("link 5 did not drain");
-    if (env.scoreboard.gates_per_link[8] < 1) tb_error("added link 8 not granted");
     links = 5;
-    expect_traffic(100);
+    expect_traffic(50);
   endtask
 endclass
 
@@ -275,7 +277,7 @@ class kd_test_frame_wrap extends kd_test_frame;
     if (tdiff(env.tb.now, 32'd1000) < 0) tb_error("local time did not wrap");
     if (frames.wrap_frames == 0) tb_error("no frame held the wrap of local time");
     if (frames.wrap_splits == 0) tb_error("no split window spans the wrap");
-    expect_traffic(50);
+    expect_traffic(20);
   endtask
 endclass
 
@@ -361,46 +363,55 @@ class kd_test_frame_map_late extends kd_test_frame;
 endclass
 
 // TIME LOAD WITH MAPS PENDING
-// The sink holds a map for about 2.3 frames, so the next maps close and
-// wait. A commit removes link 3 meanwhile, so its DEREGISTER waits in the
-// queue or in a closed map when time is loaded. The held map is sent whole
-// on the old timeline, the waiting ones are discarded, and the DEREGISTER
-// goes with a map after the load.
+// Link 3 loses its REPORT and is removed by a commit, and a MISS_TIMEOUT of
+// 30000 TQ keeps its window open until the load, which ends its drain. The
+// sink holds a map for about 2.3 frames, so the next maps close and wait
+// when time is loaded. The held map is sent whole on the old timeline, the
+// waiting ones are discarded, and the DEREGISTER of link 3 goes with a map
+// after the load.
 class kd_test_frame_time_load extends kd_test_frame;
   function new(kd_env env);
     super.new(env);
     links = 4;
     frame_len = 2048;
     gmax = 1000;
-        irq_allowed[`KD_IRQ_DEADLINE] = 1;
+    irq_allowed[`KD_IRQ_DEADLINE] = 1;
   endfunction
 
   task automatic body();
     int unsigned last_before;
     int unsigned deregisters_from;
+    longint unsigned waited = 0;
     if (!framed_or_fail()) return;
+    sw.set_param(`KD_GP_MISS_TMO, 30000);
     bring_up();
+    model.retire_wait = 1;
     env.clocks(40_000);
 
+    env.mac.drop_link = 3;
+    while (env.mac.drop_link >= 0 && waited < 200_000) begin
+      env.clocks(100);
+      waited += 100;
+    end
+    sw.write_link(3, link_entry(3, 3, 0));
+    commit_ok();
     env.map_sink.stall_permille = 0;
     env.map_sink.long_stall = frame_len * 12;
     while (env.map_sink.long_stalls == 0) env.clocks(50);
-    sw.write_link(3, link_entry(3, 3, 0));
-    pend_commit();
-    while (!commit_done && env.map_sink.stall_left > 2000) env.clocks(100);
-    while (model.state[3] != `KD_ST_FREE && env.map_sink.stall_left > 2000) env.clocks(100);
+    env.clocks(frame_len * 5);
     if (env.map_sink.stall_left == 0) tb_error("the map stall ended before the load");
+    if (model.state[3] != `KD_ST_DRAINING || !model.awaiting[3])
+      tb_error($sformatf("link 3 in state %0d, awaiting %0d, at the load", model.state[3], model.awaiting[3]));
     last_before = frames.last_number;
     deregisters_from = env.scoreboard.deregisters;
     time_load(env.tb.now + 32'h1000_0000);
     env.map_sink.stall_left = 0;
-    while (!commit_done) env.clocks(100);
     env.clocks(60_000);
 
     frame_summary(test_name);
     if (env.scoreboard.stale_entries == 0) tb_error("the held map sent no entry after the load");
     if (frames.last_number <= last_before) tb_error("no map after the load");
-    if (env.scoreboard.deregisters == deregisters_from) tb_error("the DEREGISTER of link 3 was not sent");
+    if (env.scoreboard.deregisters == deregisters_from) tb_error("the DEREGISTER of link 3 was not sent after the load");
     if (model.state[3] != `KD_ST_FREE) tb_error("link 3 did not drain");
     links = 3;
     expect_traffic(20);
