@@ -188,7 +188,7 @@ class kd_gq_model;
           lead_onu = q[`KD_QG_ONU];
           lead_deadline = q[`KD_QG_DEADLINE];
         end
-        pr_expect = {q[`KD_QG_SERIAL], q[`KD_QG_LINK]};
+        pr_expect = {q[`KD_QG_GRANT], q[`KD_QG_SERIAL], q[`KD_QG_LINK]};
         if (!pr_due) n_quiet_present++;
       end
     end else if (out_fire) begin
