@@ -13,7 +13,7 @@ BUILD     ?= build
 # SELECTION
 LINT_BUILDS  := poll frame    # one rtl/kd_<build>.f and top kd_top_<build> each
 UNIT_BENCHES := tl gq fair bmon disc_win map frame stat   # dv/unit/<unit>/ with top kd_<unit>_tb
-MUTANT_UNITS := kd_ctx kd_cfg kd_disc kd_rpt kd_reg kd_tl kd_gq kd_alloc kd_fair kd_bmon kd_stat  # units whose rows of dv/mutants.tsv run in CI
+MUTANT_UNITS := kd_ctx kd_cfg kd_disc kd_rpt kd_reg kd_tl kd_gq kd_alloc kd_fair kd_bmon kd_stat kd_map  # units whose rows of dv/mutants.tsv run in CI
 
 # COMPILER CACHE
 # A mutant differs from the plain build in one line, so most of its generated C++ comes from the
@@ -244,12 +244,12 @@ coverage:
 	if [ $$status -eq 0 ]; then echo "coverage passed"; else echo "coverage failed"; fi; exit $$status
 
 # CI
-# Lint and elab are single-threaded, so they run beside the test stage and their output is shown
+# Lint, elab and the proofs are single-threaded, so they run beside the test stage and their output is shown
 # after it. Every stage runs even after a failure, and the regression summary is repeated last.
 ci:
 	@mkdir -p $(BUILD)
 	@status=0; \
-	for t in lint elab; do \
+	for t in lint elab formal; do \
 	  rm -f $(BUILD)/ci_$$t.rc; \
 	  { $(MAKE) --no-print-directory $$t > $(BUILD)/ci_$$t.log 2>&1 && rc=0 || rc=$$?; \
 	    echo $$rc > $(BUILD)/ci_$$t.rc; } & \
@@ -257,7 +257,7 @@ ci:
 	echo "== make test"; \
 	$(MAKE) --no-print-directory test || { echo "make test failed"; status=1; }; \
 	wait; \
-	for t in lint elab; do \
+	for t in lint elab formal; do \
 	  echo "== make $$t"; \
 	  cat $(BUILD)/ci_$$t.log; \
 	  [ "$$(cat $(BUILD)/ci_$$t.rc 2> /dev/null)" = 0 ] || { echo "make $$t failed"; status=1; }; \

@@ -162,8 +162,8 @@ kd_tl places one window at a time. It takes ``s_disc`` from kd_disc ahead of
 ``s_grant`` from kd_alloc. The SEI update is a loop-carried chain, so kd_tl
 spreads one placement over several clocks and accepts a new one at least
 every 16 clocks. Each placed window goes to kd_ctx (which sets the link
-awaiting and stores ``[S, E)``), to kd_disc and, later, to kd_bmon on the
-``pw`` bus, and its GATE record goes to kd_gq. REGISTER and DEREGISTER
+awaiting and stores ``[S, E)``), to kd_disc and to kd_bmon on the ``pw`` bus,
+and its GATE record goes to kd_gq. REGISTER and DEREGISTER
 messages take no window and go straight to kd_gq.
 
 kd_gq keeps up to 32 records (parameter ``DEPTH``) in a register array sorted
@@ -421,7 +421,7 @@ Re-polls
    kd_rpt keeps one pending entry per link (reason and serial). A new set
    replaces the old entry. CANCEL comes from kd_gq, START from kd_disc (link
    ranged), kd_cfg (ONU unblock, every link at once), kd_tl (time load) and a
-   0 to 1 change of ``CTRL.ENABLE``. RETIRE will come from kd_bmon. The
+   0 to 1 change of ``CTRL.ENABLE``. RETIRE comes from kd_bmon. The
    acceptance rule drops entries that no longer apply, which is why a
    broadcast START is safe.
 
