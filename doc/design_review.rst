@@ -179,3 +179,126 @@ Second review
        presented, clears every awaiting token and gives every link a START
        re-poll.
      - ``time_load`` (pass)
+
+Review of the statistics unit and the framed build
+--------------------------------------------------
+
+The statistics unit and the framed build changed the architecture, so their
+plan went through the same review before their RTL was written. The cases
+DR-17 to DR-30 were found, and the plan was fixed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-17
+     - Windows could only be placed in the next two frames. With 256 links in
+       limited mode SEI runs a whole cycle (about 143,000 TQ) ahead, so grants
+       wait in the timeline, REPORTs back up behind them and are dropped when
+       their windows retire first.
+     - high
+     - Windows are placed up to ``LOOKAHEAD`` ahead, as in the polling build,
+       into one store of 512 parts in start order, each tagged with its frame.
+     - kd_map bench (about 150 frames open), kd_frame bench, ``frame:steady_16`` (pass); ``frame:steady_256`` (xfail)
+   * - DR-18
+     - A start set by ``now + GATE_LEAD + RTT`` is computed anew at every
+       retry, and with a 1,024 TQ frame it never fell inside the next two
+       frames, so the timeline waited for ever.
+     - high
+     - The two-frame limit is gone (DR-17), and the only wait is the
+       lookahead limit, which a start set by ``now + GATE_LEAD + RTT`` never
+       takes.
+     - kd_frame bench (pass)
+   * - DR-19
+     - A MAC that stalls 128 clocks per record makes a map take longer than a
+       frame, and raising ``MAP_LEAD`` makes three closes due at once, so
+       three maps needed two buffers.
+     - high
+     - Closed maps wait in a queue of four and are sent in frame order, and a
+       close waits while that queue is full.
+     - kd_map bench (full close queue, stalls past ``KD_GATE_STALL_MAX``), ``frame:map_late`` (pass)
+   * - DR-20
+     - 64 links drain at once and their DEREGISTER records fill an eight-entry
+       message queue, so the timeline held one for eight frames and placed no
+       grant.
+     - high
+     - The queue holds 32 records, and the timeline takes a REGISTER or
+       DEREGISTER only while the queue has room, serving grants meanwhile.
+     - kd_frame bench (messages with no room), kd_map bench (full message queue) (pass)
+   * - DR-21
+     - After a time load the first new frame can overlap a ranging window of
+       a map presented before the load.
+     - high
+     - Not changed in the design. The new timeline avoids such windows when
+       the load keeps time or moves it forward, except for a discovery or
+       ranging window longer than its frame or after ``FRAME_LEN`` was
+       shortened. The polling build behaves the same for GATEs sent before a
+       load, and the specification says so.
+     - listed in the README
+   * - DR-22
+     - After a time load the bursts of maps (or GATEs) sent before it match
+       no window, so every sending ONU is blocked as rogue.
+     - high
+     - In both builds the burst monitor ignores a segment that matches no
+       window and begins before the first window placed after the load.
+     - kd_bmon bench (time-load phase), ``time_load`` (pass)
+   * - DR-23
+     - ``MAP_LEAD = RTT_MAX + MAC_MARGIN`` passed the commit check, but a close
+       can come 16 clocks late, so maps were late in normal operation, and
+       the reset values failed the check.
+     - medium
+     - The check adds 16 TQ, and ``MAP_LEAD`` resets to 12,800.
+     - ``regmap`` checks the reset value (pass); no test commits a
+       ``MAP_LEAD`` that fails cause 11
+   * - DR-24
+     - A map entry did not say which RTT the MAC should use, and a follower's
+       own RTT can differ from its leader's.
+     - high
+     - Every entry carries the RTT its window was placed with.
+     - every framed test checks the RTT of each entry, ``frame:steady_16`` (pass)
+   * - DR-25
+     - A 256-entry map gives one granted update per clock, which a one-port
+       read-modify-write cannot keep up with, so updates were lost or the
+       snapshot waited hundreds of clocks.
+     - medium
+     - The statistics unit takes one update per clock from each stream, and
+       ``BUSY`` is bounded at 16 clocks.
+     - kd_stat bench (one update per clock from both streams with snapshots), ``stat_read_clear`` (pass)
+   * - DR-26
+     - A zero-grant window could get a first part with no data and no report,
+       which then retires as a miss.
+     - medium
+     - A leader whose first part would carry no data quantum starts at the
+       frame end instead.
+     - kd_frame bench (pass)
+   * - DR-27
+     - Counting granted quanta at map presentation makes the utilization
+       figure jump by a whole frame from one interval to the next.
+     - medium
+     - The utilization sums count windows as the burst monitor finishes them,
+       on the receive timeline.
+     - ``util_limited``, ``util_p2`` (pass)
+   * - DR-28
+     - The cycle opening was timed when the request passed to allocation,
+       which a request dropped at a commit point never does, and which
+       allocation backpressure delays.
+     - medium
+     - The opening is timed when the intake decides the request.
+     - kd_stat bench, ``stat_counters`` (pass)
+   * - DR-29
+     - A 32-bit ``FRAME_LEN`` or ``UTIL_INTERVAL`` above 2^31 breaks the
+       wrap-safe time compare.
+     - medium
+     - ``FRAME_LEN`` is 24 bits and ``UTIL_INTERVAL`` 31 bits.
+     - ``regmap`` (pass)
+   * - DR-30
+     - Outcomes left open: ``CNT_CLEAR`` against a snapshot, what it clears,
+       the frame number after a time load, a close in a commit clock.
+     - low
+     - Each is stated in the specification.
+     - ``stat_read_clear``, ``frame:commit_traffic`` (pass); the frame number after a load in ``frame:frame_time_load`` (xfail)

@@ -1149,7 +1149,9 @@ Cover points
 ~~~~~~~~~~~~
 
 Every ``cover property`` of ``dv/checkers`` must be hit. The test plan asks
-for the points below.
+for the points below. The kd_tl points of this table were written against
+the polling kd_tl and were lost when its framed placement was merged, so
+they are not in the kd_tl checker now.
 
 .. list-table::
    :header-rows: 1
@@ -1532,9 +1534,11 @@ reason. A unit's rows join CI in the landing where its own tests first pass.
 What has run
 ------------
 
-The last full ``make test`` on the integrated polling build ran every line
-of ``dv/tests.list`` and the five unit benches: 57 passed, none failed, and
-``ledger_binds_tiered`` failed as its known issue. Every grant of the
+The last full ``make test`` on the integrated design, with both builds, ran
+every line of ``dv/tests.list`` and the eight unit benches: 70 passed, none
+failed, and ``ledger_binds_tiered``, ``frame:steady_256`` and
+``frame:frame_time_load`` failed as their known issues. The figures below
+are from that run. Every grant of the
 allocation tests matched the model exactly, none was checked loosely and no
 alternative table order was needed.
 
@@ -1597,16 +1601,15 @@ writes such an entry. It kills the mutant (the kd_ctx checker stops the run
 on the stale copy), so the row is active again with that test, at its moved
 line.
 
-The last ``bash .ci/run`` on a clean clone with an empty HOME ran on the
-landed design before the mutant table was corrected. Lint, test (57 passed,
-none failed) and elab passed. ``make mutants`` killed 24 of its 27 rows and
-waived one. Row m003 survived and is now waived as stated above, and row m019
-could not be placed because an added block repeats its text; its line number
-now follows the statement, and the kd_tl bench kills it. The run took 41
-minutes on a machine shared with a synthesis run.
+``make model`` passed both Murphi models (47,944 and 1,655,262 states) in
+an earlier landing and was not run again. Not run yet: the gate-level check
+from X in Icarus, and any completed layout. Coverage has run in part, as
+stated under Coverage results.
 
-``make model`` passed both Murphi models (47,944 and 1,655,262 states). The
-formal harnesses of kd_tl and kd_gq were updated for the new ports and not
+The statistics tests ran first as single runs of the binary on the polling
+build with kd_stat merged, and then in the full run above.
+
+=============================  ==========================  ==============================================
 test                           target                      measured
 =============================  ==========================  ==============================================
 ``stat_counters`` 201          exact per link              24 links, 281 windows matched (17 capped),
@@ -1623,17 +1626,3 @@ the re-poll range of 2 TQ before and 8 TQ after its cause is not yet tried.
 To see that the per-link comparison can fail, we built the testbench once
 with the model's cap of used at ``G`` removed: ``stat_counters`` then failed
 with 29 mismatches.
-=======
-run. Not run yet: the gate-level check from X in Icarus, and any completed
-layout. Coverage has run in part, as stated under Coverage results.
-
-The statistics tests ran on the polling build with kd_stat merged, as single
-runs of the binary, not as a full ``make test``. ``regmap``,
-``stat_counters`` (seeds 201 and 1), ``stat_read_clear`` (seeds 202 and 2),
-``block_new_link``, ``util_limited``, ``util_p2``, ``steady_16`` and
-``early_late`` passed. On a loaded machine they took 20 s
-(``block_new_link``) to 107 s of processor time, except ``util_limited`` at
-258 s and ``steady_16`` at 291 s, most of it the ranging of their 16 links.
-The utilization interval runs alongside the measurement and adds no time.
-
-=============================  ==========================  =======================================

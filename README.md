@@ -1,87 +1,65 @@
 # Kaltern-DBA
 
-Kaltern-DBA is the upstream dynamic bandwidth allocation engine for one port of a 10G-EPON OLT: 256 logical links on up to 128 ONUs, one 333 MHz clock, ASAP7. REPORT records from the MAC's MPCP parser enter the block, each link's grant is sized, the grant is placed on a round-trip-compensated receive timeline, and a GATE record leaves for the framer. Software programs the block through AXI4-Lite and commits parameter changes at polling-cycle boundaries while traffic runs. The grant rule and the limited service scheme follow "Dynamic Bandwidth Allocation Schemes to Improve Utilization under Non-Uniform Traffic in Ethernet Passive Optical Networks" (section II, Table I, and section III).
+Kaltern-DBA is the upstream dynamic bandwidth allocation engine for one port of a 10G-EPON OLT: 256 logical links on up to 128 ONUs, one 333 MHz clock, ASAP7. REPORT records from the MAC's MPCP parser enter the block, each link's grant is sized, and the grant is placed on a round-trip-compensated receive timeline. The polling build sends one GATE record per grant to the framer, and the framed build sends one bandwidth map per frame to a framed TDM PON MAC. Software programs the block through AXI4-Lite, commits parameter changes at polling-cycle boundaries while traffic runs, and reads per-link statistics. The grant rule and the limited service scheme follow "Dynamic Bandwidth Allocation Schemes to Improve Utilization under Non-Uniform Traffic in Ethernet Passive Optical Networks" (section II, Table I, and section III).
 
 The ports, records and registers are specified in `doc/interface.rst`. `doc/architecture.rst` describes the units, `doc/verification.rst` the test plan and `doc/design_review.rst` the review findings and what covers them. Software includes `sw/kd_regs.h`.
 
 ## Block diagram
 
-Units marked `*` are built. kd_stat and kd_map are specified and not written yet.
-
 ```
              s_axil                                        irq
                |                                            ^
-          *kd_reg <------------- *kd_cfg ------------------+
+           kd_reg <-------------- kd_cfg ------------------+
                |                    |  commit, add and remove, drain
-    s_rpt --> *kd_rpt --> *kd_alloc <--> *kd_fair
+    s_rpt -->  kd_rpt -->  kd_alloc <-->  kd_fair
                ^    |        |
     re-poll    |    |        v
-    bitmap ----+    |      *kd_tl --> *kd_gq --> m_gate     (polling build)
-      ^             |        |    \--> kd_map --> m_map     (framed build)
-      |             v        v
-   *kd_bmon <-- s_burst    kd_stat
-      |
-   *kd_disc <-- registration records from kd_rpt
+    bitmap ----+    |       kd_tl --> kd_gq --> m_gate             (polling build)
+      ^             |        |   \--> kd_map --> m_map            (framed build)
+      |             v        |           ^
+    kd_bmon <-- s_burst      |        kd_frame (frame timer)
+      |   \                  v
+    kd_disc  \-----------> kd_stat <-- presented GATEs and map entries
 
-              *kd_ctx holds link and ONU context for every unit
+              kd_ctx holds link and ONU context for every unit
 ```
 
 ## What works
 
-The polling build (`kd_top_poll`, file list `rtl/kd_poll.f`) runs end to end in all three allocation modes:
+Both builds share every unit except the last stage. The polling build is `kd_top_poll` (file list `rtl/kd_poll.f`) and the framed build `kd_top_frame` (`rtl/kd_frame.f`).
 
 - REPORT intake with the state, LLID, token, window and drift checks, bytes-to-quanta conversion, drop counters, the per-link re-poll entries, the polling-cycle tracking, and the level-table requests that keep the water level in step with link state and commits.
-- Limited mode `max(min(R, GMAX), MIN_GRANT)`, weighted max-min mode (the reference paper's P2 generalized to per-link weights) and tiered SLA mode (fixed, then assured, then the weighted max-min excess up to each peak, with the minimum grant for every active link). kd_fair keeps the 256-entry level table ordered by demand level with running prefix sums and finds the water level by a pipelined four-way search and a radix-16 divider. kd_alloc adds each link's remainder carry and caps every grant with the per-cycle budget ledger, and bundles grants of one ONU.
+- Limited mode `max(min(R, GMAX), MIN_GRANT)`, weighted max-min mode (the reference paper's P2 generalized to per-link weights) and tiered SLA mode (fixed, then assured, then the weighted max-min excess up to each peak, with the minimum grant for every active link). kd_fair keeps the 256-entry level table ordered by demand level with running prefix sums and finds the water level by a pipelined four-way search and a radix-16 divider. kd_alloc adds each link's remainder carry, caps every grant with the per-cycle budget ledger, and bundles grants of one ONU.
 - The grant timeline of the reference paper's Table I with `GATE_LEAD`, per-ONU overheads, the shared guard for bundled links, transmit deadlines, the lookahead limit, the overlap guard, reclaim of a cancelled last window and time loads.
-- The deadline-ordered GATE queue with cancellation at the deadline, CANCEL re-polls, and withholding of the GATEs of a blocked ONU.
+- Polling build: the deadline-ordered GATE queue with cancellation at the deadline, CANCEL re-polls, and withholding of the GATEs of a blocked ONU.
+- Framed build: the frame timer with committed frame-length changes, placement of windows in open frames up to the lookahead, splitting of a window at a frame end with the start overhead paid again, 256 windows per map, and kd_map's window store of 512 parts that sends each frame's map `MAP_LEAD` before the frame starts, with late maps counted and REGISTER and DEREGISTER records at the end of a map.
 - The burst monitor: a 512-entry expected-window list merged with the `s_burst` segments, on-time, early, late, missing and rogue outcomes, retirement of every window with a RETIRE re-poll, miss counts and quarantine, and the rogue-ONU alarm with a block that software clears.
+- Statistics: per-link granted, used and wasted quanta in 48-bit counters read with a snapshot or read-and-clear command, the polling cycle time (last, minimum, maximum, count) and the granted and used utilization over a software-set interval.
 - Shadow and active global parameters, link and ONU tables in two banks, commits with every validation check, epochs, re-derivation of the level table at the commit point, and no grant computed from mixed values.
 - Link add through REGISTER, ranging GATE and REGISTER_ACK with retries and random backoff, reranging of quarantined links, link removal through drain and DEREGISTER, discovery windows with collision backoff, and the registration FIFO for REGISTER_REQ records.
-- Interrupts, an event FIFO and 32 counters.
+- Interrupts, an event FIFO and 36 counters.
 
 ## Building and testing
 
-The test command is `make ci`, which runs lint, test, elab and mutants and prints the regression summary last. `bash .ci/run` installs what CI needs and runs it. Outputs go to `build/`. On a shared machine, pass `NPROC=2` (for example `make NPROC=2 test`).
+The test command is `make ci`. It runs `make test` with `make lint`, `make elab` and `make formal` beside it, then `make mutants`, and prints the regression summary last. `bash .ci/run` installs what CI needs and runs it. Outputs go to `build/`. On a shared machine, pass `NPROC=2` (for example `make NPROC=2 test`).
 
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` with the waivers in `rtl/kd_lint.vlt`, and slang with `-Wextra -Werror`, over `rtl/kd_poll.f` (top `kd_top_poll`) and `rtl/kd_frame.f` (top `kd_top_frame`) |
 | `make test` | builds the top-level testbench (`dv/tb`) once per build and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon, the discovery schedule, kd_map, kd_frame and kd_stat (`dv/unit`), runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
 | `make elab` | Yosys (`read_slang`) elaborates `kd_top_poll` and `kd_top_frame` and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of kd_gq and kd_tl with 4 links (`formal/`) |
 | `make mutants` | runs the rows of `dv/mutants.tsv` for the units in `MUTANT_UNITS` |
+| `make coverage` | line, branch and cover-point coverage of the whole list (outside CI, see Known issues) |
 | `make model` | runs the two Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | synthesizes and times the full polling build in the ASAP7 OpenROAD flow (outside CI) |
 | `make pnr` | lays out each unit on its own from one config and SDC (`syn/`), because the full design is past 40,000 cells (outside CI) |
 
 Simulation uses Verilator with `--assert`, random initial state (`--x-assign unique --x-initial unique`, `+verilator+rand+reset+2`) and the bound checkers in `dv/checkers/`. A test passes when it prints exactly one line `TEST PASSED <name>` and exits with zero.
 
-Each line of `dv/tests.list` is one run, `<test> <seed>` on the polling build or `frame:<test> <seed>` on the framed build, optionally followed by `xfail <reason>`. The framed build is the same testbench compiled with `+define+KD_FRAMED` and `rtl/kd_frame.f` into `build/test/kd_tb_frame/`. A line that carries `xfail` is a known issue: its failure is listed but not counted. The tests of a bench that did not build count as failed, xfail or not.
+Each line of `dv/tests.list` is one run, `<test> <seed>` on the polling build or `frame:<test> <seed>` on the framed build, optionally followed by `xfail <reason>`. The framed build is the same testbench compiled with `+define+KD_FRAMED` and `rtl/kd_frame.f`. A line that carries `xfail` is a known issue: its failure is listed but not counted. The tests of a bench that did not build count as failed, xfail or not. `scripts/run_tests` runs `NPROC` tests at a time, prints the results in list order, fails a run that lasts longer than `TEST_TIMEOUT` (900 s), and writes every run's wall and CPU seconds to `build/test/times.txt`.
 
-`scripts/run_tests` runs `NPROC` tests at a time and prints the results in list order. A run that lasts longer than `TEST_TIMEOUT` (900 s) fails. Wall and CPU seconds of every run go to `build/test/times.txt`, longest CPU time first.
-
-`dv/mutants.tsv` holds one-line faults planted on purpose in copies of the RTL, as deliberate test bugs. `scripts/mutant_draw` draws them, and `scripts/mutant_run` applies each to a copy of `rtl/` and runs its test (`unit:<unit>`, `<test>:<seed>` or `frame:<test>:<seed>`). A mutant is killed when its test fails. Every test that a row names first runs once without a mutant, and all of these runs go in parallel. The rows then run `NPROC / 2` at a time with two compile jobs each.
-
-### Build and CI time
-
-The last CI run before the framed build took 2,028 s, about half in `make test` and half in the mutant builds of the top-level testbench. Before that, Verilator grouped the generated C++ into `NPROC` large files, so a mutant build at two jobs recompiled the whole model, and the unmutated runs of the mutant table ran one after the other. The flow now works as follows:
-
-- Verilator writes one object per source file (`--output-groups 0`), and the compile runs under the job server of `make test`, so every bench builds at once in `NPROC` slots.
-- The `__Slow` files, which hold construction and initial code, are compiled at `-O0` and the rest at `-O1` as before.
-- A mutant build reuses every object that its one-line change leaves alone through ccache. `make mutants` prints the hit count.
-- `make ci` runs lint and elab beside the test stage.
-
-We measured on this machine at `NPROC=2` while it was shared with synthesis and other runs (load 15 to 23 on 8 cores). CPU seconds are the figures to compare, and the wall times are longer than on a CI runner.
-
-| step | before | now |
-| --- | --- | --- |
-| cold build of the top-level testbench (verilation and C++) | 401 CPU s, 30 of them in Verilator | 503 CPU s, 37 of them in Verilator |
-| largest `__Slow` file | 21.7 CPU s at `-O1` | 6.5 CPU s at `-O0` |
-| top-level testbench rebuilt for one mutant | every C++ file again | 1 of 194 files compiled, 193 ccache hits |
-| two kd_cfg mutant rows with their `lookahead_cycle` runs and both unmutated runs | not measured | 125 s wall, 85 CPU s |
-
-A cold build costs about a quarter more CPU time than before (on a model with 3% more C++), because each of the 188 files loads the 105 MB precompiled header. The build runs twice per CI run (both builds), while about 15 top-level mutant rebuilds now drop from a full compile to verilation, one file and the link.
-
-CPU seconds of single polling-build tests, from `build/test/times.txt`: `steady_256` 365, `steady_16` 280, `commit_rederive` 216, `miss_quarantine` 71, `drop_report` 48, `reset_traffic` 16, `link_add` 11 to 14, `regmap` 1. The two steady tests and `commit_rederive` dominate. The test stage cannot end before `steady_256` does, about six minutes after the benches are built on an idle runner, so these tests keep a CI run above ten minutes until they are scaled. Under the load of this machine, `steady_16` took 849 s of wall time against its 900 s time-out. The rest of the list and a full `make ci` were not timed.
+`dv/mutants.tsv` holds one-line faults planted on purpose in copies of the RTL, as deliberate test bugs. `scripts/mutant_draw` draws them, and `scripts/mutant_run` applies each to a copy of `rtl/` and runs its test (`unit:<unit>`, `<test>:<seed>` or `frame:<test>:<seed>`). A mutant is killed when its test fails. Mutant builds reuse the unchanged objects through ccache, because Verilator writes one object per source file.
 
 ## Measured results
 
@@ -99,6 +77,11 @@ Figures from `make test` name the test that measured them.
 | link granted again after its REPORT is lost, `MISS_TIMEOUT` 1000 TQ | within the timeout and a cycle | 1006 to 1007 TQ after the window | `make test` (`drop_report`) |
 | kd_fair latency and operation interval, 256 live links | 40 clocks, a search every 24 clocks | 36 clocks, a search every 16 to 18 clocks | `make test` (kd_fair bench) |
 | worst setup slack, slow corner, kd_fair alone, before placement | no negative slack at 3.0 ns | +1.21 ns, 407,162 cells | `make synth SYN_TOP=kd_fair` |
+| worst setup slack, slow corner, full polling build before placement (design as it stood before kd_stat was added) | no negative slack at 3.0 ns | +0.765 ns (input `mpcp_load` to `s_burst_tready`), +1.036 ns register to register, 763,511 cells, 28 macros | `make synth` |
+| worst setup slack, slow corner, kd_map alone, before placement | no negative slack at 3.0 ns | +0.867 ns, 16,907 cells, 16 register-file macros | `make synth SYN_TOP=kd_map` |
+| framed build, REPORT to the map that carries its window, 16 links, `FRAME_LEN` 2048 TQ, `MAP_LEAD` 1064 TQ | reported, no target | header: mean 10,867, max 73,282 clocks; entry: mean 10,875, max 73,285 clocks | `make test` (`frame:steady_16`) |
+| block's own utilization figure (`UTIL_GRANTED` over `UTIL_INTERVAL`, three cycles) against the scoreboard | equal within one window per interval end | 58.60% against 58.60% (limited), 95.78% against 95.78% (P2), edge 0 | `make test` (`util_limited`, `util_p2`) |
+| per-link granted, used and wasted counters after random traffic with misses, early and late bursts | equal to the model | equal on 24 links, granted = used + wasted on every link | `make test` (`stat_counters`, `stat_read_clear`) |
 
 The limited-mode and P2 sweeps of the reference paper's section IV.C, measured by `knee_limited` and `knee_p2`, against the paper's equations (19) and (23) at the carried load of links 2 to 16:
 
@@ -123,14 +106,20 @@ The P2 knee measures 0.050 against 0.037 from equation (22). Below it the weight
 
 ## Known issues
 
-- The framed build (`kd_top_frame`, file list `rtl/kd_frame.f`) passes lint and elab, and its testbench builds. Of its tests, `map_late`, `map_full` and `reset_traffic` pass, and `frame_time_load`, `wrap_in_frame`, `commit_traffic`, `steady_16`, `steady_weighted` and `steady_256` fail. The framed `steady_256` is the longest single run measured, 553 CPU s.
+- `frame:steady_256` fails (listed as `xfail`): in the framed build ranging takes about one frame per link, so bringing up 256 links outlasts the test's time limit and the steady phase is never reached. The framed build is shown at 16 links (`frame:steady_16`, `frame:steady_weighted`) and with full maps (`frame:map_full`).
+- `frame:frame_time_load` fails (listed as `xfail`): after a time load with maps pending, the `REPOLL` and `BURST_MISS` counters differ from the model by one or two. Whether the testbench or the RTL is wrong is not yet known.
 - `ledger_binds_tiered` fails (listed as `xfail`): its stimulus does not yet make the tiered-mode ledger bind while an assured part is in the reserve, so that path of the reserve is not shown by a test. The weighted-mode reserve is (`ledger_binds`).
+- CI is far past the ten-minute aim. The test runs alone add up to 6,678 CPU seconds (`build/test/times.txt`), led by `frame:steady_256` (660 s), `steady_256` (447 s), `steady_16`, the fairness tests and `ledger_binds`, none of which has been scaled down yet.
+- `make coverage` is not part of CI. A full run takes longer than the half hour that CI aims at on two cores, and it has not run over the whole list: on 36 of the list's lines and the unit benches, before the framed build was joined, lines were 98.9% and branches 97.8% over all RTL, kd_disc was below 90% (lines 92.0%, branches 88.8%, in the waits of the ranging sequence) and 15 of 74 cover points were not hit. The cover points of kd_tl written then were lost when kd_tl's framed placement was merged.
+- The full-size `make synth` ran on the polling build as it stood before kd_stat, kd_frame and kd_map were added. The framed build has not been synthesized whole, and the flow flattens the design, so only registers can be given per unit (kd_fair 28,505, kd_alloc 10,585, kd_ctx 10,127, kd_rpt 7,220, kd_gq 7,050, kd_reg 5,251, kd_bmon 4,059, kd_tl 1,236, kd_disc 1,190, kd_cfg 1,086).
+- `make pnr` has not completed a layout. The kd_gq run (16 entries) was stopped after two hours in detailed routing with 7,285 violations left, and kd_fair, kd_stat, kd_map and kd_frame are not in the unit list. The gate-level check from X in Icarus has not been run.
+- The kd_tl proof is bounded at 16 steps, which hold two whole placements. An overlap against a window restored by a reclaim after a third placement is left to simulation. The kd_gq proof is unbounded.
+- After a time load the new timeline does not avoid windows of a map or GATE presented before the load. They cannot meet new windows when the load keeps time or moves it forward, except a discovery or ranging window that ran past its frame end, or after `FRAME_LEN` was shortened (review finding DR-21).
+- In the framed build kd_tl walks the frame grid one frame per three clocks, so after a discovery window that ran past hundreds of short frames the next placement takes hundreds of clocks.
 - A REGISTER_REQ is judged against the last discovery window placed. When the timeline places the next discovery window before the previous window's REGISTER_REQs arrive (a short `DISC_PERIOD` under long polling cycles), valid requests are dropped as `DROP_WINDOW`. The `discovery` test keeps `DISC_PERIOD` long enough to avoid it.
 - Among windows closer together than `RX_TOLERANCE`, an unmatched window can make a neighbour's on-time segment look rogue. No test builds that case.
-- The kd_tl change that keeps a second OVERLAP event from being lost has no test that raises two overlaps close together, and neither the 8-bit miss-count saturation nor the full-list stall of kd_bmon is exercised by a test.
+- No test raises two OVERLAP events close together, and neither the 8-bit miss-count saturation nor the full-list stall of kd_bmon is exercised by a test. The 48-bit statistics counters reach saturation only in the kd_stat bench (2^24 + 2 updates of the largest grant), because the top-level tests cannot reach 2^48 quanta, and no polling cycle opened by a re-poll has been timed against the model.
 - A ranging request takes its fields from the current parameters, so a commit that lands while kd_tl holds back a ranging GATE can change them under the handshake. Discovery requests freeze their fields and are not affected.
 - The reference model cannot see a few internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and checks those grants within the two possible outcomes. It keeps cancelled GATEs out of its expected-window list.
-- `make pnr` has not completed a layout. The kd_gq run (16 entries) was stopped after two hours in detailed routing on a loaded machine, with 7,285 violations left in its second optimization pass, and kd_fair is not in the unit list yet. The gate-level check from X in Icarus has not been run. The SymbiYosys harnesses of kd_tl and kd_gq were updated for the new ports and were not run.
-- The level table makes the design large: kd_fair alone synthesizes to 407,162 cells (`make synth SYN_TOP=kd_fair`), against the architecture's plan of most of the design in that table.
-- Mutant row m003 (the per-link copy of an ONU's blocked bit, taken when a link entry is written) survived `rogue_block`, which blocks ONUs whose links are already bound. It is waived until a test writes a link entry for an ONU that is already blocked. Row m029 is waived as equivalent.
+- Row m029 of the mutant table is waived as equivalent.
 - When a window is placed between a REPORT's table read and its decision, the REPORT is dropped as `DROP_TOKEN` rather than `DROP_WINDOW`. The grant outcome is right; only the counter depends on pipeline timing.
