@@ -347,20 +347,32 @@ it), which moves up to C when C has passed it. For each part it:
    W, the fit, the split and the two no-data rules, and the discovery rule,
 #. hands the part to kd_map and then announces it on ``pw``.
 
-A move (full W, leader without data, discovery window) walks on to the next
-frame and decides again with the hold kept up, so no close falls between a
-move and the placement it leads to. A follower that fails the frame test is
-started again as the leader it would have been, from step 1. One decision
-with one move holds closes for 12 clocks.
+A move (full W, first part without data, discovery window) walks on to the
+next frame and decides again with the hold kept up, so no close falls between
+a move and the placement it leads to. A follower that fails the frame test is
+started again as the leader it would have been, from step 1. A follower moved
+to a SEI past the frame end also starts again from step 1 with the hold
+dropped, because SEI can lie several short frames ahead and a walk there with
+the hold up would exceed ``KD_MAP_CLOSE_LAT``. One decision with one move
+holds closes for 12 clocks.
+
+A split part ends at ``X`` or, when its data runs out first, at
+``P + h + d``. That sum is formed in the fit step beside the fit compare, and
+the decision picks it or ``X`` with the same data compare that sets the
+part's grant, so the end adds no adder to the decision stage.
 
 The walk runs with the hold low, so ``wr_frame`` reports the furthest frame
 that the window's walks have read, never less than W. kd_frame then cannot
 change a length that the window depends on. A frame that closes during the
 walk has left the grid, so the walk starts again from step 1.
 
-The walk is linear in the number of frames between W and the part. Starts are
-near W except after a discovery or ranging window that ran past many short
-frames, and ``FRAME_LEN`` is at least 1024 TQ in use.
+The walk is linear in the number of frames between W and the part, so a part
+``K`` frames past W takes about ``3K`` clocks to place. Starts are near W
+except after a discovery or ranging window that ran past many short frames.
+With ``FRAME_LEN`` at its minimum of 1024 TQ and a discovery window near its
+largest length, the next placement can take hundreds of clocks, during which
+grants wait in the intake. No test has shown a failure from this, so we have
+left the walk linear.
 
 kd_tl takes up a first part that must wait (timer stopped, store full) again
 from its snapshot, as it does after a lookahead hold, so ``now + GATE_LEAD``

@@ -750,12 +750,18 @@ follower) and ``d`` the data quanta not yet placed, a part that starts at
 
 * the last part ``[P, P + h + d + report)``, when that ends at or before
   ``X``,
-* otherwise the part ``[P, X)``, which carries ``min(d, X - P - h)`` data
-  quanta and is followed by a part that starts at ``X`` with
-  ``h = laser_on + sync``.
+* otherwise the part ``[P, min(X, P + h + d))``, which carries
+  ``min(d, X - P - h)`` data quanta and is followed by a part that starts at
+  ``X`` with ``h = laser_on + sync``.
 
-A leader whose first part would carry no data quantum (``d`` is zero or
-``X - S <= h``) starts at ``X`` instead. A part that starts on a frame start
+Every part thus ends where its data ends, and its data quanta are
+``E - S - h``, less the report time on the last part. A part that carries the
+last data quanta but has no room for the report ends before ``X``, and the
+last part then carries only the report.
+
+A first part that would carry no data quantum (``d`` is zero or
+``X - S <= h``) starts at ``X`` instead, as a leader. A follower moved this way
+starts at SEI when SEI is later. A part that starts on a frame start
 and would still carry no data quantum becomes the last part, however long it
 is, so that placement always ends. Every part passes step 3 for its own
 frame, and a part moved by step 3 starts at the next frame start with

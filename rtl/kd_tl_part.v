@@ -131,6 +131,7 @@ module kd_tl_part #(
   reg full_reg;
   reg fits_reg;
   reg [TW-1:0] room_reg;
+  reg [TW-1:0] data_end_reg;  // end of the part had it carried all data left
   reg sei_after_reg;
 
   // RECORDS
@@ -186,14 +187,20 @@ module kd_tl_part #(
   wire no_data = (data_left_reg == {QW{1'b0}}) | ~room_left;
 
   wire restart_search = closed_reg | tail_bad_reg;
-  wire leader_skip = gate & first_reg & ~follower_reg & ~at_start_reg & no_data;
+  wire first_skip = gate & first_reg & ~at_start_reg & no_data;
   wire window_skip = ~gate & ~too_long_reg;
   wire last_anyway = at_start_reg & no_data;
   wire move_full = ~restart_search & full_reg;
-  wire move_on = ~restart_search & ~full_reg & ~fits_reg & (leader_skip | window_skip);
+  wire move_on = ~restart_search & ~full_reg & ~fits_reg & (first_skip | window_skip);
   wire place_last = ~restart_search & ~full_reg & (fits_reg | (gate ? last_anyway : ~window_skip));
-  wire place_split = ~restart_search & ~full_reg & ~fits_reg & gate & ~last_anyway & ~leader_skip;
+  wire place_split = ~restart_search & ~full_reg & ~fits_reg & gate & ~last_anyway & ~first_skip;
   wire place = place_last | place_split;
+
+  // A follower moved on to a SEI past the frame end can land many short frames later. The
+  // walk there is done with the hold dropped, so that the hold stays within
+  // KD_MAP_CLOSE_LAT.
+  wire move_far = (move_full | move_on) & follower_reg & sei_after_reg;
+  wire search_again = restart_search | move_far;
   wire q_step = ((state_reg == PS_STEP_C) & ~in_q) | (decide & (move_full | move_on));
 
   // SEQUENCER
@@ -223,7 +230,7 @@ module kd_tl_part #(
         PS_BOUND: state_reg <= PS_FIT;
         PS_FIT: state_reg <= PS_DECIDE;
         PS_DECIDE: begin
-          if (restart_search) state_reg <= PS_ENTRY;
+          if (search_again) state_reg <= PS_ENTRY;
           else if (move_full | move_on) state_reg <= PS_STEP_A;
           else state_reg <= PS_HAND;
         end
@@ -253,7 +260,7 @@ module kd_tl_part #(
       handed_reg <= mq_fire & (state_reg == PS_HAND);
       if (mpcp_load) hold_reg <= 1'b0;
       else if ((state_reg == PS_STEP_C) & in_q) hold_reg <= 1'b1;
-      else if (decide & restart_search) hold_reg <= 1'b0;
+      else if (decide & search_again) hold_reg <= 1'b0;
       else if (mq_fire) hold_reg <= 1'b0;
     end
   end
@@ -392,12 +399,13 @@ module kd_tl_part #(
     if (state_reg == PS_FIT) begin
       fits_reg <= ~fit_gap[TW-1];
       room_reg <= room;
+      data_end_reg <= part_head_end_reg + {{(TW - QW) {1'b0}}, data_left_reg};
       sei_after_reg <= sei_gap[TW-1];
     end
 
     // A follower that fails the frame test is placed as the leader it would have been.
     // A move is decided again on the same frames with the hold kept up. A follower
-    // moved on from a full frame keeps clear of its tail's laser-off and guard.
+    // moved on to a later frame keeps clear of its tail's laser-off and guard.
     if (decide) begin
       if (tail_bad_reg) begin
         part_start_reg <= lead_start_reg;
@@ -427,7 +435,9 @@ module kd_tl_part #(
   end
 
   // PART RECORDS
-  wire [TW-1:0] part_stop = place_split ? q_end_reg : part_end_reg;
+  // A split part ends where its data ends, so its data quanta follow from S and E.
+  wire [TW-1:0] split_stop = data_exceeds ? q_end_reg : data_end_reg;
+  wire [TW-1:0] part_stop = place_split ? split_stop : part_end_reg;
   wire [QW-1:0] part_grant = place_split ? part_data : data_left_reg;
   wire part_bundle = first_reg & follower_reg;
   wire window_bundle = first_reg ? follower_reg : window_follower_reg;

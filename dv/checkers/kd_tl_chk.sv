@@ -84,6 +84,8 @@ module kd_tl_chk #(
   logic announced;
   logic from_grant;
   logic [`KD_OH_W:0] clear_ovh;
+  logic [`KD_OH_W:0] head_ovh;  // laser-on plus sync
+  logic [`KD_OH_W-1:0] report_ovh;
   // Only the type and the laser-off and guard fields of a request are tracked.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GR_W-1:0] taken = (s_disc_valid && s_disc_ready) ? s_disc_data : s_grant_data;
@@ -108,6 +110,8 @@ module kd_tl_chk #(
         window <= taken_type != `KD_GT_REGISTER && taken_type != `KD_GT_DEREGISTER;
         from_grant <= !(s_disc_valid && s_disc_ready);
         clear_ovh <= {1'b0, taken_op[`KD_OP_LOFF]} + {1'b0, taken_op[`KD_OP_GUARD]};
+        head_ovh <= {1'b0, taken_op[`KD_OP_LON]} + {1'b0, taken_op[`KD_OP_SYNC]};
+        report_ovh <= taken_op[`KD_OP_RPT];
         announced <= 1'b0;
       end else if (done) begin
         busy <= 1'b0;
@@ -294,9 +298,33 @@ module kd_tl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_mq_valid && mq_window |-> !from_low[TW-1] && to_high[TW-1]);
 
-  a_mq_more_at_end :
+  // Every GATE part is exactly its overhead and data long, so the MAC can derive the
+  // data quanta from S and E. A part with more to follow ends at the frame end at the
+  // latest, and before it only when its data has run out.
+  wire mq_gate = m_mq_data[`KD_MQ_TYPE] == `KD_GT_GATE;
+  wire [TW-1:0] part_head = m_mq_data[`KD_MQ_BUNDLE] ? '0 : TW'(head_ovh);
+  wire [TW-1:0] part_body = part_head + TW'(m_mq_data[`KD_MQ_GRANT]);
+  wire [TW-1:0] part_report = m_mq_data[`KD_MQ_MORE] ? '0 : TW'(report_ovh);
+
+  a_mq_gate_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_mq_valid && mq_window && m_mq_data[`KD_MQ_MORE] |-> q_stop == f_high);
+      m_mq_valid && mq_gate |-> q_len == part_body + part_report);
+
+  a_mq_more_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window && m_mq_data[`KD_MQ_MORE] |-> !overrun);
+
+  // A part cut short of the frame end carried all that was left, so the next part
+  // carries none.
+  logic q_short;
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart) q_short <= 1'b0;
+    else if (mq_fire && mq_window) q_short <= m_mq_data[`KD_MQ_MORE] && q_stop != f_high;
+  end
+
+  a_mq_short_then_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window && q_short |-> m_mq_data[`KD_MQ_GRANT] == '0);
 
   // Only a part that starts on a frame start, or a discovery or ranging window longer
   // than its frame, may run past the frame end.

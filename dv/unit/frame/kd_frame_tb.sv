@@ -399,6 +399,7 @@ module kd_frame_tb;
   typedef struct {
     tq_t start;
     tq_t stop;
+    tq_t next;  // start of the next part
     int unsigned data;
     bit more;
     bit bundle;
@@ -511,6 +512,7 @@ module kd_frame_tb;
   int n_skip = 0, n_last_anyway = 0, n_disc_moved = 0, n_disc_long = 0, n_messages = 0;
   int n_loads_mid = 0, n_waits = 0, n_later_frame = 0, n_step1 = 0, n_follower_full = 0;
   int n_regrids = 0, n_store_full = 0, n_room_blocked = 0, n_grant_past = 0;
+  int n_short_split = 0, n_follower_skip = 0;
 
   function automatic bit is_message(bit [3:0] kind);
     return kind == `KD_GT_REGISTER || kind == `KD_GT_DEREGISTER;
@@ -585,14 +587,19 @@ module kd_frame_tb;
           p.data = d;
           return 1;
         end
-        if (first && !follower && (d == 0 || room <= 0)) begin
+        if (first && (d == 0 || room <= 0)) begin
           if (count) n_skip++;
-          s = x;
+          if (count && follower) n_follower_skip++;
+          s = (follower && later(m_sei, x)) ? m_sei : x;
+          follower = 0;
+          h = head;
           continue;
         end
-        p.stop = x;
         p.data = (longint'(d) > room) ? int'(room) : d;
+        p.stop = s + tq_t'(h) + tq_t'(p.data);
+        p.next = x;
         p.more = 1;
+        if (count && p.stop != x) n_short_split++;
         return 1;
       end
       if (len <= longint'(frame_len_of(k))) begin
@@ -693,7 +700,7 @@ module kd_frame_tb;
     m_pw_last.push_back(!p.more);
     m_part++;
     m_data_left -= p.data;
-    m_next_start = p.stop;
+    m_next_start = p.next;
     if (!part_count.exists(p.frame)) part_count[p.frame] = 0;
     part_count[p.frame]++;
     store_used++;
@@ -999,13 +1006,15 @@ module kd_frame_tb;
 
     $display("windows %0d split %0d full moves %0d followers %0d fallbacks %0d", n_windows,
              n_split, n_full, n_followers, n_fallback);
-    $display("leader skips %0d last at frame start %0d discovery moved %0d long %0d", n_skip,
+    $display("first-part skips %0d last at frame start %0d discovery moved %0d long %0d", n_skip,
              n_last_anyway, n_disc_moved, n_disc_long);
     $display("messages %0d (blocked clocks %0d, grants past %0d) loads mid-window %0d",
              n_messages, n_room_blocked, n_grant_past, n_loads_mid);
     $display("wait clocks %0d (store full %0d) later-frame parts %0d step-1 moves %0d", n_waits,
              n_store_full, n_later_frame, n_step1);
     $display("follower full moves %0d grid changes %0d", n_follower_full, n_regrids);
+    $display("parts ending before the frame end %0d follower skips %0d", n_short_split,
+             n_follower_skip);
     $display("timer closes %0d (held %0d, stalled %0d) restarts %0d commits %0d", ft_closes,
              ft_held_closes, ft_stalled, ft_restarts, ft_commits);
     $display("timer grid changes %0d (deferred %0d)", ft_regrids, ft_deferred);
@@ -1017,6 +1026,8 @@ module kd_frame_tb;
       fail("message, grant past a message, load mid-window or later-frame part never seen");
     if (n_store_full == 0 || n_regrids == 0)
       fail("full window store or grid change never seen");
+    if (n_short_split == 0 || n_follower_skip == 0)
+      fail("part ending before the frame end or follower skip never seen");
     if (ft_closes == 0 || ft_held_closes == 0 || ft_restarts == 0 || ft_commits == 0 ||
         ft_regrids == 0 || ft_deferred == 0)
       fail("timer close, held close, restart, commit, grid change or deferral never seen");
