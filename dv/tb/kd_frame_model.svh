@@ -287,7 +287,8 @@ class kd_frame_model;
     if (tdiff(s, f.start) < 0 || tdiff(s, frame_end) >= 0)
       return $sformatf("window start %0d outside frame %0d [%0d, %0d)", s, f.number, f.start, frame_end);
     if (record[`KD_M_CONT] && s != f.start) return $sformatf("continued part starts at %0d, not the frame start", s);
-    if (record[`KD_M_MORE] && e != frame_end) return $sformatf("part with more ends at %0d, frame ends at %0d", e, frame_end);
+    if (record[`KD_M_MORE] && tdiff(e, frame_end) > 0)
+      return $sformatf("part with more ends at %0d, after the frame end %0d", e, frame_end);
     if (tdiff(e, frame_end) > 0) begin
       // only an unsplittable window longer than the frame, or a part that
       // starts a frame and carries no data quantum, runs past the end
@@ -399,12 +400,15 @@ class kd_frame_model;
       room = (tdiff(frame_end - part_start, h) > 0) ? 32'(frame_end - part_start - h) : 0;
       last = tdiff(part_start + h + left + o.report, frame_end) <= 0 ||
              (part_start == f.start && (room == 0 || left == 0));
-      // a leader's first part carries a data quantum unless it starts a frame
-      if (index == 0 && !last && !w.bundle && (left == 0 || room == 0))
-        return $sformatf("leader at %0d split with no data quantum before the frame end %0d", part_start, frame_end);
+      // a first part carries a data quantum unless it starts a frame
+      if (index == 0 && !last && (left == 0 || room == 0))
+        return $sformatf("window at %0d split with no data quantum before the frame end %0d", part_start, frame_end);
       if (index >= w.parts.size())
         return $sformatf("%0d parts, the grant %0d needs more from %0d", w.parts.size(), w.grant, part_start);
-      stop = last ? part_start + h + 32'(left) + o.report : frame_end;
+      // a part whose data runs out before the frame end stops there
+      if (last) stop = part_start + h + 32'(left) + o.report;
+      else if (left < room) stop = part_start + h + 32'(left);
+      else stop = frame_end;
       if (w.parts[index].s != part_start || w.parts[index].e != stop)
         return $sformatf("part %0d is [%0d, %0d), expected [%0d, %0d) (grant %0d)", index, w.parts[index].s,
                          w.parts[index].e, part_start, stop, w.grant);

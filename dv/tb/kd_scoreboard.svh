@@ -536,15 +536,6 @@ class kd_scoreboard;
       end
       data += w.parts[i].length - heads - closing;
     end
-    // A part [P, X) carries min(d, X - P - h) quanta, so when the last part
-    // carries none the grant is only bounded by the layout, which the split
-    // check then rebuilds from the model's grant.
-    if (w.parts.size() > 1 && w.parts[$].length == 32'(request.onu.laser_on) + request.onu.sync + request.onu.report) begin
-      kd_window previous = w.parts[w.parts.size() - 2];
-      int unsigned spare = previous.length - ((w.parts.size() == 2 && w.bundle) ? 0 : 32'(request.onu.laser_on) +
-                                            request.onu.sync);
-      if (request.grant <= data && request.grant + spare > data) data = request.grant;
-    end
     error = model.gate_grant(request, data, clock);
     if (error != "") begin
       foreach (w.parts[i])
@@ -674,7 +665,9 @@ class kd_scoreboard;
   // Windows of the old timeline are checked before the model restarts, and
   // upstream traffic still on the fibre is lost with the old time base.
   function void load(bit [31:0] now, int presented_link, longint unsigned clock);
-    step(now, 1);
+    // The burst monitor forgets its windows at a load, so it must not see the
+    // loaded time first, which would retire them all.
+    step(now, 1, 0);
     model.time_load(now, presented_link);
     bmon.time_load();
     load_seen = 1;
@@ -704,13 +697,13 @@ class kd_scoreboard;
   // A window placed before window w starts before w, and its GATE leaves by its
   // deadline, which is before S_w - MAC_MARGIN. Once now passes that, plus the
   // longest output stall, every predecessor of w has been seen.
-  function void step(bit [31:0] now, bit flush = 0);
+  function void step(bit [31:0] now, bit flush = 0, bit retire = 1);
     if (frames != null) frames.note(now, tb.cycle);
     while (!model.commit_open && early_records.size() > 0)
       gate(early_records.pop_front(), early_presented.pop_front(), now, tb.cycle);
     model.reports_held = mac.hold;
     model.advance(now);
-    bmon.advance(now);
+    if (retire) bmon.advance(now);
     while (waiting.size() > 0 &&
            (flush || tdiff(now, waiting[0].s - model.gp(`KD_GP_MAC_MARGIN) + slack_tq) > 0))
       check_window(waiting.pop_front());
