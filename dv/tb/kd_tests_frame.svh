@@ -75,6 +75,16 @@ class kd_test_frame extends kd_test_base;
                       sb.entry_latency_max, sb.entry_latency_sum / count));
   endfunction
 
+  // Latency of the windows from here on only, so that bring-up polls are left out.
+  function void restart_map_latency();
+    kd_scoreboard sb = env.scoreboard;
+    sb.map_latency_max = 0;
+    sb.map_latency_sum = 0;
+    sb.entry_latency_max = 0;
+    sb.entry_latency_sum = 0;
+    sb.map_latency_count = 0;
+  endfunction
+
   // Checks common to every framed test once its traffic has run.
   function void expect_traffic(int unsigned min_windows);
     kd_scoreboard sb = env.scoreboard;
@@ -107,30 +117,46 @@ class kd_test_frame_steady extends kd_test_frame;
 endclass
 
 // 256 links on 128 ONUs with two links each, so bundles form in every frame.
-// Short overheads and RTTs keep one cycle of 256 windows under a frame.
+// Ranging brings up one link a frame, so frames are as short as a commit
+// allows and MAP_LEAD is at its minimum. The guard is kept at 2 TQ because a
+// longer one makes a polling cycle of 256 idle links outlast the frame, and
+// every ranging window then waits a cycle behind SEI.
 class kd_test_frame_steady_256 extends kd_test_frame_steady;
+  int unsigned scale = 32;
+
   function new(kd_env env);
     super.new(env);
     links = 256;
     per_onu = 2;
     rtt_low = 100;
-    rtt_high = 300;
+    rtt_high = 140;
     rtt_margin = 20;
-    gmax = 125000 / 256;
-    frame_len = 3000;
-    duration = 300_000;
-    onu_params = '{guard: 8, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+    gmax = (125000 / 256 + scale / 2) / scale;
+    frame_len = `KD_FRAME_LEN_MIN;
+    map_lead_extra = 16;
+    duration = 110_000;
+    onu_params = '{guard: 2, report: 2, laser_on: 1, laser_off: 1, sync: 1};
   endfunction
 
   task automatic body();
+    kd_scoreboard sb = env.scoreboard;
+    int unsigned windows_from;
+    longint unsigned active_clock;
     if (!framed_or_fail()) return;
     bring_up();
+    active_clock = env.tb.cycle;
+    restart_map_latency();
+    windows_from = sb.windows_checked;
     env.clocks(duration);
     frame_summary(test_name);
     report_map_latency(test_name);
-    expect_traffic(2000);
-    if (env.scoreboard.followers == 0) tb_error("no bundle follower formed");
-    if (env.scoreboard.map_latency_count < 1000) tb_error("too few windows measured for the latency");
+    tb_info($sformatf("%s: bring-up took %0d clocks, GMAX %0d TQ at scale %0d", test_name, active_clock, gmax,
+                      scale));
+    expect_traffic(windows_from + 1000);
+    if (sb.followers == 0) tb_error("no bundle follower formed");
+    if (sb.map_latency_count < 1000)
+      tb_error($sformatf("only %0d windows measured for the latency", sb.map_latency_count));
+    if (frames.late_maps != 0) tb_error("a map was late without a stall past its deadline");
   endtask
 endclass
 
