@@ -56,6 +56,7 @@ class kd_frame_model;
   int unsigned     max_windows;
   int unsigned     wrap_frames;     // frames that hold the wrap of local time
   int unsigned     wrap_splits;     // split windows that span it
+  int unsigned     short_parts;     // parts cut before the frame end because their data ran out
   int              slack = 2;
   int              placed_counters[2] = '{`KD_C_FRAME_SPLIT, `KD_C_MAP_FULL};
 
@@ -415,6 +416,7 @@ class kd_frame_model;
       if (w.parts[index].more == last || w.parts[index].cont != (index > 0))
         return $sformatf("part %0d flags more %0d continued %0d", index, w.parts[index].more, w.parts[index].cont);
       if (last) break;
+      if (left < room) short_parts++;
       left -= umin(left, room);
       part_start = frame_end;
       h = 32'(o.laser_on) + o.sync;

@@ -61,10 +61,10 @@ class kd_test_frame extends kd_test_base;
 
   function void frame_summary(string label);
     kd_scoreboard sb = env.scoreboard;
-    tb_info($sformatf("%s: %0d maps, %0d windows checked, %0d followers, %0d splits, %0d frame moves, %0d full moves, %0d late maps, close latency max %0d clocks over %0d headers, longest stall %0d clocks",
-                      label, frames.maps_seen, sb.windows_checked, sb.followers, frames.splits, frames.frame_moves,
-                      frames.full_moves, frames.late_maps, frames.close_latency_max, frames.close_checked,
-                      env.map_sink.longest_stall));
+    tb_info($sformatf("%s: %0d maps, %0d windows checked, %0d followers, %0d splits (%0d cut where their data ends), %0d frame moves, %0d full moves, %0d late maps, close latency max %0d clocks over %0d headers, longest stall %0d clocks",
+                      label, frames.maps_seen, sb.windows_checked, sb.followers, frames.splits, frames.short_parts,
+                      frames.frame_moves, frames.full_moves, frames.late_maps, frames.close_latency_max,
+                      frames.close_checked, env.map_sink.longest_stall));
   endfunction
 
   function void report_map_latency(string label);
