@@ -488,8 +488,10 @@ Each map is checked as it leaves:
   counts ``MAP_LATE`` and one exactly 1 TQ after it may count either way,
   because the block may judge the header one clock before it is seen.
 
-A GATE window is checked once its last part has left. The sum of the data
-quanta of its parts must equal the model's grant, checked as the polling
+A GATE window is checked once its last part has left. Every part ends where
+its data ends, so a part carries its length less its laser-on and sync time
+(none on a follower's first part) and less the report time on the last part.
+The sum over the parts must equal the model's grant, checked as the polling
 build checks a GATE length. The model then rebuilds the parts from the first
 start with the split rule and the frame ends it knows, and compares every
 part and its flags. The first start is checked like a polling start. A
@@ -511,45 +513,68 @@ build, and require its window to reach a map. Its map can wait up to
 bounds the request, and the end-of-test check that no request is left
 without its window bounds the map.
 
-No framed test measures a utilization figure, so none scales time. The
-steady tests print the REPORT-to-map latency, from the ``s_rpt`` transfer to
-the presentation of the header of the map that holds the window's first
-part, and to the presentation of that entry. The ranging unit brings up
-about one link a frame in this build, which sets the length of every framed
-test and keeps ``frame:steady_256`` beyond the time limit.
+No framed test measures a utilization figure. The steady tests print the
+REPORT-to-map latency, from the ``s_rpt`` transfer to the presentation of the
+header of the map that holds the window's first part, and to the presentation
+of that entry. The ranging unit brings up one link a frame in this build,
+because each attempt waits for the next map, and this sets the length of every
+framed test.
 
-The first runs on the merged framed top (build, map, tl2 and stat branches
-as of 20:46) gave these results.
+``frame:steady_256`` therefore runs in frames of ``KD_FRAME_LEN_MIN`` (1024
+TQ) with ``MAP_LEAD`` at its minimum of ``RTT_MAX + MAC_MARGIN + 16`` (240 TQ),
+so that its 256 links come up in about 1.5 million clocks, a little over one
+frame a link. Its grants follow the cycle of the reference paper scaled by
+s = 32. A budget of 125,000 TQ over 256 links gives 488 TQ a link, and
+488 / 32 rounds to a ``GMAX`` of 15 TQ. The
+test checks no figure against a tolerance, so the fixed delays need no bound
+here, and the latency it prints holds at this scale only. The guard is 2 TQ,
+because with a longer one a cycle of 256 idle polls outlasts a frame and every
+later ranging window waits a cycle behind SEI. The links are committed in one
+batch, since the ranging unit serves them one at a time in any case. The
+latency figures count only the windows checked after the last link was
+ranged.
 
-==========================  ========  =====================================================
-test                        result    notes
-==========================  ========  =====================================================
-``frame:map_full``          passed    14 maps of 256 windows, 13 moves, counters exact
-``frame:map_late``          passed    one late map, ``MAP_LATE`` 1 as modelled, links recover
-``frame:reset_traffic``     passed    32 maps, close at most 2 clocks after its time
-``frame:commit_traffic``    passed    second run, after it waits for the added link's window
-``frame:wrap_in_frame``     passed    after two model fixes, 9 splits, one across the wrap
-``frame:steady_16``         passed    after the layout bound below, 181 windows, 11 splits
-``frame:steady_weighted``   passed    185 windows, 7 splits
-``frame:frame_time_load``   xfail     ``REPOLL`` 7 against 8, ``BURST_MISS`` 4 against 6
-``frame:steady_256``        xfail     timed out in bring-up
-==========================  ========  =====================================================
+We ran every framed test on the framed top with the ``kd_tl`` change that
+ends a split part where its data ends, one at a time with the seeds of
+``dv/tests.list`` and the exact grant check on every part. Wall times are from
+the shared machine with other simulations running.
 
-In ``frame:steady_16`` and ``frame:steady_weighted`` the REPORT-to-map
-latency was 10,867 and 9,130 clocks on average to the header and 73,282 and
-74,504 clocks at most, with 16 links, frames of 2048 TQ and a ``MAP_LEAD``
-of 1064 TQ. The entry was presented 8 and 19 clocks after its header on
-average. Every counter and event matched the model in ``frame:commit_traffic`` across the
-``FRAME_LEN`` and ``MAP_LEAD`` changes.
+==========================  ========  =========  ==========================================================
+test                        result    wall (s)   notes
+==========================  ========  =========  ==========================================================
+``frame:steady_16``         passed    103        181 windows, 11 splits, one cut where its data ends
+``frame:steady_256``        passed    268        34,168 windows, 16,872 followers, 14 splits, 2 cut short
+``frame:steady_weighted``   passed    116        185 windows, 7 splits
+``frame:commit_traffic``    passed    125        30 splits, every counter and event as modelled
+``frame:reset_traffic``     passed    43         20 maps, close at most 2 clocks after its time
+``frame:wrap_in_frame``     passed    39         9 splits, one across the wrap
+``frame:map_full``          passed    11         14 maps of 256 windows, 13 moves
+``frame:map_late``          passed    51         one late map, ``MAP_LATE`` 1 as modelled
+``frame:frame_time_load``   passed    54         held map sent whole, DEREGISTER of link 3 after the load
+``frame:split_report``      passed    49         16 splits, 3 cut where their data ends
+==========================  ========  =========  ==========================================================
 
-``frame:steady_16`` found a window of link 6 split into ``[62574, 62711)``
-and ``[62711, 62775)`` for a grant of 79 TQ with ``h`` and the report time
-at 32 TQ each. The rule gives the first part ``min(d, X - P - h)`` quanta,
-so it holds 79 quanta in 105 TQ, and the entry cannot tell the ONU so. The
-bench now accepts every grant that such a layout allows and rebuilds the
-parts from the model's grant, and ``frame:steady_16`` then passed.
-``frame:map_full``, ``frame:map_late`` and ``frame:reset_traffic`` ran on
-the bench before its last three fixes and were not run again.
+In ``frame:steady_256`` the REPORT-to-map latency over the 1,401 windows after
+the bring-up was 14,163 clocks on average and 25,223 at most to the header,
+and 14,224 and 25,319 to the entry. In ``frame:steady_16`` and
+``frame:steady_weighted``, with 16 links, frames of 2048 TQ and a ``MAP_LEAD``
+of 1064 TQ, it was 10,867 and 9,130 clocks on average and 73,282 and 74,504 at
+most to the header, and the entry followed its header by 8 and 19 clocks on
+average.
+
+The bring-up of ``frame:steady_256`` took 1,485,011 clocks, about 1,090 TQ a
+link against the floor of one 1024 TQ frame. Evaluation of the RTL takes about
+95% of the simulation time, so the test runs for about four and a half
+minutes, longer than the three minutes we aim at, and we found no legal
+setting that shortens it further.
+
+``frame:frame_time_load`` failed in the bench, not in the block. At a load the
+scoreboard flushed its window checks with the loaded time, so the burst
+monitor model retired every expected window before it forgot them. Link 3,
+draining and still awaiting its window, then took a RETIRE re-poll that the
+block rightly never gives, because a load empties the expected-window list
+without counting anything. The flush now leaves the burst monitor model
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -566,12 +591,12 @@ the bench before its last three fixes and were not run again.
      - framed timeline, split rule
      - passed
    * - ``frame:steady_256``
-     - 256 links on 128 ONUs with two links each in frames of 3000 TQ, so
-       bundles form in every frame. Prints the REPORT-to-map latency. The
-       ranging unit brings up about one link a frame, so the bring-up alone
-       outlasts the time limit.
+     - 256 links on 128 ONUs with two links each in frames of 1024 TQ, so
+       bundles form in every frame, then 110,000 clocks of bursty traffic
+       with a ``GMAX`` of 15 TQ. At least 1000 windows after the bring-up,
+       a follower, no late map. Prints the REPORT-to-map latency.
      - followers, latency
-     - xfail, timed out
+     - passed
    * - ``frame:steady_weighted``
      - As ``frame:steady_16`` in weighted mode with weights 1 to 8.
      - weighted grants in maps
@@ -612,9 +637,17 @@ the bench before its last three fixes and were not run again.
        30000 TQ keeps its window open. A map is held for 2.3 frames and time
        is loaded while the following maps wait. The held map leaves whole,
        the waiting ones are discarded, the next map starts on the loaded
-       time, and the DEREGISTER of link 3 is sent after the load.
+       time, and the DEREGISTER of link 3 is sent after the load. No window
+       retires at the load, so link 3 drains without a RETIRE.
      - time load with maps pending
-     - xfail
+     - passed
+   * - ``frame:split_report``
+     - Four backlogged links with a report time of 400 TQ and a ``GMAX`` of
+       600 TQ in frames of 2048 TQ, so the data of many split windows fits
+       before the frame end while the report does not. At least one part
+       must end where its data ends, and the exact grant check holds.
+     - split rule, short parts
+     - passed
 
 Review findings
 ~~~~~~~~~~~~~~~

@@ -168,6 +168,29 @@ class kd_test_frame_steady_weighted extends kd_test_frame_steady;
   endfunction
 endclass
 
+// SPLIT BEFORE THE REPORT
+// A report time of 400 TQ leaves many windows whose data fits before the frame
+// end while their report does not, and such a part must end with its data.
+class kd_test_frame_split_report extends kd_test_frame;
+  function new(kd_env env);
+    super.new(env);
+    links = 4;
+    gmax = 600;
+    traffic = KD_SRC_BACKLOG;
+    duration = 200_000;
+    onu_params.report = 400;
+  endfunction
+
+  task automatic body();
+    if (!framed_or_fail()) return;
+    bring_up();
+    env.clocks(duration);
+    frame_summary(test_name);
+    expect_traffic(20);
+    if (frames.short_parts == 0) tb_error("no split part ended where its data ran out");
+  endtask
+endclass
+
 // COMMITS DURING TRAFFIC
 // GMAX changes, ONU overheads change, a link is removed and one added, and
 // FRAME_LEN and MAP_LEAD change while maps are sent.
@@ -458,6 +481,7 @@ function automatic kd_test_base create_test_frame(string name, kd_env env);
     "map_full":              begin kd_test_frame_map_full t = new(env); return t; end
     "map_late":              begin kd_test_frame_map_late t = new(env); return t; end
     "frame_time_load":       begin kd_test_frame_time_load t = new(env); return t; end
+    "split_report":          begin kd_test_frame_split_report t = new(env); return t; end
     default:                 return null;
   endcase
 endfunction
