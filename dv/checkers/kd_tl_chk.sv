@@ -5,50 +5,69 @@ module kd_tl_chk #(
     parameter FRAMED = 0,
     parameter TW = `KD_TIME_W
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                mpcp_load,
-    input logic                s_grant_valid,
-    input logic                s_grant_ready,
-    input logic [`KD_GR_W-1:0] s_grant_data,
-    input logic                s_disc_valid,
-    input logic                s_disc_ready,
-    input logic [`KD_GR_W-1:0] s_disc_data,
-    input logic                m_gq_valid,
-    input logic                m_gq_ready,
-    input logic [`KD_QG_W-1:0] m_gq_data,
-    input logic                pw_valid,
-    input logic                pw_ready,
-    input logic [`KD_PW_W-1:0] pw_data,
-    input logic                cx_valid,
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    mpcp_load,
+    input logic                    s_grant_valid,
+    input logic                    s_grant_ready,
+    input logic [    `KD_GR_W-1:0] s_grant_data,
+    input logic                    s_disc_valid,
+    input logic                    s_disc_ready,
+    input logic [    `KD_GR_W-1:0] s_disc_data,
+    input logic                    m_gq_valid,
+    input logic                    m_gq_ready,
+    input logic [    `KD_QG_W-1:0] m_gq_data,
+    input logic                    pw_valid,
+    input logic                    pw_ready,
+    input logic [    `KD_PW_W-1:0] pw_data,
+    input logic                    cx_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [`KD_CX_W-1:0] cx_data,         // type, link and serial only
+    input logic [    `KD_CX_W-1:0] cx_data,          // type, link and serial only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                rc_valid,
-    input logic [`KD_CX_W-1:0] rc_data,
-    input logic                tl_restart,
-    input logic                rq_end_valid,
-    input logic                evt_valid,
-    input logic                evt_ready,
-    input logic [        31:0] evt_data,
-    input logic                ft_run,
+    input logic                    rc_valid,
+    input logic [    `KD_CX_W-1:0] rc_data,
+    input logic                    tl_restart,
+    input logic                    rq_end_valid,
+    input logic                    evt_valid,
+    input logic                    evt_ready,
+    input logic [            31:0] evt_data,
+    input logic                    ft_run,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [`KD_FT_W-1:0] ft,              // number not read
+    input logic [    `KD_FT_W-1:0] ft,               // number not read
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                close_hold,
-    input logic                m_mq_valid,
-    input logic                m_mq_ready,
-    input logic [`KD_MQ_W-1:0] m_mq_data,
-    input logic                lw_valid,
+    input logic                    close_hold,
+    input logic                    m_mq_valid,
+    input logic                    m_mq_ready,
+    input logic [    `KD_MQ_W-1:0] m_mq_data,
+    input logic                    lw_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [`KD_PW_W-1:0] lw_data,        // end only
+    input logic [    `KD_PW_W-1:0] lw_data,          // end only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [      TW-1:0] wr_frame,
-    input logic [      TW-1:0] sei_reg,
-    input logic [      TW-1:0] tail_end_reg,
-    input logic                place,
-    input logic [      TW-1:0] sei_new,
-    input logic                placed_follower
+    input logic [          TW-1:0] wr_frame,
+    input logic [          TW-1:0] sei_reg,
+    input logic [          TW-1:0] tail_end_reg,
+    input logic                    place,
+    input logic [          TW-1:0] sei_new,
+    input logic                    placed_follower,
+    input logic                    start_step,
+    input logic                    commit_step,
+    input logic                    can_follow,
+    input logic                    sei_later,
+    input logic                    req_bundle,
+    input logic                    req_gate,
+    input logic                    tail_same_onu,
+    input logic                    tail_reachable,
+    input logic                    lead_ok,
+    input logic                    follower,
+    input logic                    presented,
+    input logic                    hold,
+    input logic [          TW-1:0] window_start,
+    input logic [          TW-1:0] window_end,
+    input logic                    reclaim,
+    input logic                    last_valid,
+    input logic [    `KD_GT_W-1:0] last_type,
+    input logic [  `KD_LINK_W-1:0] last_link,
+    input logic [`KD_SERIAL_W-1:0] last_serial
 );
 
   // STREAM RULES
@@ -406,6 +425,45 @@ module kd_tl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       FRAMED != 0 && sei_prev_valid |-> !sei_step[TW-1] || (placed_prev && !sei_past_tail[TW-1]));
 
+  // COVER START RULE
+  wire candidate = start_step && req_bundle && req_gate;
+
+  c_start_sei :
+  cover property (@(posedge clk) disable iff (!rst_n) start_step && !can_follow && sei_later);
+  c_start_reach :
+  cover property (@(posedge clk) disable iff (!rst_n) start_step && !can_follow && !sei_later);
+  c_start_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) start_step && can_follow);
+
+  // COVER FOLLOWERS
+  c_follower_placed :
+  cover property (@(posedge clk) disable iff (!rst_n) place && follower);
+  c_refused_other_onu :
+  cover property (@(posedge clk) disable iff (!rst_n) candidate && !tail_same_onu);
+  c_refused_unreachable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      candidate && tail_same_onu && !tail_reachable);
+  c_refused_leader_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      candidate && tail_same_onu && tail_reachable && !lead_ok);
+  c_follower_lead_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) place && follower && !presented);
+  c_follower_own_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) place && follower && presented);
+
+  // COVER LOOKAHEAD, WRAP AND RECLAIM
+  wire last_named = last_valid && cx_data[`KD_CX_TYPE] == last_type &&
+      cx_data[`KD_CX_LINK] == last_link && cx_data[`KD_CX_SERIAL] == last_serial;
+
+  c_lookahead_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_step && hold);
+  c_window_wraps :
+  cover property (@(posedge clk) disable iff (!rst_n) place && window_end < window_start);
+  c_reclaim :
+  cover property (@(posedge clk) disable iff (!rst_n) reclaim);
+  c_cancel_not_last :
+  cover property (@(posedge clk) disable iff (!rst_n) cx_valid && !last_named);
+
 endmodule
 
 bind kd_tl kd_tl_chk #(
@@ -448,5 +506,24 @@ bind kd_tl kd_tl_chk #(
     .tail_end_reg   (tail_end_reg),
     .place          (place),
     .sei_new        (sei_new),
-    .placed_follower(placed_follower)
+    .placed_follower(placed_follower),
+    .start_step     (state_reg == ST_START),
+    .commit_step    (state_reg == ST_COMMIT),
+    .can_follow     (can_follow),
+    .sei_later      (sei_later),
+    .req_bundle     (req_bundle_reg),
+    .req_gate       (req_type_reg == `KD_GT_GATE),
+    .tail_same_onu  (tail_valid_reg & tail_gate_reg & (tail_onu_reg == req_onu_reg)),
+    .tail_reachable (tail_reachable),
+    .lead_ok        (lead_ok_reg),
+    .follower       (follower_reg),
+    .presented      (presented_reg),
+    .hold           (hold_reg),
+    .window_start   (start_reg),
+    .window_end     (end_reg),
+    .reclaim        (reclaim),
+    .last_valid     (last_valid_reg),
+    .last_type      (last_type_reg),
+    .last_link      (last_link_reg),
+    .last_serial    (last_serial_reg)
 );
