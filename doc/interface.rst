@@ -773,6 +773,12 @@ then on its way) starts at ``F_C`` as a continued part. SEI becomes the last par
 parts carry the more and continued flags. The link's window for the REPORT
 check runs from the first part's start to the last part's end.
 
+A split window counts as placed when its last part is placed, and its link
+stays busy until then. A time load before that places the window again from
+scratch on the new timeline, as for any busy link, so the link gets no START
+re-poll from the load. Parts of the window that are already in a map whose
+header was presented are still sent with that map.
+
 Discovery and ranging windows are never split. One that does not fit in the
 rest of its frame starts at the next frame start, unless it is longer than
 its frame, in which case it keeps its start and runs past the frame end.
