@@ -599,7 +599,7 @@ module kd_tl_tb;
       else if (rq_end_valid && rq_end_epoch !== model.req[`KD_GR_EPOCH]) fail("rq_end_epoch wrong");
 
       // time load
-      if (mpcp_load && dut.state_reg == 3'd7 && dut.pw_pending_reg) model.n_load_at_emit++;
+      if (mpcp_load && dut.state_reg == 4'd7 && dut.pw_pending_reg) model.n_load_at_emit++;
       if (mpcp_load) begin
         model.sei = mpcp_load_time;
         model.tail.valid = 0;
@@ -737,7 +737,9 @@ module kd_tl_tb;
           cx_data[`KD_CX_SERIAL] <= down_q[i].serial;
         end else begin
           pr_valid <= 1;
-          pr_data  <= {down_q[i].serial, down_q[i].link};
+          pr_data <= '0;
+          pr_data[`KD_PR_LINK] <= down_q[i].link;
+          pr_data[`KD_PR_SERIAL] <= down_q[i].serial;
         end
         down_q.delete(i);
         break;
@@ -748,7 +750,7 @@ module kd_tl_tb;
     tick_phase = (tick_phase + 1) % stim.tick_den;
     mpcp_tick <= tick_phase < stim.tick_num;
     mpcp_load <= 0;
-    if (stim.load_emit_pct > 0 && dut.state_reg == 3'd7 && dut.pw_pending_reg && $urandom_range(
+    if (stim.load_emit_pct > 0 && dut.state_reg == 4'd7 && dut.pw_pending_reg && $urandom_range(
             99, 0
         ) < stim.load_emit_pct) begin
       mpcp_load <= 1;
