@@ -568,6 +568,11 @@ link against the floor of one 1024 TQ frame. Evaluation of the RTL takes about
 minutes, longer than the three minutes we aim at, and we found no legal
 setting that shortens it further.
 
+After the later ``kd_tl`` checker changes were merged we ran every framed test
+again except ``frame:steady_weighted`` and ``frame:commit_traffic``, and all
+passed (``frame:steady_256`` in 291 s). The polling tests ``time_load`` and
+``wrap_in_grant`` also passed with the scoreboard change below.
+
 ``frame:frame_time_load`` failed in the bench, not in the block. At a load the
 scoreboard flushed its window checks with the loaded time, so the burst
 monitor model retired every expected window before it forgot them. Link 3,
