@@ -61,10 +61,10 @@ class kd_test_frame extends kd_test_base;
 
   function void frame_summary(string label);
     kd_scoreboard sb = env.scoreboard;
-    tb_info($sformatf("%s: %0d maps, %0d windows checked, %0d followers, %0d splits, %0d frame moves, %0d full moves, %0d late maps, close latency max %0d clocks over %0d headers, longest stall %0d clocks",
-                      label, frames.maps_seen, sb.windows_checked, sb.followers, frames.splits, frames.frame_moves,
-                      frames.full_moves, frames.late_maps, frames.close_latency_max, frames.close_checked,
-                      env.map_sink.longest_stall));
+    tb_info($sformatf("%s: %0d maps, %0d windows checked, %0d followers, %0d splits (%0d cut where their data ends), %0d frame moves, %0d full moves, %0d late maps, close latency max %0d clocks over %0d headers, longest stall %0d clocks",
+                      label, frames.maps_seen, sb.windows_checked, sb.followers, frames.splits, frames.short_parts,
+                      frames.frame_moves, frames.full_moves, frames.late_maps, frames.close_latency_max,
+                      frames.close_checked, env.map_sink.longest_stall));
   endfunction
 
   function void report_map_latency(string label);
@@ -73,6 +73,16 @@ class kd_test_frame extends kd_test_base;
     tb_info($sformatf("%s: %0d windows, REPORT to map header max %0d mean %0d clocks, to entry max %0d mean %0d clocks",
                       label, sb.map_latency_count, sb.map_latency_max, sb.map_latency_sum / count,
                       sb.entry_latency_max, sb.entry_latency_sum / count));
+  endfunction
+
+  // Latency of the windows from here on only, so that bring-up polls are left out.
+  function void restart_map_latency();
+    kd_scoreboard sb = env.scoreboard;
+    sb.map_latency_max = 0;
+    sb.map_latency_sum = 0;
+    sb.entry_latency_max = 0;
+    sb.entry_latency_sum = 0;
+    sb.map_latency_count = 0;
   endfunction
 
   // Checks common to every framed test once its traffic has run.
@@ -107,30 +117,46 @@ class kd_test_frame_steady extends kd_test_frame;
 endclass
 
 // 256 links on 128 ONUs with two links each, so bundles form in every frame.
-// Short overheads and RTTs keep one cycle of 256 windows under a frame.
+// Ranging brings up one link a frame, so frames are as short as a commit
+// allows and MAP_LEAD is at its minimum. The guard is kept at 2 TQ because a
+// longer one makes a polling cycle of 256 idle links outlast the frame, and
+// every ranging window then waits a cycle behind SEI.
 class kd_test_frame_steady_256 extends kd_test_frame_steady;
+  int unsigned scale = 32;
+
   function new(kd_env env);
     super.new(env);
     links = 256;
     per_onu = 2;
     rtt_low = 100;
-    rtt_high = 300;
+    rtt_high = 140;
     rtt_margin = 20;
-    gmax = 125000 / 256;
-    frame_len = 3000;
-    duration = 300_000;
-    onu_params = '{guard: 8, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+    gmax = (125000 / 256 + scale / 2) / scale;
+    frame_len = `KD_FRAME_LEN_MIN;
+    map_lead_extra = 16;
+    duration = 110_000;
+    onu_params = '{guard: 2, report: 2, laser_on: 1, laser_off: 1, sync: 1};
   endfunction
 
   task automatic body();
+    kd_scoreboard sb = env.scoreboard;
+    int unsigned windows_from;
+    longint unsigned active_clock;
     if (!framed_or_fail()) return;
     bring_up();
+    active_clock = env.tb.cycle;
+    restart_map_latency();
+    windows_from = sb.windows_checked;
     env.clocks(duration);
     frame_summary(test_name);
     report_map_latency(test_name);
-    expect_traffic(2000);
-    if (env.scoreboard.followers == 0) tb_error("no bundle follower formed");
-    if (env.scoreboard.map_latency_count < 1000) tb_error("too few windows measured for the latency");
+    tb_info($sformatf("%s: bring-up took %0d clocks, GMAX %0d TQ at scale %0d", test_name, active_clock, gmax,
+                      scale));
+    expect_traffic(windows_from + 1000);
+    if (sb.followers == 0) tb_error("no bundle follower formed");
+    if (sb.map_latency_count < 1000)
+      tb_error($sformatf("only %0d windows measured for the latency", sb.map_latency_count));
+    if (frames.late_maps != 0) tb_error("a map was late without a stall past its deadline");
   endtask
 endclass
 
@@ -140,6 +166,29 @@ class kd_test_frame_steady_weighted extends kd_test_frame_steady;
     mode = `KD_MODE_WEIGHTED;
     traffic = KD_SRC_ON_OFF;
   endfunction
+endclass
+
+// SPLIT BEFORE THE REPORT
+// A report time of 400 TQ leaves many windows whose data fits before the frame
+// end while their report does not, and such a part must end with its data.
+class kd_test_frame_split_report extends kd_test_frame;
+  function new(kd_env env);
+    super.new(env);
+    links = 4;
+    gmax = 600;
+    traffic = KD_SRC_BACKLOG;
+    duration = 200_000;
+    onu_params.report = 400;
+  endfunction
+
+  task automatic body();
+    if (!framed_or_fail()) return;
+    bring_up();
+    env.clocks(duration);
+    frame_summary(test_name);
+    expect_traffic(20);
+    if (frames.short_parts == 0) tb_error("no split part ended where its data ran out");
+  endtask
 endclass
 
 // COMMITS DURING TRAFFIC
@@ -432,6 +481,7 @@ function automatic kd_test_base create_test_frame(string name, kd_env env);
     "map_full":              begin kd_test_frame_map_full t = new(env); return t; end
     "map_late":              begin kd_test_frame_map_late t = new(env); return t; end
     "frame_time_load":       begin kd_test_frame_time_load t = new(env); return t; end
+    "split_report":          begin kd_test_frame_split_report t = new(env); return t; end
     default:                 return null;
   endcase
 endfunction
