@@ -98,6 +98,77 @@ Units
 RAMs sit behind ``kd_ram_sp`` (one port) and ``kd_ram_1r1w`` (one read and
 one write port). The framed build comes last.
 
+Build tops
+----------
+
+Both builds share every unit but the last stage. kd_core holds the shared
+units and their wiring, and each top places it (``u_core``) beside its own
+last stage. The tops keep their own ports and parameters and tie off the
+core inputs that their last stage does not drive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - top
+     - last stage
+     - core setting
+   * - kd_top_poll
+     - kd_gq (``u_gq``)
+     - ``FRAMED`` 0, ``m_mq_ready`` and ``ft_run`` low, ``msg_room`` high,
+       ``ft`` zero
+   * - kd_top_frame
+     - kd_frame (``u_frame``), kd_map (``u_map``)
+     - ``FRAMED`` 1, ``m_gq_ready`` and ``cx_valid`` low
+
+kd_core passes ``FRAMED`` on to kd_reg, kd_tl and kd_cfg, and uses it for two
+selects of its own. In the framed build kd_ctx takes the link window of kd_tl
+(``lw``) in place of the accepted placed window, and the reclaim input of
+kd_bmon is tied low because kd_tl never reclaims there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - kd_core signal
+     - dir
+     - use
+   * - ``now``, ``epoch``, ``ctrl_enable``, ``gp_bank0``, ``gp_bank1``
+     - out
+     - local time, epoch and active parameter banks
+   * - ``tl_restart``
+     - out
+     - time load from kd_tl, the flush of the last stage
+   * - ``blocked_vec``
+     - out
+     - blocked ONUs, read by kd_gq
+   * - ``m_gq_valid``, ``m_gq_ready``, ``m_gq_data``
+     - out, in, out
+     - ``KD_QG_`` records to kd_gq
+   * - ``cx_valid``, ``cx_data``
+     - in
+     - cancellations from kd_gq
+   * - ``m_mq_valid``, ``m_mq_ready``, ``m_mq_data``, ``msg_room``
+     - out, in, out, in
+     - ``KD_MQ_`` records to kd_map
+   * - ``ft_run``, ``ft``
+     - in
+     - frame timer state from kd_frame, also read by kd_reg
+   * - ``close_hold``, ``wr_frame``
+     - out
+     - kd_tl to kd_frame
+   * - ``pr_valid``, ``pr_data``
+     - in
+     - presented GATE entries, read by kd_tl and kd_stat
+   * - ``cnt_inc_last``, ``irq_deadline``
+     - in
+     - counter strobes and deadline interrupt of the last stage
+
+Hierarchical paths to a shared unit run through the core instance (for
+example ``u_dut.u_core.u_rpt`` in the testbench). The bound checker of
+kd_core asserts in both builds that no two units strobe the same counter in
+one clock, because the strobes are OR-ed into one vector.
+
 Main pipeline
 -------------
 

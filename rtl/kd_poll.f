@@ -30,4 +30,5 @@ rtl/kd_bmon_list.v
 rtl/kd_bmon.v
 rtl/kd_stat_bank.v
 rtl/kd_stat.v
+rtl/kd_core.v
 rtl/kd_top_poll.v

@@ -25,11 +25,16 @@ proc register_of { name } {
   return $name
 }
 
+# The shared units sit under the core instance, so it is skipped and they are named directly.
 proc unit_of { name } {
-  if { [string first "." $name] < 0 } {
+  set parts [split $name "."]
+  if { [lindex $parts 0] == "u_core" } {
+    set parts [lrange $parts 1 end]
+  }
+  if { [llength $parts] < 2 } {
     return "(top)"
   }
-  return [lindex [split $name "."] 0]
+  return [lindex $parts 0]
 }
 
 # Logic depth counts cell outputs after the launch point.

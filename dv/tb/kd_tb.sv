@@ -149,24 +149,25 @@ module kd_tb;
   int unsigned hold_tables;
 
   always @(posedge clk) begin
-    if (u_dut.commit_swap) begin
+    if (u_dut.u_core.commit_swap) begin
       hold_clocks = 0;
       hold_tables = 0;
     end else begin
       hold_clocks = hold_clocks + 1;
     end
-    if (u_dut.u_rpt.table_push) hold_tables = hold_tables + 1;
-    if (u_dut.commit_release) begin
+    if (u_dut.u_core.u_rpt.table_push) hold_tables = hold_tables + 1;
+    if (u_dut.u_core.commit_release) begin
       probe_hold_clocks = hold_clocks;
       probe_hold_tables = hold_tables;
       probe_releases = probe_releases + 1;
     end
   end
 
-  wire [`KD_RQ_W-1:0] rpt_request = u_dut.u_rpt.m_req_data;
+  wire [`KD_RQ_W-1:0] rpt_request = u_dut.u_core.u_rpt.m_req_data;
 
   always @(posedge clk) begin
-    if (tb.rst_n && u_dut.u_rpt.m_req_valid && u_dut.u_rpt.m_req_ready && rpt_request[`KD_RQ_SYNC]) begin
+    if (tb.rst_n && u_dut.u_core.u_rpt.m_req_valid && u_dut.u_core.u_rpt.m_req_ready &&
+        rpt_request[`KD_RQ_SYNC]) begin
       if (rpt_request[`KD_RQ_LIVE]) probe_table_live[rpt_request[`KD_RQ_LINK]]++;
       else probe_table_zero[rpt_request[`KD_RQ_LINK]]++;
     end
