@@ -204,7 +204,7 @@ DR-17 to DR-30 were found, and the plan was fixed for each.
      - high
      - Windows are placed up to ``LOOKAHEAD`` ahead, as in the polling build,
        into one store of 512 parts in start order, each tagged with its frame.
-     - kd_map bench (about 150 frames open), kd_frame bench, ``frame:steady_16`` (pass); ``frame:steady_256`` (xfail)
+     - kd_map bench (about 150 frames open), kd_frame bench, ``frame:steady_16``, ``frame:steady_256`` (pass)
    * - DR-18
      - A start set by ``now + GATE_LEAD + RTT`` is computed anew at every
        retry, and with a 1,024 TQ frame it never fell inside the next two
@@ -301,4 +301,4 @@ DR-17 to DR-30 were found, and the plan was fixed for each.
        the frame number after a time load, a close in a commit clock.
      - low
      - Each is stated in the specification.
-     - ``stat_read_clear``, ``frame:commit_traffic`` (pass); the frame number after a load in ``frame:frame_time_load`` (xfail)
+     - ``stat_read_clear``, ``frame:commit_traffic`` (pass); the frame number after a load in ``frame:frame_time_load`` (pass)

@@ -26,7 +26,7 @@ The ports, records and registers are specified in `doc/interface.rst`. `doc/arch
 
 ## What works
 
-Both builds share every unit except the last stage. The polling build is `kd_top_poll` (file list `rtl/kd_poll.f`) and the framed build `kd_top_frame` (`rtl/kd_frame.f`).
+Both builds share every unit except the last stage: `kd_core` holds the shared units and their wiring, and each top adds its last stage. The polling build is `kd_top_poll` (file list `rtl/kd_poll.f`) and the framed build `kd_top_frame` (`rtl/kd_frame.f`).
 
 - REPORT intake with the state, LLID, token, window and drift checks, bytes-to-quanta conversion, drop counters, the per-link re-poll entries, the polling-cycle tracking, and the level-table requests that keep the water level in step with link state and commits.
 - Limited mode `max(min(R, GMAX), MIN_GRANT)`, weighted max-min mode (the reference paper's P2 generalized to per-link weights) and tiered SLA mode (fixed, then assured, then the weighted max-min excess up to each peak, with the minimum grant for every active link). kd_fair keeps the 256-entry level table ordered by demand level with running prefix sums and finds the water level by a pipelined four-way search and a radix-16 divider. kd_alloc adds each link's remainder carry, caps every grant with the per-cycle budget ledger, and bundles grants of one ONU.
@@ -80,6 +80,7 @@ Figures from `make test` name the test that measured them.
 | worst setup slack, slow corner, full polling build before placement (design as it stood before kd_stat was added) | no negative slack at 3.0 ns | +0.765 ns (input `mpcp_load` to `s_burst_tready`), +1.036 ns register to register, 763,511 cells, 28 macros | `make synth` |
 | worst setup slack, slow corner, kd_map alone, before placement | no negative slack at 3.0 ns | +0.867 ns, 16,907 cells, 16 register-file macros | `make synth SYN_TOP=kd_map` |
 | framed build, REPORT to the map that carries its window, 16 links, `FRAME_LEN` 2048 TQ, `MAP_LEAD` 1064 TQ | reported, no target | header: mean 10,867, max 73,282 clocks; entry: mean 10,875, max 73,285 clocks | `make test` (`frame:steady_16`) |
+| framed build, REPORT to the map that carries its window, 256 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 240 TQ, time scale 32 | reported, no target | header: mean 14,163, max 25,223 clocks; entry: mean 14,224, max 25,319 clocks | `make test` (`frame:steady_256`) |
 | block's own utilization figure (`UTIL_GRANTED` over `UTIL_INTERVAL`, three cycles) against the scoreboard | equal within one window per interval end | 58.60% against 58.60% (limited), 95.78% against 95.78% (P2), edge 0 | `make test` (`util_limited`, `util_p2`) |
 | per-link granted, used and wasted counters after random traffic with misses, early and late bursts | equal to the model | equal on 24 links, granted = used + wasted on every link | `make test` (`stat_counters`, `stat_read_clear`) |
 
@@ -106,11 +107,9 @@ The P2 knee measures 0.050 against 0.037 from equation (22). Below it the weight
 
 ## Known issues
 
-- `frame:steady_256` fails (listed as `xfail`): in the framed build ranging takes about one frame per link, so bringing up 256 links outlasts the test's time limit and the steady phase is never reached. The framed build is shown at 16 links (`frame:steady_16`, `frame:steady_weighted`) and with full maps (`frame:map_full`).
-- `frame:frame_time_load` fails (listed as `xfail`): after a time load with maps pending, the `REPOLL` and `BURST_MISS` counters differ from the model by one or two. Whether the testbench or the RTL is wrong is not yet known.
 - `ledger_binds_tiered` fails (listed as `xfail`): its stimulus does not yet make the tiered-mode ledger bind while an assured part is in the reserve, so that path of the reserve is not shown by a test. The weighted-mode reserve is (`ledger_binds`).
-- CI is far past the ten-minute aim. The test runs alone add up to 6,678 CPU seconds (`build/test/times.txt`), led by `frame:steady_256` (660 s), `steady_256` (447 s), `steady_16`, the fairness tests and `ledger_binds`, none of which has been scaled down yet.
-- `make coverage` is not part of CI. A full run takes longer than the half hour that CI aims at on two cores, and it has not run over the whole list: on 36 of the list's lines and the unit benches, before the framed build was joined, lines were 98.9% and branches 97.8% over all RTL, kd_disc was below 90% (lines 92.0%, branches 88.8%, in the waits of the ranging sequence) and 15 of 74 cover points were not hit. The cover points of kd_tl written then were lost when kd_tl's framed placement was merged.
+- CI is far past the ten-minute aim. The test runs alone add up to 5,850 CPU seconds (`build/test/times.txt` of the last full run), led by `steady_256` (431 s), `steady_16` (297 s), the fairness tests, `util_limited` and `ledger_binds`, none of which has been scaled down further. In the framed build ranging takes at least one frame per link, so the framed `steady_256` spends most of its run bringing up its 256 links.
+- `make coverage` is not part of CI. A full run takes longer than the half hour that CI aims at on two cores, and it has not run over the whole list: on 36 of the list's lines and the unit benches, before the framed build was joined, lines were 98.9% and branches 97.8% over all RTL, kd_disc was below 90% (lines 92.0%, branches 88.8%, in the waits of the ranging sequence) and 15 of 74 cover points were not hit.
 - The full-size `make synth` ran on the polling build as it stood before kd_stat, kd_frame and kd_map were added. The framed build has not been synthesized whole, and the flow flattens the design, so only registers can be given per unit (kd_fair 28,505, kd_alloc 10,585, kd_ctx 10,127, kd_rpt 7,220, kd_gq 7,050, kd_reg 5,251, kd_bmon 4,059, kd_tl 1,236, kd_disc 1,190, kd_cfg 1,086).
 - `make pnr` has not completed a layout. The kd_gq run (16 entries) was stopped after two hours in detailed routing with 7,285 violations left, and kd_fair, kd_stat, kd_map and kd_frame are not in the unit list. The gate-level check from X in Icarus has not been run.
 - The kd_tl proof is bounded at 16 steps, which hold two whole placements. An overlap against a window restored by a reclaim after a third placement is left to simulation. The kd_gq proof is unbounded.
