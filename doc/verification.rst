@@ -1573,7 +1573,10 @@ What has run
 The last full ``make test`` on the integrated design, with both builds, ran
 every line of ``dv/tests.list`` and the eight unit benches: 73 passed, none
 failed, and ``ledger_binds_tiered`` failed as its known issue. The runs took
-5,850 CPU seconds in all. The figures below
+5,850 CPU seconds in all. ``bash .ci/run`` on a clean clone with an empty
+HOME then passed on the landed design: lint, elab and formal passed, test
+gave the same 73 passed and none failed, and ``make mutants`` killed 29 of
+its 30 rows and waived m029. It took 38 minutes on this 8-core machine. The figures below
 are from that run. Every grant of the
 allocation tests matched the model exactly, none was checked loosely and no
 alternative table order was needed.

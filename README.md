@@ -108,7 +108,7 @@ The P2 knee measures 0.050 against 0.037 from equation (22). Below it the weight
 ## Known issues
 
 - `ledger_binds_tiered` fails (listed as `xfail`): its stimulus does not yet make the tiered-mode ledger bind while an assured part is in the reserve, so that path of the reserve is not shown by a test. The weighted-mode reserve is (`ledger_binds`).
-- CI is far past the ten-minute aim. The test runs alone add up to 5,850 CPU seconds (`build/test/times.txt` of the last full run), led by `steady_256` (431 s), `steady_16` (297 s), the fairness tests, `util_limited` and `ledger_binds`, none of which has been scaled down further. In the framed build ranging takes at least one frame per link, so the framed `steady_256` spends most of its run bringing up its 256 links.
+- CI is far past the ten-minute aim. The last `bash .ci/run` on a clean clone with an empty HOME took 38 minutes on this 8-core machine, and the test runs alone add up to 5,850 CPU seconds (`build/test/times.txt` of the last full run), led by `steady_256` (431 s), `steady_16` (297 s), the fairness tests, `util_limited` and `ledger_binds`, none of which has been scaled down further. In the framed build ranging takes at least one frame per link, so the framed `steady_256` spends most of its run bringing up its 256 links.
 - `make coverage` is not part of CI. A full run takes longer than the half hour that CI aims at on two cores, and it has not run over the whole list: on 36 of the list's lines and the unit benches, before the framed build was joined, lines were 98.9% and branches 97.8% over all RTL, kd_disc was below 90% (lines 92.0%, branches 88.8%, in the waits of the ranging sequence) and 15 of 74 cover points were not hit.
 - The full-size `make synth` ran on the polling build as it stood before kd_stat, kd_frame and kd_map were added. The framed build has not been synthesized whole, and the flow flattens the design, so only registers can be given per unit (kd_fair 28,505, kd_alloc 10,585, kd_ctx 10,127, kd_rpt 7,220, kd_gq 7,050, kd_reg 5,251, kd_bmon 4,059, kd_tl 1,236, kd_disc 1,190, kd_cfg 1,086).
 - `make pnr` has not completed a layout. The kd_gq run (16 entries) was stopped after two hours in detailed routing with 7,285 violations left, and kd_fair, kd_stat, kd_map and kd_frame are not in the unit list. The gate-level check from X in Icarus has not been run.
