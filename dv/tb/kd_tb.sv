@@ -193,8 +193,6 @@ module kd_tb;
     env = new(tb, axil, rpt, burst, gate, test_seed);
 `ifdef KD_FRAMED
     env.attach_map(map);
-`endif
-`ifdef KD_FRAMED
     // framed tests share names with polling ones, so they are looked up first
     test = create_test_frame(test_name, env);
     if (test == null) test = create_test(test_name, env);
