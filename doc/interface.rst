@@ -449,6 +449,18 @@ increments the named counter:
    to 16 bits), the demand becomes the converted queue length, the link
    becomes busy, and a request goes to allocation.
 
+The state, token and window checks use the link's state in the clock in
+which the intake decides the REPORT, not in the clock in which it read the
+link's tables. The awaiting bit and the outstanding window are taken together
+from that state, and the counter follows it: a link that is not awaiting gives
+``DROP_TOKEN``, and an awaiting link whose window does not contain the receive
+time gives ``DROP_WINDOW``. A window counts from the clock in which it is
+placed. When a window is placed between the table read and the decision, the
+intake reads the window again before it decides, which delays that REPORT by
+4 clocks. Every REPORT whose ``s_rpt`` transfer comes after the
+window's GATE record (or map entry) was first presented is therefore judged
+against that window.
+
 A re-poll is checked the same way with the table of the previous section.
 A RETIRE or CANCEL for a link that is not ACTIVE, DRAINING or QUARANTINED is
 dropped as ``DROP_STATE``, and one whose token rule fails as ``DROP_STALE``.
@@ -537,11 +549,22 @@ after its own entry has been written:
   left ACTIVE or its ONU was blocked) and not busy, it sends a table request
   that writes a zero entry and clears the live bit.
 * At every commit point the intake sends a table request for every live link
-  whose entry inputs the commit changed, before it releases the held request:
-  every link whose table entry the commit made active, and every live link
-  when ``MODE`` or ``MIN_GRANT`` changed. The request writes a live entry from
-  the link's stored demand with the new values, or a zero entry if the link is
-  no longer active.
+  whose key the commit changes, before it releases the held request. The
+  request writes a live entry from the link's stored demand with the new
+  values, or a zero entry if the link is no longer active.
+
+A link's key is what its entry is derived from apart from the demand: its
+weight, its enable bit, its effective ``F``, ``A`` and ``P`` (the link's
+values in tiered mode, zero in the other modes) and ``MIN_GRANT``. A commit
+changes a link's key when the weight, the enable bit or an effective ``F``,
+``A`` or ``P`` differs between the active and the new values, or when
+``MIN_GRANT`` changes and the old or the new ``MIN_GRANT`` is above the
+link's effective ``F``. Otherwise every demand gives the same entry under
+both sets of values, so the entry is left alone. A commit that changes only
+``B``, ``GMAX``, timing, discovery or ONU parameters, or that moves ``MODE``
+between limited and weighted, re-derives no entry. The set of links is taken
+while the commit is validated, from the active and the shadow values, and a
+link that is FREE at validation counts as changed.
 
 A table request takes no token, opens no cycle, marks nothing served and
 gives no grant. The intake serves table requests round-robin with ``s_rpt``
@@ -601,6 +624,12 @@ request, or the clock in which it takes it up again after a lookahead wait or
 a time load. A leader counts as presented if its GATE entered the output
 register in or before that clock.
 
+A placed window keeps its start while it waits for room in the burst
+monitor's expected-window list (Burst monitoring), and its GATE record enters
+the GATE queue only after the window has entered the list. A wait that
+outlasts the record's deadline therefore ends in a cancellation at the
+deadline, as for any late record (GATE issue).
+
 Shared guard. A bundle candidate is placed as a follower when all of the
 following hold: the last window placed belongs to ONU o, its end ``E_tail``
 is still reachable (``E_tail >= t + RTT_i``), and the window that leads the
@@ -653,8 +682,10 @@ the last window, so a later cancellation of the window before it leaves idle
 time.
 
 Time load. A clock with ``mpcp_load`` high sets ``now`` to
-``mpcp_load_time`` and restarts polling. SEI becomes the new ``now``, the tail
-and the saved state are forgotten, every GATE record not yet presented is
+``mpcp_load_time`` and restarts polling. SEI keeps its distance ahead of
+``now``: it becomes ``mpcp_load_time + max(0, SEI - now)``, where SEI and
+``now`` are the values from before the load and the difference is taken as a
+signed number. The tail and the saved state are forgotten, every GATE record not yet presented is
 discarded without a cancellation, every link's awaiting token is cleared, the
 burst monitor forgets its expected windows without counting misses, and every
 link gets a START re-poll. Requests already accepted (busy links) are placed
@@ -665,6 +696,13 @@ through its START re-poll. REGISTER and DEREGISTER records are not GATE
 records and stay queued in their order, each taking the new ``now`` as its
 deadline. ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is
 set. A record already presented on ``m_gate`` still leaves.
+
+Because SEI is carried, every window placed before a load stays earlier in
+physical time than every window placed after it, in both builds. This holds
+for every type of window (GATE, ranging, discovery), whether it was presented,
+discarded or placed again after the load, and for every part of a split
+window. A load that moves time backwards by less than the old SEI's distance
+ahead thus costs no overlap with the bursts already on their way.
 
 Ranging and discovery windows are placed by the same rule as leaders, with
 the round-trip time and grant given in their sections below. REGISTER and
@@ -725,7 +763,12 @@ committed ``MAP_LEAD`` applies from the next close.
 
 A time load restarts the timer: the next frame keeps the number C and starts
 at the new ``now + MAP_LEAD + FRAME_LEN``. Numbers of maps that the load
-discarded are not reused, so the MAC sees a gap in the frame numbers.
+discarded are not reused, so the MAC sees a gap in the frame numbers. The new
+frame C can begin before the end of the last frame whose map was sent before
+the load (after a shortened ``FRAME_LEN``, or when a discovery or ranging
+window ran past its frame end). Its windows still come after every earlier
+window, because placement only moves a start later than the SEI carried
+through the load.
 
 Placement
 ~~~~~~~~~
@@ -773,6 +816,11 @@ then on its way) starts at ``F_C`` as a continued part. SEI becomes the last par
 parts carry the more and continued flags. The link's window for the REPORT
 check runs from the first part's start to the last part's end.
 
+SEI moves up as each part is handed to the map builder, to that part's end
+plus ``laser_off + guard``, so that a time load in the middle of a split
+window carries the parts already handed over. The last part leaves SEI where
+the rule of Grant timeline puts it.
+
 A split window counts as placed when its last part is placed, and its link
 stays busy until then. A time load before that places the window again from
 scratch on the new timeline, as for any busy link, so the link gets no START
@@ -787,6 +835,19 @@ Every part is a window of its own to the burst monitor, with the link's
 serial and its own ``S``, ``E`` and data quanta. Only the last part retires
 with a RETIRE re-poll. The others retire silently, but an unmatched one still
 counts ``BURST_MISS`` and one miss.
+
+Frame search. The timeline finds the frame of a part's start from the frame
+of the last part handed over (or from C when that frame has closed) by
+checking that frame and then stepping by power-of-two multiples of the frame
+length, first doubling and then halving the step, so the steps taken are
+those of the binary form of the distance in frames. Frames before the one
+from which a committed ``FRAME_LEN`` change applies are stepped with their own
+length, up to that frame, and the frames from it on with the new length. From
+the clock in which a part enters the search to the decision on its frame
+takes at most ``KD_TL_SEARCH_MAX`` (100) clocks, whatever the distance in
+frames. The search starts again, once for each, when the frame under test
+closes or a committed ``FRAME_LEN`` change reaches the frame grid during the
+search. The polling build has no frame search.
 
 Nothing is cancelled in this build and the timeline never reclaims a window,
 because there is no deadline per window and every window placed is sent in
@@ -824,11 +885,9 @@ without counting anything. A map whose header was presented is still sent
 whole. REGISTER and DEREGISTER records in the queue are kept and go with the
 next map, and so are those a discarded map held, in their order, because a
 lost DEREGISTER leaves its ONU holding the LLID. The burst monitor forgets the discarded windows as in the polling
-build. The new timeline does not avoid windows of a map presented before the
-load. They cannot overlap new windows when the load moves time forward or
-keeps it, unless a discovery or ranging window ran past its frame end or
-``FRAME_LEN`` had been shortened. This matches the polling build, where
-GATEs sent before a load are not avoided either.
+build. Windows placed after the load start at or after the SEI carried
+through it (Grant timeline), so they never meet a window of a map sent before
+the load.
 
 In the framed build a commit also fails when ``MAP_LEAD`` is less than
 ``RTT_MAX + MAC_MARGIN + 16`` (cause 11, ``KD_CE_MAP_LEAD``), the 16 TQ
@@ -846,6 +905,17 @@ a REGISTER record (the link, its ONU and LLID), then places a ranging window
 for the link as a leader with ``RTT = RTT_MIN`` and
 ``G = RTT_MAX - RTT_MIN``, and sends its ranging GATE. The ONU answers with a
 REGISTER_ACK at the window's transmit start.
+
+Every attempt (first ranging, retry and reranging) uses, from its start to
+its end, the values of ``RTT_MIN``, ``RTT_MAX``, ``RX_TOLERANCE`` and
+``MISS_TIMEOUT`` and its ONU's ``laser_on``, ``sync``, ``report``,
+``laser_off`` and ``guard`` that were active in the clock in which the
+timeline takes the attempt's REGISTER record. These frozen values size and
+place the ranging window, judge its REGISTER_ACK and time the attempt out. A
+commit that lands during an attempt applies from the next attempt. The other
+parameters of the placement (``GATE_LEAD``, ``MAC_MARGIN`` and
+``LOOKAHEAD``) are those of the clock in which the timeline takes the
+ranging window's request, as for a discovery window.
 
 A REGISTER_ACK for the link is valid when its LLID matches, its NACK bit is
 clear, its receive time lies in ``[S, E + RX_TOLERANCE]`` of the ranging
@@ -875,8 +945,8 @@ the LLID. A waiting DEREGISTER is sent before any new ranging attempt starts,
 so a link's DEREGISTER always leaves before its next REGISTER.
 
 A REGISTER_ACK that arrives before the ranging window has been placed is
-ignored. A change of ``now`` other than a single tick (a time load) fails the
-current attempt, which is then retried, and ends a backoff. While
+ignored. A time load fails the current attempt, also a load of the value
+``now`` already holds, and ends a backoff. The attempt is then retried. While
 ``CTRL.ENABLE`` is 0 no attempt, retry or DEREGISTER starts, and records
 already on their way finish. Software must not give an LLID to another ONU
 within the MPCP registration timeout of the ONU that last held it, because a
@@ -1000,8 +1070,16 @@ Segments. ``s_burst`` carries one record per received segment, in receive
 order. A record whose type is not BURST is dropped and counted as
 ``BURST_DROP``. While ``CTRL.ENABLE`` is 0 every record is accepted and
 dropped the same way. Otherwise a segment ``[bs, be)`` from link ``l`` is
-judged against the first window of the list whose ``E + RX_TOLERANCE`` is not
-before ``bs``, and against the window after it:
+judged against a few windows of the list, starting from the cursor window. The
+cursor window is the first window of the list whose ``E + RX_TOLERANCE`` is not
+before ``bs``. The windows judged are the cursor window, the window after it,
+and every later window whose span ``[S - RX_TOLERANCE, E + RX_TOLERANCE]``
+holds ``bs``, up to ``KD_BMON_JUDGE`` (8) windows from the cursor window on.
+Among the windows judged, the own windows of the segment are those of link
+``l`` that are not discovery windows, not cancelled and not yet matched. The
+segment is judged against the first own window, in list order, for which it is
+on time, and when it is on time for none of them, against the first own
+window:
 
 .. list-table::
    :header-rows: 1
@@ -1013,8 +1091,8 @@ before ``bs``, and against the window after it:
      - discovery
      - a segment with status collision or errored counts ``DISC_COLL`` and
        delays the next discovery window; nothing else
-   * - ``l`` is the link of the first or the second window, not cancelled and
-       not yet matched, and ``|bs - S| <= RX_TOLERANCE``
+   * - the segment has an own window, and ``|bs - S| <= RX_TOLERANCE`` for
+       the window it is judged against
      - on time
      - ``BURST_OK``, the link's miss count clears
    * - as above with ``bs < S - RX_TOLERANCE``
@@ -1027,9 +1105,9 @@ before ``bs``, and against the window after it:
        discovery window
      - rogue, undecoded
      - ``ROGUE``, ROGUE event with ONU ``0xFF``, ``IRQ_STATUS.ROGUE``
-   * - any other segment whose status is good: ``l`` has no window among the
-       two, and its ONU differs from the ONU of every window the segment
-       overlaps, or the segment overlaps no window
+   * - any other segment whose status is good: the segment has no own
+       window, and its ONU differs from the ONU of every window judged that
+       the segment overlaps, or the segment overlaps no window judged
      - rogue
      - ``ROGUE``, ROGUE event with the ONU of ``l``, ``IRQ_STATUS.ROGUE``,
        and that ONU is blocked
@@ -1051,12 +1129,40 @@ Some cases need a closer rule:
   lies in ``[S - RX_TOLERANCE, E + RX_TOLERANCE]``, early before that and
   late after it.
 * A matched or cancelled window that ends at or before ``bs`` is passed over
-  when the first window is chosen. Without this rule a bundle follower
+  when the cursor window is chosen. Without this rule a bundle follower
   shorter than ``RX_TOLERANCE`` would fall behind its leader and the window
   before it, and its own segment would be judged rogue.
-* A segment overlaps a window when ``bs < E`` and ``be > S``. Only the two
+* A segment overlaps a window when ``bs < E`` and ``be > S``. Only the
   windows judged count, and a cancelled window counts as no window, because
   its GATE never left.
+* A window whose span holds ``bs`` but that lies more than
+  ``KD_BMON_JUDGE - 1`` windows after the cursor window is not judged, and
+  the segment is judged as if it were not there. The cursor window and the
+  window after it are judged whatever their spans, so a segment more than
+  ``RX_TOLERANCE`` early or late for one of them is still counted early or
+  late.
+* The monitor therefore relies on the spacing rule: for every window ``n``
+  of the list, the window eight places after it starts later than
+  ``E_n + 2 * RX_TOLERANCE``. Windows that start at least
+  ``RX_TOLERANCE / 3`` TQ apart keep the rule. Neither the commit check nor
+  the timeline enforces it, so software must choose ``RX_TOLERANCE`` and the
+  ONU overheads such that it holds. The shortest windows are a bundle
+  follower with a zero grant (``report`` TQ), a discovery window
+  (``RTT_MAX - RTT_MIN + DISC_OH + DISC_SPREAD`` TQ, no ONU overheads) and,
+  in the framed build, the first part of a split follower (1 TQ). With the
+  reset ``RX_TOLERANCE`` of 8, for example, ten idle links of one ONU whose
+  ``report`` is 2 TQ form one bundle with followers 2 TQ apart. A segment
+  for the last follower that starts 6 TQ early, and is thus on time, lies
+  eight windows after the cursor window. It finds no own window and is
+  ignored, because it overlaps judged windows of its own ONU, and its window
+  retires with ``BURST_MISS`` and a miss. Had the windows it overlaps
+  belonged to another ONU, it would have raised a rogue alarm and blocked
+  its ONU.
+* Within that bound, windows closer together than ``RX_TOLERANCE`` do not
+  disturb each other. When one of them is missing, a segment that is on time for another is
+  judged against that window (``BURST_OK``, the miss count clears), and the
+  missing window retires with ``BURST_MISS`` and one miss. Neither raises a
+  rogue alarm.
 * A link index that is not below the number of links counts as undecoded.
 * After a time load, a segment that matches no window and begins before the
   start of the first window placed after the load is ignored, because it
@@ -1067,7 +1173,9 @@ Some cases need a closer rule:
   the clock after it.
 
 Retirement. A window retires when ``now`` passes ``E + MISS_TIMEOUT``.
-Windows retire in list order. A GATE window that was not cancelled gives its
+Windows retire in list order, one at a time between segments, so when many
+short windows end together a retirement can come some tens of clocks late,
+and a segment taken in that time is judged before it. A GATE window that was not cancelled gives its
 link a RETIRE re-poll with the window's serial, whatever its outcome. When the
 link no longer awaits that window (its REPORT was accepted), the re-poll is not
 stored, as stated under Re-polls, so it is neither served nor counted. A GATE window
@@ -1079,7 +1187,9 @@ Misses. Each link has an 8-bit miss count, cleared when the link enters
 ACTIVE and by every on-time segment. Each miss increments it, saturating.
 When a miss makes it exceed ``MISS_LIMIT`` while the link is ACTIVE, the
 link becomes QUARANTINED, ``MISS_QUAR`` increments, a MISS_QUAR event is
-queued (info: the miss count) and ``IRQ_STATUS.QUARANTINE`` is set. The
+queued (info: the miss count) and ``IRQ_STATUS.QUARANTINE`` is set. With
+``MISS_LIMIT`` at 255 the count stays at 255 and never exceeds it, so misses
+never quarantine the link. The
 link's token then closes through its RETIRE re-poll, and the ranging unit
 reranges it.
 
@@ -1119,14 +1229,38 @@ counts as a request and makes the next discovery window due at once. A gap
 between requests above 2^31 - 1 TQ is cut to 2^31 - 1 TQ, which keeps the
 wrap-safe time compare valid.
 
+Open windows. The ranging unit keeps every discovery window whose
+REGISTER_REQs can still arrive in a table of ``KD_DISC_OPEN`` (8) entries. A
+window enters the table within 2 clocks of the clock in which the timeline
+places it (its placed-window record is taken), with its ``S``,
+``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, both parameters
+being those active in the placement clock. The entry leaves when ``now``
+passes ``E + RX_TOLERANCE + RTT_MAX`` (wrap-safe compare), at most 4 clocks
+after ``now`` has passed it, and a commit that lands meanwhile does not
+change it. A time load empties the table, also a load of the value ``now``
+already holds.
+
+A discovery request counts against the table from the clock in which it
+starts until its window is placed. A request that falls due while the
+entries and the request in flight fill the table waits until an entry
+leaves, and the next period is then counted from the clock in which the
+timeline takes it, as for any request. A placed window therefore always
+finds a free entry, and no commit check bounds ``DISC_PERIOD`` against the
+table.
+
 A REGISTER_REQ whose receive time is earlier than its timestamp is dropped as
-``DROP_MALF``, because its round-trip time would be negative. Otherwise it is
-taken when its receive time lies in ``[S, E + RX_TOLERANCE]`` of the last
-discovery window placed, and while ``DISC_PERIOD`` is zero it is always
-taken. A REGISTER_REQ that is not taken is dropped as ``DROP_WINDOW``, also
-when no discovery window has been placed yet. Every REGISTER_REQ counts
-``REG_REQ``. A taken REGISTER_REQ is pushed into the registration FIFO as
-stated under Registration and ranging.
+``DROP_MALF``, because its round-trip time would be negative. This check
+comes first. Otherwise the REGISTER_REQ is taken when its receive time lies
+in ``[S, E + RX_TOLERANCE]`` of any window in the table, and while
+``DISC_PERIOD`` is zero it is always taken. A REGISTER_REQ that is not taken
+is dropped as ``DROP_WINDOW``, also when the table is empty. Every entry of
+the table is checked in parallel, a few clocks after the record's ``s_rpt``
+transfer. A window is therefore seen by every REGISTER_REQ whose ``s_rpt``
+transfer comes while ``now`` is at least 4 TQ before its
+``E + RX_TOLERANCE + RTT_MAX``, and by none whose transfer comes 8 clocks or
+more after ``now`` has passed it. Every REGISTER_REQ counts ``REG_REQ``. A
+taken REGISTER_REQ is pushed into the registration FIFO as stated under
+Registration and ranging.
 
 Two ONUs that answer one discovery window can collide. The receiver then
 reports a segment with status collision or errored, the burst monitor counts
@@ -1138,7 +1272,8 @@ the request after it is delayed instead. ONUs apply their own random skip
 count, so every ONU registers after a few windows.
 
 A commit that lands while a discovery window is placed neither moves nor
-drops it, and the window period continues from the previous request. When
+drops it, nor changes its entry in the table, and the window period
+continues from the previous request. When
 the commit changes ``DISC_PERIOD``, the next window is requested the new
 period after the previous request.
 
@@ -1149,7 +1284,8 @@ The ranging unit serves QUARANTINED links like RANGING links, lowest index
 first, once the link holds no token and no request and has no pending
 re-poll. It moves the link to RANGING and runs the ranging attempts of
 Registration and ranging, REGISTER record first, so the ONU registers the
-link again. A reranged link that succeeds becomes ACTIVE with its new RTT and
+link again, each attempt with the values frozen at its REGISTER record. A
+reranged link that succeeds becomes ACTIVE with its new RTT and
 gets a START re-poll, and one that fails after its retries gets a DEREGISTER
 and becomes FREE. Events and counters are those of a first ranging
 (``RANGE_OK`` and RANGED, or ``RANGE_FAIL`` and RANGE_FAIL). While
@@ -1835,7 +1971,16 @@ Requests that meet
        presented record is always sent
    * - commit against an open discovery window
      - the commit lands at the cycle boundary as usual; the placed window
-       keeps its place
+       keeps its place and its entry in the open-window table
+   * - commit against a ranging attempt
+     - the attempt keeps the values active when its REGISTER record was
+       taken; the commit applies from the next attempt
+   * - discovery request against a full open-window table
+     - the request waits until an entry leaves; no placed window is ever
+       missing from the table
+   * - REGISTER_REQ against a discovery window leaving the table
+     - as stated under Discovery; a REGISTER_REQ that comes within a few
+       clocks of the window leaving may or may not see it
    * - time load against outstanding windows
      - as stated under Time load; nothing placed before the load is
        retired, missed or reclaimed afterwards
@@ -1870,13 +2015,38 @@ any 16 clocks. The intake accepts a record at least every 16 clocks, and the
 level table accepts a granting request at least every 24 clocks.
 
 At a commit point the held request waits while the intake sends the
-commit's table requests. From the clock in which the commit lands to the
-release of the held request takes at most ``8 + 4n`` clocks for ``n``
-re-derived links, while allocation takes each table request in the clock it
-is offered. The intake sends one table request every 3.4 clocks on average.
-We measured 7 clocks for one link, 57 clocks for 16 links and 858 clocks for
-256 links. When allocation takes table requests more slowly than that, its
-rate sets the hold.
+commit's table requests, one for each of the ``n`` links whose key the commit
+changes (see Allocation). From the clock in which the commit lands to the
+release of the held request takes at most ``8 + 4n`` clocks, while
+allocation takes each table request in the clock it is offered, and 3 clocks
+when ``n`` is 0. The intake sends one table request every 3.4 clocks on
+average. When allocation takes table requests more slowly than that, its rate
+sets the hold.
+
+The table requests can only follow the commit. Requests of the old epoch
+ahead of the held request may still be in the level table, and the new values
+can be read only once the commit has landed. What overlaps the wait for the
+cycle boundary is the choice of the ``n`` links, which is made during
+validation, so the first table request leaves in the second clock after the
+commit lands.
+
+The held request is released into a pipeline that is otherwise idle, so its
+GATE follows its ``s_rpt`` transfer by the normal latency plus the wait for
+the cycle boundary and the hold. For ``n`` above about 6 this exceeds the
+96-clock target, which therefore holds only for commits that re-derive at
+most a few links.
+
+``s_rpt`` backpressure during the hold is as follows. The intake goes on
+taking REPORTs and re-polls behind the held request, in the usual order,
+until four requests (the held one included) wait between its table reads and
+its decision. The next REPORT then stays in the input register and
+``s_rpt_tready`` is low until the held request has been released and the
+request behind it decided. Records that the intake drops at once (malformed
+records, and REPORTs while ``CTRL.ENABLE`` is 0) and REGISTER_REQ or
+REGISTER_ACK records are taken as usual while the input register is free.
+When the commit lands on an idle intake (no active link, or ``CTRL.ENABLE``
+0), no request is issued from the hold until the release, so a REPORT that
+arrives then waits in the input register with ``s_rpt_tready`` low.
 
 These figures are for the polling build. In the framed build a window leaves
 with its frame's map, so the time from a REPORT to its map entry depends on

@@ -22,6 +22,12 @@
 `define KD_AXIL_AW        12
 `define KD_AXIL_DW        32
 
+// Largest RAM wrapper array kept in flops in the ASAP7 build. A reduced build lowers it by its
+// own size factor, so that every array that is a macro at full size stays a macro.
+`ifndef KD_RAM_FLOP_BITS
+`define KD_RAM_FLOP_BITS  4096
+`endif
+
 // Longest time the MAC may hold m_gate_tready low, in clocks
 `define KD_GATE_STALL_MAX 128
 // Latency from kd_tl placement to the m_gate handshake, in TQ, used by the commit check
@@ -458,6 +464,10 @@
 
 // Expected-window list of the burst monitor
 `define KD_BMON_DEPTH     512
+`define KD_BMON_JUDGE     8       // windows judged from the cursor window on
+
+// Open discovery windows kept for the REGISTER_REQ check
+`define KD_DISC_OPEN      8
 
 // Statistics
 `define KD_STAT_CNT_W     48
@@ -471,6 +481,7 @@
 `define KD_MAP_CLOSE_Q    4       // closed maps waiting to be sent
 `define KD_MAP_CLOSE_LAT  16      // clocks from the close time to the header, m_map free
 `define KD_FRAME_LEN_MIN  1024
+`define KD_TL_SEARCH_MAX  100     // clocks from a part's search entry to its frame decision
 
 // Registration FIFO depth and event FIFO depth
 `define KD_REGF_DEPTH     16

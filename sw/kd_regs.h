@@ -13,9 +13,11 @@
 #define KD_REGF_DEPTH          16u
 #define KD_EVT_DEPTH           32u
 #define KD_BMON_DEPTH          512u /* expected windows */
+#define KD_DISC_OPEN           8u   /* open discovery windows */
 #define KD_MAP_DEPTH           256u /* windows per frame, framed build */
 #define KD_MAP_MSG_DEPTH       32u
 #define KD_FRAME_LEN_MIN       1024u
+#define KD_TL_SEARCH_MAX       100u /* clocks, framed build */
 #define KD_LLID_BCAST          0x7fffu
 #define KD_GATE_STALL_MAX      128u /* clocks */
 #define KD_TL_OUT_LAT_TQ       8u
