@@ -8,6 +8,7 @@ module kd_disc #(
     input wire rst_n,
 
     input wire [ `KD_TIME_W-1:0] now,
+    input wire                   mpcp_load,
     input wire [`KD_EPOCH_W-1:0] epoch,
     input wire                   ctrl_enable,
     input wire [  `KD_GP_VW-1:0] gp_bank0,
@@ -151,6 +152,15 @@ module kd_disc #(
   reg [`KD_RTT_W-1:0] ack_rtt_reg;
   reg [15:0] lfsr_reg;
 
+  // ATTEMPT VALUES, FROZEN AT THE REGISTER RECORD
+  reg [`KD_EPOCH_W-1:0] op_epoch_reg;  // epoch in which the ONU entry was read
+  reg registered_reg;  // REGISTER taken, ONU entry read again for its epoch
+  reg [`KD_RTT_W-1:0] att_rtt_min_reg;
+  reg [`KD_RTT_W-1:0] att_rtt_max_reg;
+  reg [`KD_RTT_W-1:0] att_span_reg;  // RTT_MAX - RTT_MIN
+  reg [15:0] att_rx_tolerance_reg;
+  reg [15:0] att_miss_timeout_reg;
+
   // DEREGISTRATION CONTEXT
   reg [`KD_LINK_W-1:0] drain_link_reg;
   reg [`KD_LLID_W-1:0] drain_llid_reg;
@@ -160,7 +170,6 @@ module kd_disc #(
   // A QUARANTINED link waits for reranging until it holds no token, no request
   // and no pending re-poll.
   reg [NLINK-1:0] waiting_vec_reg;
-  reg [`KD_TIME_W-1:0] now_prev_reg;
   reg time_jump_reg;
 
   genvar g;
@@ -198,16 +207,14 @@ module kd_disc #(
     end
   end
 
-  // A jump of now other than one tick is a time load, which discards the
-  // ranging GATE if it has not left yet. The attempt is failed at once so that
-  // it does not wait on a deadline from the old timeline.
+  // A time load discards the ranging GATE if it has not left yet, also when
+  // it loads the value now already holds. The attempt is failed at once so
+  // that it does not wait on a window that was never sent.
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_prev_reg  <= {`KD_TIME_W{1'b0}};
       time_jump_reg <= 1'b0;
     end else begin
-      now_prev_reg  <= now;
-      time_jump_reg <= (now != now_prev_reg) && (now != now_prev_reg + 1'b1);
+      time_jump_reg <= mpcp_load;
     end
   end
 
@@ -241,10 +248,10 @@ module kd_disc #(
   wire [`KD_EPOCH_W-1:0] disc_req_epoch;
   wire [`KD_Q_W-1:0] disc_req_grant;
   wire [`KD_RTT_W-1:0] disc_req_rtt;
-  wire disc_win_valid;
-  wire [`KD_TIME_W-1:0] disc_win_start;
-  wire [`KD_TIME_W-1:0] disc_win_end_tol;
   wire disc_placed;
+  wire match_valid;
+  wire [`KD_TIME_W-1:0] match_rx;
+  wire match_hit;
 
   kd_disc_win u_win (
       .clk         (clk),
@@ -270,10 +277,10 @@ module kd_disc #(
       .req_rtt     (disc_req_rtt),
       .pw_valid    (pw_valid),
       .pw_data     (pw_data),
-      .win_valid   (disc_win_valid),
-      .win_start   (disc_win_start),
-      .win_end_tol (disc_win_end_tol),
-      .win_placed  (disc_placed)
+      .win_placed  (disc_placed),
+      .match_valid (match_valid),
+      .match_rx    (match_rx),
+      .match_hit   (match_hit)
   );
 
   // RECORD INTAKE
@@ -292,9 +299,9 @@ module kd_disc #(
       .s_drec_ready(s_drec_ready),
       .s_drec_data (s_drec_data),
       .disc_on     (disc_on),
-      .win_valid   (disc_win_valid),
-      .win_start   (disc_win_start),
-      .win_end_tol (disc_win_end_tol),
+      .match_valid (match_valid),
+      .match_rx    (match_rx),
+      .match_hit   (match_hit),
       .ack_valid   (rec_ack),
       .ack_link    (rec_link),
       .ack_llid    (rec_llid),
@@ -337,8 +344,8 @@ module kd_disc #(
 
   // ACK CHECK, SECOND STAGE
   wire meas_in_range = ~|ack_meas_reg[31:`KD_RTT_W] &&
-                       ack_meas_reg[`KD_RTT_W-1:0] >= rtt_min &&
-                       ack_meas_reg[`KD_RTT_W-1:0] <= rtt_max;
+                       ack_meas_reg[`KD_RTT_W-1:0] >= att_rtt_min_reg &&
+                       ack_meas_reg[`KD_RTT_W-1:0] <= att_rtt_max_reg;
   wire ack_good = ack_fields_ok_reg && ack_after_start_reg && ack_before_end_reg && meas_in_range;
 
   // Only an ACK that arrives after the window is placed belongs to the attempt
@@ -401,12 +408,18 @@ module kd_disc #(
       end
       RS_OP_WAIT: begin
         if (aux_rvalid) begin
-          rng_state_next = link_ranging ? RS_SEND_REG : RS_IDLE;
+          if (!link_ranging) begin
+            rng_state_next = RS_IDLE;
+          end else begin
+            rng_state_next = registered_reg ? RS_SEND_RANGE : RS_SEND_REG;
+          end
         end
       end
+      // A commit that landed after the ONU entry was read makes the entry of the
+      // REGISTER record's epoch the one to use, so it is read again.
       RS_SEND_REG: begin
         if (m_grant_ready) begin
-          rng_state_next = RS_SEND_RANGE;
+          rng_state_next = epoch == op_epoch_reg ? RS_SEND_RANGE : RS_RD_OP;
         end
       end
       RS_SEND_RANGE: begin
@@ -496,6 +509,7 @@ module kd_disc #(
     if (!rst_n) begin
       link_reg         <= {`KD_LINK_W{1'b0}};
       serial_reg       <= {`KD_SERIAL_W{1'b0}};
+      registered_reg   <= 1'b0;
       attempts_reg     <= {ATTEMPT_W{1'b0}};
       placed_reg       <= 1'b0;
       expired_reg      <= 1'b0;
@@ -510,6 +524,12 @@ module kd_disc #(
 
       if (rng_state_reg == RS_SEND_REG && m_grant_ready) begin
         serial_reg <= serial_reg + 1'b1;
+      end
+
+      if (rng_state_reg == RS_SEND_REG && m_grant_ready) begin
+        registered_reg <= 1'b1;
+      end else if (rng_state_reg == RS_SEND_RANGE || rng_state_reg == RS_IDLE) begin
+        registered_reg <= 1'b0;
       end
 
       // New attempt
@@ -547,8 +567,20 @@ module kd_disc #(
   always @(posedge clk) begin
     if (pw_match) begin
       win_start_reg   <= pw_data[`KD_PW_START];
-      win_end_tol_reg <= pw_end + {16'd0, rx_tolerance};
-      win_expire_reg  <= pw_end + {16'd0, miss_timeout};
+      win_end_tol_reg <= pw_end + {16'd0, att_rx_tolerance_reg};
+      win_expire_reg  <= pw_end + {16'd0, att_miss_timeout_reg};
+    end
+
+    if (rng_state_reg == RS_SEND_REG && m_grant_ready) begin
+      att_rtt_min_reg      <= rtt_min;
+      att_rtt_max_reg      <= rtt_max;
+      att_span_reg         <= rtt_max - rtt_min;
+      att_rx_tolerance_reg <= rx_tolerance;
+      att_miss_timeout_reg <= miss_timeout;
+    end
+
+    if (rng_state_reg == RS_RD_OP && aux_ready) begin
+      op_epoch_reg <= epoch;
     end
 
     if (ack_counts && ack_good && !ack_good_reg && !ack_bad_reg) begin
@@ -647,11 +679,19 @@ module kd_disc #(
   assign aux_wdata = {{(`KD_AUX_DW - `KD_LD_W) {1'b0}}, dyn_word};
 
   // GRANT REQUESTS
+  // kd_tl takes the parameter bank of these records from its own epoch input and
+  // reads no epoch from them. Their epoch field therefore comes from a register,
+  // which keeps the epoch port off m_grant_data.
+  reg [`KD_EPOCH_W-1:0] rec_epoch_reg;
   reg [`KD_GR_W-1:0] grant_word;
+
+  always @(posedge clk) begin
+    rec_epoch_reg <= epoch;
+  end
 
   always @(*) begin
     grant_word = {`KD_GR_W{1'b0}};
-    grant_word[`KD_GR_EPOCH] = epoch;
+    grant_word[`KD_GR_EPOCH] = rec_epoch_reg;
     if (drg_state_reg == DS_SEND) begin
       grant_word[`KD_GR_TYPE] = `KD_GT_DEREGISTER;
       grant_word[`KD_GR_LINK] = drain_link_reg;
@@ -670,8 +710,8 @@ module kd_disc #(
       grant_word[`KD_GR_SERIAL] = serial_reg;
       if (rng_state_reg == RS_SEND_RANGE) begin
         grant_word[`KD_GR_TYPE]  = `KD_GT_RANGE;
-        grant_word[`KD_GR_GRANT] = {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, rtt_max - rtt_min};
-        grant_word[`KD_GR_RTT]   = rtt_min;
+        grant_word[`KD_GR_GRANT] = {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, att_span_reg};
+        grant_word[`KD_GR_RTT]   = att_rtt_min_reg;
         grant_word[`KD_GR_OP]    = onu_param_reg;
       end else if (rng_state_reg == RS_SEND_DEREG) begin
         grant_word[`KD_GR_TYPE]   = `KD_GT_DEREGISTER;

@@ -10,11 +10,11 @@ module kd_disc_rec (
     output wire                 s_drec_ready,
     input  wire [`KD_REC_W-1:0] s_drec_data,
 
-    // LAST DISCOVERY WINDOW PLACED
-    input wire                  disc_on,
-    input wire                  win_valid,
-    input wire [`KD_TIME_W-1:0] win_start,
-    input wire [`KD_TIME_W-1:0] win_end_tol,
+    // OPEN DISCOVERY WINDOWS, HIT ONE CLOCK AFTER THE RECEIVE TIME
+    input  wire                  disc_on,
+    output wire                  match_valid,
+    output wire [`KD_TIME_W-1:0] match_rx,
+    input  wire                  match_hit,
 
     // REGISTER_ACK TO THE RANGING CHECK
     output wire                  ack_valid,
@@ -75,17 +75,39 @@ module kd_disc_rec (
   assign ack_meas  = drec_meas;
 
   // REGISTER_REQ CHECK
-  // A negative round-trip time is dropped first, then a receive time outside
-  // the last discovery window placed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Wrap-safe compares use only the sign of the difference
-  wire [TW-1:0] rx_from_start = drec_rx - win_start;
-  wire [TW-1:0] rx_to_end = win_end_tol - drec_rx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire malformed = drec_meas[TW-1];
-  wire in_window = !disc_on || (win_valid && !rx_from_start[TW-1] && !rx_to_end[TW-1]);
-  wire drop_malf = drec_is_req && malformed;
-  wire drop_window = drec_is_req && !malformed && !in_window;
+  // The receive time goes to the open-window table in the clock after the transfer,
+  // and the decision is taken with its hit one clock later. A negative round-trip
+  // time is dropped before the window is looked at.
+  assign match_valid = drec_is_req;
+  assign match_rx    = drec_rx;
+
+  reg check_valid_reg;
+  reg check_malf_reg;
+  reg check_any_reg;  // DISC_PERIOD is zero
+  reg [95:0] check_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid_reg <= 1'b0;
+    end else begin
+      check_valid_reg <= drec_is_req;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drec_is_req) begin
+      check_malf_reg <= drec_meas[TW-1];
+      check_any_reg <= !disc_on;
+      check_data_reg[47:0] <= drec_reg[`KD_R_MAC];
+      check_data_reg[63:48] <= |drec_meas[31:16] ? 16'hffff : drec_meas[15:0];
+      check_data_reg[95:64] <= drec_rx;
+    end
+  end
+
+  wire in_window = check_any_reg || match_hit;
+  wire drop_malf = check_valid_reg && check_malf_reg;
+  wire drop_window = check_valid_reg && !check_malf_reg && !in_window;
+  wire take = check_valid_reg && !check_malf_reg && in_window;
 
   // REGISTRATION FIFO PUSH
   reg regf_valid_reg;
@@ -95,15 +117,13 @@ module kd_disc_rec (
     if (!rst_n) begin
       regf_valid_reg <= 1'b0;
     end else begin
-      regf_valid_reg <= drec_is_req && !malformed && in_window;
+      regf_valid_reg <= take;
     end
   end
 
   always @(posedge clk) begin
-    if (drec_is_req) begin
-      regf_data_reg[47:0]  <= drec_reg[`KD_R_MAC];
-      regf_data_reg[63:48] <= |drec_meas[31:16] ? 16'hffff : drec_meas[15:0];
-      regf_data_reg[95:64] <= drec_rx;
+    if (take) begin
+      regf_data_reg <= check_data_reg;
     end
   end
 

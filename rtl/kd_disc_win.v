@@ -1,4 +1,4 @@
-// Discovery window schedule, collision backoff and the last discovery window placed.
+// Discovery window schedule, collision backoff and the table of open discovery windows.
 `include "kd_defs.vh"
 
 module kd_disc_win (
@@ -38,10 +38,12 @@ module kd_disc_win (
     input wire [`KD_PW_W-1:0] pw_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output wire                  win_valid,
-    output wire [`KD_TIME_W-1:0] win_start,
-    output wire [`KD_TIME_W-1:0] win_end_tol,
-    output wire                  win_placed
+    output wire win_placed,
+
+    // REGISTER_REQ CHECK, HIT ONE CLOCK AFTER THE RECEIVE TIME
+    input  wire                  match_valid,
+    input  wire [`KD_TIME_W-1:0] match_rx,
+    output wire                  match_hit
 );
 
   localparam TW = `KD_TIME_W;
@@ -151,8 +153,10 @@ module kd_disc_win (
   reg [`KD_Q_W-1:0] grant_reg;
   reg [`KD_RTT_W-1:0] rtt_reg;
 
+  wire table_room;
+
   assign req_start = due_reg & period_on & ctrl_enable & ~send_reg & port_free &
-      ~(|settle_reg) & ~epoch_moved;
+      ~(|settle_reg) & ~epoch_moved & table_room;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -180,36 +184,119 @@ module kd_disc_win (
   assign req_grant = grant_reg;
   assign req_rtt   = rtt_reg;
 
-  // LAST DISCOVERY WINDOW PLACED
-  reg win_valid_reg;
-  reg [TW-1:0] win_start_reg;
-  reg [TW-1:0] win_end_tol_reg;  // E + RX_TOLERANCE
-  reg placed_reg;
+  // OPEN WINDOW TABLE
+  // A request holds an entry from its start until its window is placed, so a placed
+  // window always finds a free one.
+  localparam OPEN = `KD_DISC_OPEN;
+  localparam SLOT_W = 3;
+  localparam COUNT_W = 4;
+  localparam PEND_W = 2;
+
+  reg [OPEN-1:0] open_valid_reg;
+  reg [OPEN*TW-1:0] open_start_reg;
+  reg [OPEN*TW-1:0] open_end_tol_reg;  // E + RX_TOLERANCE
+  reg [OPEN*TW-1:0] open_expire_reg;  // E + RX_TOLERANCE + RTT_MAX
+  reg [OPEN-1:0] open_gone_reg;
+  reg [OPEN-1:0] hit_reg;
+  reg [PEND_W-1:0] pending_reg;
+
+  // Placement, written one clock later with the expiry
+  reg place_reg;
+  reg [TW-1:0] place_start_reg;
+  reg [TW-1:0] place_end_tol_reg;
+  reg [`KD_RTT_W-1:0] place_rtt_max_reg;
 
   wire pw_disc = pw_valid && pw_data[`KD_PW_TYPE] == `KD_GT_DISC;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      win_valid_reg <= 1'b0;
-      placed_reg    <= 1'b0;
+      place_reg <= 1'b0;
     end else begin
-      placed_reg <= pw_disc;
-      if (pw_disc) begin
-        win_valid_reg <= 1'b1;
-      end
+      place_reg <= pw_disc;
     end
   end
 
   always @(posedge clk) begin
     if (pw_disc) begin
-      win_start_reg   <= pw_data[`KD_PW_START];
-      win_end_tol_reg <= pw_data[`KD_PW_END] + {16'd0, rx_tolerance};
+      place_start_reg   <= pw_data[`KD_PW_START];
+      place_end_tol_reg <= pw_data[`KD_PW_END] + {16'd0, rx_tolerance};
+      place_rtt_max_reg <= rtt_max;
     end
   end
 
-  assign win_valid   = win_valid_reg;
-  assign win_start   = win_start_reg;
-  assign win_end_tol = win_end_tol_reg;
-  assign win_placed  = placed_reg;
+  wire [TW-1:0] place_expire = place_end_tol_reg + {{(TW - `KD_RTT_W) {1'b0}}, place_rtt_max_reg};
+
+  // Lowest free entry and occupancy
+  reg [SLOT_W-1:0] free_slot;
+  reg [COUNT_W-1:0] open_count;
+  integer k;
+
+  always @(*) begin
+    free_slot  = {SLOT_W{1'b0}};
+    open_count = {COUNT_W{1'b0}};
+    for (k = OPEN - 1; k >= 0; k = k - 1) begin
+      if (!open_valid_reg[k]) begin
+        free_slot = k[SLOT_W-1:0];
+      end
+      open_count = open_count + {{(COUNT_W - 1) {1'b0}}, open_valid_reg[k]};
+    end
+  end
+
+  assign table_room = open_count + {{(COUNT_W - PEND_W) {1'b0}}, pending_reg} < OPEN;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= {PEND_W{1'b0}};
+    end else begin
+      pending_reg <= pending_reg + {{(PEND_W - 1) {1'b0}}, req_start} -
+          {{(PEND_W - 1) {1'b0}}, place_reg};
+    end
+  end
+
+  // Entries
+  // A time load clears the table, but a window placed after it is written in the same
+  // clock and wins.
+  genvar g;
+
+  generate
+    for (g = 0; g < OPEN; g = g + 1) begin : g_open
+      wire write = place_reg && free_slot == g;
+      wire [TW-1:0] expire = open_expire_reg[g*TW+:TW];
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Wrap-safe compares use only the sign of the difference
+      wire [TW-1:0] past_expire = now - expire;
+      wire [TW-1:0] rx_from_start = match_rx - open_start_reg[g*TW+:TW];
+      wire [TW-1:0] rx_to_end = open_end_tol_reg[g*TW+:TW] - match_rx;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          open_valid_reg[g] <= 1'b0;
+          open_gone_reg[g]  <= 1'b0;
+          hit_reg[g]        <= 1'b0;
+        end else begin
+          open_gone_reg[g] <= open_valid_reg[g] && !past_expire[TW-1] && |past_expire;
+          hit_reg[g] <= match_valid && open_valid_reg[g] && !rx_from_start[TW-1] &&
+              !rx_to_end[TW-1];
+          if (write) begin
+            open_valid_reg[g] <= 1'b1;
+          end else if (time_jump || open_gone_reg[g]) begin
+            open_valid_reg[g] <= 1'b0;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (write) begin
+          open_start_reg[g*TW+:TW]   <= place_start_reg;
+          open_end_tol_reg[g*TW+:TW] <= place_end_tol_reg;
+          open_expire_reg[g*TW+:TW]  <= place_expire;
+        end
+      end
+    end
+  endgenerate
+
+  assign match_hit  = |hit_reg;
+  assign win_placed = place_reg;
 
 endmodule

@@ -7,8 +7,10 @@ module kd_disc_chk #(
     input wire rst_n,
 
     input wire [`KD_TIME_W-1:0] now,
+    input wire                  mpcp_load,
 
-    input wire                 epoch_odd,
+    input wire [`KD_EPOCH_W-1:0] epoch,
+    input wire                   epoch_odd,
     input wire                 ctrl_enable,
     input wire [`KD_GP_VW-1:0] gp_bank0,
     input wire [`KD_GP_VW-1:0] gp_bank1,
@@ -46,7 +48,11 @@ module kd_disc_chk #(
 
     input wire        evt_valid,
     input wire        evt_ready,
-    input wire [31:0] evt_data
+    input wire [31:0] evt_data,
+
+    // ATTEMPT STATE
+    input wire                   registered_reg,
+    input wire [`KD_EPOCH_W-1:0] op_epoch_reg
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -68,6 +74,12 @@ module kd_disc_chk #(
   reg release_owed_reg;  // REGISTER sent, neither ranged nor deregistered since
   reg rst_past_reg;
 
+  // Values of the attempt, taken with its REGISTER record
+  reg attempt_open_reg;  // from the REGISTER record to the next one or the link's state write
+  reg [`KD_EPOCH_W-1:0] take_epoch_reg;
+  reg [`KD_RTT_W-1:0] take_rtt_min_reg;
+  reg [`KD_RTT_W-1:0] take_rtt_max_reg;
+
   wire grant_take = m_grant_valid && m_grant_ready;
 
   // DISCOVERY TRACKERS
@@ -78,14 +90,14 @@ module kd_disc_chk #(
   reg [`KD_TIME_W-1:0] period_past_reg;
   reg [`KD_Q_W-1:0] disc_grant_past_reg;
   reg [`KD_RTT_W-1:0] rtt_min_past_reg;
-  reg [`KD_TIME_W-1:0] now_prev_reg;
+  reg load_past_reg;
   reg disc_last_valid_reg;
   reg [`KD_TIME_W-1:0] disc_last_reg;
   reg [`KD_TIME_W-1:0] disc_last_period_reg;
 
   wire disc_first = disc_valid && !grant_wait_reg;
   wire disc_take = grant_take && grant_type == `KD_GT_DISC;
-  wire now_jumped = now != now_prev_reg && now != now_prev_reg + 1'b1;
+  wire time_loaded = load_past_reg;
   wire [`KD_TIME_W-1:0] disc_since = now - disc_last_reg;
   wire [`KD_TIME_W-1:0] disc_gap_min = disc_period < disc_last_period_reg ? disc_period :
       disc_last_period_reg;
@@ -97,8 +109,8 @@ module kd_disc_chk #(
     disc_grant_past_reg <= {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, rtt_max - rtt_min} +
         {{(`KD_Q_W - 16) {1'b0}}, disc_oh} + {{(`KD_Q_W - 16) {1'b0}}, disc_spread};
     rtt_min_past_reg <= rtt_min;
-    now_prev_reg <= now;
-    if (!rst_n || disc_period == '0 || now_jumped) begin
+    load_past_reg <= mpcp_load;
+    if (!rst_n || disc_period == '0 || time_loaded) begin
       disc_last_valid_reg <= 1'b0;
     end else if (disc_take) begin
       disc_last_valid_reg <= 1'b1;
@@ -116,11 +128,18 @@ module kd_disc_chk #(
       register_sent_reg <= 1'b0;
       register_link_reg <= {`KD_LINK_W{1'b0}};
       release_owed_reg  <= 1'b0;
+      attempt_open_reg  <= 1'b0;
     end else begin
       if (aux_valid && aux_ready && !aux_write) begin
         reads_open_reg <= 1'b1;
       end else if (aux_rvalid) begin
         reads_open_reg <= 1'b0;
+      end
+
+      if (grant_take && grant_type == `KD_GT_REGISTER) begin
+        attempt_open_reg <= 1'b1;
+      end else if (st_wr_valid && st_wr_link == register_link_reg) begin
+        attempt_open_reg <= 1'b0;
       end
 
       if (m_grant_valid && m_grant_ready && grant_type == `KD_GT_REGISTER) begin
@@ -138,6 +157,14 @@ module kd_disc_chk #(
       end else if (st_wr_valid && st_wr_to == `KD_ST_ACTIVE && st_wr_link == register_link_reg) begin
         release_owed_reg <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_take && grant_type == `KD_GT_REGISTER) begin
+      take_epoch_reg   <= epoch;
+      take_rtt_min_reg <= rtt_min;
+      take_rtt_max_reg <= rtt_max;
     end
   end
 
@@ -184,9 +211,18 @@ module kd_disc_chk #(
   a_range_sizes :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_grant_valid && grant_type == `KD_GT_RANGE |->
-      m_grant_data[`KD_GR_RTT] == rtt_min &&
-      m_grant_data[`KD_GR_GRANT] == {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, rtt_max - rtt_min} &&
+      m_grant_data[`KD_GR_RTT] == take_rtt_min_reg &&
+      m_grant_data[`KD_GR_GRANT] ==
+      {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, take_rtt_max_reg - take_rtt_min_reg} &&
       !m_grant_data[`KD_GR_BUNDLE]);
+  // The ONU entry of a ranging request is read in the epoch of its REGISTER record,
+  // again after the record when a commit landed between the first read and the record
+  a_range_onu_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_grant_valid && grant_type == `KD_GT_RANGE |-> op_epoch_reg == take_epoch_reg);
+  a_reread_in_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      registered_reg && aux_rvalid |-> epoch == take_epoch_reg);
   a_no_grant_in_messages :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_grant_valid && grant_type != `KD_GT_RANGE && grant_type != `KD_GT_DISC |->
@@ -208,7 +244,7 @@ module kd_disc_chk #(
       disc_first |-> enable_past_reg && period_past_reg != '0);
   a_disc_once_per_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disc_take && disc_last_valid_reg && !now_jumped |->
+      disc_take && disc_last_valid_reg && !time_loaded |->
       !disc_since[`KD_TIME_W-1] && disc_since >= disc_gap_min);
 
   // STATE WRITES
@@ -256,6 +292,12 @@ module kd_disc_chk #(
   c_rerange :
   cover property (@(posedge clk) disable iff (!rst_n)
       st_wr_valid && st_wr_from == `KD_ST_QUARANTINED);
+  c_commit_in_attempt :
+  cover property (@(posedge clk) disable iff (!rst_n) attempt_open_reg && epoch != $past(epoch));
+  c_commit_before_range :
+  cover property (@(posedge clk) disable iff (!rst_n) register_sent_reg && epoch != $past(epoch));
+  c_onu_read_again :
+  cover property (@(posedge clk) disable iff (!rst_n) registered_reg && aux_rvalid);
 
 endmodule
 
@@ -265,6 +307,8 @@ bind kd_disc kd_disc_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .now           (now),
+    .mpcp_load     (mpcp_load),
+    .epoch         (epoch),
     .epoch_odd     (epoch[0]),
     .ctrl_enable   (ctrl_enable),
     .gp_bank0      (gp_bank0),
@@ -295,5 +339,7 @@ bind kd_disc kd_disc_chk #(
     .aux_rvalid    (aux_rvalid),
     .evt_valid     (evt_valid),
     .evt_ready     (evt_ready),
-    .evt_data      (evt_data)
+    .evt_data      (evt_data),
+    .registered_reg(registered_reg),
+    .op_epoch_reg  (op_epoch_reg)
 );

@@ -1,4 +1,4 @@
-// Unit testbench of kd_disc_win against the discovery schedule rules.
+// Unit testbench of kd_disc_win against the discovery schedule and open-window table rules.
 `include "kd_defs.vh"
 
 /* verilator lint_off UNUSEDSIGNAL */
@@ -32,10 +32,10 @@ module kd_disc_win_tb;
   wire [15:0] req_rtt;
   logic pw_valid = 0;
   logic [`KD_PW_W-1:0] pw_data = '0;
-  wire win_valid;
-  wire [31:0] win_start;
-  wire [31:0] win_end_tol;
   wire win_placed;
+  logic match_valid = 0;
+  logic [31:0] match_rx = 0;
+  wire match_hit;
 
   kd_disc_win dut (
       .clk         (clk),
@@ -61,10 +61,10 @@ module kd_disc_win_tb;
       .req_rtt     (req_rtt),
       .pw_valid    (pw_valid),
       .pw_data     (pw_data),
-      .win_valid   (win_valid),
-      .win_start   (win_start),
-      .win_end_tol (win_end_tol),
-      .win_placed  (win_placed)
+      .win_placed  (win_placed),
+      .match_valid (match_valid),
+      .match_rx    (match_rx),
+      .match_hit   (match_hit)
   );
 
   initial clk = 0;
@@ -111,12 +111,166 @@ module kd_disc_win_tb;
   bit [`KD_Q_W-1:0] grant_prev;
   bit [15:0] rtt_min_prev;
   bit pw_disc_prev;
-  tq_t pw_s_prev;
-  tq_t pw_e_prev;
-  bit [15:0] tol_prev;
-  bit win_seen;
-  tq_t win_s;
-  tq_t win_e_tol;
+
+  // OPEN WINDOW TABLE MODEL
+  // Cycle n is the view of the clock sampled at the edge that ends it. A window placed
+  // in cycle p is in the table from cycle p + 2 at the latest and may be there from p.
+  // It leaves from 0 to 4 cycles after now first passes E + RX_TOLERANCE + RTT_MAX.
+  // A time load clears the windows placed two or more cycles before it.
+  localparam int OPEN = `KD_DISC_OPEN;
+  localparam int LEAVE_BOUND = 4;
+
+  typedef struct {
+    int  placed;  // cycle
+    tq_t s;
+    tq_t e_tol;
+    tq_t expire;
+    int  passed;  // first cycle in which now had passed expire, -1 before
+    bit  cleared;
+    int  cleared_at;  // cycle of the time load
+  } entry_t;
+
+  entry_t open_q[$];
+  longint cycle;
+  int starts;  // requests started
+  int placements;  // discovery windows placed
+  int matured;  // placed windows past the two cycles of their write
+  bit table_sure_full;
+  bit table_maybe_full;
+  int newest_index;
+  // match of the previous cycle: a certain hit, a possible hit
+  bit match_prev;
+  bit hit_sure_prev;
+  bit hit_maybe_prev;
+  int n_match_checked;
+  int n_match_hit;
+  int n_match_miss;
+  int n_match_unsure;
+  int n_older_hit;
+  int n_edge_in;
+  int n_edge_out;
+  int n_full_waits;
+  int n_max_open;
+  int n_two_open;
+
+  function automatic bit tq_in(tq_t t, tq_t lo, tq_t hi);
+    return tdiff(t, lo) >= 0 && tdiff(hi, t) >= 0;
+  endfunction
+
+  task automatic table_reset();
+    open_q.delete();
+    cycle = 0;
+    starts = 0;
+    placements = 0;
+    matured = 0;
+    match_prev = 0;
+    newest_index = -1;
+  endtask
+
+  // 0 absent, 1 present, 2 either
+  function automatic int entry_state(entry_t e);
+    if (e.cleared) return 0;
+    if (cycle < e.placed + 2) return 2;
+    if (e.passed < 0) return 1;
+    if (cycle >= e.passed + LEAVE_BOUND) return 0;
+    return 2;
+  endfunction
+
+  task automatic table_step();
+    int sure = 0;
+    int maybe = 0;
+    bit pw_disc_now = pw_valid && pw_data[`KD_PW_TYPE] == `KD_GT_DISC;
+    int pending;
+
+    // check the hit of the previous cycle's request
+    if (match_prev) begin
+      if (hit_sure_prev && !match_hit) fail("REGISTER_REQ inside an open window missed");
+      if (!hit_maybe_prev && match_hit) fail("REGISTER_REQ outside every open window hit");
+      if (hit_sure_prev || !hit_maybe_prev) n_match_checked++;
+      else n_match_unsure++;
+      if (match_hit) n_match_hit++;
+      else n_match_miss++;
+    end
+
+    // time passes for every entry
+    foreach (open_q[i]) begin
+      if (open_q[i].passed < 0 && tdiff(now, open_q[i].expire) > 0) open_q[i].passed = int'(cycle);
+    end
+
+    // table occupancy for the request that may start in this cycle
+    foreach (open_q[i]) begin
+      if (cycle == open_q[i].placed + 2) matured++;
+    end
+    pending = starts - matured;
+    foreach (open_q[i]) begin
+      int st = entry_state(open_q[i]);
+      if (st == 1) sure++;
+      if (st != 0) maybe++;
+    end
+    if (maybe > n_max_open) n_max_open = maybe;
+    if (sure >= 2) n_two_open++;
+    table_sure_full  = sure + pending >= OPEN;
+    table_maybe_full = maybe + pending >= OPEN;
+    if (pending < 0) fail("discovery window placed without a request");
+    if (req_start && table_sure_full) fail("discovery request started with the table full");
+    if (req_start) starts++;
+
+    // the request of this cycle
+    match_prev = match_valid;
+    if (match_valid) begin
+      bit newest_hit = 0;
+      bit other_hit = 0;
+      hit_sure_prev  = 0;
+      hit_maybe_prev = 0;
+      foreach (open_q[i]) begin
+        int st = entry_state(open_q[i]);
+        bit in_win = tq_in(match_rx, open_q[i].s, open_q[i].e_tol);
+        if (in_win && st == 1) hit_sure_prev = 1;
+        if (in_win && st != 0) hit_maybe_prev = 1;
+        if (in_win && st == 1 && i == newest_index) newest_hit = 1;
+        if (in_win && st == 1 && i != newest_index) other_hit = 1;
+        if (st == 1 && (match_rx == open_q[i].s || match_rx == open_q[i].e_tol)) n_edge_in++;
+        if (open_q[i].cleared && in_win && open_q[i].passed < 0) n_cleared_probes++;
+        if (st == 1 && !in_win && (match_rx == open_q[i].s - 1 || match_rx == open_q[i].e_tol + 1))
+          n_edge_out++;
+      end
+      if (other_hit && !newest_hit) n_older_hit++;
+    end
+
+    // a time load clears what was placed before it
+    if (time_jump) begin
+      foreach (open_q[i]) begin
+        if (open_q[i].placed <= cycle - 2 && !open_q[i].cleared) begin
+          open_q[i].cleared = 1;
+          open_q[i].cleared_at = int'(cycle);
+        end
+      end
+    end
+
+    // a window placed in this cycle
+    if (pw_disc_now) begin
+      entry_t e;
+      e.placed = int'(cycle);
+      e.s = pw_data[`KD_PW_START];
+      e.e_tol = tq_t'(pw_data[`KD_PW_END]) + tq_t'(rx_tolerance);
+      e.expire = e.e_tol + tq_t'(rtt_max);
+      e.passed = -1;
+      e.cleared = 0;
+      open_q.push_back(e);
+      newest_index = open_q.size() - 1;
+      placements++;
+    end
+
+    // forget what can no longer matter
+    // Windows cleared by a time load are kept a while, to be probed.
+    while (open_q.size() > 0 && newest_index > 0 && entry_state(open_q[0]) == 0 &&
+           cycle >= open_q[0].placed + 2 &&
+           (!open_q[0].cleared || cycle > open_q[0].cleared_at + 3000)) begin
+      void'(open_q.pop_front());
+      newest_index--;
+    end
+    cycle++;
+  endtask
 
   function automatic bit [`KD_Q_W-1:0] window_grant();
     return `KD_Q_W'(rtt_max - rtt_min) + `KD_Q_W'(disc_oh) + `KD_Q_W'(disc_spread);
@@ -135,10 +289,12 @@ module kd_disc_win_tb;
       owed = 0;
       valid_prev = 0;
       wait_prev = 0;
-      win_seen = 0;
       pw_disc_prev = 0;
+      table_reset();
       return;
     end
+
+    table_step();
 
     // request stream
     if (wait_prev && !req_valid) fail("request withdrawn before it was taken");
@@ -160,8 +316,11 @@ module kd_disc_win_tb;
         ) >= 0)
       due_now = 1;
 
-    if (due_now && ctrl_enable && disc_period != 0 && port_free && !req_valid) owed++;
+    // a full table holds a due request back
+    if (due_now && ctrl_enable && disc_period != 0 && port_free && !req_valid && !table_maybe_full)
+      owed++;
     else owed = 0;
+    if (due_now && ctrl_enable && disc_period != 0 && !req_valid && table_sure_full) n_full_waits++;
     if (owed > START_BOUND) fail("due discovery request not started");
 
     if (sent) begin
@@ -193,15 +352,7 @@ module kd_disc_win_tb;
     // placed discovery windows
     if (win_placed !== pw_disc_prev)
       fail("DISC_OPEN strobe does not follow a placed discovery window");
-    if (pw_disc_prev) begin
-      win_seen = 1;
-      win_s = pw_s_prev;
-      win_e_tol = pw_e_prev + tq_t'(tol_prev);
-      n_windows++;
-    end
-    if (win_valid !== win_seen) fail("win_valid wrong");
-    if (win_seen && (win_start !== win_s || win_end_tol !== win_e_tol))
-      fail("last window bounds wrong");
+    if (pw_disc_prev) n_windows++;
 
     valid_prev = req_valid;
     wait_prev = req_valid && !req_ready;
@@ -212,9 +363,6 @@ module kd_disc_win_tb;
     grant_prev = window_grant();
     rtt_min_prev = rtt_min;
     pw_disc_prev = pw_valid && pw_data[`KD_PW_TYPE] == `KD_GT_DISC;
-    pw_s_prev = pw_data[`KD_PW_START];
-    pw_e_prev = pw_data[`KD_PW_END];
-    tol_prev = rx_tolerance;
   endtask
 
   // DRIVERS
@@ -227,13 +375,60 @@ module kd_disc_win_tb;
   int disable_permille = 0;
   int commit_pct = 30;
   bit jump_next = 0;
+  int match_pct = 20;
+  int start_spread = 600;  // window start ahead of now, TQ
+  bit tl_busy = 0;  // the timeline holds a request
+  int tl_left = 0;  // cycles until its window is placed
+  int place_min = 2;
+  int place_max = 40;
+  int len_max = 0;  // window length cut, 0 keeps the requested grant
+  bit [`KD_Q_W-1:0] tl_grant;
+  tq_t edge_q[$];  // directed receive times, one per cycle
+  int edge_every = 0;  // cycles between directed sweeps over the table, 0 for none
+  int edge_count = 0;
+
+  // Every edge of every window in the table, and one step either side
+  task automatic queue_edges();
+    foreach (open_q[i]) begin
+      if (entry_state(open_q[i]) != 1) continue;
+      edge_q.push_back(open_q[i].s - 1);
+      edge_q.push_back(open_q[i].s);
+      edge_q.push_back(open_q[i].s + 1);
+      edge_q.push_back(open_q[i].e_tol - 1);
+      edge_q.push_back(open_q[i].e_tol);
+      edge_q.push_back(open_q[i].e_tol + 1);
+    end
+  endtask
+
+  // A receive time near an edge of a window in the table, or anywhere
+  function automatic tq_t pick_rx();
+    int n = open_q.size();
+    if (n > 0 && $urandom_range(9, 0) < 8) begin
+      entry_t e = open_q[$urandom_range(n - 1, 0)];
+      case ($urandom_range(7, 0))
+        0: return e.s - 1;
+        1: return e.s;
+        2: return e.s + 1;
+        3: return e.e_tol - 1;
+        4: return e.e_tol;
+        5: return e.e_tol + 1;
+        6: return e.s + tq_t'($urandom_range(2000, 0));
+        default: return e.e_tol + tq_t'($urandom_range(2000, 0));
+      endcase
+    end
+    return now + tq_t'($urandom_range(4000, 0)) - 2000;
+  endfunction
+
+  int n_cleared_probes;
 
   task automatic drive_step(bit after_sent);
     tick_phase = (tick_phase + 1) % 16;
     time_jump <= jump_next;
     jump_next = 0;
     if (load_permille > 0 && $urandom_range(999, 0) < load_permille) begin
-      now <= now + 32'($urandom_range(1 << 20, 2));
+      // forward or back, so that windows from before the load are still ahead of now
+      if ($urandom_range(1, 0) == 1) now <= now + 32'($urandom_range(1 << 20, 2));
+      else now <= now - 32'($urandom_range(4000, 1));
       jump_next = 1;
       n_loads++;
     end else if (tick_phase == 0 || tick_phase == 5 || tick_phase == 10) begin
@@ -241,7 +436,45 @@ module kd_disc_win_tb;
     end
 
     port_free <= $urandom_range(99, 0) < free_pct;
-    req_ready <= $urandom_range(99, 0) < ready_pct;
+
+    // Timeline: one request at a time, its window placed a few cycles after it is taken
+    pw_valid <= 0;
+    pw_data  <= '0;
+    if (after_sent) begin
+      tl_busy = 1;
+      tl_left = $urandom_range(place_max, place_min);
+      tl_grant = req_grant;
+    end
+    if (tl_busy) begin
+      if (tl_left == 0) begin
+        tq_t s = now + 32'($urandom_range(start_spread, 0));
+        pw_valid <= 1;
+        pw_data[`KD_PW_TYPE] <= `KD_GT_DISC;
+        pw_data[`KD_PW_START] <= s;
+        pw_data[`KD_PW_END] <= s + 32'(len_max > 0 ? $urandom_range(len_max, 0) : int'(tl_grant));
+        tl_busy = 0;
+      end else begin
+        tl_left--;
+      end
+    end else if ($urandom_range(99, 0) < 5) begin
+      pw_valid <= 1;
+      pw_data[`KD_PW_TYPE] <= $urandom_range(1, 0) == 1 ? `KD_GT_GATE : `KD_GT_RANGE;
+      pw_data[`KD_PW_START] <= now + 32'($urandom_range(5000, 0));
+      pw_data[`KD_PW_END] <= now + 32'($urandom_range(10000, 5000));
+    end
+    req_ready <= !tl_busy && !after_sent && $urandom_range(99, 0) < ready_pct;
+
+    if (edge_every > 0 && ++edge_count >= edge_every) begin
+      edge_count = 0;
+      queue_edges();
+    end
+    if (edge_q.size() > 0) begin
+      match_valid <= 1;
+      match_rx <= edge_q.pop_front();
+    end else begin
+      match_valid <= $urandom_range(99, 0) < match_pct;
+      match_rx <= pick_rx();
+    end
     disc_coll <= coll_pct > 0 && $urandom_range(
         999, 0
     ) < coll_pct && (!coll_offered_only || req_valid);
@@ -260,12 +493,6 @@ module kd_disc_win_tb;
 
     if (disable_permille > 0 && $urandom_range(999, 0) < disable_permille)
       ctrl_enable <= !ctrl_enable;
-
-    pw_valid <= $urandom_range(99, 0) < 5;
-    pw_data <= '0;
-    pw_data[`KD_PW_TYPE] <= $urandom_range(1, 0) == 1 ? `KD_GT_DISC : 4'($urandom_range(3, 1));
-    pw_data[`KD_PW_START] <= now + 32'($urandom_range(5000, 0));
-    pw_data[`KD_PW_END] <= now + 32'($urandom_range(10000, 5000));
   endtask
 
   task automatic run_phase(string name, int clocks);
@@ -294,6 +521,10 @@ module kd_disc_win_tb;
 
     // off: nothing is requested
     run_phase("off", 2000);
+
+    // short windows, so the schedule rather than the table sets the pace
+    len_max = 40;
+    start_spread = 50;
 
     // first window when the period turns nonzero, then one per period
     epoch = epoch + 1;
@@ -333,6 +564,53 @@ module kd_disc_win_tb;
     load_permille = 1;
     ready_pct = 10;
     run_phase("mixed", 80000);
+    coll_pct = 0;
+    disable_permille = 0;
+    ctrl_enable = 1;
+    load_permille = 0;
+    ready_pct = 40;
+
+    // TABLE
+    // Long windows under a short period fill the table, and requests wait for an entry.
+    commit_pct = 0;
+    len_max = 0;
+    start_spread = 600;
+    epoch = epoch + 1;
+    disc_period = 50;
+    rtt_min = 0;
+    rtt_max = 1500;
+    disc_oh = 100;
+    run_phase("full table", 60000);
+
+    // The timeline holds each request for a long time, so two are in flight at once
+    place_min = 300;
+    place_max = 1500;
+    run_phase("slow placement", 60000);
+    place_min = 2;
+    place_max = 40;
+
+    // A sweep over both edges of every open window, several windows open
+    edge_every = 400;
+    disc_period = 400;
+    rtt_max = 900;
+    run_phase("edges", 60000);
+
+    // Few windows open, far apart
+    epoch = epoch + 1;
+    disc_period = 3000;
+    rtt_max = 200;
+    disc_oh = 20;
+    run_phase("sparse", 60000);
+
+    // Random periods, lengths, time loads and commits against the table
+    edge_every = 0;
+    match_pct = 50;
+    commit_pct = 30;
+    load_permille = 1;
+    coll_pct = 2;
+    ready_pct = 20;
+    place_max = 200;
+    run_phase("table mixed", 100000);
 
     $display("requests %0d collisions applied %0d time loads %0d windows %0d", n_requests,
              n_collided, n_loads, n_windows);
@@ -341,6 +619,19 @@ module kd_disc_win_tb;
     if (n_coll_offered == 0) fail("no collision while a request was offered");
     if (n_loads == 0) fail("no time load");
     if (n_windows == 0) fail("no discovery window placed");
+    $display("table: most open %0d, cycles with two open %0d, requests held by a full table %0d",
+             n_max_open, n_two_open, n_full_waits);
+    $display("matches: %0d checked, %0d unsure, %0d hit, %0d missed, %0d by an older window",
+             n_match_checked, n_match_unsure, n_match_hit, n_match_miss, n_older_hit);
+    $display("edges probed: %0d on an edge, %0d one step outside", n_edge_in, n_edge_out);
+    if (n_max_open < OPEN) fail("table never full");
+    if (n_two_open == 0) fail("never two windows open");
+    if (n_full_waits == 0) fail("no request held by a full table");
+    if (n_older_hit == 0) fail("no REGISTER_REQ taken by an older window");
+    if (n_edge_in == 0 || n_edge_out == 0) fail("window edges not probed");
+    if (n_match_hit == 0 || n_match_miss == 0) fail("no hit or no miss");
+    $display("probes of windows cleared by a time load %0d", n_cleared_probes);
+    if (n_cleared_probes == 0) fail("no probe of a window cleared by a time load");
     if (errors == 0) $display("TEST PASSED kd_disc_win_unit");
     else $display("TEST FAILED kd_disc_win_unit: %s (%0d errors)", first_error, errors);
     $finish;
