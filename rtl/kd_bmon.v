@@ -3,7 +3,8 @@
 
 module kd_bmon #(
     parameter NLINK = `KD_NLINK,
-    parameter DEPTH = `KD_BMON_DEPTH
+    parameter DEPTH = `KD_BMON_DEPTH,
+    parameter JUDGE = `KD_BMON_JUDGE
 ) (
     input wire clk,
     input wire rst_n,
@@ -70,6 +71,7 @@ module kd_bmon #(
   localparam AW = $clog2(DEPTH);
   localparam PW = AW + 1;
   localparam LINK_AW = $clog2(NLINK);
+  localparam JUDGE_W = $clog2(JUDGE);
   localparam EVQ_DEPTH = 4;
   localparam EVQ_COUNT_W = $clog2(EVQ_DEPTH + 1);
 
@@ -120,53 +122,56 @@ module kd_bmon #(
   wire [AW-1:0] cur_addr;
   wire c0_exists;
   wire c0_valid;
-  wire [`KD_PW_W-1:0] c0_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`KD_PW_W-1:0] c0_data;  // end only
+  /* verilator lint_on UNUSEDSIGNAL */
   wire c0_cancelled;
   wire c0_matched;
-  wire c1_exists;
-  wire c1_valid;
-  wire [`KD_PW_W-1:0] c1_data;
-  wire c1_cancelled;
-  wire c1_matched;
+  wire [JUDGE-1:0] win_exists;
+  wire [JUDGE-1:0] win_valid;
+  wire [JUDGE*`KD_PW_W-1:0] win_data;
+  wire [JUDGE-1:0] win_cancelled;
+  wire [JUDGE-1:0] win_matched;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PW-1:0] list_count;  // read by the checker only
   /* verilator lint_on UNUSEDSIGNAL */
 
   kd_bmon_list #(
       .NLINK(NLINK),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .JUDGE(JUDGE)
   ) u_list (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (tl_restart),
-      .pw_valid    (pw_valid),
-      .pw_ready    (pw_ready),
-      .pw_data     (pw_data),
-      .cx_valid    (cx_valid),
-      .cx_data     (cx_data),
-      .rc_valid    (rc_valid),
-      .rc_data     (rc_data),
-      .head_pop    (head_pop),
-      .cur_advance (cur_advance),
-      .match_valid (act_matched),
-      .match_addr  (outcome_addr_reg),
-      .h_exists    (h_exists),
-      .h_valid     (h_valid),
-      .h_data      (h_data),
-      .h_cancelled (h_cancelled),
-      .h_matched   (h_matched),
-      .cur_addr    (cur_addr),
-      .c0_exists   (c0_exists),
-      .c0_valid    (c0_valid),
-      .c0_data     (c0_data),
-      .c0_cancelled(c0_cancelled),
-      .c0_matched  (c0_matched),
-      .c1_exists   (c1_exists),
-      .c1_valid    (c1_valid),
-      .c1_data     (c1_data),
-      .c1_cancelled(c1_cancelled),
-      .c1_matched  (c1_matched),
-      .count       (list_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (tl_restart),
+      .pw_valid     (pw_valid),
+      .pw_ready     (pw_ready),
+      .pw_data      (pw_data),
+      .cx_valid     (cx_valid),
+      .cx_data      (cx_data),
+      .rc_valid     (rc_valid),
+      .rc_data      (rc_data),
+      .head_pop     (head_pop),
+      .cur_advance  (cur_advance),
+      .match_valid  (act_matched),
+      .match_addr   (outcome_addr_reg),
+      .h_exists     (h_exists),
+      .h_valid      (h_valid),
+      .h_data       (h_data),
+      .h_cancelled  (h_cancelled),
+      .h_matched    (h_matched),
+      .cur_addr     (cur_addr),
+      .c0_exists    (c0_exists),
+      .c0_valid     (c0_valid),
+      .c0_data      (c0_data),
+      .c0_cancelled (c0_cancelled),
+      .c0_matched   (c0_matched),
+      .win_exists   (win_exists),
+      .win_valid    (win_valid),
+      .win_data     (win_data),
+      .win_cancelled(win_cancelled),
+      .win_matched  (win_matched),
+      .count        (list_count)
   );
 
   // RETIREMENT CHECK
@@ -260,14 +265,12 @@ module kd_bmon #(
   wire [TW-1:0] past_end = seg_start_reg - c0_end;
   wire c0_done = (c0_matched | c0_cancelled) & ~past_end[TW-1];
   wire c0_behind = ($signed(past_end) > $signed({16'd0, tolerance_reg})) | c0_done;
-  wire c0_known = ~c0_exists | c0_valid;
-  wire c1_known = ~c1_exists | c1_valid;
   reg seek_pass_reg;
   reg seek_done_reg;
 
   always @(posedge clk) begin
     seek_pass_reg <= c0_exists & c0_valid & c0_behind;
-    seek_done_reg <= c0_known & c1_known;
+    seek_done_reg <= &(~win_exists | win_valid);
   end
 
   wire step = (state_reg == ST_STEP);
@@ -275,29 +278,33 @@ module kd_bmon #(
 
   // WINDOW TESTS
   // Each window is first described by the segment start against S and E and the segment end
-  // against S, and the differences are compared with the tolerance in the next clock.
-  wire [AW-1:0] second_addr = cur_addr + 1'b1;
+  // against S, and the differences are compared with the tolerance in the next clock. The
+  // cursor window and the one after it are judged whatever their spans, every later window
+  // only when its span [S - RX_TOLERANCE, E + RX_TOLERANCE] holds the segment start.
   wire signed [TW:0] tol_pos = {17'd0, tolerance_reg};
   wire signed [TW:0] tol_neg = -tol_pos;
-  reg [1:0] t_disc_reg;
-  reg [1:0] t_own_reg;
-  reg [1:0] t_early_reg;
-  reg [1:0] t_late_reg;
-  reg [1:0] t_overlap_reg;
-  reg [1:0] t_same_onu_reg;
-  wire [AW-1:0] w_addr[0:1];
-  wire [1:0] w_gate;
-  wire [`KD_Q_W-1:0] w_grant[0:1];
+  reg [JUDGE-1:0] t_disc_reg;
+  reg [JUDGE-1:0] t_own_reg;
+  reg [JUDGE-1:0] t_early_reg;
+  reg [JUDGE-1:0] t_late_reg;
+  reg [JUDGE-1:0] t_overlap_reg;
+  reg [JUDGE-1:0] t_same_onu_reg;
+  wire [JUDGE*AW-1:0] w_addr;
+  wire [JUDGE-1:0] w_gate;
+  wire [JUDGE*`KD_Q_W-1:0] w_grant;
 
   genvar w;
   generate
-    for (w = 0; w < 2; w = w + 1) begin : g_window
+    for (w = 0; w < JUDGE; w = w + 1) begin : g_window
+      localparam [AW-1:0] OFFSET = w;
+      localparam ALWAYS_JUDGED = (w < 2);
+
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [`KD_PW_W-1:0] data = (w == 0) ? c0_data : c1_data;  // serial, bundle and more not read
+      wire [`KD_PW_W-1:0] data = win_data[w*`KD_PW_W+:`KD_PW_W];  // serial, bundle and more not read
       /* verilator lint_on UNUSEDSIGNAL */
-      wire present = (w == 0) ? (c0_exists & c0_valid) : (c1_exists & c1_valid);
-      wire cancelled = (w == 0) ? c0_cancelled : c1_cancelled;
-      wire matched = (w == 0) ? c0_matched : c1_matched;
+      wire present = win_exists[w] & win_valid[w];
+      wire cancelled = win_cancelled[w];
+      wire matched = win_matched[w];
 
       reg exists_reg;
       reg [`KD_GT_W-1:0] type_reg;
@@ -321,7 +328,7 @@ module kd_bmon #(
           start_diff_reg <= seg_start_reg - data[`KD_PW_START];
           end_diff_reg <= seg_end_reg - data[`KD_PW_START];
           after_end_reg <= seg_start_reg - data[`KD_PW_END];
-          addr_reg <= (w == 0) ? cur_addr : second_addr;
+          addr_reg <= cur_addr + OFFSET;
         end
       end
 
@@ -330,22 +337,25 @@ module kd_bmon #(
       wire signed [TW:0] end_reach = {end_diff_reg[TW-1], end_diff_reg};
       wire is_disc = type_reg == `KD_GT_DISC;
       wire is_range = type_reg == `KD_GT_RANGE;
+      wire early = from_start < tol_neg;
+      wire in_span = ~early & (from_end <= tol_pos);
+      wire judged = exists_reg & (ALWAYS_JUDGED | in_span);
 
       // A ranging window expects its segment anywhere up to its end.
       always @(posedge clk) begin
         if (state_reg == ST_TEST) begin
-          t_disc_reg[w] <= exists_reg & is_disc & (from_start >= 0) & (from_end < 0);
-          t_own_reg[w] <= exists_reg & ~is_disc & own_reg;
-          t_early_reg[w] <= from_start < tol_neg;
+          t_disc_reg[w] <= judged & is_disc & (from_start >= 0) & (from_end < 0);
+          t_own_reg[w] <= judged & ~is_disc & own_reg;
+          t_early_reg[w] <= early;
           t_late_reg[w] <= is_range ? (from_end > tol_pos) : (from_start > tol_pos);
-          t_overlap_reg[w] <= exists_reg & ~cancelled_reg & (from_end < 0) & (end_reach > 0);
+          t_overlap_reg[w] <= judged & ~cancelled_reg & (from_end < 0) & (end_reach > 0);
           t_same_onu_reg[w] <= same_onu_reg;
         end
       end
 
-      assign w_addr[w]  = addr_reg;
-      assign w_gate[w]  = type_reg == `KD_GT_GATE;
-      assign w_grant[w] = grant_reg;
+      assign w_addr[w*AW+:AW] = addr_reg;
+      assign w_gate[w] = type_reg == `KD_GT_GATE;
+      assign w_grant[w*`KD_Q_W+:`KD_Q_W] = grant_reg;
     end
   endgenerate
 
@@ -376,18 +386,26 @@ module kd_bmon #(
   end
 
   // OUTCOME
+  // The segment is judged against its first own window on time, or else its first own window.
+  wire [JUDGE-1:0] own_ontime = t_own_reg & ~t_early_reg & ~t_late_reg;
+  reg [JUDGE_W-1:0] pick;
+  integer p;
+
+  always @(*) begin
+    pick = {JUDGE_W{1'b0}};
+    for (p = JUDGE - 1; p >= 0; p = p - 1) if (t_own_reg[p]) pick = p[JUDGE_W-1:0];
+    for (p = JUDGE - 1; p >= 0; p = p - 1) if (own_ontime[p]) pick = p[JUDGE_W-1:0];
+  end
+
   reg [2:0] outcome;
-  reg outcome_second;
 
   always @(*) begin
     outcome = OUT_NONE;
-    outcome_second = 1'b0;
     if (|t_disc_reg) begin
       outcome = seg_good_reg ? OUT_NONE : OUT_DISC_COLL;
-    end else if (t_own_reg[0] || t_own_reg[1]) begin
-      outcome_second = ~t_own_reg[0];
-      if (t_early_reg[outcome_second]) outcome = OUT_EARLY;
-      else if (t_late_reg[outcome_second]) outcome = OUT_LATE;
+    end else if (|t_own_reg) begin
+      if (t_early_reg[pick]) outcome = OUT_EARLY;
+      else if (t_late_reg[pick]) outcome = OUT_LATE;
       else outcome = OUT_ONTIME;
     end else if (seg_stale_reg) begin
       outcome = OUT_NONE;
@@ -399,15 +417,19 @@ module kd_bmon #(
   end
 
   reg [2:0] outcome_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [JUDGE_W-1:0] outcome_pick_reg;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
   reg outcome_gate_reg;
   reg [`KD_Q_W-1:0] outcome_grant_reg;
 
   always @(posedge clk) begin
     if (state_reg == ST_PICK) begin
       outcome_reg <= outcome;
-      outcome_addr_reg <= w_addr[outcome_second];
-      outcome_gate_reg <= w_gate[outcome_second];
-      outcome_grant_reg <= w_grant[outcome_second];
+      outcome_pick_reg <= pick;
+      outcome_addr_reg <= w_addr[pick*AW+:AW];
+      outcome_gate_reg <= w_gate[pick];
+      outcome_grant_reg <= w_grant[pick*`KD_Q_W+:`KD_Q_W];
     end
   end
 

@@ -1,9 +1,10 @@
-// Expected-window list of the burst monitor: a RAM FIFO with its head and a two-entry cursor.
+// Expected-window list of the burst monitor: a RAM FIFO with its head and a cache of the windows from the cursor on.
 `include "kd_defs.vh"
 
 module kd_bmon_list #(
     parameter NLINK = `KD_NLINK,
     parameter DEPTH = `KD_BMON_DEPTH,
+    parameter JUDGE = `KD_BMON_JUDGE,
     parameter AW    = $clog2(DEPTH),
     parameter PW    = AW + 1
 ) (
@@ -37,18 +38,20 @@ module kd_bmon_list #(
     output wire                h_cancelled,
     output wire                h_matched,
 
-    // CURSOR WINDOWS
+    // CURSOR WINDOW
     output wire [      AW-1:0] cur_addr,
     output wire                c0_exists,
     output wire                c0_valid,
     output wire [`KD_PW_W-1:0] c0_data,
     output wire                c0_cancelled,
     output wire                c0_matched,
-    output wire                c1_exists,
-    output wire                c1_valid,
-    output wire [`KD_PW_W-1:0] c1_data,
-    output wire                c1_cancelled,
-    output wire                c1_matched,
+
+    // WINDOW CACHE, SLOT 0 AT THE CURSOR
+    output wire [         JUDGE-1:0] win_exists,
+    output wire [         JUDGE-1:0] win_valid,
+    output wire [JUDGE*`KD_PW_W-1:0] win_data,
+    output wire [         JUDGE-1:0] win_cancelled,
+    output wire [         JUDGE-1:0] win_matched,
 
     output wire [PW-1:0] count
 );
@@ -72,6 +75,7 @@ module kd_bmon_list #(
   wire full = {1'b0, used} == FULL;
   wire [PW-1:0] tail_last = tail_reg - ONE;
   wire [PW-1:0] cur_second = cur_reg + ONE;
+  wire [PW-1:0] ahead = tail_reg - cur_reg;
 
   assign pw_ready = run_reg & ~full & ~flush;
   assign count = used;
@@ -144,31 +148,50 @@ module kd_bmon_list #(
   );
 
   // STAGE REGISTERS
-  // Each register holds the window its pointer names whenever its valid bit is set.
+  // Each register holds the window its pointer names whenever its valid bit is set. Slot k of
+  // the cache holds the window k places after the cursor.
   reg h_valid_reg;
-  reg c0_valid_reg;
-  reg c1_valid_reg;
   reg [`KD_PW_W-1:0] h_reg;
-  reg [`KD_PW_W-1:0] c0_reg;
-  reg [`KD_PW_W-1:0] c1_reg;
+  reg [JUDGE-1:0] slot_valid_reg;
+  reg [JUDGE*`KD_PW_W-1:0] slot_reg;
+  wire [`KD_PW_W-1:0] c0_reg = slot_reg[0+:`KD_PW_W];
+  wire [`KD_PW_W-1:0] c1_reg = slot_reg[`KD_PW_W+:`KD_PW_W];
 
   wire h_exists_w = used != {PW{1'b0}};
-  wire c0_exists_w = cur_reg != tail_reg;
-  wire c1_exists_w = c0_exists_w & (cur_second != tail_reg);
+  wire h_gone = rc_hit & (head_reg == tail_last);
+  wire rd_back = rd_pend_reg & ~flush & ~(rc_hit & (rd_ptr_reg == tail_last));
+  wire h_need = h_exists_w & ~h_valid_reg & ~(rd_pend_reg & rd_ptr_reg == head_reg);
 
   // A reclaimed entry's data is dropped wherever it is held, including a read in flight.
-  wire h_gone = rc_hit & (head_reg == tail_last);
-  wire c0_gone = rc_hit & (cur_reg == tail_last);
-  wire c1_gone = rc_hit & (cur_second == tail_last);
-  wire rd_back = rd_pend_reg & ~flush & ~(rc_hit & (rd_ptr_reg == tail_last));
+  wire [JUDGE-1:0] slot_exists;
+  wire [JUDGE-1:0] slot_gone;
+  wire [JUDGE-1:0] slot_need;
+  wire [JUDGE*PW-1:0] slot_ptr;
+
+  genvar k;
+  generate
+    for (k = 0; k < JUDGE; k = k + 1) begin : g_slot_state
+      localparam [PW-1:0] OFFSET = k;
+      wire [PW-1:0] ptr = cur_reg + OFFSET;
+      assign slot_ptr[k*PW+:PW] = ptr;
+      assign slot_exists[k] = ahead > OFFSET;
+      assign slot_gone[k] = rc_hit & (ptr == tail_last);
+      assign slot_need[k] = slot_exists[k] & ~slot_valid_reg[k] & ~(rd_pend_reg & rd_ptr_reg == ptr);
+    end
+  endgenerate
 
   // FETCH
-  wire h_need = h_exists_w & ~h_valid_reg & ~(rd_pend_reg & rd_ptr_reg == head_reg);
-  wire c0_need = c0_exists_w & ~c0_valid_reg & ~(rd_pend_reg & rd_ptr_reg == cur_reg);
-  wire c1_need = c1_exists_w & ~c1_valid_reg & ~(rd_pend_reg & rd_ptr_reg == cur_second);
+  // The lowest slot that needs its window is read first, and the head after every slot.
+  reg [PW-1:0] slot_rd_ptr;
+  integer f;
 
-  assign rd_issue = run_reg & ~flush & (c0_need | c1_need | h_need);
-  assign rd_ptr   = c0_need ? cur_reg : c1_need ? cur_second : head_reg;
+  always @(*) begin
+    slot_rd_ptr = head_reg;
+    for (f = JUDGE - 1; f >= 0; f = f - 1) if (slot_need[f]) slot_rd_ptr = slot_ptr[f*PW+:PW];
+  end
+
+  assign rd_issue = run_reg & ~flush & ((|slot_need) | h_need);
+  assign rd_ptr   = slot_rd_ptr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -180,38 +203,49 @@ module kd_bmon_list #(
   end
 
   // STAGE UPDATE
+  // The cache shifts down by one slot when the cursor advances.
+  wire cur_stays = cur_next == cur_reg;
+  wire cur_steps = cur_next == cur_second;
   wire h_keep = h_valid_reg & ~h_gone & (head_next == head_reg);
-  wire h_from_c0 = c0_valid_reg & ~c0_gone & (head_next == cur_reg);
-  wire h_from_c1 = c1_valid_reg & ~c1_gone & (head_next == cur_second);
+  wire h_from_c0 = slot_valid_reg[0] & ~slot_gone[0] & (head_next == cur_reg);
+  wire h_from_c1 = slot_valid_reg[1] & ~slot_gone[1] & (head_next == cur_second);
   wire h_load = rd_back & (rd_ptr_reg == head_next);
-  wire c0_keep = c0_valid_reg & ~c0_gone & (cur_next == cur_reg);
-  wire c0_from_c1 = c1_valid_reg & ~c1_gone & (cur_next == cur_second);
-  wire c0_load = rd_back & (rd_ptr_reg == cur_next);
-  wire c1_keep = c1_valid_reg & ~c1_gone & (cur_next == cur_reg);
-  wire c1_load = rd_back & (rd_ptr_reg == cur_next + ONE);
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      h_valid_reg  <= 1'b0;
-      c0_valid_reg <= 1'b0;
-      c1_valid_reg <= 1'b0;
-    end else begin
-      h_valid_reg  <= h_keep | h_from_c0 | h_from_c1 | h_load;
-      c0_valid_reg <= c0_keep | c0_from_c1 | c0_load;
-      c1_valid_reg <= c1_keep | c1_load;
-    end
+    if (!rst_n || flush) h_valid_reg <= 1'b0;
+    else h_valid_reg <= h_keep | h_from_c0 | h_from_c1 | h_load;
 
     if (h_keep) h_reg <= h_reg;
     else if (h_from_c0) h_reg <= c0_reg;
     else if (h_from_c1) h_reg <= c1_reg;
     else if (h_load) h_reg <= ram_rdata;
-
-    if (c0_keep) c0_reg <= c0_reg;
-    else if (c0_from_c1) c0_reg <= c1_reg;
-    else if (c0_load) c0_reg <= ram_rdata;
-
-    if (!c1_keep && c1_load) c1_reg <= ram_rdata;
   end
+
+  generate
+    for (k = 0; k < JUDGE; k = k + 1) begin : g_cache
+      localparam [PW-1:0] OFFSET = k;
+      wire keep = slot_valid_reg[k] & ~slot_gone[k] & cur_stays;
+      wire load = rd_back & (rd_ptr_reg == cur_next + OFFSET);
+      wire shift;
+      wire [`KD_PW_W-1:0] above;
+
+      if (k + 1 < JUDGE) begin : g_above
+        assign shift = slot_valid_reg[k+1] & ~slot_gone[k+1] & cur_steps;
+        assign above = slot_reg[(k+1)*`KD_PW_W+:`KD_PW_W];
+      end else begin : g_top
+        assign shift = 1'b0;
+        assign above = {`KD_PW_W{1'b0}};
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || flush) slot_valid_reg[k] <= 1'b0;
+        else slot_valid_reg[k] <= keep | shift | load;
+
+        if (shift) slot_reg[k*`KD_PW_W+:`KD_PW_W] <= above;
+        else if (!keep && load) slot_reg[k*`KD_PW_W+:`KD_PW_W] <= ram_rdata;
+      end
+    end
+  endgenerate
 
   // WINDOW FLAGS
   reg [DEPTH-1:0] cancelled_reg;
@@ -281,15 +315,21 @@ module kd_bmon_list #(
   assign h_cancelled = cancelled_reg[head_reg[AW-1:0]];
   assign h_matched = matched_reg[head_reg[AW-1:0]];
   assign cur_addr = cur_reg[AW-1:0];
-  assign c0_exists = c0_exists_w;
-  assign c0_valid = c0_valid_reg;
+  assign c0_exists = slot_exists[0];
+  assign c0_valid = slot_valid_reg[0];
   assign c0_data = c0_reg;
-  assign c0_cancelled = cancelled_reg[cur_reg[AW-1:0]];
-  assign c0_matched = matched_reg[cur_reg[AW-1:0]];
-  assign c1_exists = c1_exists_w;
-  assign c1_valid = c1_valid_reg;
-  assign c1_data = c1_reg;
-  assign c1_cancelled = cancelled_reg[cur_second[AW-1:0]];
-  assign c1_matched = matched_reg[cur_second[AW-1:0]];
+  assign c0_cancelled = win_cancelled[0];
+  assign c0_matched = win_matched[0];
+  assign win_exists = slot_exists;
+  assign win_valid = slot_valid_reg;
+  assign win_data = slot_reg;
+
+  generate
+    for (k = 0; k < JUDGE; k = k + 1) begin : g_flags
+      wire [AW-1:0] slot_addr = slot_ptr[k*PW+:AW];
+      assign win_cancelled[k] = cancelled_reg[slot_addr];
+      assign win_matched[k]   = matched_reg[slot_addr];
+    end
+  endgenerate
 
 endmodule

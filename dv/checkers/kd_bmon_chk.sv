@@ -2,8 +2,10 @@
 `include "kd_defs.vh"
 
 module kd_bmon_chk #(
-    parameter DEPTH = `KD_BMON_DEPTH,
-    parameter PW    = $clog2(DEPTH) + 1
+    parameter DEPTH   = `KD_BMON_DEPTH,
+    parameter JUDGE   = `KD_BMON_JUDGE,
+    parameter PW      = $clog2(DEPTH) + 1,
+    parameter JUDGE_W = $clog2(JUDGE)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -22,18 +24,26 @@ module kd_bmon_chk #(
     input logic [`KD_CX_W-1:0] rc_data,
 
     input logic [PW-1:0] head,
+    input logic          list_push,
+    input logic [PW-1:0] write_ptr,
     input logic [PW-1:0] cur,
     input logic [PW-1:0] tail,
     input logic [PW-1:0] count,
 
-    input logic                head_pop,
-    input logic                h_valid,
-    input logic [`KD_PW_W-1:0] h_data,
-    input logic                h_cancelled,
-    input logic                c0_valid,
-    input logic [`KD_PW_W-1:0] c0_data,
-    input logic                c1_valid,
-    input logic [`KD_PW_W-1:0] c1_data,
+    input logic                      head_pop,
+    input logic                      h_valid,
+    input logic [      `KD_PW_W-1:0] h_data,
+    input logic                      h_cancelled,
+    input logic [         JUDGE-1:0] win_exists,
+    input logic [         JUDGE-1:0] win_valid,
+    input logic [JUDGE*`KD_PW_W-1:0] win_data,
+    input logic                      seek_done,
+    input logic                      judging,
+    input logic                      picking,
+    input logic [         JUDGE-1:0] own,
+    input logic [         JUDGE-1:0] own_ontime,
+    input logic [       JUDGE_W-1:0] pick,
+    input logic [       JUDGE_W-1:0] match_pick,
 
     input logic                h_matched,
     input logic                match_valid,
@@ -45,6 +55,11 @@ module kd_bmon_chk #(
     input logic                    rp_retire_valid,
     input logic [  `KD_LINK_W-1:0] rp_retire_link,
     input logic [`KD_SERIAL_W-1:0] rp_retire_serial,
+
+    input logic       miss_op,
+    input logic       miss_inc,
+    input logic [7:0] miss_old,
+    input logic [7:0] miss_new,
 
     input logic        evq_push,
     input logic        evq_full,
@@ -98,6 +113,9 @@ module kd_bmon_chk #(
   a_full_refuses :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, count} == FULL |-> !pw_ready);
 
+  c_full_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) {1'b0, count} == FULL && pw_valid);
+
   a_cursor_inside :
   assert property (@(posedge clk) disable iff (!rst_n) PW'(cur - head) <= count);
 
@@ -148,10 +166,91 @@ module kd_bmon_chk #(
       count
   ) - 1'b1);
 
-  wire [TW-1:0] cursor_step = c1_data[`KD_PW_START] - c0_data[`KD_PW_START];
+  // WINDOW CACHE
+  // Slot k holds the window k places after the cursor, so held slots follow the tail and keep
+  // start order, and the judgement starts only with every existing slot held.
+  genvar k;
+  generate
+    for (k = 0; k < JUDGE; k = k + 1) begin : g_cache
+      a_slot_exists :
+      assert property (@(posedge clk) disable iff (!rst_n) win_valid[k] |-> win_exists[k]);
 
-  a_cursor_order :
-  assert property (@(posedge clk) disable iff (!rst_n) c0_valid && c1_valid |-> !cursor_step[TW-1]);
+      a_slot_behind_tail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          win_exists[k] |-> PW'(tail - cur) > PW'(k));
+
+      if (k + 1 < JUDGE) begin : g_next
+        wire [`KD_PW_W-1:0] this_window = win_data[k*`KD_PW_W+:`KD_PW_W];
+        wire [`KD_PW_W-1:0] next_window = win_data[(k+1)*`KD_PW_W+:`KD_PW_W];
+        wire [TW-1:0] step = next_window[`KD_PW_START] - this_window[`KD_PW_START];
+
+        a_slot_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            win_valid[k] && win_valid[k+1] |-> !step[TW-1]);
+
+        a_slots_contiguous :
+        assert property (@(posedge clk) disable iff (!rst_n) win_exists[k+1] |-> win_exists[k]);
+      end
+    end
+  endgenerate
+
+  // Every held window equals the entry last written at its list position.
+  logic [`KD_PW_W-1:0] shadow[DEPTH];
+
+  always_ff @(posedge clk) if (list_push) shadow[write_ptr[PW-2:0]] <= pw_data;
+
+  generate
+    for (k = 0; k < JUDGE; k = k + 1) begin : g_shadow
+      wire [PW-1:0] slot_ptr = cur + PW'(k);
+
+      a_slot_data :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          win_valid[k] |-> win_data[k*`KD_PW_W+:`KD_PW_W] == shadow[slot_ptr[PW-2:0]]);
+    end
+  endgenerate
+
+  a_head_data :
+  assert property (@(posedge clk) disable iff (!rst_n) h_valid |-> h_data == shadow[head[PW-2:0]]);
+
+  a_judge_all_held :
+  assert property (@(posedge clk) disable iff (!rst_n) judging |-> $past(seek_done));
+
+  // PICK
+  // The window picked is own, it is the first own window on time, and without one on time it
+  // is the first own window.
+  a_pick_own :
+  assert property (@(posedge clk) disable iff (!rst_n) picking && own != '0 |-> own[pick]);
+
+  a_pick_first_ontime :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      picking && own_ontime != '0 |-> own_ontime[pick] &&
+      (own_ontime & JUDGE'((1 << pick) - 1)) == '0);
+
+  a_pick_first_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      picking && own != '0 && own_ontime == '0 |-> (own & JUDGE'((1 << pick) - 1)) == '0);
+
+  c_judged_beyond_two :
+  cover property (@(posedge clk) disable iff (!rst_n) match_valid && match_pick >= JUDGE_W'(2));
+
+  c_picked_second_on_time :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      picking && own_ontime != '0 && (own & ~own_ontime & JUDGE'((1 << pick) - 1)) != '0);
+
+  // MISS COUNT
+  a_miss_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_op && miss_inc && miss_old == 8'hff |-> miss_new == 8'hff);
+
+  a_miss_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_op && miss_inc && miss_old != 8'hff |-> miss_new == miss_old + 8'd1);
+
+  a_miss_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_op && !miss_inc |-> miss_new == 8'd0);
+
+  c_miss_at_255 :
+  cover property (@(posedge clk) disable iff (!rst_n) miss_op && miss_inc && miss_old == 8'hff);
 
   // RETIREMENT
   wire [TW-1:0] head_age = now - h_data[`KD_PW_END];
@@ -212,7 +311,8 @@ module kd_bmon_chk #(
 endmodule
 
 bind kd_bmon kd_bmon_chk #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .JUDGE(JUDGE)
 ) u_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -228,6 +328,8 @@ bind kd_bmon kd_bmon_chk #(
     .rc_valid        (rc_valid),
     .rc_data         (rc_data),
     .head            (u_list.head_reg),
+    .list_push       (u_list.push),
+    .write_ptr       (u_list.write_ptr),
     .cur             (u_list.cur_reg),
     .tail            (u_list.tail_reg),
     .count           (list_count),
@@ -241,10 +343,20 @@ bind kd_bmon kd_bmon_chk #(
     .match_grant     (outcome_grant_reg),
     .us_valid        (us_valid),
     .us_data         (us_data),
-    .c0_valid        (c0_valid),
-    .c0_data         (c0_data),
-    .c1_valid        (c1_valid),
-    .c1_data         (c1_data),
+    .win_exists      (win_exists),
+    .win_valid       (win_valid),
+    .win_data        (win_data),
+    .seek_done       (seek_done_reg),
+    .judging         (state_reg == ST_DIFF),
+    .picking         (state_reg == ST_PICK),
+    .own             (t_own_reg),
+    .own_ontime      (own_ontime),
+    .pick            (pick),
+    .match_pick      (outcome_pick_reg),
+    .miss_op         (miss_op_reg),
+    .miss_inc        (miss_inc_reg),
+    .miss_old        (miss_old),
+    .miss_new        (miss_new),
     .rp_retire_valid (rp_retire_valid),
     .rp_retire_link  (rp_retire_link),
     .rp_retire_serial(rp_retire_serial),

@@ -21,6 +21,11 @@ endclass
 class kd_bmon_model;
   kd_ref_model     model;
   kd_expected      list[$];
+`ifdef KD_BMON_JUDGE
+  int unsigned     judge_depth = `KD_BMON_JUDGE;
+`else
+  int unsigned     judge_depth = 8;      // KD_BMON_JUDGE, for an RTL that does not define it yet
+`endif
 
   // OUTCOMES SEEN
   int unsigned     segments;
@@ -39,6 +44,9 @@ class kd_bmon_model;
   int unsigned     disc_delays;
   int unsigned     retire_log[$];        // links given a RETIRE re-poll, in order
   bit [31:0]       retire_now[$];
+  int unsigned     list_max;             // most windows held at once
+  int unsigned     full_waits;           // windows presented while the list was nearly full
+  int unsigned     outside_pair;         // on-time segments whose window lies past the first two judged
 
   function new(kd_ref_model model);
     this.model = model;
@@ -54,9 +62,17 @@ class kd_bmon_model;
   endfunction
 
   // WINDOWS
+  // A window presented now was placed no later, when every window still
+  // held now was held already, so the list must have had room for it.
   function void add(kd_window w);
     kd_expected x = new();
     int i = list.size();
+    int held = 0;
+    bit [31:0] timeout = model.gp(`KD_GP_MISS_TMO);
+    foreach (list[k]) if (tdiff(model.last_now, list[k].e + timeout) <= -2) held++;
+    if (held >= `KD_BMON_DEPTH)
+      tb_error($sformatf("window of link %0d at %0d placed while %0d windows were held", w.link, w.s, held));
+    if (held >= `KD_BMON_DEPTH - 4) full_waits++;
     x.kind = w.kind;
     x.link = w.link;
     x.onu = w.onu;
@@ -68,6 +84,7 @@ class kd_bmon_model;
     x.silent = w.more;
     while (i > 0 && tdiff(list[i-1].s, x.s) > 0) i--;
     list.insert(i, x);
+    if (list.size() > list_max) list_max = list.size();
     if (w.kind == `KD_GT_DISC) collision_since_request = 0;
   endfunction
 
@@ -99,6 +116,11 @@ class kd_bmon_model;
   endfunction
 
   // SEGMENTS
+  // A segment is judged against the cursor window (the first whose
+  // E + RX_TOLERANCE is not before bs), the window after it, and every later
+  // window up to KD_BMON_JUDGE from the cursor whose span
+  // [S - RX_TOLERANCE, E + RX_TOLERANCE] holds bs. Its own windows among them
+  // are tried in list order, the first on-time one first.
   function void segment(bit [127:0] record, bit [31:0] now);
     bit [31:0] bs = record[`KD_B_START];
     bit [31:0] be = record[`KD_B_END];
@@ -107,7 +129,9 @@ class kd_bmon_model;
     bit good = record[`KD_B_STATUS] == `KD_BS_OK;
     int tolerance = model.gp(`KD_GP_RX_TOL);
     int first = -1;
-    int pair[$];
+    int judged[$];
+    int own[$];
+    int pick = -1;
     int onu;
     bit own_overlap = 0;
     bit any_overlap = 0;
@@ -124,14 +148,14 @@ class kd_bmon_model;
         first = i;
         break;
       end
-    if (first >= 0) begin
-      pair.push_back(first);
-      if (first + 1 < list.size()) pair.push_back(first + 1);
-    end
+    if (first >= 0)
+      for (int i = first; i < list.size() && i < first + int'(judge_depth); i++)
+        if (i < first + 2 || (tdiff(bs, list[i].s - tolerance) >= 0 && tdiff(bs, list[i].e + tolerance) <= 0))
+          judged.push_back(i);
 
     // discovery window
-    foreach (pair[k]) begin
-      kd_expected x = list[pair[k]];
+    foreach (judged[k]) begin
+      kd_expected x = list[judged[k]];
       if (x.kind == `KD_GT_DISC && tdiff(bs, x.s) >= 0 && tdiff(bs, x.e) < 0) begin
         disc_segments++;
         if (!good) begin
@@ -144,28 +168,39 @@ class kd_bmon_model;
       end
     end
 
-    // own window
+    // own windows, the first on-time one taken first
     if (!unknown)
-      foreach (pair[k]) begin
-        kd_expected x = list[pair[k]];
-        if (x.kind == `KD_GT_DISC || x.link != link || x.matched) continue;
-        x.matched = 1;
-        if (x.kind == `KD_GT_GATE) model.stat.match(link, record[`KD_B_USED], x.quanta, now);
-        if (tdiff(bs, x.s - tolerance) < 0) begin
-          early++;
-          model.bump(`KD_C_BURST_EARLY);
-          model.add_miss(link, now);
-        end else if (tdiff(bs, (x.kind == `KD_GT_RANGE ? x.e : x.s) + tolerance) > 0) begin
-          late++;
-          model.bump(`KD_C_BURST_LATE);
-          model.add_miss(link, now);
-        end else begin
-          on_time++;
-          model.bump(`KD_C_BURST_OK);
-          model.miss[link] = 0;
-        end
-        return;
+      foreach (judged[k]) begin
+        kd_expected x = list[judged[k]];
+        if (x.kind != `KD_GT_DISC && x.link == link && !x.matched) own.push_back(k);
       end
+    foreach (own[k]) begin
+      kd_expected x = list[judged[own[k]]];
+      bit [31:0] latest = (x.kind == `KD_GT_RANGE ? x.e : x.s) + tolerance;
+      if (pick < 0 && tdiff(bs, x.s - tolerance) >= 0 && tdiff(bs, latest) <= 0) pick = own[k];
+    end
+    if (own.size() > 0) begin
+      kd_expected x;
+      if (pick < 0) pick = own[0];
+      else if (pick >= 2) outside_pair++;
+      x = list[judged[pick]];
+      x.matched = 1;
+      if (x.kind == `KD_GT_GATE) model.stat.match(link, record[`KD_B_USED], x.quanta, now);
+      if (tdiff(bs, x.s - tolerance) < 0) begin
+        early++;
+        model.bump(`KD_C_BURST_EARLY);
+        model.add_miss(link, now);
+      end else if (tdiff(bs, (x.kind == `KD_GT_RANGE ? x.e : x.s) + tolerance) > 0) begin
+        late++;
+        model.bump(`KD_C_BURST_LATE);
+        model.add_miss(link, now);
+      end else begin
+        on_time++;
+        model.bump(`KD_C_BURST_OK);
+        model.miss[link] = 0;
+      end
+      return;
+    end
 
     if (unknown) begin
       rogue(8'hff, now);
@@ -173,10 +208,10 @@ class kd_bmon_model;
     end
     if (!good) return;
 
-    // rogue: no own window among the two and no overlap with its own ONU
+    // rogue: no own window among those judged and no overlap with its own ONU
     onu = model.link_active[link].onu;
-    foreach (pair[k]) begin
-      kd_expected x = list[pair[k]];
+    foreach (judged[k]) begin
+      kd_expected x = list[judged[k]];
       if (x.link == link && x.matched) continue;
       if (tdiff(bs, x.e) < 0 && tdiff(be, x.s) > 0) begin
         any_overlap = 1;

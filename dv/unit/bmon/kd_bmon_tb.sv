@@ -64,10 +64,12 @@ class kd_bmon_model;
   bit first_known;
   tq_t first_start;
   int stale_ignored;
+  int owed[$];  // links of the windows retired here and not yet by the monitor, oldest first
 
   // A time load empties the list without counting anything.
   function void time_load();
     list.delete();
+    owed.delete();
     load_seen = 1;
     first_known = 0;
   endfunction
@@ -107,6 +109,8 @@ class kd_bmon_model;
   endfunction
 
   int outcomes[$];  // 0 none, 1 on time, 2 early, 3 late, 4 rogue, 5 undecoded, 6 collision
+  int picked_slot;  // cursor slot of the window matched by the last segment, or -1
+  int slots[$];
   tq_t judged_at[$];
 
   function void judge(bit [127:0] r);
@@ -116,7 +120,9 @@ class kd_bmon_model;
     int before_rogue = count[`KD_C_ROGUE];
     int before_coll = count[`KD_C_DISC_COLL];
     bit undecoded = r[`KD_B_UNKNOWN];
+    picked_slot = -1;
     judge_table(r);
+    slots.push_back(picked_slot);
     if (count[`KD_C_BURST_OK] != before_ok) outcomes.push_back(1);
     else if (count[`KD_C_BURST_EARLY] != before_early) outcomes.push_back(2);
     else if (count[`KD_C_BURST_LATE] != before_late) outcomes.push_back(3);
@@ -134,7 +140,8 @@ class kd_bmon_model;
     bit good = r[`KD_B_STATUS] == `KD_BS_OK;
     tq_t bs = r[`KD_B_START];
     tq_t be = r[`KD_B_END];
-    int idx[2];
+    int idx[$];
+    int ontime = -1;
     bit same_onu = 0;
     bit stale = load_seen && (!first_known || $signed(bs - first_start) < 0);
     if (load_seen && first_known && !stale) load_seen = 0;
@@ -146,15 +153,16 @@ class kd_bmon_model;
         break;
       end
     end
-    idx[0] = first;
-    idx[1] = -1;
-    if (first >= 0) for (int i = first + 1; i < list.size(); i++) if (!list[i].retired) begin
-      idx[1] = i;
-      break;
+    // The cursor window and the one after it are judged whatever their spans, and the next six
+    // only when their spans hold bs.
+    if (first >= 0) for (int i = first; i < list.size() && i < first + `KD_BMON_JUDGE; i++) begin
+      kd_bmon_window w = list[i];
+      if (i < first + 2 || ($signed(bs - (w.s - tq_t'(tolerance))) >= 0 &&
+                            $signed(bs - (w.e + tq_t'(tolerance))) <= 0))
+        idx.push_back(i);
     end
     foreach (idx[k]) begin
       kd_bmon_window w;
-      if (idx[k] < 0) continue;
       w = list[idx[k]];
       if (w.kind == `KD_GT_DISC && $signed(bs - w.s) >= 0 && $signed(bs - w.e) < 0) begin
         if (!good) count[`KD_C_DISC_COLL]++;
@@ -163,11 +171,20 @@ class kd_bmon_model;
     end
     foreach (idx[k]) begin
       kd_bmon_window w;
-      if (idx[k] < 0 || pick >= 0) continue;
       w = list[idx[k]];
-      if (!unknown && w.kind != `KD_GT_DISC && w.link == link && !w.cancelled && !w.matched)
-        pick = idx[k];
+      if (!unknown && w.kind != `KD_GT_DISC && w.link == link && !w.cancelled && !w.matched) begin
+        bit on_time;
+        if (w.kind == `KD_GT_RANGE)
+          on_time = $signed(bs - (w.s - tq_t'(tolerance))) >= 0 &&
+              $signed(bs - (w.e + tq_t'(tolerance))) <= 0;
+        else on_time = $signed(bs - (w.s - tq_t'(tolerance))) >= 0 &&
+            $signed(bs - (w.s + tq_t'(tolerance))) <= 0;
+        if (pick < 0) pick = idx[k];
+        if (on_time && ontime < 0) ontime = idx[k];
+      end
     end
+    if (ontime >= 0) pick = ontime;
+    if (pick >= 0) picked_slot = pick - first;
     if (pick >= 0) begin
       kd_bmon_window w = list[pick];
       int d = int'($signed(bs - w.s));
@@ -198,7 +215,6 @@ class kd_bmon_model;
     if (!good) return;
     foreach (idx[k]) begin
       kd_bmon_window w;
-      if (idx[k] < 0) continue;
       w = list[idx[k]];
       if (!w.cancelled && $signed(bs - w.e) < 0 && $signed(be - w.s) > 0 && w.onu == onu_of(link))
         same_onu = 1;
@@ -214,6 +230,7 @@ class kd_bmon_model;
   function void retire(tq_t now);
     while (list.size() > 0 && $signed(now - list[0].e) > timeout) begin
       kd_bmon_window w = list.pop_front();
+      owed.push_back(w.link);
       if (w.kind == `KD_GT_GATE && !w.cancelled) begin
         string key = $sformatf("%0d/%0d", w.link, w.serial);
         if (!w.more) begin
@@ -359,6 +376,12 @@ module kd_bmon_tb;
   int planned[seg_kind_t];
   int n_cancel = 0;
   int n_reclaim = 0;
+  int blocks = 0;
+  int beyond_two = 0;  // segments matched to a window past the first two
+  int lead = 3000;  // TQ by which a window is placed ahead of its start
+  int list_max = 0;
+  longint full_waits = 0;  // clocks with the list full and a window waiting
+  int pushes = 0;
 
   task automatic fail(string why);
     errors++;
@@ -381,7 +404,11 @@ module kd_bmon_tb;
         if (!seen_events.exists(evt_data)) seen_events[evt_data] = 0;
         seen_events[evt_data]++;
       end
-      if (block_valid) seen_blocked[block_onu] = 1;
+      if (dut.head_pop && model.owed.size() > 0) void'(model.owed.pop_front());
+      if (block_valid) begin
+        seen_blocked[block_onu] = 1;
+        blocks++;
+      end
       if (us_valid) begin
         automatic int l = us_data[`KD_US_LINK];
         if (!seen_used.exists(l)) begin
@@ -403,13 +430,22 @@ module kd_bmon_tb;
         else begin
           int expect_outcome;
           tq_t bs;
+          int expect_slot;
           expect_outcome = model.outcomes.pop_front();
           bs = model.judged_at.pop_front();
+          expect_slot = model.slots.pop_front();
           if (dut.outcome_reg != 3'(expect_outcome))
             fail($sformatf("segment at %0d judged %0d, model %0d", bs, dut.outcome_reg,
                            expect_outcome));
+          else if (expect_slot >= 0 && int'(dut.outcome_pick_reg) != expect_slot)
+            fail($sformatf("segment at %0d judged against slot %0d, model %0d", bs,
+                           dut.outcome_pick_reg, expect_slot));
+          else if (expect_slot >= 2) beyond_two++;
         end
       end
+      if (int'(dut.list_count) > list_max) list_max = int'(dut.list_count);
+      if (pw_valid && !pw_ready && int'(dut.list_count) == `KD_BMON_DEPTH) full_waits++;
+      if (pw_valid && pw_ready) pushes++;
       burst_fired = s_burst_tvalid && s_burst_tready;
       pw_fired = pw_valid && pw_ready;
     end
@@ -492,6 +528,65 @@ module kd_bmon_tb;
     end
   endfunction
 
+  // Builds n groups of close windows. Each group holds size_lo to size_hi windows of len_lo to
+  // len_hi TQ, spaced gap_lo to gap_hi TQ apart, on links drawn from [link_lo, link_hi]; the
+  // first present_max windows drawn as present send a segment on time by up to RX_TOLERANCE,
+  // and the others send nothing. Groups lie more than twice the tolerance apart, and the
+  // segments of a group are sent after its last window in start order.
+  bit close_built = 0;  // segments were queued when the windows were built
+  int close_present = 0;
+  int close_missing = 0;
+
+  function automatic void build_close(int n, tq_t from, int link_lo, int link_hi, int size_lo,
+                                      int size_hi, int len_lo, int len_hi, int gap_lo,
+                                      int gap_hi, int present_max, bit distinct_onus);
+    tq_t t = from;
+    for (int g = 0; g < n; g++) begin
+      kd_bmon_window group[$];
+      kd_bmon_segment segs[$];
+      int size = $urandom_range(size_hi, size_lo);
+      int present = $urandom_range(present_max, 1);
+      int used_onu[int];
+      for (int i = 0; i < size; i++) begin
+        kd_bmon_window w = new;
+        do w.link = $urandom_range(link_hi, link_lo);
+        while (distinct_onus && used_onu.exists(w.link >> 1));
+        used_onu[w.link>>1] = 1;
+        w.kind = `KD_GT_GATE;
+        w.onu = w.link >> 1;
+        serial[w.link]++;
+        w.serial = serial[w.link];
+        w.s = t;
+        w.e = t + tq_t'($urandom_range(len_hi, len_lo));
+        w.grant = $urandom_range(1000, 0);
+        w.plan = SEG_NONE;
+        group.push_back(w);
+        t = w.e + tq_t'($urandom_range(gap_hi, gap_lo));
+      end
+      group.shuffle();
+      for (int i = 0; i < size; i++) begin
+        if (i < present) begin
+          kd_bmon_segment seg = new;
+          tq_t bs = group[i].s + tq_t'($urandom_range(2 * TOL, 0) - TOL);
+          group[i].plan = SEG_ONTIME;
+          seg.owner = group[i];
+          seg.record = segment(group[i].link, bs, bs + (group[i].e - group[i].s), 0, `KD_BS_OK);
+          segs.push_back(seg);
+          close_present++;
+        end else close_missing++;
+        planned[group[i].plan]++;
+      end
+      segs.sort() with (item.record[`KD_B_START]);
+      foreach (segs[i]) begin
+        segs[i].due = t + tq_t'(TOL + len_hi + 2);
+        due.push_back(segs[i]);
+      end
+      group.sort() with (item.s);
+      foreach (group[i]) placed.push_back(group[i]);
+      t = t + tq_t'(3 * TOL + $urandom_range(20, 1));
+    end
+  endfunction
+
   int cancel_pct = 0;
   int tick_div = 1;  // clocks per TQ
   int reclaim_pct = 0;
@@ -521,7 +616,7 @@ module kd_bmon_tb;
       n_reclaim++;
     end else if (hold_stim) begin
     end else if ((!pw_valid || pw_fired) && next_push < placed.size() &&
-        $signed(placed[next_push].s - now) < 3000) begin
+        $signed(placed[next_push].s - now) < lead) begin
       kd_bmon_window w = placed[next_push];
       if (can_reclaim && model.list.size() > 0 && $urandom_range(99, 0) < reclaim_pct &&
           $signed(model.list[$].s - now) > 200 && (!pw_valid || pw_fired)) begin
@@ -549,7 +644,7 @@ module kd_bmon_tb;
         next_push++;
         can_reclaim = 1;
         last_of[w.link] = w;
-        plan_segments(w);
+        if (!close_built) plan_segments(w);
       end
     end else if (model.list.size() > 2 && $urandom_range(99, 0) < cancel_pct) begin
       // The GATE queue cancels a window that has not started yet, which is always the last
@@ -571,9 +666,19 @@ module kd_bmon_tb;
     if (burst_fired) s_burst_tvalid <= 0;
     if (!hold_stim && (!s_burst_tvalid || burst_fired)) begin
       int ready = 0;
+      bit racing = 0;
       foreach (due[i]) if ($signed(now - due[i].due) >= 0) ready++;
       if (ready > backlog_max) backlog_max = ready;
-      if (due.size() > 0 && $signed(now - due[0].due) >= 0) begin
+      // A segment of a link waits while a window of that link is about to retire or has
+      // retired in the model and not yet in the monitor, which retires windows one at a time
+      // and after segments already taken. The miss count depends on the order of the two.
+      if (due.size() > 0) begin
+        int link = due[0].record[`KD_B_LINK];
+        racing = model.list.size() > 0 && model.list[0].link == link &&
+            $signed(now - model.list[0].e) >= TMO - 3;
+        foreach (model.owed[i]) if (model.owed[i] == link) racing = 1;
+      end
+      if (due.size() > 0 && $signed(now - due[0].due) >= 0 && !racing) begin
         kd_bmon_segment g = due.pop_front();
         s_burst_tvalid <= 1;
         s_burst_tdata  <= g.record;
@@ -607,7 +712,7 @@ module kd_bmon_tb;
     int taken_before = accepted;
     int first_push = next_push;
     bit loaded = 0;
-    build(n, now + 500, link_lo, link_hi, len_lo, len_hi, mix);
+    if (n > 0) build(n, now + 500, link_lo, link_hi, len_lo, len_hi, mix);
     while (next_push < placed.size() || due.size() > 0 || s_burst_tvalid || model.list.size() > 0)
     begin
       if (!loaded && load_after >= 0 && next_push - first_push >= load_after) begin
@@ -623,6 +728,42 @@ module kd_bmon_tb;
     repeat (20) @(posedge clk);
     $display("phase %s done after %0d clocks, %0d segments, largest backlog %0d", name,
              cycle - start, accepted - taken_before, backlog_max);
+  endtask
+
+  // One phase of close windows, checked against the model and against the counts the
+  // stimulus planned.
+  task automatic close_case(string name, int n, int size_lo, int size_hi, int len_lo,
+                            int len_hi, int gap_lo, int gap_hi, int present_max,
+                            bit distinct_onus, bit need_beyond);
+    int ok_before = seen[`KD_C_BURST_OK];
+    int miss_before = seen[`KD_C_BURST_MISS];
+    int rogue_before = seen[`KD_C_ROGUE];
+    int late_before = seen[`KD_C_BURST_LATE] + seen[`KD_C_BURST_EARLY];
+    int present_before = close_present;
+    int missing_before = close_missing;
+    int beyond_before = beyond_two;
+    int blocks_before = blocks;
+    close_built = 1;
+    build_close(n, now + 500, 96, 127, size_lo, size_hi, len_lo, len_hi, gap_lo, gap_hi,
+                present_max, distinct_onus);
+    run_phase(name, 0, 0, 0, 0, 0, 0);
+    close_built = 0;
+    compare(name);
+    if (seen[`KD_C_BURST_OK] - ok_before != close_present - present_before)
+      fail($sformatf("%s: %0d BURST_OK for %0d present bursts", name,
+                     seen[`KD_C_BURST_OK] - ok_before, close_present - present_before));
+    if (seen[`KD_C_BURST_MISS] - miss_before != close_missing - missing_before)
+      fail($sformatf("%s: %0d BURST_MISS for %0d missing bursts", name,
+                     seen[`KD_C_BURST_MISS] - miss_before, close_missing - missing_before));
+    if (seen[`KD_C_ROGUE] != rogue_before || blocks != blocks_before)
+      fail($sformatf("%s: rogue alarm among close windows", name));
+    if (seen[`KD_C_BURST_LATE] + seen[`KD_C_BURST_EARLY] != late_before)
+      fail($sformatf("%s: early or late burst among close windows", name));
+    if (need_beyond && beyond_two == beyond_before)
+      fail($sformatf("%s: no burst matched past the first two windows", name));
+    $display("%s: %0d present, %0d missing, %0d matched past the first two", name,
+             close_present - present_before, close_missing - missing_before,
+             beyond_two - beyond_before);
   endtask
 
   task automatic compare(string name);
@@ -658,6 +799,12 @@ module kd_bmon_tb;
                        seen_used.exists(l) ? seen_used[l] : 0,
                        seen_wasted.exists(l) ? seen_wasted[l] : 0, model.used_of[l],
                        model.wasted_of[l]));
+    for (int l = 0; l < NLINK; l++) begin
+      int expect_miss = model.miss.exists(l) && !model.quarantined.exists(l) ? model.miss[l] : 0;
+      if (int'(dut.miss_count_reg[l*8+:8]) != expect_miss)
+        fail($sformatf("%s: link %0d miss count %0d, model %0d", name, l,
+                       dut.miss_count_reg[l*8+:8], expect_miss));
+    end
     if (seen_used.size() != model.used_of.size())
       fail($sformatf("%s: window use for %0d links, model %0d", name, seen_used.size(),
                      model.used_of.size()));
@@ -725,6 +872,64 @@ module kd_bmon_tb;
       run_phase("quarantine", 200, 64, 71, 20, 40, 2);
       compare("quarantine");
       if (model.count[`KD_C_MISS_QUAR] == 0) fail("no quarantine after misses");
+    end
+
+    // Two ONUs with windows 0 to RX_TOLERANCE apart, one burst missing and the other on time
+    // by up to the tolerance. The present burst counts BURST_OK, the missing window one miss,
+    // and nothing is rogue.
+    if (only == "" || only == "close") begin
+      gp[32*`KD_GP_MISS_LIMIT+:32] = 255;
+      model.limit = 255;
+      close_case("close", 400, 2, 2, 4, 20, 0, TOL, 1, 1, 0);
+      close_case("close_long", 200, 2, 2, 30, 60, 0, TOL, 1, 1, 0);
+      close_case("crowd", 300, 3, 8, 2, 4, 0, 2, 2, 1, 1);
+      close_case("crowd_links", 300, 2, 6, 2, 6, 0, 4, 1, 0, 0);
+      gp[32*`KD_GP_MISS_LIMIT+:32] = LIMIT;
+      model.limit = LIMIT;
+    end
+
+    // MISS_LIMIT at 255: link 80 misses 300 windows in a row, its count stays at 255 and it is
+    // never quarantined, and one on-time burst then clears the count.
+    if (only == "" || only == "saturate") begin
+      int quar_before;
+      quar_before = seen[`KD_C_MISS_QUAR];
+      gp[32*`KD_GP_MISS_LIMIT+:32] = 255;
+      model.limit = 255;
+      repeat (4) @(posedge clk);
+      run_phase("saturate", 600, 80, 81, 20, 40, 2);
+      compare("saturate");
+      if (dut.miss_count_reg[80*8+:8] != 8'hff || model.miss[80] != 255)
+        fail($sformatf("miss count of link 80 is %0d after 300 misses, model %0d",
+                       dut.miss_count_reg[80*8+:8], model.miss[80]));
+      if (seen[`KD_C_MISS_QUAR] != quar_before || state[80] != `KD_ST_ACTIVE)
+        fail("link quarantined with MISS_LIMIT at 255");
+      run_phase("saturate_clear", 4, 80, 81, 20, 40, 0);
+      compare("saturate_clear");
+      if (dut.miss_count_reg[80*8+:8] != 8'd0) fail("on-time burst left the miss count set");
+      gp[32*`KD_GP_MISS_LIMIT+:32] = LIMIT;
+      model.limit = LIMIT;
+      repeat (4) @(posedge clk);
+    end
+
+    // Windows placed up to 60000 TQ ahead fill the 512-entry list, the placement waits, and
+    // every window is taken, judged and retired once as the list drains.
+    if (only == "" || only == "full") begin
+      int pushes_before;
+      int windows_before;
+      pushes_before = pushes;
+      windows_before = placed.size();
+      full_waits = 0;
+      list_max = 0;
+      lead = 60000;
+      run_phase("full", 2000, 0, 255, 20, 40, 1);
+      lead = 3000;
+      compare("full");
+      if (list_max != `KD_BMON_DEPTH) fail($sformatf("list held at most %0d windows", list_max));
+      if (full_waits == 0) fail("no window waited at a full list");
+      if (pushes - pushes_before != placed.size() - windows_before)
+        fail($sformatf("%0d windows taken, %0d placed", pushes - pushes_before,
+                       placed.size() - windows_before));
+      $display("full list: %0d clocks waiting", full_waits);
     end
 
     $display("plans: ontime %0d early %0d late %0d none %0d rogue %0d unknown %0d sibling %0d collision %0d",
