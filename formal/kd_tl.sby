@@ -7,7 +7,7 @@ bmc: mode bmc
 bmc: depth 16
 cover: mode cover
 cover: depth 16
-timeout 600
+timeout 900
 
 [engines]
 bmc: abc bmc3

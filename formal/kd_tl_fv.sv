@@ -1,4 +1,4 @@
-// Formal harness of kd_tl: no overlap, SEI order and one window per request, at 4 links.
+// Formal harness of kd_tl: no overlap, SEI order, time loads and one window per request, at 4 links.
 `include "kd_defs.vh"
 
 module kd_tl_fv (
@@ -262,15 +262,43 @@ module kd_tl_fv (
   reg past_valid;
   reg rollback_past;
   reg [`KD_CX_W-1:0] rollback_data;
-  reg load_past;
+  reg restart_past;
   reg [TW-1:0] sei_past;
 
   always @(posedge clk) begin
     past_valid <= rst_n;
     rollback_past <= rst_n & rollback & ~mpcp_load;
     rollback_data <= cx_data;
-    load_past <= mpcp_load;
+    restart_past <= tl_restart;
     sei_past <= dut.sei_reg;
+  end
+
+  // TIME LOAD
+  // SEI keeps its distance ahead of now, so the first window after a load starts no
+  // earlier than the last one before it ends with its laser-off and guard, both taken
+  // on the new time base. A second load in the clock after keeps the same distance.
+  // The value SEI takes is checked in simulation (kd_tl_chk), because its adders
+  // slow the proof down.
+  reg order_valid;
+  reg [TW-1:0] order_bound;
+
+  wire [TW-1:0] sei_lead = dut.sei_reg - now;
+  wire [TW-1:0] order_base = prev_valid ? prev_clear : order_bound;
+  wire [TW-1:0] order_lead = order_base - now;
+  wire [TW-1:0] order_kept = order_lead[TW-1] ? {TW{1'b0}} : order_lead;
+  wire [TW-1:0] order_gap = new_start - order_bound;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_valid <= 1'b0;
+    end else begin
+      if (mpcp_load) begin
+        order_valid <= prev_valid | order_valid;
+        order_bound <= mpcp_load_time + order_kept;
+      end else if (pw_fire) begin
+        order_valid <= 1'b0;
+      end
+    end
   end
 
   wire [TW-1:0] sei_step = dut.sei_reg - sei_past;
@@ -285,7 +313,8 @@ module kd_tl_fv (
       assert (!irq_overlap);
 
       // SEI moves back only by a reclaim or a time load
-      if (past_valid && !load_past && !rollback_past) assert (!sei_step[TW-1]);
+      if (past_valid && !restart_past && !rollback_past) assert (!sei_step[TW-1]);
+      if (pw_fire && order_valid) assert (!order_gap[TW-1]);
       if (dut.place) assert (!sei_place_step[TW-1]);
 
       // a reclaim happens exactly when the last window is cancelled while idle
@@ -320,6 +349,8 @@ module kd_tl_fv (
       cover (pw_fire && after_rollback);
       cover (rc_valid && busy);
       cover (pw_fire && after_load);
+      cover (pw_fire && order_valid && order_gap != 0);
+      cover (mpcp_load && !restart_past && !sei_lead[TW-1] && sei_lead != 0);
     end
   end
 

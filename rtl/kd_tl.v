@@ -116,6 +116,7 @@ module kd_tl #(
   reg [TW-1:0] tail_lead_deadline_reg;
   reg [`KD_RTT_W-1:0] tail_lead_rtt_reg;  // round-trip time the bundle leader was placed with
   reg tail_lead_presented_reg;
+  reg [TW-1:0] load_gap_reg;  // SEI ahead of now at the last time load
 
   // SAVED BEFORE THE LAST WINDOW
   reg last_valid_reg;
@@ -237,11 +238,11 @@ module kd_tl #(
       (pr_data[`KD_PR_SERIAL] == saved_lead_serial_reg);
 
   // BACKGROUND AGEING
-  wire [TW-1:0] sei_behind = sei_reg - now_reg;
+  wire [TW-1:0] sei_ahead = sei_reg - now_reg;
   wire [TW-1:0] saved_sei_behind = saved_sei_reg - now_reg;
   wire [TW-1:0] tail_ahead = tail_end_reg - now_reg;
   wire [TW-1:0] saved_ahead = saved_end_reg - now_reg;
-  wire sei_stale = sei_behind[TW-1];
+  wire sei_stale = sei_ahead[TW-1];
   wire saved_sei_stale = saved_sei_behind[TW-1];
   wire tail_lost = $signed(tail_ahead) < $signed({16'd0, cur_gate_lead});
   wire saved_lost = $signed(saved_ahead) < $signed({16'd0, cur_gate_lead});
@@ -272,6 +273,7 @@ module kd_tl #(
   // COMMIT STEP
   wire part_done;
   wire part_retake;
+  wire part_hand;
   wire part_follower;
   wire placed_follower = (FRAMED != 0) ? part_follower : follower_reg;
   wire [TW-1:0] part_last_end;
@@ -284,6 +286,7 @@ module kd_tl #(
   wire part_window_done = part_state & part_done & (req_type_reg != `KD_GT_REGISTER) &
       (req_type_reg != `KD_GT_DEREGISTER);
   wire place = (FRAMED != 0) ? part_window_done : commit_go;
+  wire hand = (FRAMED != 0) & part_hand;
 
   // The guard waits while the previous OVERLAP event is still offered, so no event is lost.
   wire guard_wait = (state_reg == ST_COMMIT) & ~hold_reg & overlap_reg & evt_valid_reg;
@@ -430,10 +433,11 @@ module kd_tl #(
       saved_lead_rtt_reg <= {`KD_RTT_W{1'b0}};
       saved_lead_presented_reg <= 1'b0;
     end else if (mpcp_load) begin
-      sei_reg <= mpcp_load_time;
-      tail_valid_reg <= 1'b0;
-      last_valid_reg <= 1'b0;
+      tail_valid_reg  <= 1'b0;
+      last_valid_reg  <= 1'b0;
       saved_valid_reg <= 1'b0;
+    end else if (restart_reg) begin
+      sei_reg <= now_reg + load_gap_reg;
     end else if (place) begin
       saved_sei_reg <= sei_reg;
       saved_valid_reg <= tail_valid_reg;
@@ -466,6 +470,8 @@ module kd_tl #(
         tail_lead_rtt_reg <= req_rtt_reg;
         tail_lead_presented_reg <= 1'b0;
       end
+    end else if (hand) begin
+      sei_reg <= sei_new;
     end else if (reclaim) begin
       sei_reg <= saved_sei_reg;
       tail_valid_reg <= saved_valid_reg;
@@ -490,6 +496,14 @@ module kd_tl #(
         if (saved_lost) saved_valid_reg <= 1'b0;
       end
     end
+  end
+
+  // TIME LOAD CARRY
+  // SEI keeps its distance ahead of now through a load. The distance is taken in the
+  // load clock and added to the loaded time in the next, so the add stays in a stage
+  // of its own. A second load in that clock keeps the distance already taken.
+  always @(posedge clk) begin
+    if (mpcp_load & ~restart_reg) load_gap_reg <= sei_stale ? {TW{1'b0}} : sei_ahead;
   end
 
   // OUTPUT RECORDS
@@ -588,6 +602,7 @@ module kd_tl #(
       .lw_valid       (part_lw_valid),
       .lw_data        (part_lw_data),
       .retake         (part_retake),
+      .hand           (part_hand),
       .done           (part_done),
       .placed_follower(part_follower),
       .last_end       (part_last_end),

@@ -46,6 +46,7 @@ module kd_tl_part #(
     output wire                  lw_valid,
     output wire [  `KD_PW_W-1:0] lw_data,
     output wire                  retake,
+    output wire                  hand,
     output wire                  done,
     output wire                  placed_follower,
     output wire [`KD_TIME_W-1:0] last_end,
@@ -74,6 +75,9 @@ module kd_tl_part #(
   localparam [3:0] PS_ANNOUNCE = 4'd10;
   localparam [3:0] PS_WAIT = 4'd11;
   localparam [3:0] PS_MESSAGE = 4'd12;
+  localparam [3:0] PS_JUMP = 4'd13;
+  localparam [3:0] PS_GROW = 4'd14;
+  localparam [3:0] PS_HALVE = 4'd15;
 
   wire [TW-1:0] frame_c = ft[`KD_FT_NUMBER];
   wire [TW-1:0] frame_start = ft[`KD_FT_START];
@@ -120,6 +124,16 @@ module kd_tl_part #(
   reg [TW-1:0] q_start_reg;
   reg [TW-1:0] q_len_reg;
   reg [TW-1:0] q_end_reg;
+
+  // FRAME JUMPS
+  reg [TW-1:0] jump_left_reg;  // distance from the frame under test to the start
+  reg [TW-1:0] jump_len_reg;  // length of the step being tried
+  reg [TW-1:0] jump_count_reg;  // frames in that step, a power of two
+  reg [TW-1:0] jump_room_reg;  // frames left before CHANGE
+  reg jump_capped_reg;  // steps stop at CHANGE
+  reg jumped_reg;
+  reg [TW-1:0] grid_len_reg;  // NEXT_LEN and CHANGE when the first jump was set up
+  reg [TW-1:0] grid_change_reg;
 
   // DECISION
   reg [TW-1:0] part_end_reg;
@@ -168,6 +182,25 @@ module kd_tl_part #(
   wire [TW-1:0] q_end_gap = part_start_reg - q_end_reg;
   wire in_q = q_end_gap[TW-1];
 
+  // A change of the grid while jumping can move every frame start the jumps were summed
+  // from, so the search then starts again from W. Once the frame is found the hold
+  // keeps the grid still, and the compare ends.
+  wire grid_moved = jumped_reg &
+      ((ft[`KD_FT_NEXT_LEN] != grid_len_reg) | (ft[`KD_FT_CHANGE] != grid_change_reg));
+  wire step_c = (state_reg == PS_STEP_C) & ~grid_moved;
+
+  // JUMP STEPS
+  // The step doubles while twice it still fits, then halves down to one frame, taking
+  // each step that fits. Before CHANGE a step must also fit in the frames left.
+  wire [TW:0] grow_left = {1'b0, jump_left_reg} - {jump_len_reg, 1'b0};
+  wire [TW:0] grow_room = {1'b0, jump_room_reg} - {jump_count_reg, 1'b0};
+  wire grow_ok = ~grow_left[TW] & (~jump_capped_reg | ~grow_room[TW]);
+  wire [TW:0] halve_left = {1'b0, jump_left_reg} - {1'b0, jump_len_reg};
+  wire [TW:0] halve_room = {1'b0, jump_room_reg} - {1'b0, jump_count_reg};
+  wire halve_ok = ~halve_left[TW] & (~jump_capped_reg | ~halve_room[TW]);
+  wire jump_take = (state_reg == PS_HALVE) & halve_ok;
+  wire jump_last = (jump_count_reg == {{(TW - 1) {1'b0}}, 1'b1});
+
   // BOUND STEP
   wire [TW-1:0] q_past_c = q_number_reg - frame_c;
   wire tail_open = ~start_after_c[TW-1] & (start_after_c != {TW{1'b0}});
@@ -201,7 +234,7 @@ module kd_tl_part #(
   // KD_MAP_CLOSE_LAT.
   wire move_far = (move_full | move_on) & follower_reg & sei_after_reg;
   wire search_again = restart_search | move_far;
-  wire q_step = ((state_reg == PS_STEP_C) & ~in_q) | (decide & (move_full | move_on));
+  wire q_step = (step_c & ~in_q) | (decide & (move_full | move_on));
 
   // SEQUENCER
   always @(posedge clk) begin
@@ -223,8 +256,17 @@ module kd_tl_part #(
         PS_STEP_A: state_reg <= q_past_c[TW-1] ? PS_ENTRY : PS_STEP_B;
         PS_STEP_B: state_reg <= PS_STEP_C;
         PS_STEP_C: begin
-          if (~in_q) state_reg <= PS_STEP_A;
+          if (grid_moved) state_reg <= PS_ENTRY;
+          else if (~in_q) state_reg <= PS_JUMP;
           else state_reg <= hold_reg ? PS_BOUND : PS_SETTLE;
+        end
+        PS_JUMP: state_reg <= PS_GROW;
+        PS_GROW: begin
+          if (halve_left[TW]) state_reg <= PS_STEP_A;
+          else if (~grow_ok) state_reg <= PS_HALVE;
+        end
+        PS_HALVE: begin
+          if (jump_last) state_reg <= PS_STEP_A;
         end
         PS_SETTLE: state_reg <= PS_BOUND;
         PS_BOUND: state_reg <= PS_FIT;
@@ -259,7 +301,8 @@ module kd_tl_part #(
     end else begin
       handed_reg <= mq_fire & (state_reg == PS_HAND);
       if (mpcp_load) hold_reg <= 1'b0;
-      else if ((state_reg == PS_STEP_C) & in_q) hold_reg <= 1'b1;
+      else if (step_c & in_q) hold_reg <= 1'b1;
+      else if ((state_reg == PS_STEP_C) & (grid_moved | ~in_q)) hold_reg <= 1'b0;
       else if (decide & search_again) hold_reg <= 1'b0;
       else if (mq_fire) hold_reg <= 1'b0;
     end
@@ -333,6 +376,7 @@ module kd_tl_part #(
       end
 
       if (q_step) q_number_reg <= q_number_reg + 1'b1;
+      else if (jump_take) q_number_reg <= q_number_reg + jump_count_reg;
 
       if ((state_reg == PS_HAND) & mq_fire) begin
         w_number_reg <= q_number_reg;
@@ -345,9 +389,12 @@ module kd_tl_part #(
 
   // The reported write frame covers every frame a window's searches have read, so no
   // length they depend on can change before the hand-over. It steps up with the
-  // search in the same clock and falls back to W between windows.
+  // search in the same clock, falls back to W between windows and when a search
+  // starts again, and catches up after a jump before the frame's length is read. A
+  // change that lands during the jumps is caught by the grid compare instead.
   reg  [TW-1:0] reported_reg;
-  wire [TW-1:0] c_past_reported = frame_c - reported_reg;
+  wire [TW-1:0] q_past_reported = q_number_reg - reported_reg;
+  wire jumped_past = ~q_past_reported[TW-1] & (q_past_reported != {TW{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -356,10 +403,12 @@ module kd_tl_part #(
       reported_reg <= frame_c;
     end else if (~window_state) begin
       reported_reg <= q_number_reg;
-    end else if (entry & ~entry_wait & w_stale) begin
-      if (~c_past_reported[TW-1]) reported_reg <= frame_c;
+    end else if (entry & ~entry_wait) begin
+      reported_reg <= w_stale ? frame_c : w_number_reg;
     end else if (q_step & (q_number_reg == reported_reg)) begin
       reported_reg <= reported_reg + 1'b1;
+    end else if ((state_reg == PS_STEP_A) & jumped_past) begin
+      reported_reg <= q_number_reg;
     end
   end
 
@@ -384,7 +433,8 @@ module kd_tl_part #(
     if (state_reg == PS_STEP_A)
       q_len_reg <= q_change_gap[TW-1] ? ft[`KD_FT_LEN] : ft[`KD_FT_NEXT_LEN];
     if (state_reg == PS_STEP_B) q_end_reg <= q_start_reg + q_len_reg;
-    if ((state_reg == PS_STEP_C) & ~in_q) q_start_reg <= q_end_reg;
+    if (step_c & ~in_q) q_start_reg <= q_end_reg;
+    else if (jump_take) q_start_reg <= q_start_reg + jump_len_reg;
 
     if (state_reg == PS_BOUND) begin
       part_end_reg <= part_start_reg + {{(TW - LEN_W) {1'b0}}, len_reg};
@@ -431,6 +481,42 @@ module kd_tl_part #(
       part_start_reg <= next_start_reg;
       head_reg <= start_ovh_reg;
       len_reg <= len_lead_reg;
+    end
+  end
+
+  // JUMP DATAPATH
+  always @(posedge clk) begin
+    if (!rst_n) jumped_reg <= 1'b0;
+    else if (entry | (step_c & in_q)) jumped_reg <= 1'b0;
+    else if (state_reg == PS_JUMP) jumped_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if ((state_reg == PS_JUMP) & ~jumped_reg) begin
+      grid_len_reg <= ft[`KD_FT_NEXT_LEN];
+      grid_change_reg <= ft[`KD_FT_CHANGE];
+    end
+
+    if (state_reg == PS_JUMP) begin
+      jump_left_reg <= part_start_reg - q_start_reg;
+      jump_len_reg <= q_change_gap[TW-1] ? ft[`KD_FT_LEN] : ft[`KD_FT_NEXT_LEN];
+      jump_count_reg <= {{(TW - 1) {1'b0}}, 1'b1};
+      jump_room_reg <= ft[`KD_FT_CHANGE] - q_number_reg;
+      jump_capped_reg <= q_change_gap[TW-1];
+    end
+
+    if ((state_reg == PS_GROW) & ~halve_left[TW] & grow_ok) begin
+      jump_len_reg   <= {jump_len_reg[TW-2:0], 1'b0};
+      jump_count_reg <= {jump_count_reg[TW-2:0], 1'b0};
+    end
+
+    if (state_reg == PS_HALVE) begin
+      if (halve_ok) begin
+        jump_left_reg <= halve_left[TW-1:0];
+        jump_room_reg <= halve_room[TW-1:0];
+      end
+      jump_len_reg   <= {1'b0, jump_len_reg[TW-1:1]};
+      jump_count_reg <= {1'b0, jump_count_reg[TW-1:1]};
     end
   end
 
@@ -513,6 +599,7 @@ module kd_tl_part #(
   // Both are seen by the timeline in the clock they happen. A fire never falls in a
   // load clock, so a finished window is never placed again.
   assign retake = entry & entry_wait & first_reg;
+  assign hand = (state_reg == PS_HAND) & mq_fire;
   assign done = ((state_reg == PS_ANNOUNCE) & pw_fire & last_reg) |
       ((state_reg == PS_MESSAGE) & mq_fire);
   assign placed_follower = window_follower_reg;

@@ -8,6 +8,8 @@ module kd_tl_chk #(
     input logic                    clk,
     input logic                    rst_n,
     input logic                    mpcp_load,
+    input logic [          TW-1:0] mpcp_load_time,
+    input logic [          TW-1:0] now,
     input logic                    s_grant_valid,
     input logic                    s_grant_ready,
     input logic [    `KD_GR_W-1:0] s_grant_data,
@@ -47,6 +49,7 @@ module kd_tl_chk #(
     input logic [          TW-1:0] sei_reg,
     input logic [          TW-1:0] tail_end_reg,
     input logic                    place,
+    input logic                    hand,
     input logic [          TW-1:0] sei_new,
     input logic                    placed_follower,
     input logic                    start_step,
@@ -67,7 +70,11 @@ module kd_tl_chk #(
     input logic                    last_valid,
     input logic [    `KD_GT_W-1:0] last_type,
     input logic [  `KD_LINK_W-1:0] last_link,
-    input logic [`KD_SERIAL_W-1:0] last_serial
+    input logic [`KD_SERIAL_W-1:0] last_serial,
+    input logic                    search_go,
+    input logic                    search_decide,
+    input logic                    jump_take,
+    input logic [          TW-1:0] jump_count
 );
 
   // STREAM RULES
@@ -415,8 +422,8 @@ module kd_tl_chk #(
   always_ff @(posedge clk) begin
     sei_prev <= sei_reg;
     tail_prev <= tail_end_reg;
-    placed_prev <= place;
-    sei_prev_valid <= rst_n && !mpcp_load;
+    placed_prev <= place || hand;
+    sei_prev_valid <= rst_n && !tl_restart;
   end
 
   wire [TW-1:0] sei_step = sei_reg - sei_prev;
@@ -424,6 +431,92 @@ module kd_tl_chk #(
   a_sei_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
       FRAMED != 0 && sei_prev_valid |-> !sei_step[TW-1] || (placed_prev && !sei_past_tail[TW-1]));
+
+  // TIME LOAD
+  // SEI keeps its distance ahead of now through a load, and a second load in the
+  // clock after keeps the distance the first one carried.
+  logic carry_due;
+  logic [TW-1:0] carry_sei;
+  wire [TW-1:0] sei_lead = sei_reg - now;
+  wire [TW-1:0] sei_kept = sei_lead[TW-1] ? '0 : sei_lead;
+  wire [TW-1:0] carry_kept = carry_sei - now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) carry_due <= 1'b0;
+    else carry_due <= mpcp_load;
+    if (mpcp_load) carry_sei <= mpcp_load_time + (carry_due ? carry_kept : sei_kept);
+  end
+
+  a_sei_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      carry_due && !mpcp_load |=> sei_reg == carry_sei);
+
+  // The first window after a load starts no earlier than the clear time of the last
+  // window before it, moved to the new time base. In the framed build that window is
+  // the last part handed to kd_map, which may not have been announced.
+  logic hand_valid;
+  logic [TW-1:0] hand_clear;
+  logic order_valid;
+  logic [TW-1:0] order_bound;
+  wire before_valid = (FRAMED != 0) ? hand_valid : prev_valid;
+  wire [TW-1:0] before_clear = (FRAMED != 0) ? hand_clear : prev_clear;
+  wire [TW-1:0] before_base = before_valid ? before_clear : order_bound;
+  wire [TW-1:0] before_lead = before_base - now;
+  wire [TW-1:0] before_kept = before_lead[TW-1] ? '0 : before_lead;
+  wire [TW-1:0] order_lead = order_bound - now;
+  wire [TW-1:0] order_pw_gap = new_start - order_bound;
+  wire [TW-1:0] order_mq_gap = q_start - order_bound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart) hand_valid <= 1'b0;
+    else if (mq_fire && mq_window) hand_valid <= 1'b1;
+    if (mq_fire && mq_window) hand_clear <= q_stop + TW'(clear_ovh);
+
+    if (!rst_n) begin
+      order_valid <= 1'b0;
+    end else if (mpcp_load) begin
+      order_valid <= before_valid || order_valid;
+      order_bound <= mpcp_load_time + before_kept;
+    end else if (pw_fire || order_lead[TW-1]) begin
+      order_valid <= 1'b0;
+    end
+  end
+
+  a_load_order_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire && order_valid |-> !order_pw_gap[TW-1]);
+
+  a_load_order_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mq_valid && mq_window && order_valid |-> !order_mq_gap[TW-1]);
+
+  c_load_sei_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mpcp_load && !carry_due && !sei_lead[TW-1] && sei_lead != '0);
+
+  c_load_order_checked :
+  cover property (@(posedge clk) disable iff (!rst_n) pw_fire && order_valid);
+
+  // FRAME SEARCH
+  // From its entry to the decision on its frame a search takes at most
+  // KD_TL_SEARCH_MAX clocks while both frame lengths are at least KD_FRAME_LEN_MIN.
+  int search_run;
+  wire long_frames = ft[`KD_FT_LEN] >= `KD_FRAME_LEN_MIN && ft[`KD_FT_NEXT_LEN] >= `KD_FRAME_LEN_MIN;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart || search_go || search_decide) search_run <= 1;
+    else search_run <= search_run + 1;
+  end
+
+  a_search_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      FRAMED != 0 && search_decide && long_frames |-> search_run < `KD_TL_SEARCH_MAX);
+
+  c_long_jump :
+  cover property (@(posedge clk) disable iff (!rst_n) jump_take && jump_count >= 128);
+
+  c_long_search :
+  cover property (@(posedge clk) disable iff (!rst_n) search_decide && search_run >= 40);
 
   // COVER START RULE
   wire candidate = start_step && req_bundle && req_gate;
@@ -472,6 +565,8 @@ bind kd_tl kd_tl_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .mpcp_load      (mpcp_load),
+    .mpcp_load_time (mpcp_load_time),
+    .now            (now_reg),
     .s_grant_valid  (s_grant_valid),
     .s_grant_ready  (s_grant_ready),
     .s_grant_data   (s_grant_data),
@@ -505,6 +600,7 @@ bind kd_tl kd_tl_chk #(
     .sei_reg        (sei_reg),
     .tail_end_reg   (tail_end_reg),
     .place          (place),
+    .hand           (hand),
     .sei_new        (sei_new),
     .placed_follower(placed_follower),
     .start_step     (state_reg == ST_START),
@@ -525,5 +621,9 @@ bind kd_tl kd_tl_chk #(
     .last_valid     (last_valid_reg),
     .last_type      (last_type_reg),
     .last_link      (last_link_reg),
-    .last_serial    (last_serial_reg)
+    .last_serial    (last_serial_reg),
+    .search_go      ((u_part.state_reg == 4'd1) & ~u_part.entry_wait),
+    .search_decide  (u_part.state_reg == 4'd8),
+    .jump_take      (u_part.jump_take),
+    .jump_count     (u_part.jump_count_reg)
 );

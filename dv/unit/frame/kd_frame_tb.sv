@@ -299,7 +299,7 @@ module kd_frame_tb;
   int len_max = 3000;
   int store_size = 512;
   int close_rate = 300;  // closes per 10000 clocks
-  int regrid_pct = 1;
+  int regrid_permille = 10;  // grid changes come from commits, tens of clocks apart at most
   int bundle_pct = 30;
   int onu_count = 4;
   int disc_pct = 10;
@@ -513,6 +513,20 @@ module kd_frame_tb;
   int n_loads_mid = 0, n_waits = 0, n_later_frame = 0, n_step1 = 0, n_follower_full = 0;
   int n_regrids = 0, n_store_full = 0, n_room_blocked = 0, n_grant_past = 0;
   int n_short_split = 0, n_follower_skip = 0;
+  int n_load_ahead = 0;
+  int n_order_checked = 0;
+  int ready_run_max = 0;
+
+  // Placement of the first part of the last window: clocks from its request and frame
+  longint first_part_clocks;
+  tq_t first_part_frame;
+
+  // Clear time of the last part handed over, and the bound it sets on the first part
+  // after a time load, on the new time base
+  bit o_clear_valid = 0;
+  tq_t o_clear;
+  bit order_due = 0;
+  tq_t order_bound;
 
   function automatic bit is_message(bit [3:0] kind);
     return kind == `KD_GT_REGISTER || kind == `KD_GT_DEREGISTER;
@@ -616,9 +630,13 @@ module kd_frame_tb;
     return 0;
   endfunction
 
+  // SEI keeps its distance ahead of now through a load.
   function automatic void model_load(tq_t value);
+    tq_t lead = m_sei - m_now;
+    if (lead[31]) lead = 0;
+    if (lead != 0) n_load_ahead++;
     m_now = value;
-    m_sei = value;
+    m_sei = value + lead;
     m_tail_valid = 0;
     m_write_valid = 0;
     if (m_flight && !is_message(m_req.kind)) begin
@@ -686,7 +704,13 @@ module kd_frame_tb;
     end
     full_due = 1;
     full_expect = moved;
-    if (m_part == 0) m_first_start = p.start;
+    if (m_part == 0) begin
+      m_first_start = p.start;
+      first_part_clocks = cycle - m_flight_since;
+      first_part_frame = p.frame;
+    end
+    o_clear_valid = 1;
+    o_clear = p.stop + tq_t'(m_req.laser_off) + tq_t'(m_req.guard);
     pw[`KD_PW_TYPE] = m_req.kind;
     pw[`KD_PW_LINK] = m_req.link;
     pw[`KD_PW_ONU] = m_req.onu;
@@ -698,6 +722,8 @@ module kd_frame_tb;
     pw[`KD_PW_MORE] = p.more;
     m_pw_expect.push_back(pw);
     m_pw_last.push_back(!p.more);
+    // SEI moves up with every part handed over.
+    m_sei = p.stop + tq_t'(m_req.laser_off) + tq_t'(m_req.guard);
     m_part++;
     m_data_left -= p.data;
     m_next_start = p.next;
@@ -764,6 +790,11 @@ module kd_frame_tb;
     idle = !m_flight && !grant_offering && !disc_offering;
     load = rst_n && load_permille > 0 && $urandom_range(999, 0) < load_permille;
     load_value = $urandom_range(1, 0) != 0 ? m_now + $urandom_range(5000, 0) : $urandom;
+    if (load_request) begin
+      load = rst_n;
+      load_value = load_target;
+      load_request = 0;
+    end
     mpcp_load = load;
     mpcp_load_time = load_value;
     mpcp_tick = rst_n && idle && $urandom_range(1, 0) != 0;
@@ -838,6 +869,15 @@ module kd_frame_tb;
       if (!grant_offering && !disc_offering) requests_left--;
       gap_left = $urandom_range(gap_max, 0);
     end
+    // No part placed after a time load starts before the last part placed before it
+    // has cleared, on the new time base.
+    if (mq_fire && order_due && !is_message(m_mq_data[`KD_MQ_TYPE])) begin
+      if (earlier(m_mq_data[`KD_MQ_START], order_bound))
+        fail($sformatf("part at %h after a time load, before the clear time %h of the last one before",
+                       m_mq_data[`KD_MQ_START], order_bound));
+      n_order_checked++;
+      order_due = 0;
+    end
     if (mq_fire) begin
       if (!m_flight) fail("map queue record without a request");
       else check_part(m_mq_data);
@@ -846,6 +886,13 @@ module kd_frame_tb;
       if (!m_flight) fail("placed window without a request");
       else check_announce(pw_data, lw_valid, rq_end_valid);
     end
+    if (load && (o_clear_valid || order_due)) begin
+      tq_t base = order_due ? order_bound : o_clear;
+      tq_t lead = base - m_now;
+      order_bound = load_value + (lead[31] ? 0 : lead);
+      order_due = 1;
+      o_clear_valid = 0;
+    end
     if (load) model_load(load_value);
     else if (mpcp_tick) m_now++;
 
@@ -853,9 +900,10 @@ module kd_frame_tb;
     if (m_flight && !is_message(m_req.kind) && m_pw_expect.size() == 0 && !load) begin
       if (plan(p, moved, 0)) begin
         m_ready_run++;
-        // The search walks one frame in three clocks, and a long discovery window can
-        // leave the next start a few hundred tiny frames ahead.
-        if (m_ready_run > 3000) begin
+        if (m_ready_run > ready_run_max) ready_run_max = m_ready_run;
+        // The frame search is bounded, but closes and grid changes in every few clocks
+        // restart it, and the bench frames can be tiny.
+        if (m_ready_run > 3 * `KD_TL_SEARCH_MAX) begin
           fail($sformatf("link %0d part %0d not handed over although the rules allow it",
                          m_req.link, m_part));
           m_ready_run = 0;
@@ -880,7 +928,7 @@ module kd_frame_tb;
     end else if (fr_run && !close_hold) begin
       if ($urandom_range(9999, 0) < close_rate) begin
         fr_close_due = 1;
-      end else if ($urandom_range(99, 0) < regrid_pct &&
+      end else if ($urandom_range(999, 0) < regrid_permille &&
                    (!later(fr_change, fr_number) || earlier(wr_frame, fr_change))) begin
         fr_regrid_due = 1;
         fr_regrid_len = tq_t'($urandom_range(len_max, len_min));
@@ -911,6 +959,55 @@ module kd_frame_tb;
     end
     $display("phase %s done at clock %0d, windows %0d", name, cycle, n_windows);
   endtask
+
+  // DIRECTED REQUESTS
+  bit load_request = 0;
+  tq_t load_target;
+
+  task automatic offer_one(string name, request_t r);
+    if (r.from_grant) begin
+      grant_offer = r;
+      grant_offering = 1;
+    end else begin
+      disc_offer = r;
+      disc_offering = 1;
+    end
+    run_phase(name, 1);
+  endtask
+
+  task automatic idle_clocks(int count);
+    repeat (count) begin
+      @(negedge clk);
+      step();
+      frame_timer_drive(cycle);
+      #1;
+      frame_timer_step();
+    end
+  endtask
+
+  task automatic load_at(tq_t value);
+    load_target  = value;
+    load_request = 1;
+    idle_clocks(4);
+  endtask
+
+  function automatic request_t long_disc(int unsigned grant);
+    request_t r = make_request(0);
+    r.kind = `KD_GT_DISC;
+    r.link = 0;
+    r.llid = `KD_LLID_BCAST;
+    r.serial = 8'($urandom);
+    r.bundle = 0;
+    r.from_grant = 0;
+    r.grant = grant;
+    return r;
+  endfunction
+
+  function automatic request_t plain_grant();
+    request_t r = make_request(0);
+    r.bundle = 0;
+    return r;
+  endfunction
 
   task automatic set_params();
     gp_bank0[32*`KD_GP_GATE_LEAD+:32] = 32'(gate_lead);
@@ -972,7 +1069,7 @@ module kd_frame_tb;
     ovh_max = 20;
     new_onus();
     disc_pct = 40;
-    regrid_pct = 10;
+    regrid_permille = 20;
     run_phase("discovery", 500);
     disc_pct = 10;
 
@@ -986,6 +1083,89 @@ module kd_frame_tb;
     bundle_pct = 50;
     run_phase("time_load", 800);
     load_permille = 0;
+
+    // A discovery window over 210 frames of KD_FRAME_LEN_MIN leaves SEI far ahead, and
+    // the next grant's frame is found within the search bound. The second round adds a
+    // length change 100 frames on, so the search steps with both lengths.
+    len_min = `KD_FRAME_LEN_MIN;
+    len_max = `KD_FRAME_LEN_MIN;
+    regrid_permille = 0;
+    close_rate = 0;
+    for (int round = 0; round < 2; round++) begin
+      tq_t disc_frame;
+      tq_t distance;
+      load_at(m_now + 100);
+      offer_one("long_discovery", long_disc(210 * `KD_FRAME_LEN_MIN));
+      disc_frame = first_part_frame;
+      if (round == 1) begin
+        fr_regrid_due = 1;
+        fr_regrid_len = `KD_FRAME_LEN_MIN + 512;
+        fr_regrid_write = disc_frame + 100;
+        idle_clocks(2);
+      end
+      offer_one("long_window", plain_grant());
+      distance = first_part_frame - disc_frame;
+      $display("grant placed %0d frames after the discovery window, %0d clocks after its request",
+               distance, first_part_clocks);
+      if (distance < (round == 0 ? 200 : 160)) fail("grant not placed behind the discovery window");
+      if (first_part_clocks > `KD_TL_SEARCH_MAX + 10)
+        fail($sformatf("frame search took %0d clocks", first_part_clocks));
+    end
+
+    // Time loads backwards and forwards with SEI ahead of now, after a discovery window
+    // that ran past its frame end and after frames shortened by the load.
+    for (int round = 0; round < 6; round++) begin
+      tq_t target;
+      len_min = (round % 2 == 0) ? 3000 : `KD_FRAME_LEN_MIN;
+      len_max = len_min;
+      load_at(m_now + 50);
+      if (round % 2 == 0) offer_one("order_discovery", long_disc(4000));
+      run_phase("order_grants", 6);
+      len_min = `KD_FRAME_LEN_MIN;
+      len_max = len_min;
+      case (round % 3)
+        0: target = m_now - tq_t'($urandom_range(20000, 1));
+        1: target = m_now + tq_t'($urandom_range(20000, 1));
+        default: target = $urandom;
+      endcase
+      load_at(target);
+      run_phase("order_after_load", 4);
+      if (order_due) fail("no part placed after the time load");
+    end
+    // Grants of zero data piled up behind a discovery window fill the frame after it
+    // with KD_MAP_DEPTH parts, and the next grant moves on to the frame after that.
+    // Frames do not close meanwhile, so the whole pile sits in the store.
+    begin
+      int full_before = n_full;
+      foreach (onu_lon[i]) begin
+        onu_lon[i] = 1;
+        onu_sync[i] = 0;
+        onu_report[i] = 2;
+        onu_loff[i] = 0;
+        onu_guard[i] = 1;
+      end
+      grant_max = 0;
+      bundle_pct = 50;
+      onu_count = 4;
+      disc_pct = 0;
+      message_pct = 0;
+      load_at(m_now + 50);
+      offer_one("full_discovery", long_disc(20 * `KD_FRAME_LEN_MIN));
+      run_phase("full_behind_window", 400);
+      $display("full moves behind the discovery window %0d", n_full - full_before);
+      if (n_full == full_before) fail("no part moved on from the full frame behind the discovery window");
+      grant_max = 2500;
+      ovh_max = 20;
+      onu_count = 2;
+      disc_pct = 10;
+      message_pct = 5;
+      new_onus();
+    end
+
+    close_rate = 300;
+    regrid_permille = 20;
+    len_min = 200;
+    len_max = 800;
 
     store_size = 3;
     close_rate = 800;
@@ -1018,6 +1198,10 @@ module kd_frame_tb;
     $display("timer closes %0d (held %0d, stalled %0d) restarts %0d commits %0d", ft_closes,
              ft_held_closes, ft_stalled, ft_restarts, ft_commits);
     $display("timer grid changes %0d (deferred %0d)", ft_regrids, ft_deferred);
+    $display("loads with SEI ahead %0d, first parts after a load checked %0d, longest ready wait %0d",
+             n_load_ahead, n_order_checked, ready_run_max);
+    if (n_load_ahead == 0 || n_order_checked == 0)
+      fail("time load with SEI ahead or part after a load never seen");
     if (n_split == 0 || n_full == 0 || n_followers == 0 || n_fallback == 0)
       fail("split, full move, follower or follower fallback never seen");
     if (n_skip == 0 || n_last_anyway == 0 || n_disc_moved == 0 || n_disc_long == 0)

@@ -80,6 +80,8 @@ class kd_tl_model;
   int n_messages;
   int n_clash;
   int n_load_at_emit;
+  int n_load_ahead;
+  int n_load_placed;
 
   function void reset();
     now = 0;
@@ -203,6 +205,7 @@ class kd_tl_stim;
   bit near_wrap = 0;
   int clash_pct = 0;
   int load_emit_pct = 0;
+  int evt_ready_pct = 50;
   int cx_delay_min = 0;
   bit [7:0] last_link;
   bit [15:0] rtt_of[8];
@@ -449,6 +452,32 @@ module kd_tl_tb;
     return hit;
   endfunction
 
+  // Placement of a window that kd_tl had placed but not announced when time was loaded.
+  // An offered window is judged as if it had been taken. One never offered was placed
+  // in the clock before the load, from the snapshot five clocks before that.
+  bit pw_offered;
+  tq_t load_now_seen;
+  tq_t load_clear_seen;
+
+  task automatic withdrawn_window(output bit placed, output place_t p);
+    longint snap;
+    bit pres;
+    placed = dut.state_reg == 4'd7 && dut.pw_pending_reg;
+    if (!placed) return;
+    if (model.exact) begin
+      p = model.expect_place;
+    end else if (pw_offered) begin
+      if (!search(pw_data, p)) fail("withdrawn window not explained by the rule");
+    end else begin
+      snap = cycle - 6;
+      pres = model.tail.lead_pres && model.tail.pres_clock <= snap;
+      p = model.compute(now_hist[snap], pres);
+    end
+    if (pw_data[`KD_PW_START] != p.start || pw_data[`KD_PW_END] != p.end_time)
+      fail($sformatf("withdrawn window [%h,%h) not the rule's [%h,%h)", pw_data[`KD_PW_START],
+                     pw_data[`KD_PW_END], p.start, p.end_time));
+  endtask
+
   typedef struct {
     longint at;
     bit cancel;
@@ -476,6 +505,7 @@ module kd_tl_tb;
     bit bank;
     logic [`KD_GP_VW-1:0] v;
 
+    pw_offered = pw_valid_prev;
     pw_fire = pw_valid && pw_ready;
     gq_fire = m_gq_valid && m_gq_ready;
     grant_fire = s_grant_valid && s_grant_ready;
@@ -601,7 +631,23 @@ module kd_tl_tb;
       // time load
       if (mpcp_load && dut.state_reg == 4'd7 && dut.pw_pending_reg) model.n_load_at_emit++;
       if (mpcp_load) begin
-        model.sei = mpcp_load_time;
+        bit [`KD_OP_W-1:0] op = model.req[`KD_GR_OP];
+        tq_t carried = model.sei;
+        tq_t lead_before;
+        bit placed = 0;
+        load_now_seen = model.now;
+        load_clear_seen = model.tail.clear;
+        // A window placed but not yet announced is withdrawn and placed again, and the
+        // SEI carried through the load still holds it.
+        if (model.flight && !model.message && !model.announced) withdrawn_window(placed, p);
+        if (placed) begin
+          carried = p.end_time + tq_t'(op[`KD_OP_LOFF]) + tq_t'(op[`KD_OP_GUARD]);
+          model.n_load_placed++;
+        end
+        lead_before = carried - model.now;
+        if (lead_before[31]) lead_before = 0;
+        if (lead_before != 0) model.n_load_ahead++;
+        model.sei = mpcp_load_time + lead_before;
         model.tail.valid = 0;
         model.saved.valid = 0;
         model.last_valid = 0;
@@ -689,6 +735,8 @@ module kd_tl_tb;
 
   // DRIVERS
   int reqs_left = 0;
+  int injections_left = 0;
+  bit sei_forced = 0;
   int gap = 0;
   int tick_phase = 0;
 
@@ -724,7 +772,7 @@ module kd_tl_tb;
     // downstream queue model
     m_gq_ready <= $urandom_range(99, 0) >= stim.stall_pct;
     pw_ready   <= $urandom_range(99, 0) >= stim.stall_pct / 2;
-    evt_ready  <= 1'($urandom_range(1, 0));
+    evt_ready  <= $urandom_range(99, 0) < stim.evt_ready_pct;
     cx_valid   <= 0;
     pr_valid   <= 0;
     foreach (down_q[i]) begin
@@ -744,6 +792,17 @@ module kd_tl_tb;
         down_q.delete(i);
         break;
       end
+    end
+
+    // Fault injection: SEI is forced back to now in the start clock of a placement,
+    // so the window lands on its predecessor and the overlap guard has to move it.
+    if (sei_forced) begin
+      release dut.sei_reg;
+      sei_forced = 0;
+    end else if (injections_left > 0 && dut.state_reg == 4'd4) begin
+      force dut.sei_reg = now;
+      sei_forced = 1;
+      injections_left--;
     end
 
     // timebase
@@ -793,6 +852,18 @@ module kd_tl_tb;
     $display("phase %s done at cycle %0d after %0d cycles, %0d windows", name, cycle,
              cycle - start, model.n_windows);
   endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n <= 0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Clock of every overlap interrupt, for the distance between two
+  longint overlap_at[$];
+  always @(posedge clk) if (rst_n && irq_overlap) overlap_at.push_back(cycle);
 
   task automatic restart_at(tq_t time_value);
     load_value   = time_value;
@@ -939,11 +1010,96 @@ module kd_tl_tb;
 
     // The wrap can fall in the gap between two windows, so the run is repeated from
     // another load until some window spans it.
+    // Two placements in a row meet their predecessors, and both OVERLAP events must come
+    // out with their links, first with the event taken at once and then held back.
+    if (only == "" || only == "overlap_twice") begin
+      int overlaps_before;
+      int events_before;
+      reset_dut();
+      stim.disc_pct = 0;
+      stim.gap_max = 0;
+      stim.bundle_pct = 0;
+      stim.cx_pct = 0;
+      for (int round = 0; round < 2; round++) begin
+        run_phase("overlap_twice_fill", 30);
+        wait (!model.flight && model.tail.valid && later(model.tail.clear, model.now + 4000));
+        stim.evt_ready_pct = (round == 0) ? 100 : 0;
+        overlaps_before = n_overlap;
+        events_before = n_overlap_evt;
+        overlap_at.delete();
+        @(negedge clk);
+        overlap_allowed = 1;
+        injections_left = 2;
+        if (round == 1)
+          fork
+            begin
+              repeat (40) @(negedge clk);
+              stim.evt_ready_pct = 100;
+            end
+          join_none
+        run_phase("overlap_twice", 2);
+        repeat (60) @(negedge clk);
+        overlap_allowed = 0;
+        if (n_overlap - overlaps_before != 2 || n_overlap_evt - events_before != 2)
+          fail($sformatf("overlap guard reported %0d times with %0d events, expected 2",
+                         n_overlap - overlaps_before, n_overlap_evt - events_before));
+        else if (round == 0 && overlap_at[1] - overlap_at[0] > 16)
+          fail($sformatf("two overlaps %0d clocks apart", overlap_at[1] - overlap_at[0]));
+        else if (round == 1 && overlap_at[1] - overlap_at[0] < 30)
+          fail("second overlap did not wait for the first event to be taken");
+        else
+          $display("overlap guard fired twice, %0d clocks apart", overlap_at[1] - overlap_at[0]);
+        // The forced SEI is still held as saved state, so a time load clears it.
+        restart_at(model.now);
+        repeat (4) @(negedge clk);
+      end
+      stim.evt_ready_pct = 50;
+      stim.disc_pct = 10;
+      stim.gap_max = 8;
+      stim.bundle_pct = 50;
+      stim.cx_pct = 20;
+    end
+
+    // SEI far ahead of now is carried through loads backwards and forwards, and the
+    // first window after each load starts after the clear time of the last one before.
+    if (only == "" || only == "load_carry") begin
+      tq_t clear_lead;
+      tq_t target;
+      tq_t first_start;
+      reset_dut();
+      stim.disc_pct = 0;
+      stim.gap_max  = 0;
+      for (int round = 0; round < 6; round++) begin
+        run_phase("load_carry_fill", 20);
+        wait (!model.flight);
+        @(negedge clk);
+        if ($signed(model.tail.clear - model.now) < 1000) fail("timeline not ahead before the load");
+        case (round % 3)
+          0: target = model.now - 32'($urandom_range(20000, 1));
+          1: target = model.now + 32'($urandom_range(20000, 1));
+          default: target = $urandom;
+        endcase
+        restart_at(target);
+        clear_lead = load_clear_seen - load_now_seen;
+        reqs_left = 1;
+        wait (pw_valid && pw_ready);
+        first_start = pw_data[`KD_PW_START];
+        if ($signed(first_start - (target + clear_lead)) < 0)
+          fail("window after a time load starts before the last window before it cleared");
+        @(negedge clk);
+        wait (!model.flight);
+      end
+      stim.disc_pct = 10;
+      stim.gap_max  = 8;
+    end
+
     if (only == "" || only == "wrap") begin
       int wraps_before;
       wraps_before  = model.n_wraps;
       stim.tick_num = 16;
       for (int k = 0; k < 4 && model.n_wraps == wraps_before; k++) begin
+        // SEI is carried through a load, so the run starts from reset.
+        reset_dut();
         restart_at(32'hffff_f000 + 32'(k * 100));
         run_phase("wrap", 300);
       end
@@ -951,6 +1107,8 @@ module kd_tl_tb;
     end
 
     if (only == "" || only == "load") begin
+      // Loads this frequent keep time from reaching a SEI carried far ahead.
+      reset_dut();
       stim.load_pct  = 40;
       stim.near_wrap = 1;
       run_phase("load", 300);
@@ -976,6 +1134,8 @@ module kd_tl_tb;
              model.n_messages);
     $display("cancels naming another type %0d loads in the first emit clock %0d", model.n_clash,
              model.n_load_at_emit);
+    $display("loads with SEI ahead %0d loads withdrawing a placed window %0d", model.n_load_ahead,
+             model.n_load_placed);
     if (only == "") begin
       if (model.n_followers == 0) fail("no follower placed");
       if (model.n_follow_presented == 0) fail("no follower after a presented leader");
@@ -988,6 +1148,8 @@ module kd_tl_tb;
       if (model.n_clash == 0)
         fail("no cancel naming the last window's link and serial with another type");
       if (model.n_load_at_emit == 0) fail("no time load in the first emit clock");
+      if (model.n_load_ahead == 0) fail("no time load with SEI ahead of now");
+      if (model.n_load_placed == 0) fail("no time load withdrawing a placed window");
     end
 
     if (errors == 0) $display("TEST PASSED kd_tl_unit");
