@@ -92,7 +92,7 @@ module kd_rpt #(
     output wire                   commit_hold,
     input  wire                   commit_release,
     input  wire                   commit_swap,
-    input  wire [      NLINK-1:0] lc_dirty_vec,
+    input  wire [      NLINK-1:0] rekey_vec,
     output wire                   rederive_busy,
     output wire                   rq_start_valid,
     output wire [`KD_EPOCH_W-1:0] rq_start_epoch,
@@ -133,21 +133,11 @@ module kd_rpt #(
 
   // PARAMETERS OF THE CURRENT EPOCH
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ `KD_GP_VW-1:0] gp_current = epoch[0] ? gp_bank1 : gp_bank0;
-  wire [     TOL_W-1:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, TOL_W);
-  wire [     TOL_W-1:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, TOL_W);
-  wire [   SCALE_W-1:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, SCALE_W);
+  wire [`KD_GP_VW-1:0] gp_current = epoch[0] ? gp_bank1 : gp_bank0;
+  wire [    TOL_W-1:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, TOL_W);
+  wire [    TOL_W-1:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, TOL_W);
+  wire [  SCALE_W-1:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, SCALE_W);
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Level-table inputs of every entry. In the clock after a swap the two banks
-  // hold the old and the new epoch.
-  wire [`KD_MODE_W-1:0] mode_bank0 = `KD_GP(gp_bank0, `KD_GP_MODE, `KD_MODE_W);
-  wire [`KD_MODE_W-1:0] mode_bank1 = `KD_GP(gp_bank1, `KD_GP_MODE, `KD_MODE_W);
-  wire [   `KD_Q_W-1:0] min_grant_bank0 = `KD_GP(gp_bank0, `KD_GP_MIN_GRANT, `KD_Q_W);
-  wire [   `KD_Q_W-1:0] min_grant_bank1 = `KD_GP(gp_bank1, `KD_GP_MIN_GRANT, `KD_Q_W);
-  wire                  entry_params_changed;
-
-  assign entry_params_changed = (mode_bank0 != mode_bank1) | (min_grant_bank0 != min_grant_bank1);
 
   // INPUT REGISTER
   reg                  ready_en_reg;
@@ -281,6 +271,14 @@ module kd_rpt #(
   wire [DQ_DEPTH*`KD_LINK_W-1:0] dq_links;
   wire [           DQ_CNT_W-1:0] dq_count;
 
+  reg                            f1_reread_reg;
+  reg                            f2_reread_reg;
+  reg                            f3_reread_reg;
+  wire                           reread_busy = f1_reread_reg | f2_reread_reg | f3_reread_reg;
+  wire                           hd_refresh;
+  wire [         `KD_LINK_W-1:0] hd_link;
+  wire [                   31:0] hd_rxtime;
+
   wire                           f1_table = f1_valid_reg & f1_table_reg;
   wire                           f2_table = f2_valid_reg & f2_table_reg;
   wire                           f3_table = f3_valid_reg & f3_table_reg;
@@ -315,27 +313,25 @@ module kd_rpt #(
   wire                  tb_cand_rederive;
   wire                  tb_cand_live;
   wire                  granted;
-  wire [`KD_LINK_W-1:0] hd_link;
 
   kd_rpt_table #(
       .NLINK(NLINK)
   ) u_table (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .commit_swap         (commit_swap),
-      .lc_dirty_vec        (lc_dirty_vec),
-      .entry_params_changed(entry_params_changed),
-      .rederive_busy       (rederive_busy),
-      .active_vec          (active_vec),
-      .busy_vec            (busy_vec),
-      .grant_valid         (granted),
-      .grant_link          (hd_link),
-      .take                (tb_take),
-      .take_inflight       (f1_table | f2_table | f3_table),
-      .cand_valid          (tb_cand_valid),
-      .cand_link           (tb_cand_link),
-      .cand_rederive       (tb_cand_rederive),
-      .cand_live           (tb_cand_live)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .commit_swap  (commit_swap),
+      .rekey_vec    (rekey_vec),
+      .rederive_busy(rederive_busy),
+      .active_vec   (active_vec),
+      .busy_vec     (busy_vec),
+      .grant_valid  (granted),
+      .grant_link   (hd_link),
+      .take         (tb_take),
+      .take_inflight(f1_table | f2_table | f3_table),
+      .cand_valid   (tb_cand_valid),
+      .cand_link    (tb_cand_link),
+      .cand_rederive(tb_cand_rederive),
+      .cand_live    (tb_cand_live)
   );
 
   // ISSUE
@@ -371,11 +367,17 @@ module kd_rpt #(
   reg issue_repoll;
   reg issue_table;
 
+  // A window re-read for the decision queue head takes the front stage first,
+  // because the head waits for it.
+  wire issue_reread = hd_refresh & ~reread_busy;
+
   always @(*) begin
     issue_report = 1'b0;
     issue_repoll = 1'b0;
     issue_table  = 1'b0;
-    if (tb_ready & tb_cand_rederive) begin
+    if (issue_reread) begin
+      issue_table = 1'b0;
+    end else if (tb_ready & tb_cand_rederive) begin
       issue_table = 1'b1;
     end else begin
       case (last_src_reg)
@@ -430,14 +432,19 @@ module kd_rpt #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      f1_valid_reg <= 1'b0;
+      f1_valid_reg  <= 1'b0;
+      f1_reread_reg <= 1'b0;
     end else begin
-      f1_valid_reg <= issue;
+      f1_valid_reg  <= issue;
+      f1_reread_reg <= issue_reread;
     end
   end
 
   always @(posedge clk) begin
-    if (issue) begin
+    if (issue_reread) begin
+      f1_link_reg   <= hd_link;
+      f1_rxtime_reg <= hd_rxtime;
+    end else if (issue) begin
       f1_repoll_reg    <= issue_repoll;
       f1_table_reg     <= issue_table;
       f1_live_reg      <= tb_cand_live;
@@ -452,8 +459,8 @@ module kd_rpt #(
   end
 
   // Table reads leave from stage 1 and the serial is sampled in the same
-  // clock. A window placed in that clock changes the serial, so the request
-  // then fails the token check instead of using a stale window.
+  // clock. A window placed after that clock changes the serial, and the head
+  // of the decision queue then reads its window again.
   wire                  back_lc_valid;
   wire [`KD_LINK_W-1:0] back_lc_link;
   wire                  back_lc_old;
@@ -463,7 +470,7 @@ module kd_rpt #(
   assign rd_lc_old   = back_lc_valid & back_lc_old;
   assign rd_ld_valid = f1_valid_reg;
   assign rd_ld_link  = f1_link_reg;
-  assign rd_lw_valid = f1_valid_reg;
+  assign rd_lw_valid = f1_valid_reg | f1_reread_reg;
   assign rd_lw_link  = f1_link_reg;
 
   reg                    f2_repoll_reg;
@@ -478,14 +485,16 @@ module kd_rpt #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      f2_valid_reg <= 1'b0;
+      f2_valid_reg  <= 1'b0;
+      f2_reread_reg <= 1'b0;
     end else begin
-      f2_valid_reg <= f1_valid_reg;
+      f2_valid_reg  <= f1_valid_reg;
+      f2_reread_reg <= f1_reread_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (f1_valid_reg) begin
+    if (f1_valid_reg | f1_reread_reg) begin
       f2_repoll_reg      <= f1_repoll_reg;
       f2_table_reg       <= f1_table_reg;
       f2_live_reg        <= f1_live_reg;
@@ -512,14 +521,16 @@ module kd_rpt #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      f3_valid_reg <= 1'b0;
+      f3_valid_reg  <= 1'b0;
+      f3_reread_reg <= 1'b0;
     end else begin
-      f3_valid_reg <= f2_valid_reg;
+      f3_valid_reg  <= f2_valid_reg;
+      f3_reread_reg <= f2_reread_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (f2_valid_reg) begin
+    if (f2_valid_reg | f2_reread_reg) begin
       f3_repoll_reg      <= f2_repoll_reg;
       f3_table_reg       <= f2_table_reg;
       f3_live_reg        <= f2_live_reg;
@@ -545,10 +556,11 @@ module kd_rpt #(
 
   // DECISION QUEUE
   localparam DQ_W = 1 + `KD_KIND_W + `KD_LINK_W + `KD_LLID_W + `KD_LLID_W + `KD_ONU_W +
-      `KD_SERIAL_W + `KD_SERIAL_W + 32 + `KD_RTT_W + `KD_RTT_W + `KD_Q_W + 1 + `KD_RTT_W + 32 + 32 +
-      DIFF_W;
+      `KD_SERIAL_W + 32 + 32 + `KD_RTT_W + `KD_RTT_W + `KD_Q_W + 1 + `KD_RTT_W + DIFF_W;
+  localparam DQ_WIN_W = `KD_SERIAL_W + 32 + 32;  // window fields, written again by a re-read
 
   reg  [    DQ_W-1:0] dq_mem        [0:DQ_DEPTH-1];
+  reg  [DQ_WIN_W-1:0] dq_win_mem    [0:DQ_DEPTH-1];
   reg  [DQ_PTR_W-1:0] dq_wr_ptr_reg;
   reg  [DQ_PTR_W-1:0] dq_rd_ptr_reg;
   reg  [DQ_CNT_W-1:0] dq_count_reg;
@@ -568,17 +580,25 @@ module kd_rpt #(
         rd_lc_data[`KD_LC_LLID],
         rd_lc_data[`KD_LC_ONU],
         f3_rp_serial_reg,
-        f3_snap_serial_reg,
         f3_qbytes_reg,
+        f3_rxtime_reg,
         measured_sat,
         f3_measured_reg[`KD_RTT_W-1:0],
         rd_ld_data[`KD_LD_DEMAND],
         rd_ld_data[`KD_LD_RTTVALID],
         ld_rtt,
-        after_start,
-        before_end,
         rtt_change
       };
+    end
+  end
+
+  // The head cannot leave while its re-read is in the stages, so the re-read
+  // result always lands on the entry that asked for it.
+  always @(posedge clk) begin
+    if (dq_push) begin
+      dq_win_mem[dq_wr_ptr_reg] <= {f3_snap_serial_reg, after_start, before_end};
+    end else if (f3_reread_reg) begin
+      dq_win_mem[dq_rd_ptr_reg] <= {f3_snap_serial_reg, after_start, before_end};
     end
   end
 
@@ -629,9 +649,10 @@ module kd_rpt #(
   wire [            31:0] hd_before_end;
   wire [      DIFF_W-1:0] hd_rtt_change;
 
-  assign {hd_repoll, hd_kind, hd_link, hd_llid, hd_lc_llid, hd_onu, hd_rp_serial, hd_snap_serial,
-          hd_qbytes, hd_measured, hd_measured_low, hd_ld_demand, hd_rtt_valid, hd_ld_rtt, hd_after_start,
-          hd_before_end, hd_rtt_change} = dq_mem[dq_rd_ptr_reg];
+  assign {hd_repoll, hd_kind, hd_link, hd_llid, hd_lc_llid, hd_onu, hd_rp_serial, hd_qbytes,
+          hd_rxtime, hd_measured, hd_measured_low, hd_ld_demand, hd_rtt_valid, hd_ld_rtt,
+          hd_rtt_change} = dq_mem[dq_rd_ptr_reg];
+  assign {hd_snap_serial, hd_after_start, hd_before_end} = dq_win_mem[dq_rd_ptr_reg];
 
   // CHECKS
   wire [`KD_ST_W-1:0] hd_state = st_vec[hd_link*`KD_ST_W+:`KD_ST_W];
@@ -655,6 +676,11 @@ module kd_rpt #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire drift_over = hd_rtt_valid & ((~drift_up[MARGIN_W-1] & (|drift_up)) | drift_down[MARGIN_W-1]);
 
+  // A window placed after the head's table read leaves the head with the
+  // previous window, so the head reads the window again before it is decided.
+  assign hd_refresh = hd_valid & ~hd_repoll & (hd_active | hd_draining) & (hd_llid == hd_lc_llid) &
+      hd_await & (hd_serial != hd_snap_serial);
+
   reg [OUT_W-1:0] outcome;
 
   always @(*) begin
@@ -663,7 +689,7 @@ module kd_rpt #(
         outcome = OUT_DROP_STATE;
       end else if (hd_llid != hd_lc_llid) begin
         outcome = OUT_DROP_LLID;
-      end else if (!hd_await || hd_serial != hd_snap_serial) begin
+      end else if (!hd_await) begin
         outcome = OUT_DROP_TOKEN;
       end else if (!in_window) begin
         outcome = OUT_DROP_WINDOW;
@@ -707,9 +733,10 @@ module kd_rpt #(
 
   wire hd_served = served_reg[hd_link];
   wire hd_grant = (outcome == OUT_GRANT);
-  wire hold_now = hd_valid & hd_grant & hd_served & commit_req & ~commit_release & ~rechecked_reg;
+  wire hd_ready = hd_valid & ~hd_refresh & ~reread_busy;
+  wire hold_now = hd_ready & hd_grant & hd_served & commit_req & ~commit_release & ~rechecked_reg;
   // A table request in stage 3 owns the push and the decision outputs.
-  wire                   decide = hd_valid & ~held_reg & ~hold_now & ~f3_table &
+  wire                   decide = hd_ready & ~held_reg & ~hold_now & ~f3_table &
       (~hd_grant | out_credit) & ((outcome != OUT_QUARANTINE) | ~evt_valid_reg);
   assign granted = decide & hd_grant;
   wire pipe_empty = ~f1_valid_reg & ~f2_valid_reg & ~f3_valid_reg & ~hd_valid & out_empty;

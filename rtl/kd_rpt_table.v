@@ -9,8 +9,7 @@ module kd_rpt_table #(
 
     // COMMIT
     input  wire             commit_swap,
-    input  wire [NLINK-1:0] lc_dirty_vec,
-    input  wire             entry_params_changed,  // MODE or MIN_GRANT, after the swap
+    input  wire [NLINK-1:0] rekey_vec,     // level-table key changed by the commit
     output wire             rederive_busy,
 
     // LINK STATE
@@ -32,7 +31,6 @@ module kd_rpt_table #(
 
   reg  [     NLINK-1:0] live_reg;
   reg  [     NLINK-1:0] rederive_reg;
-  reg                   swap_seen_reg;
 
   reg                   cand_valid_reg;
   reg  [`KD_LINK_W-1:0] cand_link_reg;
@@ -63,8 +61,7 @@ module kd_rpt_table #(
 
           // A link taken in the swap clock read its state before the commit, so it
           // is re-derived again.
-          if (live_reg[l] & ((commit_swap & lc_dirty_vec[l]) |
-                             (swap_seen_reg & entry_params_changed))) begin
+          if (live_reg[l] & commit_swap & rekey_vec[l]) begin
             rederive_reg[l] <= 1'b1;
           end else if (take_hit) begin
             rederive_reg[l] <= 1'b0;
@@ -74,15 +71,7 @@ module kd_rpt_table #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      swap_seen_reg <= 1'b0;
-    end else begin
-      swap_seen_reg <= commit_swap;
-    end
-  end
-
-  assign rederive_busy = swap_seen_reg | (|rederive_reg) | take_inflight;
+  assign rederive_busy = (|rederive_reg) | take_inflight;
 
   // ROUND-ROBIN PICK
   // Commit re-derivations are picked ahead of zeroing, so the held request

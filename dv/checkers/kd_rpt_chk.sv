@@ -86,6 +86,13 @@ module kd_rpt_chk #(
     input wire                  drop_stale_inc,
     input wire                  hd_granted,
     input wire                  hd_stale,
+    input wire                  hd_checked,     // REPORT past the state and LLID checks
+    input wire                  hd_in_window,
+    input wire                  hd_window_current,
+    input wire                  drop_token_inc,
+    input wire                  drop_window_inc,
+    input wire                  reread_issue,
+    input wire                  reread_busy,
 
     // INTAKE MEETING
     input wire                  report_waiting,
@@ -318,6 +325,33 @@ module kd_rpt_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       take && window_pend[take_link] && start_pend[take_link]);
 
+  // TOKEN AGAINST WINDOW
+  // The token and window drops follow the awaiting bit and the window of the
+  // decision clock, never a table read made before a placement.
+  wire report_checked = decide && !hd_repoll && hd_checked;
+
+  a_window_current_at_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_checked && hd_await |-> hd_window_current);
+
+  a_drop_token_follows_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_checked |=> drop_token_inc == !$past(hd_await));
+
+  a_drop_window_follows_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_checked |=> drop_window_inc == $past(hd_await && !hd_in_window));
+
+  a_reread_blocks_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) reread_busy |-> !decide);
+
+  c_window_reread :
+  cover property (@(posedge clk) disable iff (!rst_n) reread_issue);
+
+  c_reread_window_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(reread_busy) && report_checked && hd_await && !hd_in_window);
+
   // COVER RE-POLL OUTCOMES
   wire repoll_decided = decide && hd_repoll;
 
@@ -425,6 +459,13 @@ bind kd_rpt kd_rpt_chk #(
     .drop_stale_inc(cnt_inc[`KD_C_DROP_STALE]),
     .hd_granted    (outcome == OUT_GRANT),
     .hd_stale      (outcome == OUT_DROP_STALE),
+    .hd_checked    ((hd_active | hd_draining) & (hd_llid == hd_lc_llid)),
+    .hd_in_window  (in_window),
+    .hd_window_current(hd_serial == hd_snap_serial),
+    .drop_token_inc(cnt_inc[`KD_C_DROP_TOKEN]),
+    .drop_window_inc(cnt_inc[`KD_C_DROP_WINDOW]),
+    .reread_issue  (issue_reread),
+    .reread_busy   (reread_busy),
     .report_waiting(in_valid_reg & in_to_pipe),
     .report_link   (in_link),
     .repoll_waiting(rp_cand_valid & ctrl_enable),
