@@ -14,6 +14,7 @@ module kd_cfg #(
 
     input wire                 ctrl_enable,
     input wire [`KD_GP_VW-1:0] gp_shadow,
+    input wire [`KD_GP_VW-1:0] gp_active,
 
     // COMMIT
     output wire [`KD_EPOCH_W-1:0] epoch,
@@ -21,6 +22,7 @@ module kd_cfg #(
     output wire                   commit_req,
     input  wire                   commit_hold,
     input  wire                   rederive_busy,
+    output wire [      NLINK-1:0] rekey_vec,
     output wire                   commit_release,
     output wire                   commit_swap,
     output wire                   cfg_pending,
@@ -116,11 +118,13 @@ module kd_cfg #(
       .rst_n        (rst_n),
       .start        (check_start_reg),
       .gp_shadow    (gp_shadow),
+      .gp_active    (gp_active),
       .st_vec       (st_vec),
       .en_shadow_vec(en_shadow_vec),
       .done         (check_done),
       .fail         (check_fail),
       .cause        (check_cause),
+      .rekey_vec    (rekey_vec),
       .aux_valid    (aux_valid),
       .aux_ready    (aux_ready),
       .aux_tgt      (aux_tgt),

@@ -10,11 +10,13 @@ module kd_cfg_check #(
 
     input  wire                      start,
     input  wire [     `KD_GP_VW-1:0] gp_shadow,
+    input  wire [     `KD_GP_VW-1:0] gp_active,
     input  wire [NLINK*`KD_ST_W-1:0] st_vec,
     input  wire [         NLINK-1:0] en_shadow_vec,
     output reg                       done,
     output reg                       fail,
     output reg  [      `KD_CE_W-1:0] cause,
+    output wire [         NLINK-1:0] rekey_vec,      // level-table key changed
 
     // CONTEXT ACCESS
     output wire                  aux_valid,
@@ -32,6 +34,7 @@ module kd_cfg_check #(
   localparam IDX_W = `KD_LINK_W + 1;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_CW = 4;
+  localparam TAG_W = 3 + `KD_LINK_W;
 
   // READ KINDS
   localparam [1:0] K_LC_SHADOW = 2'd0;
@@ -62,6 +65,11 @@ module kd_cfg_check #(
   wire [          23:0] frame_len = `KD_GP(gp_shadow, `KD_GP_FRAME_LEN, 24);
   wire [          15:0] map_lead = `KD_GP(gp_shadow, `KD_GP_MAP_LEAD, 16);
   wire                  tiered = (mode == `KD_MODE_TIERED);
+
+  // ACTIVE GLOBALS
+  wire [`KD_MODE_W-1:0] mode_active = `KD_GP(gp_active, `KD_GP_MODE, `KD_MODE_W);
+  wire [   `KD_Q_W-1:0] min_grant_active = `KD_GP(gp_active, `KD_GP_MIN_GRANT, `KD_Q_W);
+  wire                  tiered_active = (mode_active == `KD_MODE_TIERED);
 
   // GLOBAL CHECKS
   // Shadow writes wait while a commit runs, so these are stable for the whole walk.
@@ -119,12 +127,12 @@ module kd_cfg_check #(
   reg  [ `KD_TGT_W-1:0] req_tgt_reg;
   reg                   req_active_reg;
   reg  [`KD_LINK_W-1:0] req_index_reg;
-  reg  [           2:0] req_tag_reg;  // read kind and link enable
+  reg  [     TAG_W-1:0] req_tag_reg;  // read kind, link enable and link
 
   // Tags of outstanding reads and the ONU reads still to issue
   wire                  tag_push = aux_valid & aux_ready;
   wire                  tag_pop;
-  wire [           2:0] tag_head;
+  wire [     TAG_W-1:0] tag_head;
   wire [  QUEUE_CW-1:0] tag_count;
   wire                  tag_full;
   wire                  tag_empty;
@@ -156,24 +164,24 @@ module kd_cfg_check #(
       req_tgt_reg    <= `KD_TGT_LINKCFG;
       req_active_reg <= 1'b0;
       req_index_reg  <= {`KD_LINK_W{1'b0}};
-      req_tag_reg    <= 3'd0;
+      req_tag_reg    <= {TAG_W{1'b0}};
     end else if (slot_free) begin
       req_valid_reg <= issue_onu | issue_active | issue_shadow;
       if (issue_onu) begin
         req_tgt_reg    <= `KD_TGT_ONU;
         req_active_reg <= 1'b0;
         req_index_reg  <= {1'b0, onu_head};
-        req_tag_reg    <= {K_ONU, 1'b0};
+        req_tag_reg    <= {K_ONU, 1'b0, {`KD_LINK_W{1'b0}}};
       end else if (issue_active) begin
         req_tgt_reg    <= `KD_TGT_LINKCFG;
         req_active_reg <= 1'b1;
         req_index_reg  <= active_link_reg;
-        req_tag_reg    <= {K_LC_ACTIVE, 1'b0};
+        req_tag_reg    <= {K_LC_ACTIVE, 1'b0, active_link_reg};
       end else begin
         req_tgt_reg    <= `KD_TGT_LINKCFG;
         req_active_reg <= 1'b0;
         req_index_reg  <= link;
-        req_tag_reg    <= {K_LC_SHADOW, link_enabled};
+        req_tag_reg    <= {K_LC_SHADOW, link_enabled, link};
       end
     end
   end
@@ -187,7 +195,7 @@ module kd_cfg_check #(
 
   kd_fifo #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH(3)
+      .WIDTH(TAG_W)
   ) u_tag_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -221,6 +229,7 @@ module kd_cfg_check #(
   reg                  s1_valid_reg;
   reg [           1:0] s1_kind_reg;
   reg                  s1_enabled_reg;
+  reg [`KD_LINK_W-1:0] s1_link_reg;
   reg [`KD_AUX_DW-1:0] s1_data_reg;
 
   always @(posedge clk) begin
@@ -228,18 +237,22 @@ module kd_cfg_check #(
       s1_valid_reg   <= 1'b0;
       s1_kind_reg    <= K_LC_SHADOW;
       s1_enabled_reg <= 1'b0;
+      s1_link_reg    <= {`KD_LINK_W{1'b0}};
       s1_data_reg    <= {`KD_AUX_DW{1'b0}};
     end else begin
       s1_valid_reg <= aux_rvalid;
       if (aux_rvalid) begin
-        s1_kind_reg    <= tag_head[2:1];
-        s1_enabled_reg <= tag_head[0];
+        s1_kind_reg    <= tag_head[TAG_W-1-:2];
+        s1_enabled_reg <= tag_head[`KD_LINK_W];
+        s1_link_reg    <= tag_head[`KD_LINK_W-1:0];
         s1_data_reg    <= aux_rdata;
       end
     end
   end
 
-  wire unused_fields = ^{s1_data_reg[`KD_LC_RECIP_LO], s1_data_reg[`KD_LC_RECIP_HI], gp_shadow};
+  wire unused_fields = ^{
+    s1_data_reg[`KD_LC_RECIP_LO], s1_data_reg[`KD_LC_RECIP_HI], gp_shadow, gp_active
+  };
   wire s1_shadow = s1_valid_reg & (s1_kind_reg == K_LC_SHADOW);
   wire s1_active = s1_valid_reg & (s1_kind_reg == K_LC_ACTIVE);
   wire s1_onu = s1_valid_reg & (s1_kind_reg == K_ONU);
@@ -334,6 +347,64 @@ module kd_cfg_check #(
     end
   end
 
+  // KEY CHANGE
+  // The active read of a link follows its shadow read, so the shadow key is
+  // held until then. F, A and P count as zero outside tiered mode.
+  reg [`KD_WEIGHT_W-1:0] key_weight_reg;
+  reg key_enable_reg;
+  reg [`KD_Q_W-1:0] key_fixed_reg;
+  reg [`KD_Q_W-1:0] key_assured_reg;
+  reg [`KD_Q_W-1:0] key_peak_reg;
+  reg key_valid_reg;
+  reg key_change_reg;
+  reg [`KD_LINK_W-1:0] key_link_reg;
+  reg [NLINK-1:0] rekey_reg;
+
+  wire [`KD_Q_W-1:0] old_fixed = tiered_active ? s1_data_reg[`KD_LC_F] : {`KD_Q_W{1'b0}};
+  wire [`KD_Q_W-1:0] old_assured = tiered_active ? s1_data_reg[`KD_LC_A] : {`KD_Q_W{1'b0}};
+  wire [`KD_Q_W-1:0] old_peak = tiered_active ? s1_data_reg[`KD_LC_P] : {`KD_Q_W{1'b0}};
+  wire                    tier_change = (old_fixed != key_fixed_reg) |
+      (old_assured != key_assured_reg) | (old_peak != key_peak_reg);
+  wire                    floor_change = (min_grant_active != min_grant) &
+      ((min_grant_active > old_fixed) | (min_grant > key_fixed_reg));
+  wire                    key_change = (s1_data_reg[`KD_LC_WEIGHT] != key_weight_reg) |
+      (s1_data_reg[`KD_LC_EN] != key_enable_reg) | tier_change | floor_change;
+
+  always @(posedge clk) begin
+    if (s1_shadow) begin
+      key_weight_reg  <= s1_data_reg[`KD_LC_WEIGHT];
+      key_enable_reg  <= s1_data_reg[`KD_LC_EN];
+      key_fixed_reg   <= tiered ? s1_data_reg[`KD_LC_F] : {`KD_Q_W{1'b0}};
+      key_assured_reg <= tiered ? s1_data_reg[`KD_LC_A] : {`KD_Q_W{1'b0}};
+      key_peak_reg    <= tiered ? s1_data_reg[`KD_LC_P] : {`KD_Q_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      key_valid_reg  <= 1'b0;
+      key_change_reg <= 1'b0;
+      key_link_reg   <= {`KD_LINK_W{1'b0}};
+    end else begin
+      key_valid_reg <= s1_active;
+      if (s1_active) begin
+        key_change_reg <= key_change;
+        key_link_reg   <= s1_link_reg;
+      end
+    end
+  end
+
+  // A link the walk does not read in both banks counts as changed.
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      rekey_reg <= {NLINK{1'b1}};
+    end else if (key_valid_reg) begin
+      rekey_reg[key_link_reg] <= key_change_reg;
+    end
+  end
+
+  assign rekey_vec = rekey_reg;
+
   // SUMS
   reg [SUM_W-1:0] base_sum_reg;
   reg [SUM_W-1:0] limited_sum_reg;
@@ -389,7 +460,7 @@ module kd_cfg_check #(
 
   // WALK CONTROL
   wire pipe_empty = ~req_valid_reg & tag_empty & onu_empty & ~s1_valid_reg & ~s2_link_reg &
-      ~s2_onu_reg & ~s3_link_reg & ~s3_onu_reg;
+      ~s2_onu_reg & ~s3_link_reg & ~s3_onu_reg & ~key_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -112,6 +112,8 @@ module kd_core #(
   wire                          commit_req;
   wire                          commit_hold;
   wire                          rederive_busy;
+  wire [             NLINK-1:0] rekey_vec;
+  wire [         `KD_GP_VW-1:0] gp_active = epoch[0] ? gp_bank1 : gp_bank0;
   wire                          commit_release;
   wire                          commit_swap;
   wire                          cfg_pending;
@@ -529,7 +531,7 @@ module kd_core #(
       .commit_hold     (commit_hold),
       .commit_release  (commit_release),
       .commit_swap     (commit_swap),
-      .lc_dirty_vec    (lc_dirty_vec),
+      .rekey_vec       (rekey_vec),
       .rederive_busy   (rederive_busy),
       .rq_start_valid  (rq_start_valid),
       .rq_start_epoch  (rq_start_epoch),
@@ -642,11 +644,13 @@ module kd_core #(
       .rst_n            (rst_n),
       .ctrl_enable      (ctrl_enable),
       .gp_shadow        (gp_shadow),
+      .gp_active        (gp_active),
       .epoch            (epoch),
       .commit_sw        (commit_sw),
       .commit_req       (commit_req),
       .commit_hold      (commit_hold),
       .rederive_busy    (rederive_busy),
+      .rekey_vec        (rekey_vec),
       .commit_release   (commit_release),
       .commit_swap      (commit_swap),
       .cfg_pending      (cfg_pending),
@@ -791,6 +795,7 @@ module kd_core #(
       .clk           (clk),
       .rst_n         (rst_n),
       .now           (now),
+      .mpcp_load     (mpcp_load),
       .epoch         (epoch),
       .ctrl_enable   (ctrl_enable),
       .gp_bank0      (gp_bank0),

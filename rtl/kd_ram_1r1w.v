@@ -1,4 +1,5 @@
 // RAM with one write and one registered read port, mapped to ASAP7 fakeregfile tiles when large.
+`include "kd_defs.vh"
 module kd_ram_1r1w #(
     parameter DEPTH = 256,
     parameter WIDTH = 64
@@ -13,7 +14,7 @@ module kd_ram_1r1w #(
 );
 
 `ifdef KD_ASAP7
-  localparam USE_MACRO = DEPTH * WIDTH > 4096;
+  localparam USE_MACRO = DEPTH * WIDTH > `KD_RAM_FLOP_BITS;
 `else
   localparam USE_MACRO = 0;
 `endif

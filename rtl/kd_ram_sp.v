@@ -1,4 +1,5 @@
 // One-port RAM with registered read, mapped to ASAP7 fakeram tiles when large.
+`include "kd_defs.vh"
 module kd_ram_sp #(
     parameter DEPTH = 256,
     parameter WIDTH = 32
@@ -11,9 +12,9 @@ module kd_ram_sp #(
     output wire [        WIDTH-1:0] rdata
 );
 
-  // Arrays of 4,096 bits or less stay in flops, which are cheaper than the smallest macro.
+  // Small arrays stay in flops, which are cheaper than the smallest macro.
 `ifdef KD_ASAP7
-  localparam USE_MACRO = DEPTH * WIDTH > 4096;
+  localparam USE_MACRO = DEPTH * WIDTH > `KD_RAM_FLOP_BITS;
 `else
   localparam USE_MACRO = 0;
 `endif

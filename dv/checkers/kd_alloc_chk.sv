@@ -27,6 +27,7 @@ module kd_alloc_chk (
     input wire                cx_valid,
     input wire [`KD_CX_W-1:0] cx_data,
 
+    input wire ledger_step,
     input wire ledger_cut,
     input wire credit_taken
 );
@@ -62,7 +63,17 @@ module kd_alloc_chk (
     bit [`KD_WEIGHT_W-1:0] weight;
     bit                    search;
     longint                level_index;  // results that must arrive before the grant
+    bit                    tiered;
+    bit [`KD_Q_W-1:0]      floor;        // max(F, MIN_GRANT), F as zero outside tiered mode
+    bit                    reserve_assured;
   } request_t;
+
+  // Entries whose base holds an assured part above max(F, MIN_GRANT), and the
+  // links served in the cycle, as the level table sees them.
+  bit [`KD_NLINK-1:0] assured_entry;
+  bit [`KD_NLINK-1:0] served;
+  bit cut_due[$];
+  bit assured_bind;
 
   request_t op_due[$];
   request_t grant_due[$];
@@ -76,15 +87,22 @@ module kd_alloc_chk (
   wire [`KD_EPOCH_W-1:0] req_epoch = s_req_data[`KD_RQ_EPOCH];
   wire [`KD_GP_VW-1:0] req_bank = req_epoch[0] ? gp_bank1 : gp_bank0;
   wire [`KD_MODE_W-1:0] req_mode = `KD_GP(req_bank, `KD_GP_MODE, `KD_MODE_W);
+  wire [`KD_Q_W-1:0] req_min_grant = `KD_GP(req_bank, `KD_GP_MIN_GRANT, `KD_Q_W);
+  wire [`KD_Q_W-1:0] req_fixed = (req_mode == `KD_MODE_TIERED) ? s_req_data[`KD_RQ_F] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op_due.delete();
       grant_due.delete();
       sync_due.delete();
+      cut_due.delete();
       searches <= 0;
       levels   <= 0;
+      assured_entry <= '0;
+      served <= '0;
+      assured_bind <= 1'b0;
     end else begin
+      assured_bind <= 1'b0;
       if (accepted) begin
         request_t r;
         r.link = s_req_data[`KD_RQ_LINK];
@@ -97,7 +115,13 @@ module kd_alloc_chk (
         r.weight = s_req_data[`KD_RQ_WEIGHT];
         r.search = !r.sync && req_mode != `KD_MODE_LIMITED;
         r.level_index = 0;
+        r.tiered = req_mode == `KD_MODE_TIERED;
+        r.floor = (req_fixed > req_min_grant) ? req_fixed : req_min_grant;
+        r.reserve_assured = 0;
         op_due.push_back(r);
+        // A table request ends when its operation enters the queue towards
+        // kd_fair, which can be before the operation is sent.
+        if (r.sync) sync_due.push_back(r.epoch);
       end
 
       if (op_sent) begin
@@ -123,8 +147,20 @@ module kd_alloc_chk (
             searches <= searches + 1;
             r.level_index = searches + 1;
           end
-          if (r.sync) sync_due.push_back(r.epoch);
-          else grant_due.push_back(r);
+          begin
+            bit [`KD_NLINK-1:0] own;
+            bit [`KD_NLINK-1:0] entries;
+            bit [`KD_NLINK-1:0] served_after;
+            own = `KD_NLINK'(1) << r.link;
+            entries = assured_entry & ~own;
+            served_after = served;
+            if (m_op_data[`KD_FO_BASE] > r.floor) entries |= own;
+            if (!r.sync) served_after = r.newcyc ? own : (served | own);
+            assured_entry <= entries;
+            served <= served_after;
+            r.reserve_assured = |(entries & ~served_after & ~own);
+          end
+          if (!r.sync) grant_due.push_back(r);
         end
       end
 
@@ -150,8 +186,12 @@ module kd_alloc_chk (
           a_grant_after_level :
           assert (levels >= r.level_index)
           else $error("grant of link %0d before its level", r.link);
+          if (cut_due.size() > 0) assured_bind <= cut_due[0] && r.tiered && r.reserve_assured;
         end
+        if (cut_due.size() > 0) void'(cut_due.pop_front());
       end
+
+      if (ledger_step) cut_due.push_back(ledger_cut);
 
       if (m_sync_end_valid) begin
         a_sync_end_expected :
@@ -212,6 +252,8 @@ module kd_alloc_chk (
   // COVER
   c_ledger_binds :
   cover property (@(posedge clk) disable iff (!rst_n) ledger_cut);
+  c_ledger_binds_tiered_assured :
+  cover property (@(posedge clk) disable iff (!rst_n) assured_bind);
   c_gate_credit :
   cover property (@(posedge clk) disable iff (!rst_n) credit_taken);
   c_repoll_opens_cycle :
@@ -241,6 +283,7 @@ bind kd_alloc kd_alloc_chk u_chk (
     .m_sync_end_epoch(m_sync_end_epoch),
     .cx_valid        (cx_valid),
     .cx_data         (cx_data),
+    .ledger_step     (ledger_step),
     .ledger_cut      (ledger_step & ~fits),
     .credit_taken    (cx_current)
 );
