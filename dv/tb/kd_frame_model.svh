@@ -48,7 +48,8 @@ class kd_frame_model;
   int unsigned     late_maybe;      // headers one TQ from their deadline
   int unsigned     late_maps;
   int unsigned     splits;
-  int unsigned     full_moves;
+  int unsigned     full_moves;      // moves past a full frame that may have been open
+  int unsigned     full_closed;     // moves past a full frame that had closed, so by step 1
   int unsigned     frame_moves;     // leaders moved to a frame start
   int unsigned     close_checked;
   int unsigned     close_latency_max;
@@ -343,15 +344,17 @@ class kd_frame_model;
         error = $sformatf("start %0d before SEI %0d", start, model.sei);
       end else if (start == model.sei && tdiff(model.sei, earliest) >= 0) begin
         w.start_by_sei = 1;
+        // a follower moved past a full frame starts at SEI when SEI is later
+        if (candidate && tail_ok && frame_of(model.tail_end) != frame_of(start)) full_passed(w, model.tail_end, start);
       end else if (frame_start(start) && tdiff(natural, start) <= 0) begin
         // moved to a frame start by step 1, by the no-data rule or by a full map
-        kd_frame previous = frame_of(start - 1);
         frame_moves++;
         w.start_by_sei = 1;
-        if (previous != null && previous.windows >= `KD_MAP_DEPTH && tdiff(natural, previous.start) >= 0) begin
-          full_moves++;
-          model.bump(`KD_C_MAP_FULL);
-        end
+        if (tdiff(natural, start) < 0) full_passed(w, natural, start);
+      end else if (model.unseen_windows > 0 && tdiff(start - w.rtt - lead, now_high) > slack) begin
+        // SEI after a time load also counts windows the load discarded
+        model.unseen_windows--;
+        w.start_by_sei = 1;
       end else begin
         bit [31:0] placed = start - w.rtt - lead;
         if (tdiff(placed, w.now_low) < -slack || tdiff(placed, now_high) > slack)
@@ -381,6 +384,29 @@ class kd_frame_model;
       model.last_grant_onu = w.onu;
     end
     return error;
+  endfunction
+
+  // Full frames between the start the rule gave and the frame start the
+  // window took. Step 3 counts MAP_FULL for each only while that frame is
+  // open. Once it has closed, step 1 moves the window without a count. The
+  // placement clock lies between the request's intake and the header of the
+  // window's own map, which is after the close, so unless the request came
+  // after the header of the full frame, either outcome is allowed and
+  // settled against the counter.
+  function void full_passed(kd_window w, bit [31:0] natural, bit [31:0] start);
+    kd_frame f = frame_of(natural);
+    while (f != null && tdiff(f.start, start) < 0) begin
+      bit closed = tdiff(w.now_low, f.header_now) > 0;
+      if (f.windows >= `KD_MAP_DEPTH) begin
+        if (closed) full_closed++;
+        else full_moves++;
+        if (full_moves + full_closed <= 4)
+          tb_info($sformatf("frame %0d [%0d, %0d) holds %0d windows, header at %0d: type %0d window of link %0d requested from %0d, rule start %0d, placed at %0d (SEI %0d), %s",
+                            f.number, f.start, f.start + f.length, f.windows, f.header_now, w.kind, w.link,
+                            w.now_low, natural, start, model.sei, closed ? "after its close" : "open or closed"));
+      end
+      f = frame_after(f);
+    end
   endfunction
 
   // Rebuilds the parts from the first start and the grant, and compares.

@@ -152,6 +152,12 @@ class kd_onu;
   int unsigned     overcount_windows;  // bursts whose used quanta exceed the data received
   int unsigned     overcount;          // quanta added to each of them
   bit              range_mute;       // ranging GATEs left unanswered
+  int unsigned     range_nacks;      // ranging GATEs answered with a NACK
+  int unsigned     range_shift_acks; // REGISTER_ACKs sent range_shift TQ off the transmit start
+  int              range_shift;
+  int unsigned     range_stamp_errors; // REGISTER_ACKs whose timestamp is range_stamp_error TQ early
+  int unsigned     range_stamp_error;
+  bit              shift_injected;   // shifted bursts may overlap their neighbours at the receiver
 
   // DISCOVERY
   bit              discovering;
@@ -231,6 +237,18 @@ class kd_onu;
       item.record[`KD_R_LLID] = 15'(llids[link]);
       item.record[`KD_R_TSTAMP] = start;
       item.record[`KD_R_RXTIME] = start + rtt;
+      if (range_nacks > 0) begin
+        range_nacks--;
+        item.record[`KD_R_FLAG_NACK] = 1;
+      end else if (range_stamp_errors > 0) begin
+        range_stamp_errors--;
+        item.record[`KD_R_TSTAMP] = start - range_stamp_error;
+      end else if (range_shift_acks > 0) begin
+        range_shift_acks--;
+        item.record[`KD_R_TSTAMP] = start + range_shift;
+        item.record[`KD_R_RXTIME] = start + range_shift + rtt;
+        item.arrival = start + range_shift + rtt;
+      end
       reports.push_back(item);
       item = new();
       item.arrival = start + rtt;
@@ -297,6 +315,7 @@ class kd_onu;
       item.record[`KD_B_START] = item.arrival;
       item.record[`KD_B_END] = item.burst_end;
       if (garble) item.record[`KD_B_STATUS] = `KD_BS_ERROR;
+      if (shift != 0 && shift_injected) item.injected = 1;
       bursts.push_back(item);
     end
   endfunction

@@ -147,6 +147,8 @@ class kd_window;
   int unsigned     used_bytes;
   int unsigned     quanta;         // data quanta G of a GATE window
   bit              start_by_sei;
+  bit              own_onu;        // a ranging window's frozen overheads
+  kd_onu_entry_t   onu_entry;
   kd_request       request;
 
   // FRAMED BUILD
@@ -156,6 +158,24 @@ class kd_window;
   longint unsigned header_clock;  // presentation of the header of the map that holds it
   longint unsigned entry_clock;
   int unsigned     entry_rtt;     // RTT the map entry carries
+endclass
+
+// Values one ranging attempt runs on, frozen when its REGISTER is taken
+class kd_range_set;
+  bit [31:0]     rtt_min;
+  bit [31:0]     rtt_max;
+  bit [31:0]     tolerance;
+  bit [31:0]     timeout;
+  kd_onu_entry_t onu;
+
+  function bit same(kd_range_set other);
+    return rtt_min == other.rtt_min && rtt_max == other.rtt_max && tolerance == other.tolerance &&
+        timeout == other.timeout && onu == other.onu;
+  endfunction
+
+  function bit [31:0] length();
+    return 32'(onu.laser_on) + onu.sync + (rtt_max - rtt_min) + onu.report;
+  endfunction
 endclass
 
 class kd_ref_model;
@@ -233,6 +253,18 @@ class kd_ref_model;
   bit [31:0]       range_s;
   bit [31:0]       range_e;
   bit [31:0]       range_low;
+  // A commit that lands between the REGISTER's placement and its presentation
+  // is not visible, so both value sets stay candidates until the ranging
+  // window's length tells them apart.
+  kd_range_set     range_sets[$];
+  bit [31:0]       gp_before[`KD_NGP];
+  kd_onu_entry_t   onu_before[`KD_NONU];
+  bit              landed;
+  bit [31:0]       landed_now;
+  int unsigned     range_land_slack = 100;  // TQ from a landing to the REGISTER that may predate it
+  int unsigned     range_ambiguous;         // attempts that started with two candidate sets
+  int unsigned     range_acks_failed;
+  int unsigned     range_timeouts;
 
   // DISCOVERY
   // The last discovery window is taken from m_gate, a few clocks after its placement,
@@ -241,6 +273,23 @@ class kd_ref_model;
   bit [31:0]       disc_s;
   bit [31:0]       disc_e;
   bit [31:0]       disc_last_now;
+  // Windows whose REGISTER_REQs can still arrive, oldest first
+  bit [31:0]       disc_open_s[$];
+  bit [31:0]       disc_open_e[$];          // E + RX_TOLERANCE
+  bit [31:0]       disc_open_leave[$];      // E + RX_TOLERANCE + RTT_MAX
+`ifdef KD_DISC_OPEN
+  int unsigned     disc_open_depth = `KD_DISC_OPEN;
+`else
+  int unsigned     disc_open_depth = 8;     // KD_DISC_OPEN, for an RTL that does not define it yet
+`endif
+  int unsigned     disc_open_max;
+  int unsigned     disc_older;              // REGISTER_REQs taken by a window older than the last
+  bit [31:0]       disc_gone_s[$];          // windows that have left, for late REGISTER_REQs
+  bit [31:0]       disc_gone_e[$];
+  bit [31:0]       disc_gone_at[$];
+  bit              track_regf;              // keep the expected registration FIFO
+  bit [127:0]      regf[$];
+  int unsigned     regf_max;
 
   // COMMIT IN FLIGHT
   bit              commit_open;
@@ -266,6 +315,8 @@ class kd_ref_model;
   // BURST MONITOR
   int unsigned     miss[`KD_NLINK];
   int              retire_pending[`KD_NLINK];  // serial of a RETIRE waiting for enable, or -1
+  int              cancel_pending[`KD_NLINK];  // serial of a CANCEL waiting for enable, or -1
+  bit              cancel_closed[`KD_NLINK];   // its window's token closed while it waited
   int              presented_link = -1;        // GATE on m_gate not yet taken
   int unsigned     retires_served;
   int unsigned     block_cancels;
@@ -320,6 +371,15 @@ class kd_ref_model;
     range_window_valid = 0;
     disc_valid = 0;
     disc_last_now = 0;
+    disc_open_s.delete();
+    disc_open_e.delete();
+    disc_open_leave.delete();
+    disc_gone_s.delete();
+    disc_gone_e.delete();
+    disc_gone_at.delete();
+    regf.delete();
+    range_sets.delete();
+    landed = 0;
     foreach (count[i]) count[i] = 0;
     events.delete();
     two_cycle_misses = 0;
@@ -339,6 +399,8 @@ class kd_ref_model;
     foreach (miss[i]) begin
       miss[i] = 0;
       retire_pending[i] = -1;
+      cancel_pending[i] = -1;
+      cancel_closed[i] = 0;
     end
     presented_link = -1;
     stat.reset();
@@ -425,6 +487,10 @@ class kd_ref_model;
 
   // COMMIT LANDING
   function void apply_commit(bit [31:0] now);
+    gp_before = gp_active;
+    onu_before = onu_active;
+    landed = 1;
+    landed_now = now;
     gp_active = gp_shadow;
     foreach (link_shadow[i]) begin
       link_active[i] = link_shadow[i];
@@ -567,12 +633,7 @@ class kd_ref_model;
     end
     tb_info($sformatf("GATE of link %0d serial %0d was cancelled, seen at %0d", link, r.serial, now));
     stat.late_requests++;
-    bump(`KD_C_GATE_CANCEL);
-    unseen_windows++;
-    if (r.cycle == cycle) begin
-      ledger = (ledger > r.grant) ? ledger - r.grant : 0;
-      cycle_sum[r.cycle] -= r.grant;
-    end
+    count_cancel(r);
     if (state[link] == `KD_ST_DRAINING) begin
       bump(`KD_C_REPOLL);
       drain_check(link);
@@ -587,6 +648,17 @@ class kd_ref_model;
     return next;
   endfunction
 
+  // A cancelled window is counted, never shows on m_gate, and gives its grant
+  // back to the ledger of its own cycle.
+  function void count_cancel(kd_request r);
+    bump(`KD_C_GATE_CANCEL);
+    unseen_windows++;
+    if (r.cycle == cycle) begin
+      ledger = (ledger > r.grant) ? ledger - r.grant : 0;
+      cycle_sum[r.cycle] -= r.grant;
+    end
+  endfunction
+
   // Returns the request whose serial the GATE carries, replaying vanished ones.
   function kd_request match_gate(int link, int gate_serial, bit [31:0] now);
     kd_request r = inflight[link];
@@ -597,14 +669,25 @@ class kd_ref_model;
     return r;
   endfunction
 
-  function void time_load(bit [31:0] now, int presented_link);
-    sei = now;
+  // SEI keeps its distance ahead of now across the load. Windows placed and
+  // discarded in the queue moved it further than the model sees, so one gap
+  // before the first window after the load is allowed.
+  function void time_load(bit [31:0] now, int presented_link, bit [31:0] old_now);
+    disc_open_s.delete();
+    disc_open_e.delete();
+    disc_open_leave.delete();
+    sei = now + ((tdiff(sei, old_now) > 0) ? sei - old_now : 0);
     tail_valid = 0;
-    unseen_windows = 0;
+    unseen_windows = 1;
+    disc_last_now = now;
+    // every load fails a ranging attempt that has started, also one that keeps now
+    if (range_link >= 0 && (range_register_seen || range_window_valid))
+      range_failed(now);
     stat.restart();
     bump(`KD_C_TIME_LOAD);
     foreach (state[i]) begin
       awaiting[i] = 0;
+      if (cancel_pending[i] >= 0) cancel_closed[i] = 1;
       drain_check(i);
       if (inflight[i] != null) begin
         if (i == presented_link) begin
@@ -619,7 +702,8 @@ class kd_ref_model;
           continue;
         end
       end
-      if (link_is_active(i)) begin
+      // pending re-polls wait while CTRL.ENABLE is 0, and the rise sets every START again
+      if (enable && link_is_active(i)) begin
         demand[i] = 0;
         bump(`KD_C_REPOLL);
         void'(accept(i, `KD_KIND_START, now, 0));
@@ -643,10 +727,14 @@ class kd_ref_model;
     request = null;
     if (kind == `KD_RT_REG_REQ) begin
       bump(`KD_C_REG_REQ);
+      disc_expire(now);
       if ($signed(measured) < 0) bump(`KD_C_DROP_MALF);
-      else if (gp(`KD_GP_DISC_PERIOD) != 0 &&
-               (!disc_valid || tdiff(receive, disc_s) < 0 || tdiff(receive, disc_e + tolerance) > 0))
-        bump(`KD_C_DROP_WINDOW);
+      else if (gp(`KD_GP_DISC_PERIOD) != 0 && !disc_taken(receive)) bump(`KD_C_DROP_WINDOW);
+      else if (track_regf) begin
+        regf.push_back(record);
+        if (regf.size() > regf_max) regf_max = regf.size();
+        if (regf.size() >= `KD_REGF_DEPTH) tb_error("registration FIFO filled up, software reads too slowly");
+      end
       return -1;
     end
     if (kind == `KD_RT_REG_ACK) begin
@@ -1151,7 +1239,7 @@ class kd_ref_model;
   // checked to have S - RTT - GATE_LEAD inside that interval. The model then
   // continues from the observed S. Follower decisions are judged the same way.
   function string place(kd_window w);
-    kd_onu_entry_t o = (w.request != null) ? w.request.onu : onu_active[w.onu];
+    kd_onu_entry_t o = (w.request != null) ? w.request.onu : w.own_onu ? w.onu_entry : onu_active[w.onu];
     int slack = place_slack;
     bit [31:0] lead = gp(`KD_GP_GATE_LEAD);
     bit [31:0] earliest = w.now_low + lead + w.rtt;
@@ -1220,6 +1308,86 @@ class kd_ref_model;
     return error;
   endfunction
 
+  // DISCOVERY WINDOW TABLE
+  // An entry keeps E + RX_TOLERANCE and E + RX_TOLERANCE + RTT_MAX with the
+  // values of its placement, and leaves once now passes the second.
+  function void disc_expire(bit [31:0] now);
+    while (disc_open_leave.size() > 0 && tdiff(now, disc_open_leave[0]) > 0) begin
+      disc_gone_s.push_back(disc_open_s.pop_front());
+      disc_gone_e.push_back(disc_open_e.pop_front());
+      disc_gone_at.push_back(disc_open_leave.pop_front());
+      if (disc_gone_s.size() > 16) begin
+        void'(disc_gone_s.pop_front());
+        void'(disc_gone_e.pop_front());
+        void'(disc_gone_at.pop_front());
+      end
+    end
+  endfunction
+
+  function bit disc_taken(bit [31:0] receive);
+    foreach (disc_open_s[i])
+      if (tdiff(receive, disc_open_s[i]) >= 0 && tdiff(receive, disc_open_e[i]) <= 0) begin
+        if (i != disc_open_s.size() - 1) disc_older++;
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  // A window seen on m_gate was placed no later than now, and every window
+  // still in the table now was in it then, so the table must have had room.
+  function void disc_place(bit [31:0] s, bit [31:0] e, bit [31:0] now);
+    disc_expire(now);
+    if (disc_open_s.size() >= disc_open_depth)
+      tb_error($sformatf("discovery window at %0d placed while %0d windows were open", s, disc_open_s.size()));
+    disc_open_s.push_back(s);
+    disc_open_e.push_back(e + gp(`KD_GP_RX_TOL));
+    disc_open_leave.push_back(e + gp(`KD_GP_RX_TOL) + gp(`KD_GP_RTT_MAX));
+    if (disc_open_s.size() > disc_open_max) disc_open_max = disc_open_s.size();
+  endfunction
+
+  // RANGING VALUE SETS
+  function kd_range_set range_set(bit [31:0] p[`KD_NGP], kd_onu_entry_t o);
+    kd_range_set v = new();
+    v.rtt_min = p[`KD_GP_RTT_MIN];
+    v.rtt_max = p[`KD_GP_RTT_MAX];
+    v.tolerance = p[`KD_GP_RX_TOL];
+    v.timeout = p[`KD_GP_MISS_TMO];
+    v.onu = o;
+    return v;
+  endfunction
+
+  // Called when the attempt's REGISTER is presented.
+  function void range_freeze(int link, bit [31:0] now);
+    int o = link_active[link].onu;
+    range_sets.delete();
+    range_sets.push_back(range_set(gp_active, onu_active[o]));
+    if (commit_open) range_sets.push_back(range_set(gp_shadow, onu_shadow[o]));
+    else if (landed && tdiff(now, landed_now) <= int'(range_land_slack))
+      range_sets.push_back(range_set(gp_before, onu_before[o]));
+    if (range_sets.size() > 1 && range_sets[0].same(range_sets[1])) void'(range_sets.pop_back());
+    if (range_sets.size() > 1) range_ambiguous++;
+  endfunction
+
+  // Keeps the sets that size the ranging window seen, and returns the one used.
+  function kd_range_set range_resolve(bit [31:0] length, int link);
+    kd_range_set kept[$];
+    if (range_sets.size() == 0) range_sets.push_back(range_set(gp_active, onu_active[link_active[link].onu]));
+    foreach (range_sets[i]) if (range_sets[i].length() == length) kept.push_back(range_sets[i]);
+    if (kept.size() == 0) begin
+      tb_error($sformatf("ranging window of link %0d is %0d TQ, expected %0d", link, length, range_sets[0].length()));
+      kept.push_back(range_sets[0]);
+    end
+    if (kept.size() > 1 && !kept[0].same(kept[1]))
+      tb_error($sformatf("ranging window of link %0d fits two value sets, the test cannot tell them apart", link));
+    range_sets = '{kept[0]};
+    return kept[0];
+  endfunction
+
+  function kd_range_set range_values();
+    if (range_sets.size() == 0) range_sets.push_back(range_set(gp_active, onu_active[link_active[range_link].onu]));
+    return range_sets[0];
+  endfunction
+
   // RANGING
   // A QUARANTINED link is reranged once it holds no token and no request.
   function void range_next(bit [31:0] now);
@@ -1233,6 +1401,7 @@ class kd_ref_model;
         range_register_seen = 0;
         range_window_valid = 0;
         range_low = now;
+        range_sets.delete();
         return;
       end
   endfunction
@@ -1242,6 +1411,7 @@ class kd_ref_model;
     range_register_seen = 0;
     range_window_valid = 0;
     range_low = now;
+    range_sets.delete();
     if (range_attempts > gp(`KD_GP_RETRIES)) begin
       state[range_link] = `KD_ST_FREE;
       push_event(`KD_EVC_RANGE_FAIL, 0, range_link);
@@ -1256,13 +1426,17 @@ class kd_ref_model;
     int link = record[`KD_R_LINK];
     bit [31:0] receive = record[`KD_R_RXTIME];
     bit [31:0] measured = receive - record[`KD_R_TSTAMP];
+    kd_range_set v;
     if (link != range_link || !range_window_valid) return;
+    v = range_values();
     if (record[`KD_R_LLID] != link_active[link].llid || record[`KD_R_FLAG_NACK] ||
-        tdiff(receive, range_s) < 0 || tdiff(receive, range_e + gp(`KD_GP_RX_TOL)) > 0 ||
-        measured < gp(`KD_GP_RTT_MIN) || measured > gp(`KD_GP_RTT_MAX)) begin
+        tdiff(receive, range_s) < 0 || tdiff(receive, range_e + v.tolerance) > 0 ||
+        measured < v.rtt_min || measured > v.rtt_max) begin
+      range_acks_failed++;
       range_failed(now);
       return;
     end
+    range_sets.delete();
     state[link] = `KD_ST_ACTIVE;
     miss[link] = 0;
     rtt[link] = measured;
@@ -1278,9 +1452,10 @@ class kd_ref_model;
   // Time-driven rules: ranging timeout.
   function void advance(bit [31:0] now);
     last_now = now;
-    if (range_link >= 0 && range_window_valid &&
-        tdiff(now, range_e + gp(`KD_GP_MISS_TMO)) > 0)
+    if (range_link >= 0 && range_window_valid && tdiff(now, range_e + range_values().timeout) > 0) begin
+      range_timeouts++;
       range_failed(now);
+    end
   endfunction
 
   // BURST MONITOR: MISSES, RETIRE RE-POLLS, BLOCKS
@@ -1302,11 +1477,18 @@ class kd_ref_model;
     else serve_retire(link, window_serial, now);
   endfunction
 
+  // Window entries go ahead of the STARTs that the rise of CTRL.ENABLE sets.
   function void flush_retires(bit [31:0] now);
     foreach (retire_pending[i])
       if (retire_pending[i] >= 0) begin
         serve_retire(i, retire_pending[i], now);
         retire_pending[i] = -1;
+      end
+    foreach (cancel_pending[i])
+      if (cancel_pending[i] >= 0) begin
+        serve_cancel(i, cancel_closed[i], now);
+        cancel_pending[i] = -1;
+        cancel_closed[i] = 0;
       end
   endfunction
 
@@ -1330,6 +1512,48 @@ class kd_ref_model;
     end
   endfunction
 
+  // CANCEL RE-POLLS
+  // A test that has seen GATE_CANCEL move for a GATE it held in the queue
+  // names the link. The window was placed, so the link awaits it with the
+  // request's serial until the CANCEL is served, and the CANCEL waits while
+  // CTRL.ENABLE is 0.
+  function void gate_cancelled(int link, bit [31:0] now);
+    kd_request r = inflight[link];
+    if (r == null) begin
+      tb_error($sformatf("cancel of link %0d, which has no request in flight", link));
+      return;
+    end
+    serial[link] = r.serial;
+    busy[link] = 0;
+    inflight[link] = null;
+    count_cancel(r);
+    if (!enable) begin
+      cancel_pending[link] = r.serial;
+      cancel_closed[link] = 0;
+      return;
+    end
+    serve_cancel(link, 0, now);
+  endfunction
+
+  function void serve_cancel(int link, bit closed, bit [31:0] now);
+    kd_request next;
+    if (state[link] != `KD_ST_ACTIVE && state[link] != `KD_ST_DRAINING && state[link] != `KD_ST_QUARANTINED) begin
+      bump(`KD_C_DROP_STATE);
+      return;
+    end
+    if (closed) begin
+      bump(`KD_C_DROP_STALE);
+      return;
+    end
+    bump(`KD_C_REPOLL);
+    if (state[link] == `KD_ST_DRAINING) drain_check(link);
+    else if (state[link] == `KD_ST_QUARANTINED) range_next(now);
+    else if (link_is_active(link)) begin
+      next = accept(link, `KD_KIND_CANCEL, now, 0);
+      next.loose = 1;
+    end
+  endfunction
+
   // Every GATE of a blocked ONU that is not yet presented is cancelled at the
   // output stage, and its CANCEL re-poll closes the token without a grant.
   function void block(int onu, bit [31:0] now);
@@ -1344,13 +1568,8 @@ class kd_ref_model;
         busy[i] = 0;
         inflight[i] = null;
         block_cancels++;
-        unseen_windows++;
-        bump(`KD_C_GATE_CANCEL);
+        count_cancel(r);
         bump(`KD_C_REPOLL);
-        if (r.cycle == cycle) begin
-          ledger = (ledger > r.grant) ? ledger - r.grant : 0;
-          cycle_sum[r.cycle] -= r.grant;
-        end
       end
   endfunction
 

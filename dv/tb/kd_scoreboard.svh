@@ -1,3 +1,13 @@
+// A window as it was sent, kept for checks across a time load
+class kd_sent_window;
+  int              kind;
+  int              link;
+  bit [31:0]       s;
+  bit [31:0]       e;
+  bit [31:0]       spacing;  // laser-off and guard of its ONU, none for discovery
+  longint unsigned clock;    // presentation, of its map header in the framed build
+endclass
+
 // SCOREBOARD
 // Feeds the reference model from both record streams, compares every m_gate
 // record with it and keeps the invariants and the measured figures.
@@ -21,6 +31,8 @@ class kd_scoreboard;
   longint unsigned   last_gate_clock[`KD_NLINK];
   longint unsigned   presented_clock;  // set by the sink before each gate() call
   longint unsigned   load_clock;
+  bit [31:0]         load_before;      // now in the clock of the last load
+  bit [31:0]         load_value;
   bit                load_seen;
   int unsigned       stale_sent;
   int unsigned       wrapped_windows;
@@ -28,6 +40,7 @@ class kd_scoreboard;
   int unsigned       lead_rtt[`KD_NONU];  // RTT of each ONU's latest leader GATE
   bit [127:0]        early_records[$];    // ranging records ahead of the commit software has not seen land
   bit [31:0]         early_presented[$];
+  longint unsigned   early_clock[$];
   kd_bmon_model      bmon;
   int unsigned       disc_requests;    // REGISTER_REQs the ONU models sent
   int unsigned       disc_collisions;  // collision segments the receiver made
@@ -57,6 +70,10 @@ class kd_scoreboard;
   bit [127:0]        map_ranging[$];   // ranging entries, taken after the map's REGISTER
   bit [31:0]         map_ranging_presented[$];
   longint unsigned   map_ranging_clock[$];
+
+  // SENT WINDOWS
+  bit                keep_sent;        // log every window sent, with its presentation clock
+  kd_sent_window     sent[$];
 
   // LATENCY
   bit                keep_rx;          // keep the receive time of every REPORT
@@ -121,6 +138,8 @@ class kd_scoreboard;
     map_ranging_clock.delete();
     early_records.delete();
     early_presented.delete();
+    early_clock.delete();
+    sent.delete();
     util_started = 0;
     bmon.reset();
   endfunction
@@ -150,6 +169,18 @@ class kd_scoreboard;
         (link != model.range_link || early_records.size() > 0)) begin
       early_records.push_back(record);
       early_presented.push_back(presented);
+      early_clock.push_back(presented_clock);
+      return;
+    end
+
+    // A discovery or ranging GATE presented before a time load leaves on the
+    // old timeline, and the ranging unit failed its attempt at the load.
+    if ((kind == `KD_GT_DISC || kind == `KD_GT_RANGE) && load_seen && frames == null &&
+        presented_clock <= load_clock) begin
+      gates_seen++;
+      model.bump(`KD_C_GATE_SENT);
+      if (kind == `KD_GT_DISC) model.bump(`KD_C_DISC_OPEN);
+      log_sent(kind, link, onu, record[`KD_G_START] + model.gp(`KD_GP_RTT_MIN), record[`KD_G_LENGTH], presented_clock);
       return;
     end
 
@@ -178,10 +209,12 @@ class kd_scoreboard;
       model.disc_valid = 1;
       model.disc_s = window.s;
       model.disc_e = window.e;
+      model.disc_place(window.s, window.e, now);
       model.disc_last_now = now;
       model.bump(`KD_C_DISC_OPEN);
       disc_windows++;
       disc_times.push_back(now);
+      log_sent(kind, 0, 0, window.s, window.length, sent_clock());
       insert(window);
       bmon.add(window);
       discover(record);
@@ -211,6 +244,7 @@ class kd_scoreboard;
         tb_error($sformatf("%s: REGISTER not expected (ranging link %0d)", where, model.range_link));
       if (record[63:0] != 0) tb_error($sformatf("%s: REGISTER with start or length", where));
       model.range_register_seen = 1;
+      model.range_freeze(link, now);
       deliver(record, now, used);
       return;
     end
@@ -233,8 +267,13 @@ class kd_scoreboard;
         return;
       end
       if (window.bundle) tb_error($sformatf("%s: ranging window marked as follower", where));
-      window.rtt = model.gp(`KD_GP_RTT_MIN);
-      window.grant = model.gp(`KD_GP_RTT_MAX) - model.gp(`KD_GP_RTT_MIN);
+      begin
+        kd_range_set v = model.range_resolve(window.length, link);
+        window.rtt = v.rtt_min;
+        window.grant = v.rtt_max - v.rtt_min;
+        window.own_onu = 1;
+        window.onu_entry = v.onu;
+      end
       window.now_low = model.range_low;
       window.cycle = -1;
       window.s = window.start + window.rtt;
@@ -243,10 +282,12 @@ class kd_scoreboard;
       model.range_s = window.s;
       model.range_e = window.e;
     end else begin
-      if (load_seen && presented_clock < load_clock && model.stale.exists(link)) begin
+      if (load_seen && presented_clock <= load_clock && model.stale.exists(link)) begin
         // presented before the time load, so it leaves on the old timeline
         if (model.stale[link].serial != window.serial)
           tb_error($sformatf("%s: presented GATE serial %0d, expected %0d", where, window.serial, model.stale[link].serial));
+        log_sent(kind, link, onu, window.start + (window.bundle ? lead_rtt[onu] : model.stale[link].rtt), window.length,
+                 presented_clock);
         model.stat.present(link, gate_quanta(record, model.stale[link].onu), presented);
         model.stale.delete(link);
         stale_sent++;
@@ -286,6 +327,7 @@ class kd_scoreboard;
       last_gate_clock[link] = clock;
     end
     if (tdiff(window.e, window.s) > 0 && window.e < window.s) wrapped_windows++;
+    log_sent(kind, link, onu, window.s, window.length, sent_clock());
 
     deliver(record, now, used);
     window.used_bytes = used;
@@ -410,6 +452,9 @@ class kd_scoreboard;
     stale_entries++;
     gates_seen++;
     model.bump(`KD_C_GATE_SENT);
+    if (record[`KD_M_TYPE] == `KD_GT_DISC) model.bump(`KD_C_DISC_OPEN);
+    log_sent(record[`KD_M_TYPE], link, record[`KD_M_ONU], record[`KD_M_START], record[`KD_M_STOP] - record[`KD_M_START],
+             map_header_clock);
     if (record[`KD_M_TYPE] == `KD_GT_GATE) model.stat.present(link, part_quanta(record), map_header_now);
     if (record[`KD_M_TYPE] != `KD_GT_GATE || record[`KD_M_CONT]) return;
     if (r == null || r.serial != record[`KD_M_SERIAL]) return;
@@ -453,6 +498,7 @@ class kd_scoreboard;
     part.entry_clock = clock_presented;
     part.entry_rtt = record[`KD_M_RTT];
     part.quanta = part_quanta(record);
+    log_sent(`KD_GT_GATE, link, onu, part.s, part.length, map_header_clock);
     model.stat.present(link, part.quanta, presented);
     gates_seen++;
     model.bump(`KD_C_GATE_SENT);
@@ -661,14 +707,35 @@ class kd_scoreboard;
     foreach (segments[i]) mac.push_burst(segments[i]);
   endfunction
 
+  // SENT WINDOW LOG
+  function longint unsigned sent_clock();
+    return (frames != null) ? map_header_clock : presented_clock;
+  endfunction
+
+  function void log_sent(int kind, int link, int onu, bit [31:0] s, bit [31:0] length, longint unsigned clock);
+    kd_sent_window w;
+    kd_onu_entry_t o = model.onu_active[onu];
+    if (!keep_sent) return;
+    w = new();
+    w.kind = kind;
+    w.link = link;
+    w.s = s;
+    w.e = s + length;
+    w.spacing = (kind == `KD_GT_DISC) ? 0 : 32'(o.laser_off) + o.guard;
+    w.clock = clock;
+    sent.push_back(w);
+  endfunction
+
   // TIME LOAD
   // Windows of the old timeline are checked before the model restarts, and
   // upstream traffic still on the fibre is lost with the old time base.
-  function void load(bit [31:0] now, int presented_link, longint unsigned clock);
+  function void load(bit [31:0] now, int presented_link, longint unsigned clock, bit [31:0] old_now);
+    load_before = old_now;
+    load_value = now;
     // The burst monitor forgets its windows at a load, so it must not see the
     // loaded time first, which would retire them all.
     step(now, 1, 0);
-    model.time_load(now, presented_link);
+    model.time_load(now, presented_link, old_now);
     bmon.time_load();
     load_seen = 1;
     load_clock = clock;
@@ -699,8 +766,10 @@ class kd_scoreboard;
   // longest output stall, every predecessor of w has been seen.
   function void step(bit [31:0] now, bit flush = 0, bit retire = 1);
     if (frames != null) frames.note(now, tb.cycle);
-    while (!model.commit_open && early_records.size() > 0)
+    while (!model.commit_open && early_records.size() > 0) begin
+      presented_clock = early_clock.pop_front();
       gate(early_records.pop_front(), early_presented.pop_front(), now, tb.cycle);
+    end
     model.reports_held = mac.hold;
     model.advance(now);
     if (retire) bmon.advance(now);

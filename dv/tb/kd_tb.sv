@@ -143,8 +143,10 @@ module kd_tb;
   end
 
   // COMMIT PROBE
-  // Polling build only, the framed tests do not use it.
+  // Polling build only, the framed tests do not use it. A gate-level netlist has no such
+  // internal signals, so it runs only tests that do not read the probe.
 `ifndef KD_FRAMED
+`ifndef KD_GLS
   int unsigned hold_clocks;
   int unsigned hold_tables;
 
@@ -172,6 +174,41 @@ module kd_tb;
       else probe_table_zero[rpt_request[`KD_RQ_LINK]]++;
     end
   end
+
+  // FAULT INJECTION
+  // The overlap guard cannot fire under legal stimulus. This forces kd_tl's SEI
+  // (u_tl.sei_reg) back to now for one clock in the start step of a leader whose
+  // round-trip start lies before the clear time of the window before it, so the
+  // window lands on that window and the guard must move it. The first of a pair is
+  // forced only while the next request already waits, so the two come a placement
+  // apart.
+  int tl_taken_link = -1;
+  bit sei_forced = 0;
+  wire [`KD_TIME_W-1:0] tl_clear_ahead = u_dut.u_core.u_tl.tail_clear_reg - u_dut.u_core.u_tl.reach_reg;
+  wire tl_would_meet = u_dut.u_core.u_tl.state_reg == 4'd4 && u_dut.u_core.u_tl.tail_valid_reg &&
+      !u_dut.u_core.u_tl.can_follow && !tl_clear_ahead[`KD_TIME_W-1] && tl_clear_ahead != 0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_core.u_tl.s_disc_valid && u_dut.u_core.u_tl.s_disc_ready)
+      tl_taken_link = int'(u_dut.u_core.u_tl.s_disc_data[`KD_GR_LINK]);
+    else if (u_dut.u_core.u_tl.s_grant_valid && u_dut.u_core.u_tl.s_grant_ready)
+      tl_taken_link = int'(u_dut.u_core.u_tl.s_grant_data[`KD_GR_LINK]);
+  end
+
+  always @(negedge clk) begin
+    if (sei_forced) begin
+      release u_dut.u_core.u_tl.sei_reg;
+      sei_forced = 0;
+    end else if (fault_sei_left > 0 && tl_would_meet &&
+                 (fault_sei_left == 1 || u_dut.u_core.u_tl.s_grant_valid)) begin
+      force u_dut.u_core.u_tl.sei_reg = u_dut.u_core.u_tl.now_reg;
+      sei_forced = 1;
+      fault_sei_left--;
+      fault_links.push_back(tl_taken_link);
+      fault_clocks.push_back(tb.cycle);
+    end
+  end
+`endif
 `endif
 
   // WATCHDOG

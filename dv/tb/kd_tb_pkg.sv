@@ -28,8 +28,12 @@ package kd_tb_pkg;
   `include "kd_test_base.svh"
   `include "kd_tests_stat.svh"
   `include "kd_tests_frame.svh"
+  `include "kd_tests_fault.svh"
+  `include "kd_tests_intake.svh"
   `include "kd_tests_recovery.svh"
+  `include "kd_tests_discovery.svh"
   `include "kd_tests_perf.svh"
   `include "kd_tests_alloc.svh"
+  `include "kd_tests_timeline.svh"
   `include "kd_tests.svh"
 endpackage

@@ -134,11 +134,16 @@ class kd_test_base;
   // just after one. A header one TQ from its deadline may count either way.
   task automatic settle_maps();
     bit [31:0] late;
+    bit [31:0] full;
     kd_frame_model frames = env.scoreboard.frames;
     env.map_sink.wait_map_done(64'd4 * model.gp(`KD_GP_FRAME_LEN) * 6 + 200_000);
     read_counter(`KD_C_MAP_LATE, late);
     if (late >= model.count[`KD_C_MAP_LATE] && late <= model.count[`KD_C_MAP_LATE] + frames.late_maybe)
       model.count[`KD_C_MAP_LATE] = late;
+    // a move past a full frame counts only while that frame was open
+    read_counter(`KD_C_MAP_FULL, full);
+    if (full >= model.count[`KD_C_MAP_FULL] && full <= model.count[`KD_C_MAP_FULL] + frames.full_moves)
+      model.count[`KD_C_MAP_FULL] = full;
     // splits and moves of windows that a time load discarded were counted
     // when they were placed, and the model never saw them
     if (env.scoreboard.load_seen)
@@ -265,19 +270,23 @@ class kd_test_base;
     else if (env.sink.longest_stall < `KD_GATE_STALL_MAX) tb_error("stall shorter than intended");
   endfunction
 
-  task automatic time_load(bit [31:0] value);
+  // With keep_now set, the load writes the value now holds in the clock of the load.
+  task automatic time_load(bit [31:0] value, bit keep_now = 0);
     int presented_link;
+    bit [31:0] old_now;
     // segments of the old time base are lost with it
     env.mac.burst_hold = 1;
     while (env.burst_bus.tvalid) @(negedge env.tb.clk);
     @(negedge env.tb.clk);
+    old_now = env.tb.now;
+    if (keep_now) value = old_now;
     env.tb.load = 1;
     env.tb.load_time = value;
     @(negedge env.tb.clk);
     env.tb.load = 0;
     presented_link = env.sink.pending ? int'(env.sink.pending_data[`KD_G_LINK]) : -1;
     if (env.sink.pending && env.sink.pending_data[`KD_G_TYPE] != `KD_GT_GATE) presented_link = -1;
-    env.scoreboard.load(value, presented_link, env.tb.cycle - 1);
+    env.scoreboard.load(value, presented_link, env.tb.cycle - 1, old_now);
     env.mac.burst_hold = 0;
   endtask
 

@@ -44,18 +44,31 @@ class kd_test_link_add extends kd_test_base;
 endclass
 
 // STEADY LIMITED-MODE TRAFFIC
+// RTTs of 144 to 200 us, GMAX, the budget and the overheads of the port are
+// divided by a common scale, so a polling cycle and each ranging window take
+// a quarter of the clocks while their proportions stay those of the port.
 class kd_test_steady extends kd_test_base;
   int              links = 16;
   int              per_onu = 1;
-  int unsigned     rtt_low = 9000;
-  int unsigned     rtt_high = 12500;
-  int unsigned     rtt_margin = 100;
-  int unsigned     gmax = 7812;
-  longint unsigned duration = 400_000;
+  int unsigned     scale = 4;
+  int unsigned     rtt_low;
+  int unsigned     rtt_high;
+  int unsigned     rtt_margin;
+  int unsigned     gmax;
+  int unsigned     budget;
+  longint unsigned duration;
 
   function new(kd_env env);
     super.new(env);
     watchdog_cycles = 3_000_000;
+    rtt_low = 9000 / scale;
+    rtt_high = 12500 / scale;
+    rtt_margin = 100 / scale;
+    gmax = (7812 + scale / 2) / scale;
+    budget = 125000 / scale;
+    duration = 400_000 / scale;
+    onu_params = '{guard: 16'(32 / scale), report: 16'(32 / scale), laser_on: 16'(16 / scale),
+                   laser_off: 16'(16 / scale), sync: 16'(16 / scale)};
   endfunction
 
   task automatic body();
@@ -64,6 +77,7 @@ class kd_test_steady extends kd_test_base;
     sw.set_param(`KD_GP_GATE_LEAD, 128);
     sw.set_param(`KD_GP_MAC_MARGIN, 64);
     sw.set_param(`KD_GP_GMAX, gmax);
+    sw.set_param(`KD_GP_BUDGET, budget);
     setup_links(links, per_onu, rtt_low, rtt_high, KD_SRC_SILENT);
     foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].drift_permille = 100;
     env.sink.stall_permille = 4;
@@ -92,11 +106,12 @@ class kd_test_steady_256 extends kd_test_steady;
     rtt_high = 300;
     rtt_margin = 20;
     gmax = 125000 / 256;
+    budget = 125000;
     duration = 300_000;
     // Short overheads keep the 256 zero grants of a cycle short, which is
-    // what each ranging window waits behind. The guard still covers two ONUs
-    // drifting apart by two steps each.
-    onu_params = '{guard: 8, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+    // what each ranging window waits behind. The guard of 4 TQ still covers
+    // two ONUs drifting apart by two steps each.
+    onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
   endfunction
 endclass
 
@@ -137,43 +152,51 @@ class kd_test_latency extends kd_test_base;
 endclass
 
 // LIMITED-MODE UTILIZATION
-// Gmax 125 us, g 5 us and r 0.512 us are rounded to whole 16 ns quanta and the
-// target is recomputed from them. The pipeline delay, GATE_LEAD and
-// MAC_MARGIN only move a start when now + GATE_LEAD + RTT exceeds SEI. With
-// every RTT well below the 5175 TQ that the other 15 links take, SEI sets
-// every start, so they cannot change the figure.
+// The paper's Gmax 125 us, g 5 us and r 0.512 us at scale 8, rounded to whole
+// 16 ns quanta, with the target recomputed from them. The pipeline delay,
+// GATE_LEAD and MAC_MARGIN only move a start when now + GATE_LEAD + RTT
+// exceeds SEI. With every RTT well below the 645 TQ that the other 15 links
+// take, SEI sets every start, so they cannot change the figure.
 class kd_test_util_limited extends kd_test_base;
+  int unsigned scale = 8;
+  int unsigned links = 16;
+  int unsigned gmax;
+
   function new(kd_env env);
     super.new(env);
-    onu_params = '{guard: 313, report: 32, laser_on: 0, laser_off: 0, sync: 0};
+    gmax = scaled_tq(125.0, scale);
+    onu_params = '{guard: 16'(scaled_tq(5.0, scale)), report: 16'(scaled_tq(0.512, scale)), laser_on: 0,
+                   laser_off: 0, sync: 0};
   endfunction
 
   task automatic body();
-    int unsigned gmax = 7813;
-    int unsigned links = 16;
-    real target = 100.0 * gmax / (gmax + links * (onu_params.report + onu_params.guard));
+    int unsigned cycle_tq = gmax + links * (onu_params.report + onu_params.guard);
+    longint unsigned cycle_clocks = (64'(cycle_tq) * 16 + 2) / 3;
+    real target = 100.0 * gmax / cycle_tq;
     real granted;
     real used;
     kd_scoreboard sb = env.scoreboard;
     kd_util_probe probe = new(env);
 
     sw.set_param(`KD_GP_GMAX, gmax);
-    sw.set_param(`KD_GP_BUDGET, 131072);
-    sw.set_param(`KD_GP_RTT_MIN, 400);
-    sw.set_param(`KD_GP_RTT_MAX, 2100);
-    setup_links(links, 1, 500, 2000, KD_SRC_SILENT);
+    sw.set_param(`KD_GP_BUDGET, links * gmax);
+    sw.set_param(`KD_GP_GATE_LEAD, 72);
+    sw.set_param(`KD_GP_MAC_MARGIN, 64);
+    sw.set_param(`KD_GP_RTT_MIN, 400 / scale);
+    sw.set_param(`KD_GP_RTT_MAX, 2100 / scale);
+    setup_links(links, 1, 500 / scale, 2000 / scale, KD_SRC_SILENT);
     env.onus[0].sources[0].mode = KD_SRC_BACKLOG;
     enable();
     commit_ok();
     wait_active(links, 2_000_000);
-    env.clocks(3 * 72_000);
+    env.clocks(3 * cycle_clocks);
 
     sb.util_link = 0;
     sb.util_enable = 1;
     fork
-      probe.run(0, gmax + links * (onu_params.report + onu_params.guard), 3);
+      probe.run(0, cycle_tq, 3);
     join_none
-    env.clocks(5 * 72_000);
+    env.clocks(5 * cycle_clocks);
     sb.util_enable = 0;
     probe.wait_done();
     if (sb.util_cycles < 3) begin
@@ -182,10 +205,13 @@ class kd_test_util_limited extends kd_test_base;
     end
     granted = 100.0 * sb.util_grant / sb.util_time;
     used = 100.0 * (real'(sb.util_used) * model.gp(`KD_GP_QSCALE) / 65536.0) / sb.util_time;
-    tb_info($sformatf("limited utilization over %0d cycles: granted %0.2f%%, used %0.2f%%, target %0.2f%%",
-                      sb.util_cycles, granted, used, target));
+    tb_info($sformatf("limited utilization over %0d cycles (s = %0d, Gmax %0d, r %0d, g %0d): granted %0.2f%%, used %0.2f%%, target %0.2f%%",
+                      sb.util_cycles, scale, gmax, onu_params.report, onu_params.guard, granted, used, target));
     if (granted < target - 0.5 || granted > target + 0.5)
       tb_error($sformatf("utilization %0.2f%% outside %0.2f%% +- 0.5", granted, target));
+    if (sb.util_rtt_starts != 0)
+      tb_error($sformatf("%0d measured windows of link 0 started at now + GATE_LEAD + RTT, not at SEI",
+                         sb.util_rtt_starts));
     probe.judge(granted);
   endtask
 endclass
@@ -1886,6 +1912,31 @@ class kd_test_commit_rederive extends kd_test_base;
     sw.set_param(`KD_GP_GMAX, 125000 / 256 - 8);
     measure(0, "no entry change");
     env.clocks(5_000);
+
+    // entries written again with their active values keep their keys
+    for (int i = 16; i < 32; i++) begin
+      entry = link_entry(i, i / 2);
+      entry.weight = 3;
+      sw.write_link(i, entry);
+    end
+    measure(0, "16 links written unchanged");
+    env.clocks(5_000);
+
+    // F and A count only in tiered mode, and limited and weighted modes share every key
+    for (int i = 40; i < 44; i++) begin
+      entry = link_entry(i, i / 2);
+      entry.f = 24'(8 + i - 40);
+      entry.a = 24'd2;
+      sw.write_link(i, entry);
+    end
+    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    measure(0, "F and A outside tiered mode, MODE to weighted");
+    env.clocks(5_000);
+
+    // MIN_GRANT 4 stays below every F of 8 to 11, so only those four keys change
+    sw.set_param(`KD_GP_MODE, `KD_MODE_TIERED);
+    measure(4, "MODE to tiered");
+    env.clocks(5_000);
   endtask
 endclass
 
@@ -1985,7 +2036,7 @@ function automatic kd_test_base create_test(string name, kd_env env);
     "commit_rederive":   begin kd_test_commit_rederive t = new(env); return t; end
     "table_zero":        begin kd_test_table_zero t = new(env); return t; end
     "disc_window":       begin kd_test_disc_window t = new(env); return t; end
-    default:             return create_test_alloc(name, env);
+    default:             return create_test_timeline(name, env);
   endcase
 endfunction
 

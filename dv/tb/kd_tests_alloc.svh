@@ -448,6 +448,9 @@ endclass
 // and A on every link, where the bases of unserved links carry assured parts.
 class kd_test_ledger_binds extends kd_test_alloc;
   bit tiered_phase;  // go on to the tiered phase
+  int rises = 2;     // rate rises of the idle links in the tiered phase
+  int fixed_of[256];
+  int assured_of[256];
 
   function new(kd_env env);
     super.new(env);
@@ -461,13 +464,20 @@ class kd_test_ledger_binds extends kd_test_alloc;
     set_timing(30, 110, 100, 64);
     sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
     sw.set_param(`KD_GP_BUDGET, 3906);
-    sw.set_param(`KD_GP_MIN_GRANT, 4);
     sw.set_param(`KD_GP_GMAX, 15);
+    if (!tiered_phase) sw.set_param(`KD_GP_MIN_GRANT, 4);
     setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
     enable();
     commit_ok();
     wait_active(256, 2_500_000);
+    // The tiered run brings its links up without MIN_GRANT, whose idle grants
+    // double the cycle that every ranging window waits behind, and sets it
+    // by a commit that re-derives every live entry.
+    if (tiered_phase) begin
+      sw.set_param(`KD_GP_MIN_GRANT, 4);
+      commit_ok();
+    end
 
     // 56 backlogged, 200 idle
     // The carry can lift the shares of one cycle above X by under 1 TQ a
@@ -478,8 +488,8 @@ class kd_test_ledger_binds extends kd_test_alloc;
     binds = model.ledger_binds;
     model.ledger_cut_max = 0;
     model.ledger_cut_base = 0;
-    wait_cycles(3, 900_000);
-    tb_info($sformatf("56 backlogged and 200 idle: %0d binds in 3 steady cycles, largest cut %0d TQ, %0d below a base",
+    wait_cycles(2, 600_000);
+    tb_info($sformatf("56 backlogged and 200 idle: %0d binds in 2 steady cycles, largest cut %0d TQ, %0d below a base",
                       model.ledger_binds - binds, model.ledger_cut_max, model.ledger_cut_base));
     if (model.ledger_cut_base != 0) tb_error("the ledger cut a grant below its base with 200 idle links");
     if (model.ledger_cut_max >= 56) tb_error("the ledger cut more than the carries of one cycle can explain");
@@ -494,7 +504,7 @@ class kd_test_ledger_binds extends kd_test_alloc;
     end
     binds = model.ledger_binds;
     reserve_binds = model.ledger_binds_reserve;
-    wait_cycles(5, 1_000_000);
+    wait_cycles(3, 1_000_000);
     tb_info($sformatf("weighted, shifting demands: %0d binds, %0d with a reserve", model.ledger_binds - binds,
                       model.ledger_binds_reserve - reserve_binds));
     if (model.ledger_binds_reserve - reserve_binds < 3) tb_error("the ledger did not bind with a reserve in weighted mode");
@@ -504,19 +514,50 @@ class kd_test_ledger_binds extends kd_test_alloc;
     end
 
     // tiered with fixed and assured parts
-    // MIN_GRANT 0 leaves F + a as the base, so a backlogged link's base holds
-    // its whole assured part.
-    for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255), pick.range(0, 2),
-                                                             pick.range(4, 12)));
+    // MIN_GRANT 0 leaves F + a as the base. The idle links send at a steady
+    // rate that keeps each demand between F and F + A, so every base they
+    // hold in the table carries part of its assured amount. Their rate then
+    // rises above F + A for two cycles at a time: each link's base grows when
+    // it reports, after the backlogged links have taken the excess of the
+    // cycle, and the ledger binds while the links still to report hold their
+    // smaller bases, assured parts included, in the reserve. QUANTA_SCALE 40
+    // makes every frame shorter than 1 TQ, so demands follow the rate.
+    for (int l = 0; l < 256; l++) begin
+      fixed_of[l] = pick.range(0, 2);
+      assured_of[l] = pick.range(4, 12);
+      sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255), fixed_of[l], assured_of[l]));
+    end
     sw.set_param(`KD_GP_MODE, `KD_MODE_TIERED);
     sw.set_param(`KD_GP_MIN_GRANT, 0);
+    sw.set_param(`KD_GP_QSCALE, 40);
+    tiered_rates(0);
     commit_ok();
+    wait_cycles(2, 600_000);
     binds = model.ledger_binds_assured;
-    wait_cycles(5, 1_000_000);
-    tb_info($sformatf("tiered: %0d binds with an assured part in the reserve", model.ledger_binds_assured - binds));
+    repeat (rises) begin
+      tiered_rates(1);
+      wait_cycles(2, 600_000);
+      tiered_rates(0);
+      wait_cycles(2, 600_000);
+    end
+    tb_info($sformatf("tiered: %0d binds with an assured part in the reserve over %0d rises", model.ledger_binds_assured - binds,
+                      rises));
     if (model.ledger_binds_assured - binds < 3) tb_error("the ledger did not bind with assured bases in reserve");
     grant_summary("ledger_binds_tiered");
   endtask
+
+  // Rates of links 56 to 255 that give each, over a cycle of B plus the
+  // overheads of 128 pairs, a demand of F + 1 (low) or F + A + 6 (high).
+  function void tiered_rates(bit high);
+    real cycle = 3906.0 + 128 * 6;
+    for (int l = 56; l < 256; l++) begin
+      kd_source source = source_of(l);
+      real demand = high ? fixed_of[l] + assured_of[l] + 6 : fixed_of[l] + 1;
+      source.rate = demand * 65536.0 / 40.0 / cycle;
+      if (source.mode != KD_SRC_RATE) source.started = 0;
+      source.mode = KD_SRC_RATE;
+    end
+  endfunction
 endclass
 
 class kd_test_ledger_binds_tiered extends kd_test_ledger_binds;

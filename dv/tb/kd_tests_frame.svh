@@ -61,10 +61,10 @@ class kd_test_frame extends kd_test_base;
 
   function void frame_summary(string label);
     kd_scoreboard sb = env.scoreboard;
-    tb_info($sformatf("%s: %0d maps, %0d windows checked, %0d followers, %0d splits (%0d cut where their data ends), %0d frame moves, %0d full moves, %0d late maps, close latency max %0d clocks over %0d headers, longest stall %0d clocks",
+    tb_info($sformatf("%s: %0d maps, %0d windows checked, %0d followers, %0d splits (%0d cut where their data ends), %0d frame moves, %0d moves past a full map (%0d more after its close), %0d late maps, close latency max %0d clocks over %0d headers, longest stall %0d clocks",
                       label, frames.maps_seen, sb.windows_checked, sb.followers, frames.splits, frames.short_parts,
-                      frames.frame_moves, frames.full_moves, frames.late_maps, frames.close_latency_max,
-                      frames.close_checked, env.map_sink.longest_stall));
+                      frames.frame_moves, frames.full_moves, frames.full_closed, frames.late_maps,
+                      frames.close_latency_max, frames.close_checked, env.map_sink.longest_stall));
   endfunction
 
   function void report_map_latency(string label);
@@ -94,14 +94,91 @@ class kd_test_frame extends kd_test_base;
     for (int i = 0; i < links; i++)
       if (model.link_is_active(i) && sb.gates_per_link[i] == 0) tb_error($sformatf("link %0d never granted", i));
   endfunction
+
+  // Commits a shadow set in which one framed parameter fails validation and
+  // GMAX is halved. The commit must end with the cause, COMMIT_ERR and
+  // IRQ_STATUS.COMMIT_ERR, and leave the epoch as it was (checked by the
+  // driver). The grants and the frame grid that follow are checked against
+  // the active values, which the model keeps. The shadow is put back.
+  task automatic reject_commit(int index, bit [31:0] value, int cause);
+    bit [31:0] kept = model.gp_shadow[index];
+    bit [31:0] gmax = model.gp_shadow[`KD_GP_GMAX];
+    int unsigned irq_from = sw.irq_seen[`KD_IRQ_COMMIT_ERR];
+    bit [31:0] errors;
+    bit [31:0] status;
+    int seen;
+
+    sw.set_param(index, value);
+    sw.set_param(`KD_GP_GMAX, gmax / 2);
+    sw.commit(seen);
+    if (seen != cause) tb_error($sformatf("commit of parameter %0d = %0d ends with cause %0d, expected %0d", index,
+                                          value, seen, cause));
+    read_counter(`KD_C_COMMIT_ERR, errors);
+    if (errors != model.count[`KD_C_COMMIT_ERR])
+      tb_error($sformatf("COMMIT_ERR reads %0d, expected %0d", errors, model.count[`KD_C_COMMIT_ERR]));
+    sw.read(`KD_A_IRQ_STATUS, status);
+    if (!status[`KD_IRQ_COMMIT_ERR] && sw.irq_seen[`KD_IRQ_COMMIT_ERR] == irq_from)
+      tb_error($sformatf("IRQ_STATUS.COMMIT_ERR not set after cause %0d", cause));
+    sw.write(`KD_A_IRQ_STATUS, 32'd1 << `KD_IRQ_COMMIT_ERR);
+    tb_info($sformatf("commit with parameter %0d = %0d failed with cause %0d, COMMIT_ERR %0d", index, value, seen,
+                      errors));
+
+    sw.set_param(index, kept);
+    sw.set_param(`KD_GP_GMAX, gmax);
+  endtask
+endclass
+
+// 256 LINKS IN SHORT FRAMES
+// Frames of KD_FRAME_LEN_MIN with MAP_LEAD at its minimum, so the ranging
+// unit brings up one link a frame. An idle link's window is 3 TQ, or 2 TQ as
+// a follower, and a bundle of two takes 6 TQ with its guard.
+class kd_test_frame_wide extends kd_test_frame;
+  function new(kd_env env);
+    super.new(env);
+    links = 256;
+    per_onu = 2;
+    frame_len = `KD_FRAME_LEN_MIN;
+    onu_params = '{guard: 1, report: 2, laser_on: 1, laser_off: 0, sync: 0};
+    watchdog_cycles = 4_000_000;
+  endfunction
+
+  task automatic bring_up_wide();
+    sw.set_param(`KD_GP_RTT_MIN, 30);
+    sw.set_param(`KD_GP_RTT_MAX, 110);
+    sw.set_param(`KD_GP_GATE_LEAD, 100);
+    sw.set_param(`KD_GP_MAC_MARGIN, 64);
+    sw.set_param(`KD_GP_BUDGET, 256 * 6);
+    sw.set_param(`KD_GP_GMAX, 6);
+    sw.set_param(`KD_GP_QSCALE, 40);
+    sw.set_param(`KD_GP_FRAME_LEN, frame_len);
+    sw.set_param(`KD_GP_MAP_LEAD, 110 + 64 + 16);
+    sw.set_param(`KD_GP_LOOKAHEAD, 600_000);
+    setup_links(links, per_onu, 40, 100, KD_SRC_SILENT);
+    commit_ok();
+    enable();
+    wait_active(links, 3_000_000);
+  endtask
 endclass
 
 // STEADY TRAFFIC
 // Grants up to GMAX 7812 in frames of 2048 TQ, so most large windows split.
 // The ranging unit takes one link a frame, which sets the bring-up time.
+// Every time is divided by a scale of 2, which brings the frame down to
+// KD_FRAME_LEN_MIN while GMAX stays above it.
 class kd_test_frame_steady extends kd_test_frame;
+  int unsigned scale = 2;
+
   function new(kd_env env);
     super.new(env);
+    rtt_low = 200 / scale;
+    rtt_high = 600 / scale;
+    rtt_margin = 100 / scale;
+    gmax = 7812 / scale;
+    frame_len = 2048 / scale;
+    map_lead_extra = 200 / scale;
+    duration = 150_000 / scale;
+    onu_params = '{guard: 16'(32 / scale), report: 16'(32 / scale), laser_on: 16'(16 / scale),
+                   laser_off: 16'(16 / scale), sync: 16'(16 / scale)};
   endfunction
 
   task automatic body();
@@ -122,10 +199,9 @@ endclass
 // longer one makes a polling cycle of 256 idle links outlast the frame, and
 // every ranging window then waits a cycle behind SEI.
 class kd_test_frame_steady_256 extends kd_test_frame_steady;
-  int unsigned scale = 32;
-
   function new(kd_env env);
     super.new(env);
+    scale = 32;
     links = 256;
     per_onu = 2;
     rtt_low = 100;
@@ -193,7 +269,9 @@ endclass
 
 // COMMITS DURING TRAFFIC
 // GMAX changes, ONU overheads change, a link is removed and one added, and
-// FRAME_LEN and MAP_LEAD change while maps are sent.
+// FRAME_LEN and MAP_LEAD change while maps are sent. A MAP_LEAD one TQ short
+// of its check (cause 11) and a FRAME_LEN one TQ below KD_FRAME_LEN_MIN
+// (cause 12) are each committed once and must fail.
 class kd_test_frame_commit_traffic extends kd_test_frame;
   function new(kd_env env);
     super.new(env);
@@ -213,10 +291,12 @@ class kd_test_frame_commit_traffic extends kd_test_frame;
     if (!framed_or_fail()) return;
     bring_up();
     for (int i = 0; i < links; i += 3) env.onus[i / 2].sources[i].mode = KD_SRC_BACKLOG;
-    env.clocks(60_000);
+    env.clocks(50_000);
 
     sw.set_param(`KD_GP_GMAX, 2000);
     commit_ok();
+    reject_commit(`KD_GP_MAP_LEAD, model.gp(`KD_GP_RTT_MAX) + model.gp(`KD_GP_MAC_MARGIN) + 15, `KD_CE_MAP_LEAD);
+    reject_commit(`KD_GP_FRAME_LEN, `KD_FRAME_LEN_MIN - 1, `KD_CE_FRAME_LEN);
     env.clocks(40_000);
 
     changed.guard = 40;
@@ -318,7 +398,9 @@ class kd_test_frame_wrap extends kd_test_frame;
     if (!framed_or_fail()) return;
     bring_up();
     env.clocks(30_000);
-        target = 32'h0 - map_lead() - 3 * frame_len + 100;
+    // SEI keeps its lead across the load, so the load lands seven frames
+    // before the wrap to leave room for the windows it pushes out.
+    target = 32'h0 - map_lead() - 7 * frame_len + 100;
     time_load(target);
     wrapped_from = env.scoreboard.wrapped_windows;
     env.clocks(120_000);
@@ -331,36 +413,39 @@ class kd_test_frame_wrap extends kd_test_frame;
 endclass
 
 // FULL MAP
-// Discovery windows of 1 TQ every TQ fill each frame beyond 512 windows. No
-// link is enabled, because a GATE segment that starts where a discovery
-// window ends is judged as part of that window.
-class kd_test_frame_map_full extends kd_test_frame;
+// Once the 256 links are up, each idle link is polled about once a frame and
+// their windows take 768 TQ of the 834 TQ of a frame that remain before its
+// close. Discovery windows of 1 TQ, with RTT_MIN equal to RTT_MAX, add up to
+// eight windows a frame, so frames fill to KD_MAP_DEPTH and the windows that
+// follow move to the next frame start.
+class kd_test_frame_map_full extends kd_test_frame_wide;
+  longint unsigned duration = 40_000;
+
   function new(kd_env env);
     super.new(env);
-    links = 0;
-    frame_len = 1024;
-    rtt_low = 100;
-    rtt_high = 100;
-    rtt_margin = 0;
-    map_lead_extra = 100;
   endfunction
 
   task automatic body();
+    bit [31:0] full;
     if (!framed_or_fail()) return;
-    sw.set_param(`KD_GP_RTT_MIN, 100);
-    sw.set_param(`KD_GP_RTT_MAX, 100);
-    sw.set_param(`KD_GP_GATE_LEAD, 128);
-    sw.set_param(`KD_GP_MAC_MARGIN, 64);
-    sw.set_param(`KD_GP_FRAME_LEN, frame_len);
-    sw.set_param(`KD_GP_MAP_LEAD, map_lead());
+    bring_up_wide();
+    env.clocks(5_000);
+
+    sw.set_param(`KD_GP_RTT_MIN, 70);
+    sw.set_param(`KD_GP_RTT_MAX, 70);
     sw.set_param(`KD_GP_DISC_OH, 1);
-    sw.set_param(`KD_GP_DISC_PERIOD, 1);
+    sw.set_param(`KD_GP_DISC_SPREAD, 0);
+    sw.set_param(`KD_GP_DISC_PERIOD, 100);
     commit_ok();
-    enable();
-    env.clocks(80_000);
+    env.clocks(duration);
+    read_counter(`KD_C_MAP_FULL, full);
     frame_summary(test_name);
+    tb_info($sformatf("%s: MAP_FULL %0d, %0d moves past a full map that may have been open", test_name, full,
+                      frames.full_moves));
     if (frames.max_windows < `KD_MAP_DEPTH) tb_error($sformatf("fullest map held %0d windows", frames.max_windows));
     if (frames.full_moves == 0) tb_error("no window moved past a full map");
+    if (full == 0) tb_error("MAP_FULL still 0 after the full maps");
+    expect_traffic(2000);
   endtask
 endclass
 

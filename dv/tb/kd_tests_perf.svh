@@ -183,18 +183,18 @@ endclass
 
 // UTILIZATION, P2
 // One backlogged link and 15 idle ones in weighted mode, so the backlogged
-// link gets the whole budget N x Gmax. Every RTT plus GATE_LEAD and the
-// pipeline stays well below the 15 idle windows and one guard that follow
-// the backlogged link's REPORT, so SEI sets every start and the fixed delays
-// cannot reach the figure.
+// link gets the whole budget N x Gmax. At scale 16 every RTT plus GATE_LEAD
+// and the pipeline (290 TQ at most) stays below the 15 idle windows and one
+// guard that follow the backlogged link's REPORT (350 TQ), so SEI sets every
+// start and the fixed delays cannot reach the figure.
 class kd_test_util_p2 extends kd_test_perf;
   function new(kd_env env);
     super.new(env);
-    scale = 8;
+    scale = 16;
     paper_times(125.0, 5.0, 20.0);
     budget = links * gmax;
-    rtt_low = 100;
-    rtt_high = 400;
+    rtt_low = 50;
+    rtt_high = 200;
     rtt = env.rng.range(rtt_low, rtt_high);
     cycles = 5;
     watchdog_cycles = 3_000_000;
@@ -225,7 +225,7 @@ class kd_test_util_p2 extends kd_test_perf;
 endclass
 
 // UTILIZATION KNEE, LIMITED
-// RTT 100 us, g 1 us, scale 4. The knee target is the paper's threshold
+// RTT 100 us, g 1 us, scale 8. The knee target is the paper's threshold
 // recomputed from the rounded quanta. The fixed delay e (pipeline, GATE_LEAD,
 // less the REPORT's own length, because the REPORT is received from its
 // first quantum) is read from the cycle length below the knee, and the knee
@@ -233,7 +233,7 @@ endclass
 class kd_test_knee_limited extends kd_test_perf;
   function new(kd_env env);
     super.new(env);
-    scale = 4;
+    scale = 8;
     paper_times(125.0, 1.0, 100.0);
     budget = links * gmax;
     rtt_low = rtt / 2;
@@ -302,7 +302,9 @@ endclass
 // UTILIZATION KNEE, P2
 // The limited sweep in weighted mode with B = N x Gmax, scale 32. Above the
 // knee SEI sets every start, so the curve must stay within 0.5 points of the
-// paper's flat branch whatever the fixed delays.
+// paper's flat branch whatever the fixed delays. Each point is measured over
+// two cycles after its warm-up, because the budget fixes the cycle and the
+// figure does not move with more.
 class kd_test_knee_p2 extends kd_test_perf;
   function new(kd_env env);
     super.new(env);
@@ -311,6 +313,7 @@ class kd_test_knee_p2 extends kd_test_perf;
     budget = links * gmax;
     rtt_low = rtt / 2;
     rtt_high = rtt;
+    cycles = 2;
     watchdog_cycles = 4_000_000;
   endfunction
 

@@ -777,7 +777,10 @@ function automatic kd_test_base create_test_recovery(string name, kd_env env);
     "event_overflow":  begin kd_test_event_overflow t = new(env); return t; end
     default: begin
       kd_test_base t = create_test_stat(name, env);
+      if (t == null) t = create_test_fault(name, env);
+      if (t == null) t = create_test_intake(name, env);
       if (t == null) t = create_test_frame(name, env);
+      if (t == null) t = create_test_discovery(name, env);
       return t;
     end
   endcase

@@ -18,10 +18,21 @@ int unsigned probe_releases = 0;
 int unsigned probe_table_live[`KD_NLINK];
 int unsigned probe_table_zero[`KD_NLINK];
 
+// FAULT INJECTION
+// A test sets fault_sei_left, and kd_tb forces kd_tl's SEI back to now in that many
+// start steps that would then land on the window before, recording each one's link
+// and clock. Polling build only.
+int unsigned fault_sei_left = 0;
+int          fault_links[$];
+longint unsigned fault_clocks[$];
+
+// The run ends at its first error. A failing long test would otherwise run on
+// to its watchdog or the wall-clock limit and only repeat the first finding.
 function automatic void tb_error(string msg);
   error_count++;
   if (error_count == 1) first_error = msg;
   if (error_count <= 20) $display("[%0t] ERROR %s", $time, msg);
+  if (!test_done) tb_finish();
 endfunction
 
 function automatic void tb_info(string msg);

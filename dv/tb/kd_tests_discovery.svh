@@ -1,0 +1,1114 @@
+// DISCOVERY, RANGING AND BURST MONITOR TEST BASE
+// Adds registration FIFO checks and directed REGISTER_REQs to the recovery
+// base.
+class kd_test_disc_base extends kd_test_recovery;
+  int unsigned seeker_entries;   // FIFO entries sent by discovering ONUs
+  int unsigned injected_entries; // FIFO entries of the test's own REGISTER_REQs
+  int unsigned injected_older;   // of those, taken by a window older than the last
+
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  function kd_upstream register_request(bit [47:0] mac, bit [31:0] stamp, bit [31:0] receive);
+    kd_upstream item = new();
+    item.record = 0;
+    item.record[`KD_R_TYPE] = `KD_RT_REG_REQ;
+    item.record[`KD_R_MAC] = mac;
+    item.record[`KD_R_TSTAMP] = stamp;
+    item.record[`KD_R_RXTIME] = receive;
+    item.injected = 1;
+    return item;
+  endfunction
+
+  // Brings up count links, per_onu on each ONU, with traffic off, and
+  // leaves the ranging bounds around their true RTTs.
+  task automatic bring_up(int count, int per_onu, int unsigned rtt_min, int unsigned rtt_max,
+                          longint unsigned limit, int unsigned lead = 128, int unsigned margin = 64);
+    links = count;
+    set_timing(rtt_min, rtt_max, lead, margin);
+    sw.set_param(`KD_GP_GMAX, gmax);
+    setup_links(count, per_onu, rtt_low, rtt_high, KD_SRC_SILENT);
+    // stalls stay shorter than the margin, so no GATE is cancelled
+    if (margin >= 64) env.sink.stall_permille = 4;
+    enable();
+    commit_ok();
+    wait_active(count, limit);
+  endtask
+
+  function void traffic(kd_source_mode_e mode, int unsigned drift);
+    foreach (env.onus[o])
+      if (env.onus[o] != null) begin
+        env.onus[o].drift_permille = drift;
+        foreach (env.onus[o].sources[l]) env.onus[o].sources[l].mode = mode;
+      end
+  endfunction
+
+  // Sends one REGISTER_REQ with every other upstream record held, and
+  // compares the counters it can move with the model.
+  task automatic judge_request(kd_upstream item, string label, output int verdict);
+    int unsigned window = model.count[`KD_C_DROP_WINDOW];
+    int unsigned malf = model.count[`KD_C_DROP_MALF];
+    int unsigned fifo = model.regf.size();
+    int unsigned older = model.disc_older;
+    env.mac.hold = 1;
+    env.clocks(24);
+    env.mac.raw.push_back(item);
+    while (env.mac.raw.size() > 0) env.clocks(2);
+    env.clocks(24);
+    expect_counter(`KD_C_REG_REQ, model.count[`KD_C_REG_REQ], label);
+    expect_counter(`KD_C_DROP_WINDOW, model.count[`KD_C_DROP_WINDOW], label);
+    expect_counter(`KD_C_DROP_MALF, model.count[`KD_C_DROP_MALF], label);
+    env.mac.hold = 0;
+    if (model.count[`KD_C_DROP_MALF] != malf) verdict = `KD_C_DROP_MALF;
+    else if (model.count[`KD_C_DROP_WINDOW] != window) verdict = `KD_C_DROP_WINDOW;
+    else verdict = (model.regf.size() > fifo) ? 0 : -1;
+    if (verdict == 0) injected_entries++;
+    injected_older += model.disc_older - older;
+  endtask
+
+  // A REGISTER_REQ outside every open window and a REPORT of an awaiting link
+  // outside its own window, gap clocks apart in either order, or on
+  // consecutive clocks for a negative gap. Both count DROP_WINDOW, which the
+  // intake and the REGISTER_REQ check share.
+  task automatic judge_drop_pair(int link, int gap, bit report_first, bit [47:0] mac, string label);
+    kd_upstream request;
+    kd_upstream report = new();
+    int unsigned window = model.count[`KD_C_DROP_WINDOW];
+    bit [31:0] receive = model.window_s[link] - model.gp(`KD_GP_RX_TOL) - 50;
+    report.record = 0;
+    report.record[`KD_R_TYPE] = `KD_RT_REPORT;
+    report.record[`KD_R_LINK] = 8'(link);
+    report.record[`KD_R_LLID] = 15'h100 + 15'(link);
+    report.record[`KD_R_TSTAMP] = receive - model.rtt[link];
+    report.record[`KD_R_RXTIME] = receive;
+    report.injected = 1;
+    request = register_request(mac, env.tb.now - 200_000, env.tb.now - 199_000);
+    env.mac.hold = 1;
+    env.clocks(24);
+    env.mac.raw.push_back(report_first ? report : request);
+    if (gap >= 0) begin
+      while (env.mac.raw.size() > 0) env.clocks(1);
+      env.clocks(gap);
+    end
+    env.mac.raw.push_back(report_first ? request : report);
+    while (env.mac.raw.size() > 0) env.clocks(1);
+    env.clocks(24);
+    if (model.count[`KD_C_DROP_WINDOW] != window + 2)
+      tb_error($sformatf("%s: the model counts %0d DROP_WINDOW, expected 2", label, model.count[`KD_C_DROP_WINDOW] - window));
+    expect_counter(`KD_C_DROP_WINDOW, model.count[`KD_C_DROP_WINDOW], label);
+    expect_counter(`KD_C_REG_REQ, model.count[`KD_C_REG_REQ], label);
+    env.mac.hold = 0;
+  endtask
+
+  // Pops what the FIFO holds and compares every entry with the model's.
+  task automatic drain_regf(string label);
+    bit [31:0] count;
+    sw.read(`KD_A_REGF_STATUS, count);
+    if (count[4:0] > model.regf.size())
+      tb_error($sformatf("%s: REGF_STATUS reads %0d, model holds %0d", label, count[4:0], model.regf.size()));
+    repeat (count[4:0]) begin
+      bit [31:0] data[3];
+      bit [127:0] record;
+      bit [31:0] measured;
+      bit [15:0] rtt;
+      for (int w = 0; w < 3; w++) sw.read(`KD_A_REGF_DATA0 + 12'(4 * w), data[w]);
+      if (model.regf.size() == 0) begin
+        tb_error($sformatf("%s: FIFO entry %08x %08x %08x not expected", label, data[0], data[1], data[2]));
+        continue;
+      end
+      record = model.regf.pop_front();
+      measured = record[`KD_R_RXTIME] - record[`KD_R_TSTAMP];
+      rtt = (measured > 32'hffff) ? 16'hffff : measured[15:0];
+      if (data[0] != record[95:64] || data[1] != {rtt, record[111:96]} || data[2] != record[`KD_R_RXTIME])
+        tb_error($sformatf("%s: FIFO entry %08x %08x %08x, expected MAC %012x RTT %0d receive %0d", label, data[0],
+                           data[1], data[2], record[`KD_R_MAC], rtt, record[`KD_R_RXTIME]));
+      if (record[111:80] == 32'h0200_d15c) seeker_entries++;
+    end
+  endtask
+
+  task automatic wait_regf_empty(string label);
+    int unsigned tries = 0;
+    while (model.regf.size() > 0 && tries++ < 20) begin
+      env.clocks(100);
+      drain_regf(label);
+    end
+    if (model.regf.size() != 0) tb_error($sformatf("%s: %0d expected FIFO entries never read", label, model.regf.size()));
+  endtask
+endclass
+
+// OVERLAPPING DISCOVERY WINDOWS
+// The period is shorter than a polling cycle, so a window is placed while
+// the REGISTER_REQs of the one before are still on their way. Discovering
+// ONUs with RTTs up to 200 us answer every window, some collide, and every
+// request they get through must reach the registration FIFO. REGISTER_REQs
+// at the window edges, after a window has left the table and with a negative
+// RTT are judged one at a time against the counters. The 256-link run
+// divides every RTT and the spread by four and uses a period of 5,000 TQ and
+// grants of 10 TQ, which keep its polling cycle a few periods long.
+class kd_test_disc_overlap extends kd_test_disc_base;
+  localparam bit [47:0] SEEKER_MAC = 48'h0200_d15c_0000;
+  localparam bit [47:0] PROBE_MAC = 48'h0200_ed9e_0000;
+  int          per_onu = 1;
+  int unsigned scale = 1;
+  int unsigned period = 16_000;
+  int unsigned windows = 12;
+  int          seekers = 8;
+  int          first_seeker;
+  int unsigned mac_serial;
+  int unsigned probes[int];      // verdict counts of the directed REGISTER_REQs
+
+  function new(kd_env env, int count);
+    super.new(env);
+    links = count;
+    model.track_regf = 1;
+    sw.commit_polls = 200_000;
+    scale = (count > 16) ? 4 : 1;
+    period = (count > 16) ? 5_000 : 13_500;
+    windows = 4;
+    // covers the bring-up, and is set again from the discovery phase's worst case
+    watchdog_cycles = 2_500_000;
+    rtt_low = 20;
+    rtt_high = 40;
+    gmax = (count > 16) ? 10 : 100;
+    per_onu = (count > 16) ? 3 : 1;
+    onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+  endfunction
+
+  // Longest time between two discovery GATEs: five periods, or the wait
+  // for the oldest open window to leave when the table is full, and a few
+  // hundred TQ for the timeline to take the request.
+  function int unsigned gap_limit();
+    return 5 * period + 500;
+  endfunction
+
+  function void arm(kd_onu onu);
+    onu.discovering = 1;
+    onu.mac_address = SEEKER_MAC + 48'(mac_serial++);
+  endfunction
+
+  task automatic probe(bit [31:0] receive, bit [31:0] stamp, string label);
+    int verdict;
+    judge_request(register_request(PROBE_MAC + 48'(mac_serial++), stamp, receive), label, verdict);
+    probes[verdict]++;
+  endtask
+
+  // Both sources of DROP_WINDOW within a few clocks of each other, in
+  // either order
+  task automatic drop_pairs();
+    for (int k = 0; k < 14 && !test_done; k++) begin
+      int link = -1;
+      for (int tries = 0; link < 0 && tries < 200; tries++) begin
+        for (int i = 0; i < links && link < 0; i++)
+          if (model.awaiting[i] && model.link_is_active(i) && tdiff(model.window_s[i], env.tb.now + 1000) > 0) link = i;
+        if (link < 0) env.clocks(50);
+      end
+      if (link < 0) begin
+        tb_error("no awaiting link with a window ahead for the DROP_WINDOW pairs");
+        return;
+      end
+      // the REPORT leads by up to 8 clocks in the first ten, the REGISTER_REQ by up to 2 in the rest
+      judge_drop_pair(link, (k < 10) ? k - 1 : k - 11, k < 10, PROBE_MAC + 48'(mac_serial++),
+                      $sformatf("DROP_WINDOW pair %0d, link %0d", k, link));
+    end
+  endtask
+
+  task automatic body();
+    int unsigned from;
+    int unsigned older_from;
+    int unsigned gone_used = 0;
+    bit [31:0] cycle_last;
+    bit [31:0] cycle_max;
+    bit [31:0] prev_s;
+    bit [31:0] prev_e;
+    bit have_prev = 0;
+    int unsigned tolerance;
+    bit [31:0] gap_max = 0;
+
+    sw.set_param(`KD_GP_DISC_SPREAD, 200 / scale);
+    // A ranging window waits behind a polling cycle of every link already
+    // active. With 256 links their REPORTs are lost during the bring-up, so
+    // each is polled again only when its window retires, which keeps the
+    // timeline nearly empty.
+    if (links > 16) begin
+      env.mac.drop_permille = 1000;
+      sw.set_param(`KD_GP_MISS_TMO, 4000);
+    end
+    bring_up(links, per_onu, 10, 60, 2_000_000, 32, 16);
+    env.mac.drop_permille = 0;
+    sw.set_param(`KD_GP_MISS_TMO, 1000);
+
+    // Requests are at most five periods apart (the period and a collision
+    // delay of up to four). The end phase waits out one more window, a
+    // commit at a cycle boundary and the drain of the last windows.
+    watchdog_cycles = env.tb.cycle + longint'(windows + 4) * gap_limit() * 16 / 3;
+
+    // backlogged links keep each polling cycle longer than the period
+    traffic(KD_SRC_BACKLOG, 0);
+    env.clocks(2_000);
+
+    // discovering ONUs take the ONU slots above the links
+    first_seeker = (links + per_onu - 1) / per_onu;
+    for (int k = 0; k < seekers; k++) begin
+      // Three share one RTT and one random stream, so they pick the same
+      // offset in the spread and their answers collide.
+      int unsigned rtt = (k < 3) ? 6000 / scale : env.rng.range(200 / scale, 12_500 / scale);
+      kd_onu onu = env.onu(first_seeker + k, rtt, '{guard: 8, report: 8, laser_on: 4, laser_off: 4, sync: 4});
+      if (k < 3) onu.rng = rand_stream(test_seed, 90);
+      arm(onu);
+    end
+
+    // RTTs up to 200 us, and a period shorter than a polling cycle
+    sw.set_param(`KD_GP_RTT_MIN, 100 / scale);
+    sw.set_param(`KD_GP_RTT_MAX, 12_600 / scale);
+    sw.set_param(`KD_GP_DISC_PERIOD, period);
+    commit_ok();
+    tb_info($sformatf("discovery on at now %0d", env.tb.now));
+    tolerance = model.gp(`KD_GP_RX_TOL);
+    older_from = model.disc_older;
+
+    for (int w = 0; w < windows && !test_done; w++) begin
+      bit [31:0] s;
+      bit [31:0] e;
+      bit [31:0] due = env.tb.now + gap_limit();
+      if (w > 0) due = env.scoreboard.disc_times[$] + gap_limit();
+      if (model.disc_open_s.size() + 1 >= model.disc_open_depth) due = tmax(due, model.disc_open_leave[0] + gap_limit());
+      from = env.scoreboard.disc_windows;
+      while (env.scoreboard.disc_windows == from && tdiff(env.tb.now, due) <= 0) env.clocks(20);
+      if (env.scoreboard.disc_windows == from) begin
+        tb_error($sformatf("no discovery window by %0d, %0d TQ after the one before", due, gap_limit()));
+        break;
+      end
+      if (w > 0) gap_max = tmax(gap_max, env.scoreboard.disc_times[$] - env.scoreboard.disc_times[$-1]);
+      s = model.disc_s;
+      e = model.disc_e;
+      tb_info($sformatf("discovery window %0d [%0d, %0d) at now %0d, %0d REGISTER_REQs from ONUs so far", w, s, e,
+                        env.tb.now, env.scoreboard.disc_requests));
+
+      // the edges of the window before, which is still open
+      if (have_prev) begin
+        probe(prev_s - 1, prev_s - 301, "before the previous window");
+        probe(prev_s, prev_s - 300, "previous window start");
+        probe(prev_e + tolerance, prev_e + tolerance - 400, "previous window end");
+        probe(prev_e + tolerance + 1, prev_e + tolerance - 399, "after the previous window");
+      end
+      probe(s - 1, s - 200, "before the new window");
+      probe(s, s - 200, "new window start");
+      probe(s + 100, s + 105, "receive time before the timestamp");
+
+      // a window that has left the table
+      if (model.disc_gone_s.size() > gone_used) begin
+        int g = model.disc_gone_s.size() - 1;
+        if (tdiff(env.tb.now, model.disc_gone_at[g]) > 30) begin
+          bit [31:0] mid = model.disc_gone_s[g] + (model.disc_gone_e[g] - model.disc_gone_s[g]) / 2;
+          probe(mid, mid - 500, "window that has left");
+          gone_used = model.disc_gone_s.size();
+        end
+      end
+      prev_s = s;
+      prev_e = e;
+      have_prev = 1;
+      drain_regf("discovery");
+
+      // A collision delays the next window by up to four periods, so the
+      // three ONUs that share an RTT are moved apart once one has happened.
+      if (env.scoreboard.disc_collisions > 0)
+        for (int k = 0; k < 3; k++) begin
+          env.onus[first_seeker + k].rtt = (2000 + 4000 * k) / scale;
+          env.onus[first_seeker + k].rtt_nominal = (2000 + 4000 * k) / scale;
+        end
+
+      // registered ONUs come back as new ones
+      for (int k = 0; k < seekers; k++)
+        if (!env.onus[first_seeker + k].discovering && env.rng.chance(500)) arm(env.onus[first_seeker + k]);
+    end
+
+    // the end edges of the last window, then the shared DROP_WINDOW count
+    probe(prev_e + tolerance, prev_e + tolerance - 400, "last window end");
+    probe(prev_e + tolerance + 1, prev_e + tolerance - 399, "after the last window");
+    drop_pairs();
+
+    sw.read(`KD_A_CYCLE_LAST, cycle_last);
+    sw.read(`KD_A_CYCLE_MAX, cycle_max);
+    // Discovery goes off before the wait, because every period places a new
+    // window whose end lies further ahead than the next request.
+    foreach (env.onus[o]) if (env.onus[o] != null && o >= first_seeker) env.onus[o].discovering = 0;
+    sw.set_param(`KD_GP_DISC_PERIOD, 0);
+    commit_ok();
+    while (tdiff(env.tb.now, model.disc_e + tolerance + 200) < 0) env.clocks(100);
+    wait_regf_empty("after discovery");
+
+    tb_info($sformatf("%0d links, period %0d TQ, polling cycle last %0d max %0d TQ, discovery GATEs %0d TQ apart at most",
+                      links, period, cycle_last, cycle_max, gap_max));
+    tb_info($sformatf("%0d discovery windows, %0d collisions, %0d REGISTER_REQs from ONUs, %0d taken by an older window",
+                      env.scoreboard.disc_windows, env.scoreboard.disc_collisions, env.scoreboard.disc_requests,
+                      model.disc_older - older_from - injected_older));
+    tb_info($sformatf("directed REGISTER_REQs: %0d taken, %0d DROP_WINDOW, %0d DROP_MALF; at most %0d windows open",
+                      probes.exists(0) ? probes[0] : 0, probes.exists(`KD_C_DROP_WINDOW) ? probes[`KD_C_DROP_WINDOW] : 0,
+                      probes.exists(`KD_C_DROP_MALF) ? probes[`KD_C_DROP_MALF] : 0, model.disc_open_max));
+    if (cycle_last <= period) tb_error($sformatf("polling cycle of %0d TQ is not longer than the period", cycle_last));
+    if (seeker_entries != env.scoreboard.disc_requests)
+      tb_error($sformatf("%0d REGISTER_REQs from ONUs, %0d in the FIFO", env.scoreboard.disc_requests, seeker_entries));
+    if (env.scoreboard.disc_collisions == 0) tb_error("no discovery collision happened");
+    if (model.disc_older - older_from == injected_older) tb_error("no REGISTER_REQ arrived after a later window was placed");
+    if (!probes.exists(0) || !probes.exists(`KD_C_DROP_WINDOW) || !probes.exists(`KD_C_DROP_MALF))
+      tb_error("the directed REGISTER_REQs missed an outcome");
+    if (gone_used == 0) tb_error("no REGISTER_REQ was sent after its window left the table");
+  endtask
+endclass
+
+// CLOSE WINDOWS IN THE BURST MONITOR
+// Backlogged and silent links alternate on six ONUs with equal RTTs, so the
+// windows of a cycle lie back to back, 0 to 2 TQ apart, and a silent link's
+// window is one TQ long. In each round one silent link misses its window and
+// the link after it sends its burst up to RX_TOLERANCE early or late. That
+// burst is on time and the missed window retires with one miss.
+class kd_test_bmon_close extends kd_test_disc_base;
+  int unsigned rounds = 8;
+  int unsigned outside_rounds;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 6;
+    gmax = 500;
+    watchdog_cycles = 4_000_000;
+    onu_params = '{guard: 0, report: 1, laser_on: 0, laser_off: 0, sync: 0};
+  endfunction
+
+  // The last cycle's windows in GATE order.
+  function void cycle_order(output int order[$]);
+    order.delete();
+    for (int i = 0; i < links; i++) begin
+      int k = 0;
+      while (k < order.size() && env.scoreboard.last_gate_clock[order[k]] < env.scoreboard.last_gate_clock[i]) k++;
+      order.insert(k, i);
+    end
+  endfunction
+
+  task automatic expect_quiet_counters(string label);
+    int indices[$] = '{`KD_C_BURST_OK, `KD_C_BURST_MISS, `KD_C_BURST_EARLY, `KD_C_BURST_LATE, `KD_C_ROGUE,
+                       `KD_C_OVERLAP, `KD_C_MISS_QUAR};
+    env.mac.burst_hold = 1;
+    env.clocks(30);
+    foreach (indices[i]) expect_counter(indices[i], model.count[indices[i]], label);
+    env.mac.burst_hold = 0;
+  endtask
+
+  task automatic body();
+    int tolerance;
+    bit [127:0] blocked;
+    int shifts[$] = '{-8, -7, 8, -6, 0, -5, -8, 4};
+
+    set_timing(200, 700, 128, 64);
+    sw.set_param(`KD_GP_GMAX, gmax);
+    sw.set_param(`KD_GP_MISS_TMO, 300);
+    // guards of 0 to 2 TQ, one per ONU
+    for (int o = 0; o < links; o++) begin
+      kd_onu_entry_t p = onu_params;
+      kd_onu onu;
+      kd_source source = new(rand_stream(test_seed, 1000 + o), (o % 2) ? KD_SRC_SILENT : KD_SRC_BACKLOG);
+      p.guard = 16'(o % 3);
+      onu = env.onu(o, 400, p);
+      onu.shift_injected = 1;
+      sw.write_onu(o, p);
+      onu.add_link(o, 15'h100 + o, source);
+      sw.write_link(o, link_entry(o, o));
+    end
+    enable();
+    commit_ok();
+    wait_active(links, 1_000_000);
+    env.clocks(10_000);
+    tolerance = model.gp(`KD_GP_RX_TOL);
+
+    for (int round = 0; round < rounds && !test_done; round++) begin
+      int order[$];
+      int x;
+      int y;
+      int p;
+      int at;
+      int unsigned ok_before;
+      int unsigned miss_before = model.count[`KD_C_BURST_MISS];
+      int unsigned outside_before = env.scoreboard.bmon.outside_pair;
+      bit [31:0] e;
+      int shift = shifts[round % shifts.size()] * tolerance / 8;
+
+      // a silent link with neighbours on both sides in the last cycle
+      cycle_order(order);
+      at = -1;
+      foreach (order[k]) if (order[k] % 2 == 1 && k > 0 && k < order.size() - 1 && at < 0) at = k;
+      if (at < 0) begin
+        env.clocks(5_000);
+        continue;
+      end
+      p = order[at - 1];
+      x = order[at];
+      y = order[at + 1];
+
+      // from y's GATE on, the next cycle brings p, x and y in that order
+      begin
+        int unsigned from = env.scoreboard.gates_per_link[y];
+        while (env.scoreboard.gates_per_link[y] == from) env.clocks(1);
+      end
+      env.onus[x].mute_windows = 1;
+      env.onus[y].tx_shift = shift;
+      env.onus[y].shift_windows = 1;
+      ok_before = model.count[`KD_C_BURST_OK];
+      wait_gate_count(x, env.scoreboard.gates_per_link[x] + 1, 200_000);
+      e = model.window_e[x];
+      while (tdiff(env.tb.now, e + model.gp(`KD_GP_MISS_TMO) + 200) < 0) env.clocks(50);
+
+      if (model.count[`KD_C_BURST_MISS] != miss_before + 1)
+        tb_error($sformatf("round %0d: %0d misses counted, expected one", round, model.count[`KD_C_BURST_MISS] - miss_before));
+      if (model.miss[y] != 0) tb_error($sformatf("round %0d: link %0d keeps miss count %0d", round, y, model.miss[y]));
+      if (env.scoreboard.bmon.outside_pair != outside_before) outside_rounds++;
+      expect_quiet_counters($sformatf("round %0d (links %0d %0d %0d, shift %0d)", round, p, x, y, shift));
+      read_blocked(blocked);
+      if (blocked != 0) tb_error($sformatf("round %0d: ONU_BLOCKED reads 0x%032x", round, blocked));
+      env.clocks(3_000);
+    end
+
+    tb_info($sformatf("%0d rounds, %0d with the on-time window outside the two judged, %0d misses, %0d on time",
+                      rounds, outside_rounds, model.count[`KD_C_BURST_MISS], model.count[`KD_C_BURST_OK]));
+    if (outside_rounds == 0) tb_error("no round put the on-time window outside the two judged");
+    if (model.count[`KD_C_ROGUE] != 0) tb_error("the model judged a rogue");
+    for (int i = 0; i < links; i++) expect_link_state(i, `KD_ST_ACTIVE, "after the rounds");
+  endtask
+endclass
+
+// MISS COUNT SATURATION
+// With MISS_LIMIT at 255 the 8-bit miss count saturates before it can
+// exceed the limit, so a link that misses 300 windows in a row stays ACTIVE.
+// A commit then lowers the limit to 254, and the next miss quarantines the
+// link with the saturated count in its MISS_QUAR event.
+class kd_test_miss_saturation extends kd_test_disc_base;
+  localparam int MUTED = 1;
+  int unsigned misses = 300;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 2;
+    gmax = 50;
+    rtt_low = 20;
+    rtt_high = 40;
+    watchdog_cycles = 2_000_000;
+    onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+  endfunction
+
+  task automatic body();
+    bit [31:0] word;
+    int unsigned from;
+    longint unsigned clock_from;
+
+    sw.set_param(`KD_GP_MISS_LIMIT, 255);
+    sw.set_param(`KD_GP_MISS_TMO, 16);
+    bring_up(links, 1, 10, 60, 1_000_000, 32, 16);
+    traffic(KD_SRC_ON_OFF, 0);
+    env.clocks(2_000);
+
+    // 300 windows in a row without a burst or a REPORT
+    clock_from = env.tb.cycle;
+    from = model.count[`KD_C_BURST_MISS];
+    // the ONU stays muted through the commit, or one on-time burst would clear the count
+    env.onus[MUTED].mute_windows = 100_000;
+    wait_count(`KD_C_BURST_MISS, from + misses, 1_500_000, "muted link");
+    env.clocks(500);
+    tb_info($sformatf("%0d misses in %0d clocks, model miss count %0d", model.count[`KD_C_BURST_MISS] - from,
+                      env.tb.cycle - clock_from, model.miss[MUTED]));
+    if (model.miss[MUTED] != 255) tb_error($sformatf("model miss count %0d, expected 255", model.miss[MUTED]));
+    expect_link_state(MUTED, `KD_ST_ACTIVE, "after 300 misses");
+    expect_counter(`KD_C_MISS_QUAR, 0, "after 300 misses");
+    expect_counter(`KD_C_BURST_MISS, model.count[`KD_C_BURST_MISS], "after 300 misses");
+    if (model.miss[MUTED] != 255) tb_error($sformatf("model miss count %0d before the commit", model.miss[MUTED]));
+    if (saw_event(`KD_EVC_MISS_QUAR, MUTED)) tb_error("MISS_QUAR event with MISS_LIMIT 255");
+
+    // one more miss under a limit of 254
+    sw.set_param(`KD_GP_MISS_LIMIT, 254);
+    commit_ok();
+    wait_count(`KD_C_MISS_QUAR, 1, 400_000, "limit 254");
+    env.onus[MUTED].mute_windows = 0;
+    wait_state(MUTED, `KD_ST_ACTIVE, 400_000, "reranging");
+    env.clocks(3_000);
+    word = event_word(`KD_EVC_MISS_QUAR, MUTED);
+    if (word == 0) tb_error("no MISS_QUAR event");
+    else if (word[`KD_EV_INFO] != 255) tb_error($sformatf("MISS_QUAR event carries miss count %0d, expected 255", word[`KD_EV_INFO]));
+    expect_counter(`KD_C_MISS_QUAR, 1, "limit 254");
+    wait_gates(MUTED, 3, 200_000);
+    if (model.miss[MUTED] != 0) tb_error($sformatf("miss count %0d after reranging", model.miss[MUTED]));
+  endtask
+endclass
+
+// FULL EXPECTED-WINDOW LIST
+// 32 links with zero grants and a MISS_TIMEOUT of 10,000 TQ put far more
+// than 512 windows within one time-out, so the timeline waits for
+// retirements. Traffic must go on at the rate the list allows and return
+// to its own pace once the time-out is short again.
+class kd_test_bmon_list_full extends kd_test_disc_base;
+  localparam int unsigned TIMEOUT = 10_000;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 32;
+    rtt_low = 20;
+    rtt_high = 40;
+    gmax = 100;
+    watchdog_cycles = 2_000_000;
+    onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+    // a request held for a free entry keeps the start it was placed with and
+    // can miss its deadline, which the model counts as a cancellation
+    irq_allowed[`KD_IRQ_DEADLINE] = 1;
+  endfunction
+
+  function int unsigned gates_total();
+    int unsigned sum = 0;
+    for (int i = 0; i < links; i++) sum += env.scoreboard.gates_per_link[i];
+    return sum;
+  endfunction
+
+  task automatic body();
+    int unsigned from;
+    int unsigned full_rate;
+    int unsigned free_rate;
+    bit [31:0] t0;
+
+    bring_up(links, 1, 10, 60, 1_000_000, 32, 16);
+    traffic(KD_SRC_SILENT, 0);
+    env.clocks(2_000);
+
+    // long time-out: the list fills and stays full
+    sw.set_param(`KD_GP_MISS_TMO, TIMEOUT);
+    commit_ok();
+    t0 = env.tb.now;
+    while (env.scoreboard.bmon.full_waits == 0 && tdiff(env.tb.now, t0) < 2 * TIMEOUT) env.clocks(200);
+    if (env.scoreboard.bmon.full_waits == 0) tb_error("the expected-window list never filled");
+    from = gates_total();
+    t0 = env.tb.now;
+    while (tdiff(env.tb.now, t0) < TIMEOUT) env.clocks(200);
+    full_rate = gates_total() - from;
+    tb_info($sformatf("list full: %0d windows held at most, %0d presented near full, %0d GATEs in %0d TQ",
+                      env.scoreboard.bmon.list_max, env.scoreboard.bmon.full_waits, full_rate, TIMEOUT));
+    // a window is held from its placement to E + MISS_TIMEOUT, a few hundred TQ more than the time-out
+    if (full_rate < `KD_BMON_DEPTH * 9 / 10 || full_rate > `KD_BMON_DEPTH + 32)
+      tb_error($sformatf("%0d GATEs in one time-out with the list full, expected just under %0d", full_rate,
+                         `KD_BMON_DEPTH));
+    for (int i = 0; i < links; i++) wait_gates(i, 1, 200_000);
+
+    // short time-out: traffic runs at its own pace again
+    sw.set_param(`KD_GP_MISS_TMO, 200);
+    commit_ok();
+    env.clocks(5_000);
+    from = gates_total();
+    t0 = env.tb.now;
+    while (tdiff(env.tb.now, t0) < TIMEOUT / 2) env.clocks(200);
+    free_rate = gates_total() - from;
+    tb_info($sformatf("after the list drained: %0d GATEs in %0d TQ, %0d GATEs cancelled in all", free_rate,
+                      TIMEOUT / 2, model.count[`KD_C_GATE_CANCEL]));
+    if (free_rate <= full_rate * 3 / 4) tb_error("traffic did not speed up once the list drained");
+    expect_counter(`KD_C_BURST_OK, model.count[`KD_C_BURST_OK], "after the full list");
+    expect_counter(`KD_C_BURST_MISS, 0, "after the full list");
+    expect_counter(`KD_C_ROGUE, 0, "after the full list");
+  endtask
+endclass
+
+// COMMITS DURING RANGING
+// Four links are ranged again and again (first ranging, retries after NACKs,
+// time-outs and late REGISTER_ACKs, reranging after drift steps) while
+// commits keep changing RTT_MIN, RTT_MAX, RX_TOLERANCE, MISS_TIMEOUT and the
+// ranging ONUs' overheads. A drift step of 20 TQ passes DRIFT_LIMIT (16) and
+// stays inside the laser-off and guard on both sides of the stepped burst.
+// Every attempt must run on the values of its REGISTER. Commits go on with
+// the expected-window list full. CTRL.ENABLE is dropped in the middle of an
+// attempt that then times out, and a REGISTER_ACK sent before the next
+// attempt can start must be ignored.
+class kd_test_commit_in_ranging extends kd_test_disc_base;
+  localparam int FIRST_RANGED = 16;
+  localparam int RANGED = 4;
+  localparam int unsigned DRIFT_STEP = 20;
+  int unsigned true_rtt[RANGED] = '{450, 520, 600, 690};
+  bit          stepped[RANGED];  // drift step taken, link not yet quarantined
+  bit          commits_stop;
+  bit          commits_done;
+  int unsigned step_after[RANGED];
+  int unsigned commit_round;
+  int unsigned attempts_seen;
+  int unsigned commits_landed;
+  int unsigned commits_in_attempt;
+  int unsigned early_acks;
+  int unsigned disables;
+  int unsigned drift_steps;
+  int unsigned faults[string];
+
+  function new(kd_env env);
+    super.new(env);
+    links = 16;
+    gmax = 400;
+    rtt_low = 100;
+    rtt_high = 150;
+    watchdog_cycles = 3_000_000;
+    sw.commit_polls = 200_000;
+    // 25 TQ of laser-off and guard behind every active link, so a ranged
+    // burst that drifts DRIFT_STEP early cannot reach the burst before it
+    onu_params = '{guard: 24, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+  endfunction
+
+  // RTT_MAX steps through three values over every commit of the test and
+  // the length overheads stay fixed, so two consecutive value sets never give
+  // one ranging window length. While the list is kept full, MISS_TIMEOUT and
+  // the ONU entries stay.
+  task automatic next_rtt_max();
+    sw.set_param(`KD_GP_RTT_MAX, 700 + 40 * (commit_round++ % 3));
+  endtask
+
+  task automatic commit_values(bit list_phase);
+    kd_onu_entry_t o = '{guard: 32, report: 32, laser_on: 16, laser_off: 16, sync: 16};
+    next_rtt_max();
+    sw.set_param(`KD_GP_RTT_MIN, 200);
+    sw.set_param(`KD_GP_RX_TOL, env.rng.chance(500) ? 8 : 40);
+    if (!list_phase) begin
+      sw.set_param(`KD_GP_MISS_TMO, env.rng.chance(500) ? 1000 : 400);
+      o.laser_off = env.rng.chance(500) ? 16 : 8;
+      o.guard = env.rng.chance(500) ? 32 : 16;
+      for (int k = 0; k < RANGED; k++) sw.write_onu(FIRST_RANGED + k, o);
+    end
+    commit_ok();
+    commits_landed++;
+    if (model.range_link >= 0 && model.range_register_seen) commits_in_attempt++;
+  endtask
+
+  task automatic commit_loop(bit list_phase);
+    commits_done = 0;
+    while (!commits_stop && !test_done) begin
+      commit_values(list_phase);
+      env.clocks(env.rng.range(200, 4000));
+    end
+    commits_done = 1;
+  endtask
+
+  task automatic stop_commits();
+    commits_stop = 1;
+    while (!commits_done) env.clocks(10);
+    commits_stop = 0;
+  endtask
+
+  // The hold pattern of the end of test keeps REPORTs and segments off the
+  // ports while the model learns of the write.
+  task automatic set_enable(bit value);
+    env.mac.hold = 1;
+    env.mac.burst_hold = 1;
+    env.clocks(4);
+    sw.write(`KD_A_CTRL, 32'(value));
+    env.clocks(4);
+    env.mac.hold = 0;
+    env.mac.burst_hold = 0;
+  endtask
+
+  function kd_upstream early_ack(int link);
+    kd_upstream item = new();
+    item.record = 0;
+    item.record[`KD_R_TYPE] = `KD_RT_REG_ACK;
+    item.record[`KD_R_LINK] = 8'(link);
+    item.record[`KD_R_LLID] = 15'h100 + 15'(link);
+    item.record[`KD_R_TSTAMP] = env.tb.now;
+    item.record[`KD_R_RXTIME] = env.tb.now + 500;
+    return item;
+  endfunction
+
+  // Picks a fault for the attempt whose REGISTER has just been seen.
+  task automatic fault_for_attempt(bit list_phase);
+    int link = model.range_link;
+    kd_onu onu = env.onus[link];
+    // the faults take turns, so every one of them is met
+    int pick = (attempts_seen++ % 6) * 10 + 5;
+    string name = "none";
+    onu.range_mute = 0;
+    if (list_phase) begin
+      faults[name]++;
+      return;
+    end
+    if (pick < 10) begin
+      onu.range_nacks = 1;
+      name = "NACK";
+    end else if (pick < 20) begin
+      onu.range_mute = 1;
+      name = "time-out";
+    end else if (pick < 30) begin
+      // An early timestamp puts the measured RTT past every RTT_MAX the
+      // commits use. A smaller error could pass as a valid RTT and send the
+      // next bursts early by the error.
+      onu.range_stamp_errors = 1;
+      onu.range_stamp_error = 781 - onu.rtt + env.rng.range(0, 60);
+      name = "RTT past the bound";
+    end else if (pick < 40) begin
+      // a REGISTER_ACK received after the window's end, inside or outside the tolerance
+      onu.range_shift_acks = 1;
+      onu.range_shift = int'(model.gp(`KD_GP_RTT_MAX)) + 48 - int'(onu.rtt) + int'(env.rng.range(0, 60));
+      name = "late ACK";
+    end else if (pick < 50 && disables < 3) begin
+      onu.range_mute = 1;
+      name = "enable low";
+    end
+    faults[name]++;
+    if (name == "enable low") begin
+      int unsigned timeouts = model.range_timeouts;
+      longint unsigned waited = 0;
+      disables++;
+      while (!model.range_window_valid && model.range_link == link) env.clocks(5);
+      env.clocks(env.rng.range(10, 400));
+      set_enable(0);
+
+      // The attempt times out while CTRL.ENABLE is 0, so no retry starts and
+      // no ranging window can be placed until the write of 1. A REGISTER_ACK
+      // sent in that gap must be ignored.
+      while (model.range_timeouts == timeouts && model.range_link == link && waited < 100_000) begin
+        env.clocks(5);
+        waited += 5;
+      end
+      if (model.range_link == link && !model.range_window_valid) begin
+        env.mac.raw.push_back(early_ack(link));
+        early_acks++;
+        while (env.mac.raw.size() > 0) env.clocks(2);
+      end
+      env.clocks(env.rng.range(500, 3000));
+      set_enable(1);
+    end
+  endtask
+
+  task automatic run_attempts(longint unsigned clocks_left, bit list_phase);
+    longint unsigned stop_at = env.tb.cycle + clocks_left;
+    int seen_link = -1;
+    bit seen_register = 0;
+    while (env.tb.cycle < stop_at && !test_done) begin
+      env.clocks(2);
+      if (model.range_link >= 0 && model.range_register_seen && !(seen_register && seen_link == model.range_link)) begin
+        seen_link = model.range_link;
+        seen_register = 1;
+        fault_for_attempt(list_phase);
+      end
+      if (!model.range_register_seen) seen_register = 0;
+      // An active ranged link that has been polled steps its RTT and is
+      // quarantined. One step is open at a time, because a late burst
+      // followed by an early one would close two gaps at once. While the
+      // list is kept full the other ONUs have guards of 4 TQ, so only a late
+      // step, which the ranged ONU's own guard covers, is taken there, and
+      // only where the new RTT stays below every RTT_MAX.
+      for (int k = 0; k < RANGED; k++) if (model.state[FIRST_RANGED + k] != `KD_ST_ACTIVE) stepped[k] = 0;
+      if (stepped.sum() with (int'(item)) == 0)
+        for (int k = 0; k < RANGED; k++) begin
+          int link = FIRST_RANGED + k;
+          kd_onu onu = env.onus[link];
+          int unsigned next = (onu.rtt_nominal == true_rtt[k]) ? true_rtt[k] - DRIFT_STEP : true_rtt[k];
+          if (list_phase) begin
+            next = onu.rtt_nominal + DRIFT_STEP;
+            if (onu.rtt_nominal > true_rtt[k] || next > 700) continue;
+          end
+          if (model.state[link] == `KD_ST_ACTIVE && env.scoreboard.gates_per_link[link] >= step_after[k] &&
+              model.range_link < 0 && env.rng.chance(20)) begin
+            onu.rtt_nominal = next;
+            onu.rtt = next;
+            step_after[k] = env.scoreboard.gates_per_link[link] + 3;
+            stepped[k] = 1;
+            drift_steps++;
+            break;
+          end
+        end
+    end
+  endtask
+
+  task automatic body();
+    sw.set_param(`KD_GP_BUDGET, 8000);
+    sw.set_param(`KD_GP_RETRIES, 3);
+    sw.set_param(`KD_GP_BACKOFF, 5);
+    bring_up(links, 1, 50, 250, 1_000_000);
+    traffic(KD_SRC_ON_OFF, 100);
+
+    // the ranged links are added first, and commits start with their ranging
+    for (int k = 0; k < RANGED; k++) begin
+      int link = FIRST_RANGED + k;
+      kd_onu_entry_t o = '{guard: 32, report: 32, laser_on: 16, laser_off: 16, sync: 16};
+      kd_source source = new(rand_stream(test_seed, 1000 + link), KD_SRC_ON_OFF);
+      kd_onu onu = env.onu(link, true_rtt[k], o);
+      sw.write_onu(link, o);
+      onu.add_link(link, 15'h100 + link, source);
+      sw.write_link(link, link_entry(link, link));
+    end
+    fork
+      commit_loop(0);
+    join_none
+    run_attempts(200_000, 0);
+
+    // long time-out and zero grants fill the expected-window list
+    stop_commits();
+    env.clocks(5_000);
+    traffic(KD_SRC_SILENT, 0);
+    foreach (env.onus[o]) if (env.onus[o] != null) env.onus[o].range_mute = 0;
+    // Short windows and guards keep more than 512 windows within the
+    // time-out. The ranged ONUs keep a guard that covers a late step, and
+    // their models take the short overheads before the entries land.
+    sw.set_param(`KD_GP_MISS_TMO, 12_000);
+    begin
+      kd_onu_entry_t o = onu_params;
+      o.guard = 4;
+      for (int k = 0; k < FIRST_RANGED; k++) sw.write_onu(k, o);
+      for (int k = FIRST_RANGED; k < FIRST_RANGED + RANGED; k++) begin
+        sw.write_onu(k, onu_params);
+        env.onus[k].params = onu_params;
+      end
+    end
+    commit_ok();
+    // commits go on, so some land while a REGISTER or ranging request waits for the timeline
+    fork
+      commit_loop(1);
+    join_none
+
+    // Ranging attempts rarely leave a gap for a drift step, so the first
+    // ranged link takes a late step now. Its reranging starts once its last
+    // window has retired, with the list full.
+    for (int waited = 0; (model.state[FIRST_RANGED] != `KD_ST_ACTIVE || model.range_link >= 0) && waited < 100_000;
+         waited += 10)
+      env.clocks(10);
+    if (env.onus[FIRST_RANGED].rtt_nominal <= true_rtt[0]) begin
+      env.onus[FIRST_RANGED].rtt_nominal += DRIFT_STEP;
+      env.onus[FIRST_RANGED].rtt = env.onus[FIRST_RANGED].rtt_nominal;
+      stepped[0] = 1;
+      drift_steps++;
+    end
+    run_attempts(130_000, 1);
+    stop_commits();
+    next_rtt_max();
+    sw.set_param(`KD_GP_MISS_TMO, 1000);
+    commit_ok();
+    begin
+      longint unsigned waited = 0;
+      while (model.range_link >= 0 && waited < 200_000) begin
+        env.clocks(100);
+        waited += 100;
+      end
+    end
+
+    tb_info($sformatf("%0d commits, %0d within an attempt; %0d RANGE_OK, %0d RANGE_FAIL, %0d failed ACKs, %0d time-outs",
+                      commits_landed, commits_in_attempt, model.count[`KD_C_RANGE_OK], model.count[`KD_C_RANGE_FAIL],
+                      model.range_acks_failed, model.range_timeouts));
+    tb_info($sformatf("%0d attempts with two candidate value sets, %0d drift steps, %0d early ACKs, %0d disables",
+                      model.range_ambiguous, drift_steps, early_acks, disables));
+    foreach (faults[name]) tb_info($sformatf("fault %s: %0d attempts", name, faults[name]));
+    if (commits_in_attempt < 4) tb_error($sformatf("only %0d commits landed during an attempt", commits_in_attempt));
+    if (model.range_acks_failed == 0 || model.range_timeouts == 0) tb_error("no failed ACK or no time-out");
+    if (early_acks == 0) tb_error("no REGISTER_ACK was sent before its window could be placed");
+    if (disables == 0) tb_error("CTRL.ENABLE never dropped during an attempt");
+    if (model.range_link >= 0) tb_error($sformatf("link %0d still ranging at the end", model.range_link));
+  endtask
+endclass
+
+// LINKS DISABLED WHILE WAITING FOR THE RANGING UNIT
+// Commits that give an ACTIVE link a new ONU or a new LLID fail with cause
+// REBIND and change nothing. Then link 4's ONU ignores its ranging GATEs, so
+// its attempts keep the ranging unit busy while link 5, enabled with it,
+// waits in RANGING and link 2 waits in QUARANTINED after a drift step. A
+// commit disables both. Each drains at once, with DRAIN_DONE and a
+// DEREGISTER, and neither gets a REGISTER. Link 4 is then answered and
+// becomes ACTIVE.
+class kd_test_disable_in_ranging extends kd_test_disc_base;
+  localparam int SLOW = 4;
+  localparam int WAITING = 5;
+  localparam int DRIFTED = 2;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 4;
+    gmax = 300;
+    watchdog_cycles = 1_500_000;
+    sw.commit_polls = 100_000;
+  endfunction
+
+  task automatic rebind(int link, kd_link_entry_t entry, string label);
+    int cause;
+    int unsigned errors = model.count[`KD_C_COMMIT_ERR];
+    sw.write_link(link, entry);
+    sw.commit(cause);
+    if (cause != `KD_CE_REBIND) tb_error($sformatf("%s: commit cause %0d, expected REBIND", label, cause));
+    expect_counter(`KD_C_COMMIT_ERR, errors + 1, label);
+  endtask
+
+  task automatic body();
+    kd_link_entry_t entry;
+    int unsigned epoch;
+    int unsigned drains;
+    int unsigned deregisters;
+
+    sw.set_param(`KD_GP_RETRIES, 15);
+    sw.set_param(`KD_GP_MISS_TMO, 2000);
+    start_traffic();
+    env.clocks(5_000);
+
+    // REBIND
+    epoch = model.epoch;
+    entry = link_entry(1, 1);
+    entry.onu = 7'(6);
+    rebind(1, entry, "new ONU for an ACTIVE link");
+    entry = link_entry(1, 1);
+    entry.llid = 15'h1f0;
+    rebind(1, entry, "new LLID for an ACTIVE link");
+    if (model.epoch != epoch) tb_error("a failed commit moved the epoch");
+    sw.write_link(1, link_entry(1, 1));
+    commit_ok();
+    expect_link_state(1, `KD_ST_ACTIVE, "after the failed commits");
+    wait_gates(1, 2, 200_000);
+
+    // SLOW is ranged first and keeps the ranging unit busy
+    for (int k = 0; k < 2; k++) begin
+      int link = (k == 0) ? SLOW : WAITING;
+      kd_source source = new(rand_stream(test_seed, 1000 + link), KD_SRC_ON_OFF);
+      kd_onu onu = env.onu(link, 350 + 50 * k, onu_params);
+      sw.write_onu(link, onu_params);
+      onu.add_link(link, 15'h100 + link, source);
+      sw.write_link(link, link_entry(link, link));
+    end
+    env.onus[SLOW].range_mute = 1;
+    commit_ok();
+    for (int waited = 0; !(model.range_link == SLOW && model.range_register_seen) && waited < 100_000; waited += 20)
+      env.clocks(20);
+    if (model.range_link != SLOW) tb_error($sformatf("link %0d is ranged first", model.range_link));
+
+    // a drift step past DRIFT_LIMIT and within the guard quarantines DRIFTED
+    env.onus[DRIFTED].rtt_nominal -= 24;
+    env.onus[DRIFTED].rtt = env.onus[DRIFTED].rtt_nominal;
+    wait_state(DRIFTED, `KD_ST_QUARANTINED, 200_000, "drift step");
+    // its last window retires and its RETIRE re-poll is served before the disable
+    begin
+      bit [31:0] settle = env.tb.now + model.gp(`KD_GP_MISS_TMO) + 3_000;
+      while (tdiff(env.tb.now, settle) < 0) env.clocks(100);
+    end
+    expect_link_state(DRIFTED, `KD_ST_QUARANTINED, "before the disable");
+    expect_link_state(WAITING, `KD_ST_RANGING, "before the disable");
+    if (model.range_link != SLOW) tb_error($sformatf("link %0d is ranged before the disable", model.range_link));
+
+    // disable both waiting links
+    drains = model.count[`KD_C_DRAIN_DONE];
+    deregisters = env.scoreboard.deregisters;
+    sw.write_link(DRIFTED, link_entry(DRIFTED, DRIFTED, 0));
+    sw.write_link(WAITING, link_entry(WAITING, WAITING, 0));
+    commit_ok();
+    if (model.range_link != SLOW) tb_error("the disabling commit landed after link 4's ranging ended");
+    env.clocks(2_000);
+    expect_link_state(DRIFTED, `KD_ST_FREE, "QUARANTINED link disabled");
+    expect_link_state(WAITING, `KD_ST_FREE, "RANGING link disabled");
+    expect_counter(`KD_C_DRAIN_DONE, drains + 2, "after the disable");
+    if (env.scoreboard.deregisters != deregisters + 2)
+      tb_error($sformatf("%0d DEREGISTER records after the disable, expected 2", env.scoreboard.deregisters - deregisters));
+
+    // SLOW answers and is ranged
+    env.onus[SLOW].range_mute = 0;
+    wait_state(SLOW, `KD_ST_ACTIVE, 400_000, "ranging after the mute");
+    wait_gates(SLOW, 3, 200_000);
+    env.clocks(2_000);
+    tb_info($sformatf("%0d failed commits, %0d drains, link %0d ranged after %0d time-outs", model.count[`KD_C_COMMIT_ERR],
+                      model.count[`KD_C_DRAIN_DONE] - drains, SLOW, model.range_timeouts));
+    if (!saw_event(`KD_EVC_DRAIN_DONE, DRIFTED) || !saw_event(`KD_EVC_DRAIN_DONE, WAITING))
+      tb_error("a DRAIN_DONE event is missing");
+    if (!saw_event(`KD_EVC_RANGED, SLOW)) tb_error("no RANGED event for link 4");
+    for (int i = 0; i < links; i++) if (i != DRIFTED) expect_link_state(i, `KD_ST_ACTIVE, "at the end");
+  endtask
+endclass
+
+// TIME LOADS AROUND A DISCOVERY PLACEMENT
+// Loads that keep now are swept clock by clock across the moment the next
+// discovery window falls due. After each load, REGISTER_REQs at the start
+// and at the end of every discovery window sent close to the load are
+// judged against the model, whose table holds only the windows sent after
+// the load. Windows sent on both sides of a load must occur.
+class kd_test_disc_place_at_load extends kd_test_disc_base;
+  localparam int unsigned PERIOD = 1500;
+  localparam bit [47:0] PROBE_MAC = 48'h0200_10ad_0000;
+  int unsigned sweeps = 24;
+  int unsigned mac_serial;
+  int unsigned before_load;      // windows sent in the 300 clocks before a load
+  int unsigned after_load;       // first windows sent after a load
+  int unsigned verdicts[int];
+
+  function new(kd_env env);
+    super.new(env);
+    links = 4;
+    gmax = 100;
+    rtt_low = 100;
+    rtt_high = 300;
+    model.track_regf = 1;
+    watchdog_cycles = 1_500_000;
+    onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+  endfunction
+
+  task automatic wait_disc(int unsigned from, string label);
+    bit [31:0] due = env.tb.now + 2 * PERIOD;
+    while (env.scoreboard.disc_windows == from && tdiff(env.tb.now, due) < 0) env.clocks(2);
+    if (env.scoreboard.disc_windows == from) tb_error($sformatf("%s: no discovery window within %0d TQ", label, 2 * PERIOD));
+  endtask
+
+  task automatic probe(bit [31:0] receive, string label);
+    int verdict;
+    judge_request(register_request(PROBE_MAC + 48'(mac_serial++), receive - 300, receive), label, verdict);
+    verdicts[verdict]++;
+  endtask
+
+  task automatic body();
+    kd_scoreboard sb = env.scoreboard;
+    int unsigned tolerance;
+
+    bring_up(links, 1, 50, 700, 1_000_000, 128, 32);
+    traffic(KD_SRC_SILENT, 0);
+    sb.keep_sent = 1;
+    sw.set_param(`KD_GP_DISC_PERIOD, PERIOD);
+    commit_ok();
+    tolerance = model.gp(`KD_GP_RX_TOL);
+    wait_disc(0, "first window");
+
+    for (int j = 0; j < sweeps && !test_done; j++) begin
+      int unsigned from = sb.disc_windows;
+      bit [31:0] last = sb.disc_times[$];
+      longint unsigned load_at;
+
+      // the next request falls due PERIOD after the last one was taken
+      while (tdiff(env.tb.now, last + PERIOD - 2) < 0) env.clocks(1);
+      env.clocks(j);
+      time_load(0, 1);
+      load_at = sb.load_clock;
+      wait_disc(sb.disc_windows, $sformatf("sweep %0d", j));
+      env.clocks(20);
+
+      // every discovery window sent from 300 clocks before the load on
+      for (int k = sb.sent.size() - 1; k >= 0 && sb.sent[k].clock + 300 >= load_at; k--) begin
+        kd_sent_window w = sb.sent[k];
+        string side = (w.clock <= load_at) ? "before" : "after";
+        if (w.kind != `KD_GT_DISC) continue;
+        if (w.clock <= load_at) before_load++;
+        else after_load++;
+        probe(w.s, $sformatf("sweep %0d, start of a window sent %0d clocks %s the load", j,
+                             (w.clock > load_at) ? w.clock - load_at : load_at - w.clock, side));
+        probe(w.e + tolerance, $sformatf("sweep %0d, end of a window sent %s the load", j, side));
+      end
+      drain_regf($sformatf("sweep %0d", j));
+    end
+    wait_regf_empty("after the sweeps");
+
+    tb_info($sformatf("%0d loads, %0d windows sent just before one, %0d after; REGISTER_REQs %0d taken, %0d DROP_WINDOW",
+                      sweeps, before_load, after_load, verdicts.exists(0) ? verdicts[0] : 0,
+                      verdicts.exists(`KD_C_DROP_WINDOW) ? verdicts[`KD_C_DROP_WINDOW] : 0));
+    if (before_load == 0) tb_error("no discovery window was sent just before a load");
+    if (after_load < sweeps) tb_error("a load was not followed by a discovery window");
+    if (!verdicts.exists(0) || !verdicts.exists(`KD_C_DROP_WINDOW)) tb_error("the REGISTER_REQs missed an outcome");
+    sw.set_param(`KD_GP_DISC_PERIOD, 0);
+    commit_ok();
+  endtask
+endclass
+
+// TEST SELECTION
+function automatic kd_test_base create_test_discovery(string name, kd_env env);
+  case (name)
+    "disc_overlap_windows":     begin kd_test_disc_overlap t = new(env, 16); return t; end
+    "disc_overlap_windows_256": begin kd_test_disc_overlap t = new(env, 256); return t; end
+    "commit_in_ranging":        begin kd_test_commit_in_ranging t = new(env); return t; end
+    "bmon_close_windows":       begin kd_test_bmon_close t = new(env); return t; end
+    "bmon_list_full":           begin kd_test_bmon_list_full t = new(env); return t; end
+    "miss_saturation":          begin kd_test_miss_saturation t = new(env); return t; end
+    "disable_in_ranging":       begin kd_test_disable_in_ranging t = new(env); return t; end
+    "disc_place_at_load":       begin kd_test_disc_place_at_load t = new(env); return t; end
+    default:                    return null;
+  endcase
+endfunction

@@ -1,0 +1,431 @@
+// INTAKE TEST BASE
+class kd_test_intake extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 2, report: 4, laser_on: 4, laser_off: 2, sync: 4};
+  endfunction
+
+  // Takes a link's queued REPORT away from the MAC, so the test decides when it is sent.
+  function kd_upstream take_report(int link);
+    int i = queued_report(link);
+    kd_upstream item;
+    if (i < 0) begin
+      tb_error($sformatf("no queued REPORT for link %0d", link));
+      return null;
+    end
+    item = env.mac.reports[i];
+    env.mac.reports.delete(i);
+    return item;
+  endfunction
+
+  // Sends a copy of the record with another LLID, ahead of every queued REPORT.
+  function void send_llid(bit [127:0] record, bit [14:0] llid);
+    kd_upstream item = new();
+    item.record = record;
+    item.record[`KD_R_LLID] = llid;
+    env.mac.raw.push_back(item);
+  endfunction
+
+  // Holds every REPORT from the first clock in which all listed links await a
+  // window, and returns once their REPORTs have reached the OLT.
+  task automatic hold_awaiting(int links[$]);
+    for (int tries = 0; ; tries++) begin
+      bit ready = 1;
+      if (tries > 4000) begin
+        tb_error("hold point never reached");
+        return;
+      end
+      env.clocks(1);
+      env.mac.hold = 1;
+      foreach (links[k]) if (!model.awaiting[links[k]]) ready = 0;
+      if (ready) break;
+      env.mac.hold = 0;
+      env.clocks(13);
+    end
+    wait_queued(links);
+    wait_arrived(links);
+  endtask
+
+  // No segment may meet the write, because the model learns of it only at its response.
+  task automatic disable_intake();
+    env.mac.burst_hold = 1;
+    env.clocks(4);
+    sw.write(`KD_A_CTRL, 0);
+    env.clocks(4);
+    env.mac.burst_hold = 0;
+  endtask
+
+  task automatic check_counter(int index, string label);
+    bit [31:0] value;
+    read_counter(index, value);
+    if (value != model.count[index])
+      tb_error($sformatf("%s: counter %0d reads %0d, model %0d", label, index, value, model.count[index]));
+  endtask
+
+  task automatic check_cycles(string label);
+    bit [31:0] figures[4];
+    string error;
+    for (int i = 0; i < 4; i++) sw.read(`KD_A_CYCLE_LAST + 12'(4 * i), figures[i]);
+    tb_info($sformatf("%s: CYCLE_LAST %0d MIN %0d MAX %0d COUNT %0d, model last [%0d, %0d] min [%0d, %0d] max [%0d, %0d] openings %0d",
+                      label, figures[0], figures[1], figures[2], figures[3], model.stat.last_low, model.stat.last_high,
+                      model.stat.min_low, model.stat.min_high, model.stat.max_low, model.stat.max_high,
+                      model.stat.openings));
+    error = model.stat.check_cycles(figures[0], figures[1], figures[2], figures[3], 1);
+    if (error != "") tb_error($sformatf("%s: %s", label, error));
+  endtask
+endclass
+
+// WRONG LLID
+// REPORTs for link 2 with other LLIDs are dropped as DROP_LLID and leave its
+// token alone, so its own REPORT behind them is granted. Link 3's REPORTs are
+// then lost, and one with a wrong LLID reaches the intake near the clock in
+// which the window retires, a clock later in each trial, so that it meets the
+// RETIRE re-poll there. Either order gives DROP_LLID and a RETIRE grant.
+class kd_test_drop_llid extends kd_test_intake;
+  function new(kd_env env);
+    super.new(env);
+    model.retire_wait = 1;
+  endfunction
+
+  task automatic body();
+    int two[$] = '{2};
+    bit [127:0] record;
+    int unsigned serial2;
+    int unsigned drops;
+    int unsigned retires;
+
+    set_timing(40, 400, 64, 32);
+    sw.set_param(`KD_GP_GMAX, 200);
+    sw.set_param(`KD_GP_MISS_TMO, 100);
+    setup_links(4, 1, 100, 300, KD_SRC_ON_OFF);
+    enable();
+    commit_ok();
+    wait_active(4, 2_000_000);
+    env.clocks(5_000);
+
+    // wrong LLIDs inside the window
+    hold_awaiting(two);
+    record = env.mac.reports[queued_report(2)].record;
+    serial2 = model.serial[2];
+    send_llid(record, 15'h103);
+    send_llid(record, `KD_LLID_BCAST);
+    send_llid(record, 15'h4102);
+    env.clocks(200);
+    if (model.count[`KD_C_DROP_LLID] != 3) tb_error($sformatf("model counts %0d DROP_LLID", model.count[`KD_C_DROP_LLID]));
+    check_counter(`KD_C_DROP_LLID, "three wrong LLIDs");
+    check_counter(`KD_C_RPT_ACCEPT, "three wrong LLIDs");
+    if (!model.awaiting[2]) tb_error("link 2 lost its token to a wrong LLID");
+    release_report(2);
+    env.mac.hold = 0;
+    wait_gates(2, 1, 100_000);
+    if (model.serial[2] != (serial2 + 1) % 256)
+      tb_error($sformatf("link 2 serial %0d after its REPORT, expected %0d", model.serial[2], (serial2 + 1) % 256));
+    env.clocks(2_000);
+
+    // wrong LLID beside a RETIRE
+    drops = model.count[`KD_C_DROP_LLID];
+    retires = model.retires_served;
+    for (int offset = 0; offset < 32; offset++) begin
+      kd_upstream lost;
+      bit [31:0] retire_now;
+      wait_gates(3, 1, 100_000);
+      lost = take_report(3);
+      if (lost == null) return;
+      retire_now = model.window_e[3] + model.gp(`KD_GP_MISS_TMO);
+      while (tdiff(env.tb.now, retire_now - 1) < 0) @(negedge env.tb.clk);
+      repeat (offset) @(negedge env.tb.clk);
+      send_llid(lost.record, 15'h1ff);
+    end
+    wait_gates(3, 1, 100_000);
+    if (model.count[`KD_C_DROP_LLID] != drops + 32)
+      tb_error($sformatf("model counts %0d DROP_LLID, expected %0d", model.count[`KD_C_DROP_LLID], drops + 32));
+    if (model.retires_served != retires + 32)
+      tb_error($sformatf("model served %0d RETIREs, expected 32", model.retires_served - retires));
+    check_counter(`KD_C_DROP_LLID, "wrong LLIDs beside RETIREs");
+    check_counter(`KD_C_REPOLL, "wrong LLIDs beside RETIREs");
+    env.clocks(5_000);
+  endtask
+endclass
+
+// STALE RE-POLLS
+// With CTRL.ENABLE at 0, link 2's GATE is cancelled behind link 1's stalled
+// GATE and link 3's window retires without its REPORT, so a CANCEL and a
+// RETIRE wait at the intake. A time load closes both tokens. When CTRL.ENABLE
+// is set again, both re-polls are served ahead of the STARTs, fail the token
+// rule and count DROP_STALE, and both links restart with their START.
+class kd_test_repoll_stale extends kd_test_intake;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 1, report: 2, laser_on: 0, laser_off: 0, sync: 0};
+    irq_allowed[`KD_IRQ_DEADLINE] = 1;
+  endfunction
+
+  task automatic body();
+    int held[$] = '{1, 2, 3};
+    int unsigned serial[4];
+    int unsigned gates[4];
+    int first[4];
+    bit [31:0] cancels;
+    bit [31:0] value;
+    bit [31:0] retire_by;
+    int unsigned stale_from;
+
+    set_timing(40, 400, 12, 4);
+    sw.set_param(`KD_GP_MISS_TMO, 300);
+    setup_links(4, 1, 200, 200, KD_SRC_SILENT);
+    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].late_ok = 1;
+    enable();
+    commit_ok();
+    wait_active(4, 1_000_000);
+    env.clocks(10_000);
+
+    hold_awaiting(held);
+    for (int i = 1; i < 4; i++) serial[i] = model.serial[i];
+    read_counter(`KD_C_GATE_CANCEL, cancels);
+    stale_from = model.count[`KD_C_DROP_STALE];
+
+    // CANCEL while disabled
+    release_report(1);
+    wait_busy(1, 200);
+    stall_when_presented(1);
+    env.clocks(20);
+    release_report(2);
+    wait_busy(2, 200);
+    disable_intake();
+    env.clocks(400);
+    check_stall_done();
+    read_counter(`KD_C_GATE_CANCEL, value);
+    if (value != cancels + 1) begin
+      tb_error($sformatf("GATE_CANCEL moved from %0d to %0d, expected link 2's cancel", cancels, value));
+      return;
+    end
+    model.gate_cancelled(2, env.tb.now);
+
+    // RETIRE while disabled
+    retire_by = model.window_e[3] + model.gp(`KD_GP_MISS_TMO) + 20;
+    while (tdiff(env.tb.now, retire_by) <= 0) env.clocks(50);
+    if (model.retire_pending[3] != int'(serial[3])) tb_error("link 3's window retired without a pending RETIRE");
+    check_counter(`KD_C_DROP_STALE, "re-polls pending");
+
+    // both tokens close at the load, and the re-polls still wait
+    time_load(env.tb.now + 5_000);
+    env.clocks(400);
+    check_counter(`KD_C_DROP_STALE, "after the load");
+    check_counter(`KD_C_REPOLL, "after the load");
+
+    for (int link = 2; link < 4; link++) gates[link] = env.scoreboard.gates_per_link[link];
+    enable();
+    env.mac.hold = 0;
+    if (model.count[`KD_C_DROP_STALE] < stale_from + 2)
+      tb_error($sformatf("model counts %0d stale re-polls, expected link 2's CANCEL and link 3's RETIRE",
+                         model.count[`KD_C_DROP_STALE] - stale_from));
+
+    // first GATE of each link after the enable
+    first[2] = -1;
+    first[3] = -1;
+    for (longint unsigned waited = 0; waited < 100_000 && (first[2] < 0 || first[3] < 0); waited++) begin
+      @(negedge env.tb.clk);
+      for (int link = 2; link < 4; link++)
+        if (first[link] < 0 && env.scoreboard.gates_per_link[link] != gates[link]) first[link] = model.serial[link];
+    end
+    for (int link = 2; link < 4; link++) begin
+      int expected = (serial[link] + ((link == 2) ? 2 : 1)) % 256;
+      if (first[link] < 0) tb_error($sformatf("link %0d not granted after the enable", link));
+      else if (first[link] != expected)
+        tb_error($sformatf("link %0d restarts with serial %0d, expected %0d", link, first[link], expected));
+    end
+    env.clocks(2_000);
+    check_counter(`KD_C_DROP_STALE, "after the enable");
+    check_counter(`KD_C_REPOLL, "after the enable");
+    env.clocks(5_000);
+  endtask
+endclass
+
+// TABLE REQUESTS BEHIND A COMMIT POINT
+// Link 0's REPORT is the held request that lands a commit of GMAX. The
+// REPORTs of six more links wait at the MAC meanwhile and follow it 20 clocks
+// later, and four REPORTs whose drift exceeds DRIFT_LIMIT follow those two
+// clocks apart, the first 28, 33 or 38 clocks behind link 0's. Link 0 and the
+// six are granted, and the four links are quarantined, so their zeroing table
+// requests end in kd_alloc while grants of the same epoch go to the timeline
+// one every few clocks. Every
+// quarantined link is reranged before the next trial. The report time of
+// 32 TQ keeps a drifted REPORT inside its window, and the guard of 24 TQ
+// keeps a drifted burst off its neighbours.
+class kd_test_two_ends extends kd_test_intake;
+  localparam int DRIFTING = 4;
+  localparam int LINKS = 11;
+
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 24, report: 32, laser_on: 4, laser_off: 2, sync: 4};
+    model.retire_wait = 1;
+  endfunction
+
+  task automatic body();
+    int opener[$] = '{0};
+    bit [31:0] gmax = 40;
+
+    set_timing(40, 200, 64, 32);
+    sw.set_param(`KD_GP_GMAX, gmax);
+    sw.set_param(`KD_GP_MIN_GRANT, 20);
+    sw.set_param(`KD_GP_MISS_TMO, 20_000);
+    setup_links(LINKS, 1, 60, 60, KD_SRC_SILENT);
+    enable();
+    commit_ok();
+    wait_active(LINKS, 1_000_000);
+    env.clocks(2_000);
+
+    for (int trial = 0; trial < 3; trial++) begin
+      kd_upstream reports[int];
+      int unsigned gates[int];
+      int unsigned drifts = model.count[`KD_C_DROP_DRIFT];
+      longint unsigned waited;
+
+      // the next REPORT of each drifting link shows 20 TQ of drift
+      for (int link = 1; link <= DRIFTING; link++) begin
+        env.onus[link].rtt = (env.onus[link].rtt == 60) ? 80 : 60;
+        env.onus[link].rtt_nominal = env.onus[link].rtt;
+        gates[link] = env.scoreboard.gates_per_link[link];
+      end
+      waited = 0;
+      while (reports.size() < DRIFTING && waited < 100_000) begin
+        env.clocks(10);
+        waited += 10;
+        for (int link = 1; link <= DRIFTING; link++)
+          if (!reports.exists(link) && env.scoreboard.gates_per_link[link] != gates[link]) begin
+            reports[link] = take_report(link);
+            if (reports[link] == null) return;
+          end
+      end
+      if (reports.size() < DRIFTING) begin
+        tb_error($sformatf("trial %0d: %0d of %0d drifting links granted", trial, reports.size(), DRIFTING));
+        return;
+      end
+
+      // link 0 opens the next cycle
+      for (int tries = 0; ; tries++) begin
+        if (tries > 4000) begin
+          tb_error("hold point never reached");
+          return;
+        end
+        env.clocks(1);
+        env.mac.hold = 1;
+        if (model.served[0] && model.awaiting[0] && queued_report(0) >= 0) break;
+        env.mac.hold = 0;
+        env.clocks(13);
+      end
+      wait_arrived(opener);
+      gmax = (gmax == 40) ? 50 : 40;
+      sw.set_param(`KD_GP_GMAX, gmax);
+      commit_done = 0;
+      fork
+        begin
+          commit_ok();
+          commit_done = 1;
+        end
+      join_none
+      env.clocks(4000);
+      if (commit_done) tb_error("commit landed before link 0's REPORT");
+      release_report(0);
+      env.clocks(20);
+      env.mac.hold = 0;
+      env.clocks(8 + 5 * trial);
+      for (int link = 1; link <= DRIFTING; link++) begin
+        env.mac.raw.push_back(reports[link]);
+        env.clocks(2);
+      end
+      wait (commit_done);
+
+      // quarantine and reranging
+      waited = 0;
+      while ((model.count[`KD_C_DROP_DRIFT] != drifts + DRIFTING || model.active_links() != LINKS) &&
+             waited < 300_000) begin
+        env.clocks(100);
+        waited += 100;
+      end
+      if (model.count[`KD_C_DROP_DRIFT] != drifts + DRIFTING) begin
+        tb_error($sformatf("trial %0d: %0d of %0d drifts seen", trial, model.count[`KD_C_DROP_DRIFT] - drifts,
+                           DRIFTING));
+        return;
+      end
+      if (model.active_links() != LINKS) begin
+        tb_error($sformatf("trial %0d: %0d links active after the reranging", trial, model.active_links()));
+        return;
+      end
+      for (int link = 1; link <= DRIFTING; link++)
+        if (model.rtt[link] != env.onus[link].rtt)
+          tb_error($sformatf("trial %0d: link %0d reranged to RTT %0d, ONU RTT %0d", trial, link, model.rtt[link],
+                             env.onus[link].rtt));
+      check_counter(`KD_C_DROP_DRIFT, $sformatf("trial %0d", trial));
+      tb_info($sformatf("trial %0d: %0d links quarantined and reranged by clock %0d", trial, DRIFTING, env.tb.cycle));
+    end
+    env.clocks(2_000);
+  endtask
+endclass
+
+// POLLING CYCLE OPENED BY A RE-POLL
+// One link alone opens a cycle with every request. Some of its REPORTs are
+// lost, so the RETIRE of the window opens the next cycle instead. The cycle
+// figures are read after every opening and held to the model's range for it,
+// also for cycles from one RETIRE to the next.
+class kd_test_cycle_repoll extends kd_test_intake;
+  function new(kd_env env);
+    super.new(env);
+    model.retire_wait = 1;
+  endfunction
+
+  task automatic body();
+    int lost[$] = '{3, 4, 7, 10, 11};
+
+    set_timing(40, 400, 64, 32);
+    sw.set_param(`KD_GP_MIN_GRANT, 40);
+    sw.set_param(`KD_GP_MISS_TMO, 300);
+    setup_links(1, 1, 250, 250, KD_SRC_SILENT);
+    enable();
+    commit_ok();
+    wait_active(1, 1_000_000);
+    env.clocks(5_000);
+
+    // clear with no record moving
+    env.mac.hold = 1;
+    env.mac.burst_hold = 1;
+    env.sink.stall_left = 40;
+    env.clocks(6);
+    sw.write(`KD_A_CNT_CLEAR, 1);
+    env.clocks(4);
+    env.mac.hold = 0;
+    env.mac.burst_hold = 0;
+    check_cycles("after CNT_CLEAR");
+
+    for (int window = 0; window < 14; window++) begin
+      int unsigned openings = model.stat.openings;
+      longint unsigned waited = 0;
+      foreach (lost[k]) if (lost[k] == window) env.mac.drop_link = 0;
+      while (model.stat.openings == openings && waited < 200_000) begin
+        env.clocks(10);
+        waited += 10;
+      end
+      if (model.stat.openings == openings) begin
+        tb_error($sformatf("window %0d: no cycle opened", window));
+        return;
+      end
+      env.clocks(60);
+      check_cycles($sformatf("window %0d, %0d re-poll openings", window, model.stat.repoll_openings));
+    end
+    if (model.stat.repoll_openings != lost.size())
+      tb_error($sformatf("%0d cycles opened by a RETIRE, expected %0d", model.stat.repoll_openings, lost.size()));
+    if (model.stat.late_requests != 0) tb_error("a re-poll was learned late");
+  endtask
+endclass
+
+// TEST SELECTION
+function automatic kd_test_base create_test_intake(string name, kd_env env);
+  case (name)
+    "drop_llid":    begin kd_test_drop_llid t = new(env); return t; end
+    "repoll_stale": begin kd_test_repoll_stale t = new(env); return t; end
+    "two_ends":     begin kd_test_two_ends t = new(env); return t; end
+    "cycle_repoll": begin kd_test_cycle_repoll t = new(env); return t; end
+    default:        return null;
+  endcase
+endfunction
