@@ -145,11 +145,25 @@ BENCH_BINS := $(BUILD)/test/kd_tb/Vkd_tb $(BUILD)/test/kd_tb_frame/Vkd_tb $(fore
 benches: $(BENCH_BINS)
 
 # REGRESSION
-# Benches that fail to build are left without a binary, and the runner counts their tests as failed.
-test:
-	@rm -f $(BUILD)/test/summary.txt
-	@-$(MAKE) -k -j $(NPROC) --no-print-directory benches
-	@scripts/run_tests -j $(NPROC) $(BUILD)/test $(UNIT_BENCHES)
+# The regression runs the coverage-instrumented benches, so one build and one run of the list
+# serve both this target and the coverage report. Benches that fail to build are left without a
+# binary, and the runner counts their tests as failed.
+COV_BUILD   := $(BUILD)/coverage
+COV_OFF     := $(abspath $(COV_BUILD))/dv_coverage_off.vlt
+COV_FLAGS   := --coverage-line --coverage-user $(COV_OFF)
+COV_VFLAGS  := $(VFLAGS) $(COV_FLAGS)
+
+# Only the RTL is measured, so the testbench, its classes and the checkers get no line or branch
+# points, while the checkers' cover properties are kept. The file is written here because a
+# Verilator configuration cannot be given on the command line.
+$(COV_OFF):
+	@mkdir -p $(@D)
+	@printf '%s\n' '`verilator_config' 'coverage_off -file "dv/*"' > $@
+
+test: $(COV_OFF)
+	@rm -f $(COV_BUILD)/test/summary.txt
+	@-$(MAKE) -k -j $(NPROC) --no-print-directory benches BUILD=$(COV_BUILD) VFLAGS="$(COV_VFLAGS)"
+	@COVERAGE_DATA=$(COV_BUILD)/data scripts/run_tests -j $(NPROC) $(COV_BUILD)/test $(UNIT_BENCHES)
 
 # MURPHI MODELS
 MODELS := $(wildcard model/*.m)
@@ -172,13 +186,15 @@ model:
 	if [ $$status -eq 0 ]; then echo "model passed"; fi; exit $$status
 
 # MUTANTS
-# The ccache counts show how much of the mutant builds came from the plain builds.
+# A mutant's test is judged against its verdict in the last regression, so make test must run
+# first. The mutants are built plain, and the ccache counts show how much of their builds came
+# from the plain benches.
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
 	  echo "mutants: no unit selected in MUTANT_UNITS, nothing run"; \
 	else \
 	  [ -z "$(OBJCACHE)" ] || ccache --zero-stats > /dev/null; \
-	  status=0; NPROC=$(NPROC) scripts/mutant_run $(BUILD) $(MUTANT_UNITS) || status=1; \
+	  status=0; NPROC=$(NPROC) scripts/mutant_run $(BUILD) $(COV_BUILD)/test $(MUTANT_UNITS) || status=1; \
 	  [ -z "$(OBJCACHE)" ] || ccache --print-stats | awk -F'\t' \
 	    '/^(direct|preprocessed)_cache_hit\t/ {hit += $$2} /^cache_miss\t/ {miss = $$2} \
 	    END {printf "ccache in mutant builds: %d hits, %d misses\n", hit, miss}'; \
@@ -209,62 +225,73 @@ formal:
 
 # COVERAGE
 # --coverage-line gives line points (blocks, case items) and branch points (if, else and ?: arms).
-# The report counts case items as branches too. Cover properties come from --coverage-user.
+# The report counts case items as branches too. Cover properties come from --coverage-user, and
+# their list is read from the checkers. COV_REUSE=1 reports on the last regression instead of
+# running it again, which is how CI calls this target.
 VERILATOR_COVERAGE ?= verilator_coverage
-COV_BUILD   := $(BUILD)/coverage
-COV_FLAGS   := --coverage-line --coverage-user
-# The coverage build leaves its one-time setup code unoptimized. That code registers every point,
-# makes up half of the generated C++ and took longest to compile at -O1.
-COV_VFLAGS  := $(subst -CFLAGS -O1,-MAKEFLAGS OPT_FAST=-O1,$(VFLAGS)) $(COV_FLAGS)
 COV_WAIVERS := dv/coverage_waivers.txt
 COV_MIN     ?= 90
-COV_BENCHES := kd_tb $(foreach u,$(UNIT_BENCHES),kd_$(u)_tb)
+COV_REUSE   ?= 0
 
-# The runner starts every run in this folder, so each is started through scripts/coverage_exec to
-# write its own data file. nproc honours OMP_NUM_THREADS, which holds the runner to NPROC jobs.
 coverage:
-	@start=$$SECONDS; status=0; \
-	rm -rf $(COV_BUILD)/run $(COV_BUILD)/data $(COV_BUILD)/report; \
-	mkdir -p $(COV_BUILD)/data $(COV_BUILD)/report; \
-	$(MAKE) -k --no-print-directory benches BUILD=$(COV_BUILD) VFLAGS="$(COV_VFLAGS)" || status=1; \
-	for b in $(COV_BENCHES); do \
-	  mkdir -p $(COV_BUILD)/run/$$b; \
-	  [ -x $(COV_BUILD)/test/$$b/V$$b ] && ln -s $(CURDIR)/scripts/coverage_exec $(COV_BUILD)/run/$$b/V$$b; \
-	done; \
-	COVERAGE_BINARIES=$(abspath $(COV_BUILD)/test) COVERAGE_DATA=$(abspath $(COV_BUILD)/data) \
-	  OMP_NUM_THREADS=$(NPROC) scripts/run_tests $(COV_BUILD)/run $(UNIT_BENCHES) || status=1; \
+	@status=0; \
+	if [ "$(COV_REUSE)" != 1 ]; then $(MAKE) --no-print-directory test || status=1; fi; \
+	rm -rf $(COV_BUILD)/report; \
+	mkdir -p $(COV_BUILD)/report; \
 	if ls $(COV_BUILD)/data/*.dat > /dev/null 2>&1; then \
 	  $(VERILATOR_COVERAGE) --write $(COV_BUILD)/report/coverage.dat $(COV_BUILD)/data/*.dat; \
 	  $(VERILATOR_COVERAGE) --write-info $(COV_BUILD)/report/coverage.info $(COV_BUILD)/report/coverage.dat; \
 	  $(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/report/annotated $(COV_BUILD)/report/coverage.dat > /dev/null; \
 	fi; \
 	scripts/coverage_report $(COV_BUILD)/report/coverage.dat $(COV_WAIVERS) $(COV_MIN) \
-	  $(COV_BUILD)/run/summary.txt $(COV_BUILD)/data | tee $(COV_BUILD)/report/summary.txt || status=1; \
-	echo "coverage took $$(( (SECONDS - start) / 60 )) min $$(( (SECONDS - start) % 60 )) s"; \
+	  $(COV_BUILD)/test/summary.txt $(COV_BUILD)/data dv/checkers | tee $(COV_BUILD)/report/summary.txt || status=1; \
 	if [ $$status -eq 0 ]; then echo "coverage passed"; else echo "coverage failed"; fi; exit $$status
 
 # CI
-# Lint, elab and the proofs are single-threaded, so they run beside the test stage and their output is shown
-# after it. Every stage runs even after a failure, and the regression summary is repeated last.
+# Lint, elab and the proofs are single-threaded, so they run beside the regression and the
+# coverage report, and their output is shown after them. Every stage runs even after a failure.
+# Each target's wall and CPU seconds (user plus system, children included) are kept by bash's
+# time, and a figure that is missing fails the run. The regression summary is repeated last.
+CI_SIDE    := lint elab formal
+CI_TARGETS := test coverage $(CI_SIDE) mutants
+
 ci:
-	@mkdir -p $(BUILD)
-	@status=0; \
-	for t in lint elab formal; do \
-	  rm -f $(BUILD)/ci_$$t.rc; \
-	  { $(MAKE) --no-print-directory $$t > $(BUILD)/ci_$$t.log 2>&1 && rc=0 || rc=$$?; \
-	    echo $$rc > $(BUILD)/ci_$$t.rc; } & \
+	@mkdir -p $(BUILD)/ci
+	@status=0; start=$$SECONDS; TIMEFORMAT='%R %U %S'; \
+	rm -f $(BUILD)/ci/*; \
+	for t in $(CI_SIDE); do \
+	  { time { $(MAKE) --no-print-directory $$t > $(BUILD)/ci/$$t.log 2>&1 && rc=0 || rc=$$?; \
+	    echo $$rc > $(BUILD)/ci/$$t.rc; }; } 2> $(BUILD)/ci/$$t.time & \
 	done; \
 	echo "== make test"; \
-	$(MAKE) --no-print-directory test || { echo "make test failed"; status=1; }; \
+	{ time { $(MAKE) --no-print-directory test 2>&3 || { echo "make test failed"; status=1; }; }; } 3>&2 2> $(BUILD)/ci/test.time; \
+	echo "== make coverage"; \
+	{ time { $(MAKE) --no-print-directory coverage COV_REUSE=1 2>&3 || { echo "make coverage failed"; status=1; }; }; } \
+	  3>&2 2> $(BUILD)/ci/coverage.time; \
 	wait; \
-	for t in lint elab formal; do \
+	for t in $(CI_SIDE); do \
 	  echo "== make $$t"; \
-	  cat $(BUILD)/ci_$$t.log; \
-	  [ "$$(cat $(BUILD)/ci_$$t.rc 2> /dev/null)" = 0 ] || { echo "make $$t failed"; status=1; }; \
+	  cat $(BUILD)/ci/$$t.log; \
+	  [ "$$(cat $(BUILD)/ci/$$t.rc 2> /dev/null)" = 0 ] || { echo "make $$t failed"; status=1; }; \
 	done; \
 	echo "== make mutants"; \
-	$(MAKE) --no-print-directory mutants || { echo "make mutants failed"; status=1; }; \
-	tail -n 1 $(BUILD)/test/summary.txt 2>/dev/null || true; \
+	{ time { $(MAKE) --no-print-directory mutants 2>&3 || { echo "make mutants failed"; status=1; }; }; } 3>&2 2> $(BUILD)/ci/mutants.time; \
+	echo "== seconds per target (lint, elab and formal ran beside test and coverage)"; \
+	printf '%-10s %8s %8s\n' target wall cpu; \
+	cpu_sum=0; \
+	for t in $(CI_TARGETS); do \
+	  read -r wall user sys < <(tail -n 1 $(BUILD)/ci/$$t.time 2> /dev/null || true) || true; \
+	  if [[ "$${wall:-}" =~ ^[0-9.]+$$ && "$${user:-}" =~ ^[0-9.]+$$ && "$${sys:-}" =~ ^[0-9.]+$$ ]]; then \
+	    cpu=$$(awk -v u=$$user -v s=$$sys 'BEGIN {printf "%.0f", u + s}'); \
+	    printf '%-10s %8.0f %8s\n' $$t $$wall $$cpu; \
+	    cpu_sum=$$((cpu_sum + cpu)); \
+	  else \
+	    echo "$$t: no time figure in $(BUILD)/ci/$$t.time"; status=1; \
+	  fi; \
+	  wall=; user=; sys=; \
+	done; \
+	printf '%-10s %8d %8d\n' ci $$((SECONDS - start)) $$cpu_sum; \
+	tail -n 1 $(COV_BUILD)/test/summary.txt 2>/dev/null || true; \
 	exit $$status
 
 clean:
