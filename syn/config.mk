@@ -4,7 +4,8 @@ KD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 export PLATFORM     = asap7
 export DESIGN_NAME ?= kd_top_poll
 
-export VERILOG_FILES        = $(addprefix $(KD_ROOT)/,$(filter %.v %.sv,$(shell cat $(KD_ROOT)/rtl/kd_poll.f)))
+# Both builds' lists are read, because the framed top, kd_frame and kd_map are only in the framed list.
+export VERILOG_FILES        = $(addprefix $(KD_ROOT)/,$(sort $(filter %.v %.sv,$(shell cat $(KD_ROOT)/rtl/kd_poll.f $(KD_ROOT)/rtl/kd_frame.f))))
 export VERILOG_INCLUDE_DIRS = $(KD_ROOT)/rtl
 export VERILOG_DEFINES      = -DKD_ASAP7
 export SDC_FILE             = $(KD_ROOT)/syn/constraints.sdc
@@ -45,6 +46,18 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 
+# PINS
+# Pins keep four tracks apart, and a unit with more pins than its core edge can hold at that
+# spacing gets a larger core (syn/pre_floorplan.tcl). M7 takes vertical pins beside M5 so that
+# such a core is about half the area. M6 is left out because its power stripes end in pins at
+# the core edge, and the pin placer does not avoid them.
+export KD_PIN_SPACING    = 4
+export KD_PIN_LAYERS_HOR = M4
+export KD_PIN_LAYERS_VER = M5 M7
+export IO_PLACER_H       = $(KD_PIN_LAYERS_HOR)
+export IO_PLACER_V       = $(KD_PIN_LAYERS_VER)
+export PLACE_PINS_ARGS   = -min_distance $(KD_PIN_SPACING) -min_distance_in_tracks
+
 # The reset net has no buffer tree until placement, so floorplan repair leaves its paths out.
-export PRE_FLOORPLAN_TCL  = $(KD_ROOT)/syn/reset_untimed.tcl
+export PRE_FLOORPLAN_TCL  = $(KD_ROOT)/syn/pre_floorplan.tcl
 export POST_FLOORPLAN_TCL = $(KD_ROOT)/syn/reset_timed.tcl

@@ -52,21 +52,72 @@ proc logic_depth { path_end } {
   return $outputs
 }
 
-# SUMMARY
-set setup_slack [sta::worst_slack -max -corner WC]
-lappend lines [format "worst setup slack %.1f ps (WC)" $setup_slack]
-if { $stage != "synth" } {
-  set hold_slack [sta::worst_slack -min -corner BC]
-  lappend lines [format "worst hold slack %.1f ps (BC)" $hold_slack]
+# Physical-only cells are left out of the cell count and the area.
+proc is_logic_cell { master } {
+  return [expr { [$master getType] in {CORE CORE_TIEHIGH CORE_TIELOW CORE_ANTENNACELL BLOCK} }]
 }
-lappend lines "cells [llength [$block getInsts]]"
-set macros 0
-foreach inst [$block getInsts] {
-  if { [[$inst getMaster] isBlock] } {
-    incr macros
+
+proc worst_of { path_ends } {
+  if { [llength $path_ends] == 0 } {
+    return "none"
+  }
+  return [format "%.1f ps" [get_property [lindex $path_ends 0] slack]]
+}
+
+# SUMMARY
+if { $stage == "synth" } {
+  set corners [list WC]
+} else {
+  set corners [list WC BC]
+}
+set setup_slack {}
+set hold_slack {}
+foreach corner $corners {
+  set slack [sta::worst_slack -max -corner $corner]
+  lappend setup_slack $slack
+  lappend lines [format "worst setup slack %.1f ps (%s)" $slack $corner]
+}
+if { $stage != "synth" } {
+  foreach corner $corners {
+    set slack [sta::worst_slack -min -corner $corner]
+    lappend hold_slack $slack
+    lappend lines [format "worst hold slack %.1f ps (%s)" $slack $corner]
   }
 }
-lappend lines "macros $macros"
+
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set registers_out [all_registers -clock_pins]
+set registers_in [all_registers -data_pins]
+lappend lines "worst setup slack register to register [worst_of [find_timing_paths \
+  -path_delay max -corner WC -from $registers_out -to $registers_in -group_path_count 1]] (WC)"
+lappend lines "worst setup slack from inputs [worst_of [find_timing_paths \
+  -path_delay max -corner WC -from $inputs -group_path_count 1]] (WC)"
+lappend lines "worst setup slack to outputs [worst_of [find_timing_paths \
+  -path_delay max -corner WC -to $outputs -group_path_count 1]] (WC)"
+
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { ![is_logic_cell $master] } {
+    continue
+  }
+  set area [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+  if { [$master isBlock] } {
+    incr macros
+    set macro_area [expr { $macro_area + $area }]
+  } else {
+    incr cells
+    set cell_area [expr { $cell_area + $area }]
+  }
+}
+lappend lines "cells $cells" "macros $macros" \
+  [format "area %.1f um2 (standard cells %.1f, macros %.1f)" \
+    [expr { $cell_area + $macro_area }] $cell_area $macro_area]
 
 # WORST PATHS
 proc path_table { title path_ends path_count } {
@@ -114,26 +165,72 @@ foreach unit [lsort [dict keys $unit_worst]] {
 }
 
 # ROUTING
+# The DRC count is read from the router's own report, so a run without one fails.
 if { $stage != "synth" } {
+  set routed 0
   set unrouted 0
   foreach net [$block getNets] {
     if { [$net getSigType] in {POWER GROUND} } {
       continue
     }
-    if { [llength [$net getITerms]] + [llength [$net getBTerms]] > 1 && [$net getWire] == "NULL" } {
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] == "NULL" } {
       incr unrouted
+    } else {
+      incr routed
     }
   }
-  set drc_count 0
+  # The router may leave no report when it ends clean, so its log gives the count then.
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+  set route_log $::env(LOG_DIR)/5_2_route.log
   if { [file exists $drc_file] } {
     set channel [open $drc_file r]
     set drc_count [regexp -all -line {^\s*violation type} [read $channel]]
     close $channel
+  } elseif { [file exists $route_log] } {
+    set channel [open $route_log r]
+    set counts [regexp -all -inline -line {Number of violations = ([0-9]+)} [read $channel]]
+    close $channel
+    if { [llength $counts] == 0 } {
+      error "no violation count in $route_log"
+    }
+    set drc_count [lindex $counts end]
+  } else {
+    error "neither $drc_file nor $route_log exists"
   }
-  set result [expr { $setup_slack >= 0 && $hold_slack >= 0 && $unrouted == 0 && $drc_count == 0 }]
-  lappend lines "" "unrouted nets $unrouted" "drc violations $drc_count" \
-    "result [expr { $result ? "pass" : "fail" }]"
+  set result [expr { $unrouted == 0 && $drc_count == 0 }]
+  foreach slack [concat $setup_slack $hold_slack] {
+    if { $slack < 0 } {
+      set result 0
+    }
+  }
+  lappend lines "" "routed nets $routed" "unrouted nets $unrouted" "drc violations $drc_count"
+}
+
+# SECTIONS
+set number {-?[0-9.]+}
+set required [list "^cells \[0-9\]+$" "^area $number um2" \
+  "^worst setup slack register to register ($number ps|none)" \
+  "^worst setup slack from inputs ($number ps|none)" \
+  "^worst setup slack to outputs ($number ps|none)"]
+foreach corner $corners {
+  lappend required "^worst setup slack $number ps \\($corner\\)$"
+}
+if { $stage != "synth" } {
+  foreach corner $corners {
+    lappend required "^worst hold slack $number ps \\($corner\\)$"
+  }
+  lappend required "^routed nets \[0-9\]+$" "^unrouted nets \[0-9\]+$" "^drc violations \[0-9\]+$"
+}
+foreach section $required {
+  if { [lsearch -regexp $lines $section] < 0 } {
+    error "report section missing: $section"
+  }
+}
+if { $stage != "synth" } {
+  lappend lines "result [expr { $result ? "pass" : "fail" }]"
 }
 
 # OUTPUT

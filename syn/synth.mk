@@ -4,18 +4,31 @@ SYN_TOP   ?= kd_top_poll
 SYN_CORES ?= 4
 SYN_WORK  = $(abspath $(or $(BUILD),build))/syn
 
-# LAYOUT SIZES
-# The polling build is about 215,000 cells, and kd_reg and kd_rpt do not shrink with the link
-# count, so the layout is run unit by unit at half the links and ONUs.
-PNR_UNITS ?= kd_ctx kd_rpt kd_alloc kd_tl kd_gq kd_cfg kd_disc kd_reg
+# SYN_HIER=1 keeps every submodule and lists its own cells and area. SYN_PARAMS sets top
+# parameters (for example NLINK 64).
+SYN_HIER   ?= 0
+SYN_PARAMS ?=
 
-PNR_PARAMS_kd_ctx   = NLINK 128 NONU 64
-PNR_PARAMS_kd_rpt   = NLINK 128
-PNR_PARAMS_kd_alloc = NLINK 128
+# LAYOUT SIZES
+# The framed build synthesizes to about 733,000 cells and kd_fair alone to over 400,000, so the
+# layout is run unit by unit. kd_fair is laid out with a 16-entry table, kd_gq with 16 entries
+# and kd_map with a 128-window store. kd_reg, kd_ctx, kd_rpt, kd_alloc and kd_bmon run at a
+# quarter of the links and ONUs (kd_bmon with a 128-window list), and kd_disc, kd_cfg and
+# kd_stat at half. kd_reg and kd_alloc still come to about 38,000 cells at that size.
+PNR_UNITS ?= kd_reg kd_ctx kd_rpt kd_fair kd_alloc kd_tl kd_gq kd_map kd_frame kd_disc kd_bmon \
+             kd_cfg kd_stat
+
+PNR_PARAMS_kd_reg   = NLINK 64 NONU 32
+PNR_PARAMS_kd_ctx   = NLINK 64 NONU 32
+PNR_PARAMS_kd_rpt   = NLINK 64
+PNR_PARAMS_kd_fair  = NLINK 16
+PNR_PARAMS_kd_alloc = NLINK 64
 PNR_PARAMS_kd_gq    = DEPTH 16
-PNR_PARAMS_kd_cfg   = NLINK 128 NONU 64
+PNR_PARAMS_kd_map   = STORE 128
 PNR_PARAMS_kd_disc  = NLINK 128
-PNR_PARAMS_kd_reg   = NLINK 128 NONU 64
+PNR_PARAMS_kd_bmon  = NLINK 64 DEPTH 128
+PNR_PARAMS_kd_cfg   = NLINK 128 NONU 64
+PNR_PARAMS_kd_stat  = NLINK 128
 
 # The flow's own make must not see this Makefile's flags or overrides.
 syn_flow = cd $(SYN_WORK) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp \
@@ -32,18 +45,28 @@ syn_report = $(call syn_flow,$(1)) RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_N
 # Every run starts clean because the flow does not see edits to included files such as kd_defs.vh.
 
 # FULL-SIZE SYNTHESIS
+empty :=
+space := $(empty) $(empty)
+# A hierarchical or reduced run has its own variant and report, so it never replaces the
+# flat full-size figures.
+syn_variant = $(if $(filter 1,$(SYN_HIER)),hier,full)$(if $(strip $(SYN_PARAMS)),_$(subst $(space),_,$(strip $(SYN_PARAMS))))
+syn_name    = $(SYN_TOP)$(if $(filter full,$(syn_variant)),,_$(syn_variant))
+syn_stat    = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/$(syn_variant)/synth_stat.txt
+
 synth:
 	@mkdir -p $(SYN_WORK)
-	@rm -f $(SYN_WORK)/$(SYN_TOP)_synth.rpt
-	@echo "synth: $(SYN_TOP) at full size, slow corner"
-	@$(call syn_flow,$(SYN_TOP)) FLOW_VARIANT=full clean_synth > $(SYN_WORK)/$(SYN_TOP)_synth.log 2>&1
-	@$(call syn_flow,$(SYN_TOP)) FLOW_VARIANT=full synth >> $(SYN_WORK)/$(SYN_TOP)_synth.log 2>&1 || { \
-	  tail -n 30 $(SYN_WORK)/$(SYN_TOP)_synth.log; echo "synth failed, see $(SYN_WORK)/$(SYN_TOP)_synth.log"; exit 1; }
-	@$(call syn_report,$(SYN_TOP)) FLOW_VARIANT=full KD_STAGE=synth \
-	  KD_REPORT=$(SYN_WORK)/$(SYN_TOP)_synth.rpt >> $(SYN_WORK)/$(SYN_TOP)_synth.log 2>&1 || true
-	@grep -q "^worst setup slack" $(SYN_WORK)/$(SYN_TOP)_synth.rpt 2> /dev/null || { \
-	  echo "no slack line in the timing report, see $(SYN_WORK)/$(SYN_TOP)_synth.log"; exit 1; }
-	@grep -E "^(worst setup slack|cells)" $(SYN_WORK)/$(SYN_TOP)_synth.rpt
+	@rm -f $(SYN_WORK)/$(syn_name)_synth.rpt
+	@echo "synth: $(SYN_TOP) $(if $(SYN_PARAMS),with $(SYN_PARAMS),at full size), slow corner$(if $(filter 1,$(SYN_HIER)), hierarchy kept)"
+	@$(call syn_flow,$(SYN_TOP)) FLOW_VARIANT=$(syn_variant) clean_synth > $(SYN_WORK)/$(syn_name)_synth.log 2>&1
+	@$(call syn_flow,$(SYN_TOP)) FLOW_VARIANT=$(syn_variant) SYNTH_HIERARCHICAL=$(SYN_HIER) \
+	  "VERILOG_TOP_PARAMS=$(SYN_PARAMS)" synth >> $(SYN_WORK)/$(syn_name)_synth.log 2>&1 || { \
+	  tail -n 30 $(SYN_WORK)/$(syn_name)_synth.log; echo "synth failed, see $(SYN_WORK)/$(syn_name)_synth.log"; exit 1; }
+	@$(call syn_report,$(SYN_TOP)) FLOW_VARIANT=$(syn_variant) KD_STAGE=synth \
+	  KD_REPORT=$(SYN_WORK)/$(syn_name)_synth.rpt >> $(SYN_WORK)/$(syn_name)_synth.log 2>&1 || true
+	@grep -q "^worst setup slack" $(SYN_WORK)/$(syn_name)_synth.rpt 2> /dev/null || { \
+	  echo "no slack line in the timing report, see $(SYN_WORK)/$(syn_name)_synth.log"; exit 1; }
+	@grep -E "^(worst setup slack|cells|macros|area)" $(SYN_WORK)/$(syn_name)_synth.rpt
+	@$(if $(filter 1,$(SYN_HIER)),awk -f syn/module_stat.awk $(syn_stat) | tee -a $(SYN_WORK)/$(syn_name)_synth.rpt)
 
 # LAYOUT OF ONE UNIT
 define pnr_unit
@@ -54,7 +77,7 @@ define pnr_unit
     >> $(SYN_WORK)/$(1)_pnr.log 2>&1 && \
   $(call syn_report,$(1)) FLOW_VARIANT=reduced KD_STAGE=final \
     KD_REPORT=$(SYN_WORK)/$(1)_pnr.rpt >> $(SYN_WORK)/$(1)_pnr.log 2>&1; \
-  grep -E "^(worst|cells|macros|unrouted|drc|result)" $(SYN_WORK)/$(1)_pnr.rpt 2> /dev/null; \
+  grep -E "^(worst|cells|macros|area|routed|unrouted|drc|result)" $(SYN_WORK)/$(1)_pnr.rpt 2> /dev/null; \
   grep -q "^result pass" $(SYN_WORK)/$(1)_pnr.rpt 2> /dev/null || { \
     echo "pnr of $(1) failed, see $(SYN_WORK)/$(1)_pnr.log"; false; }; }
 endef
@@ -66,3 +89,62 @@ pnr:
 	@status=0; \
 	$(foreach unit,$(PNR_UNITS),$(call pnr_unit,$(unit)) || status=1;) \
 	exit $$status
+
+# GATE-LEVEL CHECK
+# Outside CI. The whole polling build is synthesized at 32 links, 16 ONUs and an 8-entry GATE
+# queue, because the full netlist is past 750,000 cells and too slow to compile and simulate.
+# The testbench keeps its 256-link model, so the test must stay on links and ONUs below those
+# sizes.
+# The flop limit of the RAM wrappers is cut by the same factor of eight, so every array that is
+# a macro at full size stays a macro. At the default 4,096 bits the link and ONU tables of
+# kd_ctx, kd_stat and kd_bmon fall into flops, and the netlist grows from 295,000 cells and
+# 36,000 flops to 416,000 cells and 58,000 flops.
+# Nothing times this netlist, so it is mapped with the area script of ABC, which takes a
+# fraction of the time of the speed script.
+GLS_PARAMS  = NLINK 32 NONU 16 GQ_DEPTH 8
+GLS_DEFINES = -DKD_ASAP7 -DKD_RAM_FLOP_BITS=512
+GLS_TEST    = link_add
+GLS_SEED    = 1
+GLS_WORK    = $(abspath $(or $(BUILD),build))/gls
+GLS_NETLIST = $(SYN_WORK)/results/asap7/kd_top_poll/gls/1_2_yosys.v
+CELL_DIR    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+GLS_MODELS  = dv/gls/kd_gls_macros.v
+
+# Verilator keeps two states only, so its flops use a plain model in place of the vendor UDPs,
+# which add nothing but X handling there and more than double the generated C++. The Icarus
+# check keeps the vendor models.
+GLS_VCELLS = $(filter-out $(wildcard $(CELL_DIR)/*SEQ*.v),$(CELL_MODELS)) dv/gls/kd_gls_cells.v
+
+# Timing checks and specify paths are left out.
+GLS_VFLAGS := --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+              --assert --x-assign unique --x-initial unique -Irtl -Idv/tb +define+KD_GLS
+
+.PHONY: gls
+
+gls:
+	@mkdir -p $(SYN_WORK) $(GLS_WORK)
+	@echo "gls: synthesize kd_top_poll with $(GLS_PARAMS)"
+	@$(call syn_flow,kd_top_poll) FLOW_VARIANT=gls clean_synth > $(GLS_WORK)/synth.log 2>&1
+	@$(call syn_flow,kd_top_poll) FLOW_VARIANT=gls "VERILOG_TOP_PARAMS=$(GLS_PARAMS)" \
+	  "VERILOG_DEFINES=$(GLS_DEFINES)" ABC_AREA=1 synth \
+	  >> $(GLS_WORK)/synth.log 2>&1 || { echo "gls synthesis failed, see $(GLS_WORK)/synth.log"; exit 1; }
+	@echo "gls: reset from X in Icarus"
+	@iverilog -g2012 -Irtl -o $(GLS_WORK)/reset.vvp dv/gls/kd_gls_reset_tb.v $(GLS_MODELS) \
+	  $(GLS_NETLIST) $(CELL_MODELS) > $(GLS_WORK)/reset_build.log 2>&1 || { \
+	  echo "Icarus build failed, see $(GLS_WORK)/reset_build.log"; exit 1; }
+	@vvp -n $(GLS_WORK)/reset.vvp > $(GLS_WORK)/reset.log 2>&1 || true
+	@grep -q "^TEST PASSED gls_reset" $(GLS_WORK)/reset.log || { \
+	  grep -E "clock|FAILED" $(GLS_WORK)/reset.log | head -20; echo "gls reset failed, see $(GLS_WORK)/reset.log"; exit 1; }
+	@echo "TEST PASSED gls_reset"
+	@echo "gls: $(GLS_TEST) $(GLS_SEED) on the netlist in Verilator"
+	@$(VERILATOR) $(GLS_VFLAGS) -Mdir $(GLS_WORK)/tb -o Vkd_tb --top-module kd_tb \
+	  $(GLS_NETLIST) $(GLS_MODELS) $(GLS_VCELLS) $(TB_SRC) > $(GLS_WORK)/tb_build.log 2>&1 || { \
+	  grep -E "%Error" $(GLS_WORK)/tb_build.log | head -20; echo "gls testbench build failed, see $(GLS_WORK)/tb_build.log"; exit 1; }
+	@$(MAKE) --no-print-directory -j $(NPROC) -C $(GLS_WORK)/tb -f Vkd_tb.mk $(VOPT) Vkd_tb \
+	  >> $(GLS_WORK)/tb_build.log 2>&1 || { echo "gls testbench compile failed, see $(GLS_WORK)/tb_build.log"; exit 1; }
+	@$(GLS_WORK)/tb/Vkd_tb +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) +verilator+rand+reset+2 \
+	  > $(GLS_WORK)/$(GLS_TEST).log 2>&1 || true
+	@grep -q "^TEST PASSED $(GLS_TEST)" $(GLS_WORK)/$(GLS_TEST).log || { \
+	  tail -n 20 $(GLS_WORK)/$(GLS_TEST).log; echo "gls test failed, see $(GLS_WORK)/$(GLS_TEST).log"; exit 1; }
+	@echo "TEST PASSED $(GLS_TEST) (gate level)"
