@@ -182,6 +182,15 @@ bitmap and the 16-bit cycle number, and stamps each request with its cycle,
 the new-cycle flag, its epoch and the number of active links not yet served.
 REGISTER_REQ and REGISTER_ACK records pass unchanged to kd_disc.
 
+The window read in front stage 1 and the serial sampled with it belong
+together. When the head of the decision queue is a REPORT for an awaiting
+link whose serial has moved on since that read, a window was placed in
+between, and the head is not decided. kd_rpt sends a re-read of the link's
+window through the front stages ahead of every other source (it reads only
+the window RAM), and front stage 3 writes the new window margins and serial
+into the head entry. The head is decided in the next clock, four clocks
+later than it would have been, against the window of the decision clock.
+
 kd_rpt also keeps the level table in kd_fair in step with the link states.
 It holds a live bit per link, set by every granting request, and sends table
 requests (``KD_RQ_SYNC``) as a third source beside ``s_rpt`` and the re-polls:
@@ -382,8 +391,10 @@ Framed timeline
 In the framed build kd_frame keeps the frame grid and kd_tl places each window
 into it, one part at a time. kd_tl runs its usual placement up to the commit
 step and then hands the window to kd_tl_part, which splits it, talks to
-kd_map on ``m_mq`` and announces every part on ``pw``. kd_tl updates SEI and
-the tail when the last part has been announced.
+kd_map on ``m_mq`` and announces every part on ``pw``. kd_tl moves SEI to
+each part's end plus its laser-off and guard as the part is handed to kd_map,
+so that a time load carries the parts already handed over, and it updates the
+tail when the last part has been announced.
 
 Frame timer
 ~~~~~~~~~~~
@@ -412,8 +423,8 @@ it), which moves up to C when C has passed it. For each part it:
 
 #. checks that the timer runs and that kd_map's store has room, and moves a
    start before ``F_C`` up to ``F_C`` (a follower keeps its tail's end),
-#. walks the grid from W to the part's frame, three clocks per frame, with the
-   hold low,
+#. checks W and then jumps over the frames between W and the part's frame in
+   power-of-two steps, with the hold low,
 #. raises ``close_hold`` and decides on that frame: the follower test, a full
    W, the fit, the split and the two no-data rules, and the discovery rule,
 #. hands the part to kd_map and then announces it on ``pw``.
@@ -432,18 +443,48 @@ A split part ends at ``X`` or, when its data runs out first, at
 the decision picks it or ``X`` with the same data compare that sets the
 part's grant, so the end adds no adder to the decision stage.
 
-The walk runs with the hold low, so ``wr_frame`` reports the furthest frame
-that the window's walks have read, never less than W. kd_frame then cannot
-change a length that the window depends on. A frame that closes during the
-walk has left the grid, so the walk starts again from step 1.
+Frame search
+~~~~~~~~~~~~
 
-The walk is linear in the number of frames between W and the part, so a part
-``K`` frames past W takes about ``3K`` clocks to place. Starts are near W
-except after a discovery or ranging window that ran past many short frames.
-With ``FRAME_LEN`` at its minimum of 1024 TQ and a discovery window near its
-largest length, the next placement can take hundreds of clocks, during which
-grants wait in the intake. No test has shown a failure from this, so we have
-left the walk linear.
+A frame is tested in three clocks: its length is read (``LEN`` before
+``CHANGE``, ``NEXT_LEN`` from it on), its end is summed and the part's start
+is compared with the end. When the start lies past the frame, the search
+jumps instead of stepping one frame at a time. With ``d`` the distance from
+the next frame's start to the part's start and ``L`` that frame's length:
+
+#. the jump step starts at ``L`` (one frame) and doubles while twice the step
+   still fits in ``d`` and, before ``CHANGE``, in the frames left before it,
+#. it then halves down to one frame, and each step that fits is taken:
+   ``d`` falls by the step, and the frame number and start move on by the
+   step's frames and length,
+#. the frame reached is tested as above. When the search stopped at
+   ``CHANGE`` with the start still further on, it jumps again with
+   ``NEXT_LEN``.
+
+Each jump clock has one subtract for the fit test and, in parallel, the adds
+of the frame number and start, so it meets the clock of the other steps. The
+step is a shifted copy of ``L``, so no multiple of a length is stored.
+
+From the entry step to the decision, a start in W takes 8 clocks and one in
+the frame after W takes 13, two more than a linear walk. A start further on
+takes ``14 + 2g`` clocks, where ``g`` is the number of doublings, and
+``20 + 2(g0 + g1)`` when the search jumps on from ``CHANGE`` (``g0`` and
+``g1`` doublings before and after it). With both lengths at least
+``KD_FRAME_LEN_MIN`` and starts less than ``2^31`` TQ ahead, ``g0 + g1`` is
+at most 39, so a search takes at most 98 clocks, within ``KD_TL_SEARCH_MAX``
+(100). A grant behind a discovery window of 210 frames of 1024 TQ reaches
+kd_map 34 clocks after kd_tl takes it, and 50 clocks when a length change
+lies 100 frames on (kd_frame bench).
+
+The search runs with the hold low. ``wr_frame`` reports the furthest frame
+that the window's tests have read, never less than W, so kd_frame cannot
+change a length that the window depends on. The jumps read lengths further
+on than that, so the first jump also records ``NEXT_LEN`` and ``CHANGE``, and
+a test that finds them changed starts the search again from step 1 with
+``wr_frame`` back at W. A frame that closes during the search has left the
+grid, so the search also starts again from step 1. A committed ``FRAME_LEN``
+reaches the grid at most once per commit and a frame closes at most once per
+``FRAME_LEN``, so each restart happens at most once in a search.
 
 kd_tl takes up a first part that must wait (timer stopped, store full) again
 from its snapshot, as it does after a lookahead hold, so ``now + GATE_LEAD``
@@ -473,6 +514,24 @@ Ranging
    no busy request and no pending re-poll. kd_disc then writes it to RANGING,
    naming QUARANTINED as the old state, and ranges it like a new link.
 
+   The ranging request carries the values of its attempt. In the clock in
+   which kd_tl takes the REGISTER record, kd_disc copies ``RTT_MIN``,
+   ``RTT_MAX``, ``RTT_MAX - RTT_MIN``, ``RX_TOLERANCE`` and ``MISS_TIMEOUT``
+   into registers of the attempt. The ranging request is built from these
+   copies and from the ONU word, so kd_tl needs no parameter of its own for
+   the window size, and the ACK check and the time-out use the same copies.
+   We chose this over keeping the request on the old bank, because the old
+   bank would have to stay intact for as long as the ranging GATE waits in
+   kd_tl, which would hold back table writes in kd_ctx.
+
+   The ONU word is read from the active bank before the REGISTER record is
+   sent, and kd_disc notes the epoch of that read. When the epoch at the
+   REGISTER record differs, a commit landed in between, and kd_disc reads
+   the ONU word again before it sends the ranging request. The re-read
+   follows the record by a few clocks, while a second commit needs a whole
+   validation pass after the first one. The checker asserts that the epoch
+   does not move between the record and the re-read data.
+
 Discovery
    kd_disc_win keeps the discovery schedule. The due time is the last request
    time plus the period times a factor of 1, or of 2 to 5 after a collision,
@@ -482,9 +541,25 @@ Discovery
    due time is left on the old timeline. A due request takes the ``dgrant`` port ahead of a DEREGISTER and
    of ranging, with its fields frozen until kd_tl takes it. kd_tl gives a
    discovery window the placement ``now`` as its deadline and kd_gq never
-   cancels it. kd_disc_win also keeps ``S`` and ``E + RX_TOLERANCE`` of the
-   last discovery window on ``pw``, and kd_disc_rec checks every REGISTER_REQ
-   against them before the registration FIFO push.
+   cancels it.
+
+   kd_disc_win keeps a table of the ``KD_DISC_OPEN`` (8) discovery windows
+   whose REGISTER_REQs can still arrive. A discovery window on ``pw`` is
+   written one clock later into the lowest free entry with ``S``,
+   ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, each sum in its
+   own stage. Every entry compares its expiry with ``now`` and leaves two
+   clocks after ``now`` passes it. A time load clears the table, and a
+   window written in the same clock wins. A request holds an entry from its
+   start until its window is written (``pending_reg``, at most two: one in
+   kd_tl and one offered), and a request starts only while the entries and
+   the pending requests leave one free. A placed window therefore always
+   finds an entry.
+
+   kd_disc_rec sends the receive time of a REGISTER_REQ to the table in the
+   clock after its transfer. Each entry compares it with its two bounds, one
+   subtraction each, and registers the hit. kd_disc_rec ORs the eight hits in
+   the next clock and decides the push or the drop there, with the
+   negative-RTT check of the first clock taking precedence.
 
 Commit
    kd_cfg validates the shadow set through its own kd_ctx port, then asks
@@ -509,24 +584,33 @@ Re-polls
    broadcast START is safe.
 
 Time load
-   ``mpcp_load`` makes kd_tl reset SEI and the tail and pulse
-   ``tl_restart``. That pulse clears every awaiting token in kd_ctx, flushes
+   ``mpcp_load`` makes kd_tl forget the tail and pulse ``tl_restart``. SEI
+   keeps its distance ahead of ``now``: the distance is taken in the load
+   clock (zero when SEI is behind) and added to the loaded time in the next,
+   so the two adds sit in separate stages. A second load in that next clock
+   keeps the distance already taken. That pulse clears every awaiting token in kd_ctx, flushes
    kd_gq except the presented record, empties the kd_bmon list and sets a
    START entry for every link in kd_rpt.
 
 Burst monitoring
    kd_bmon keeps the expected windows in a FIFO of 512 entries in one
-   ``kd_ram_1r1w``. It holds three entries in flops: the head, which
-   retires, and a cursor pair, against which segments are judged. Segments
-   arrive in receive order, so the cursor only moves forward. It passes every
-   window whose ``E + RX_TOLERANCE`` lies before the segment start, and the
-   segment is then judged against the cursor window and the one after it. No
-   loop searches the RAM. One read per clock refills whichever of the three
-   registers lost its entry, and a register that takes over its neighbour's
-   entry copies it instead of reading.
+   ``kd_ram_1r1w``. It holds nine entries in flops: the head, which retires,
+   and a cache of the ``KD_BMON_JUDGE`` (8) windows from the cursor on,
+   against which segments are judged. Segments arrive in receive order, so
+   the cursor only moves forward. It passes every window whose
+   ``E + RX_TOLERANCE`` lies before the segment start, and the segment is
+   then judged in parallel against the first two cache slots and every
+   further slot whose span ``[S - RX_TOLERANCE, E + RX_TOLERANCE]`` holds the
+   segment start. The first own window on time wins, else the first own
+   window. No loop searches the RAM. Eight slots cover every window a
+   segment can be judged against only while the windows keep the spacing
+   rule of the specification (Burst monitoring), which software must keep
+   because no unit checks it. One read per clock refills the lowest
+   cache slot that lost its entry, then the head, and when the cursor
+   advances the cache shifts down by one slot instead of reading.
 
    A judgement takes about eight clocks: a cursor compare and step for each
-   window passed, one clock each for the differences against ``S`` and
+   window passed (two more when the top slot must be read after a step), one clock each for the differences against ``S`` and
    ``E``, the tolerance compares and the outcome, and one for the actions.
    The head's age ``now - E`` is registered every clock and compared with
    ``MISS_TIMEOUT`` in the next, and a due head retires between two
@@ -1041,9 +1125,12 @@ The commit sequence is:
    ``commit_swap``. kd_ctx applies the commit's state changes in the same
    step (FREE and enabled goes to RANGING, not FREE and disabled goes to
    DRAINING).
-#. In the swap clock kd_rpt marks every live link whose link entry flipped,
-   and in the next clock every live link if ``MODE`` or ``MIN_GRANT`` differs
-   between the two banks. It sends a table request for each marked link
+#. In the swap clock kd_rpt marks every live link whose bit is set in
+   ``rekey_vec``. kd_cfg_check fills that vector during validation: for every
+   link that is not FREE it reads the shadow and the active entry, and it
+   compares the weight, the enable bit, the effective ``F``, ``A`` and ``P``
+   and the part of ``MIN_GRANT`` that can set the base, under the shadow and
+   the active globals. kd_rpt sends a table request for each marked link
    ahead of every other source and holds ``rederive_busy`` until the last one
    has left front stage 3. kd_cfg waits for ``rederive_busy`` to fall.
 #. kd_cfg pulses ``commit_release`` and kd_rpt checks the held request again
@@ -1089,6 +1176,488 @@ kd_fair, so the path is shorter than the table shows. With 256 active links
 and one REPORT every 23 clocks, the latency test measured 25 clocks from
 REPORT to GATE in limited mode and 54 clocks in weighted and tiered mode.
 
-The full design is expected to exceed 40,000 cells, most of them in the
-kd_fair table. ``make synth`` times the full size, and ``make pnr`` lays out a
-reduced link count from one configuration and SDC.
+The sizes, timing and layout of the units are given under Physical design.
+
+Physical design
+---------------
+
+The block goes through the ASAP7 OpenROAD flow from one configuration
+(``syn/config.mk``) and one SDC (``syn/constraints.sdc``). The clock is
+3.0 ns with 60 ps of setup and 15 ps of hold uncertainty. Every input and
+output has a maximum delay of 30% of the clock and a separate minimum delay
+(150 ps on inputs, -50 ps on outputs). The minimum input delay holds the
+clock-to-output time and the clock insertion delay of the launching flop. Before placement ``rst_n`` reaches
+every flop on one unbuffered net, so reset paths are left out of timing
+until the floorplan step has buffered them, and synthesis figures time data
+pins only. Setup is timed at the slow corner (WC) and hold at the fast
+corner (BC).
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` synthesizes one top at full size (256 links, 128 ONUs) and
+times it at the slow corner before placement. The flow flattens the design,
+so unit sizes come from ``make synth SYN_TOP=<unit>``, which synthesizes one
+unit alone with its default parameters. Cells are standard cells, without
+the RAM macros, and the area is the synthesis area of cells and macros
+together.
+
+The framed build at full size, from ``make synth SYN_TOP=kd_top_frame``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - kd_top_frame
+   * - cells
+     - 733,113
+   * - RAM macros
+     - 54
+   * - area
+     - 105,717 um2
+   * - worst setup slack
+     - 554.0 ps, ``mpcp_load`` to the utilization end register of kd_stat
+   * - worst setup slack, register to register
+     - 1,082.7 ps, kd_fair slot operation to the table's source select
+   * - worst setup slack, input to output
+     - 894.3 ps, ``mpcp_load`` to ``s_burst_tready``
+   * - failing endpoints
+     - none
+
+No endpoint fails at 3.0 ns. The polling build was last synthesized whole
+before kd_stat joined it (763,511 cells, 28 macros, 765 ps of worst slack),
+and a full synthesis of the present polling build has not finished.
+
+Each unit alone at full size, from ``make synth SYN_TOP=<unit>``. The rows
+of kd_rpt, kd_alloc, kd_fair, kd_tl, kd_bmon and kd_cfg are from the RTL of
+commit ba27958, and the kd_disc row from commit d1734cd. The other units
+have not changed since their rows were measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+     - area (um2)
+     - worst setup slack (ps)
+     - worst path
+     - register to register (ps)
+   * - kd_reg
+     - 43,503
+     - 0
+     - 5,523
+     - 659.7
+     - ``evt_valid`` to ``evt_ready``
+     - 2,279.1
+   * - kd_ctx
+     - 79,863
+     - 16
+     - 16,091
+     - 427.6
+     - ``commit_swap`` to ``bmn_st_taken``
+     - 1,913.8
+   * - kd_rpt
+     - 74,824
+     - 0
+     - 8,882
+     - 478.3
+     - ``epoch`` to the intake product register
+     - 1,263.6
+   * - kd_alloc
+     - 56,658
+     - 0
+     - 8,031
+     - 868.0
+     - ``gp_bank1`` to the stage-2 reserve register
+     - 1,638.5
+   * - kd_fair
+     - 438,686
+     - 2
+     - 50,854
+     - 1,031.2
+     - ``u_search`` to ``s_op_ready`` (hierarchy kept)
+     - 1,410.7
+   * - kd_tl
+     - 15,812
+     - 0
+     - 2,086
+     - 875.0
+     - ``mpcp_load`` to ``rq_end_valid``
+     - 1,914.7
+   * - kd_gq
+     - 56,021
+     - 0
+     - 7,555
+     - 952.9
+     - ``s_gq_data`` to ``s_gq_ready``
+     - 1,780.4
+   * - kd_map
+     - 16,891
+     - 16
+     - 6,658
+     - 867.2
+     - ``s_mq_data`` to ``s_mq_ready``
+     - 2,146.0
+   * - kd_frame
+     - 2,793
+     - 0
+     - 356
+     - 732.3
+     - ``now`` to ``close_valid``
+     - 1,941.8
+   * - kd_disc
+     - 17,235
+     - 0
+     - 2,243
+     - 610.6
+     - ``st_vec`` to ``st_wr_from``
+     - 1,759.5
+   * - kd_bmon
+     - 54,520
+     - 10
+     - 9,482
+     - 900.9
+     - ``rc_data`` to the list's cancelled bits
+     - 1,406.4
+   * - kd_cfg
+     - 12,717
+     - 0
+     - 1,610
+     - 514.3
+     - ``st_vec`` to ``cnt_inc``
+     - 1,943.7
+   * - kd_stat
+     - 12,498
+     - 12
+     - 4,988
+     - 1,157.9
+     - ``util_interval`` to ``util_seq``
+     - 1,936.9
+
+The worst path of every unit alone runs from an input to an output or to a
+register, because the SDC gives each port 30% of the clock. Inside the block
+most of these ports meet registers of the neighbouring unit, so the figures
+are a lower bound. The kd_disc row is from the present RTL, with the table
+of open discovery windows. Its worst paths run from an input to an output in
+the 1.14 ns that the two port budgets and the clock uncertainty leave: the
+link state through the ranging link's state mux to the state write
+(610.6 ps, 14 levels) and ``epoch`` through the discovery request start to
+``drain_ready`` (649.9 ps, 11 levels). The epoch field of kd_disc's own
+records comes from a register, because kd_tl takes the bank of ``s_disc``
+requests from its own ``epoch`` input, and with the field taken straight
+from ``epoch`` that path had 505.3 ps (487.2 ps worst, 17,246 cells).
+kd_tl is synthesized with ``FRAMED`` at 0. The kd_fair row
+is the run with its submodules kept (Level unit size below).
+
+Level unit size
+~~~~~~~~~~~~~~~
+
+We synthesized kd_fair at 256 links with its submodules kept (``make synth
+SYN_TOP=kd_fair SYN_HIER=1``, RTL of commit ba27958). It comes to 438,686
+cells and 50,854 um2, with 1,031 ps of worst setup slack (``u_search`` to
+``s_op_ready``) and 1,411 ps register to register (the store RAM to the
+unserved total). No logic is optimized across the module boundaries, so the
+count is higher than the 407,162 cells of the earlier flat run. Each module's
+own cells:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - flops
+     - area (um2)
+   * - kd_fair_table
+     - 352,330
+     - 25,747
+     - 41,501
+   * - kd_fair_search
+     - 65,510
+     - 1,143
+     - 6,181
+   * - kd_fair, own logic
+     - 14,568
+     - 1,332
+     - 1,878
+   * - kd_fair_div
+     - 3,352
+     - 232
+     - 429
+   * - kd_fair_recip
+     - 2,472
+     - 0
+     - 246
+   * - level store (``kd_ram_1r1w``, two register-file macros)
+     - 456
+     - 58
+     - 607
+
+The table holds 80% of the cells, 1,376 per position, of which 100 are
+flops. To split a position further, we mapped each of its operators alone
+with the same liberty files and ABC script:
+
+* the four-way entry select (96 bits): 736 cells
+* the three-way prefix-sum source select (48 bits): 261 cells
+* the 32-bit and the 16-bit prefix-sum adders: 222 and 116 cells
+* the 40-bit key compare and the 8-bit link compare: 159 and 10 cells
+
+These add up to 1,504 cells, 18% more than the 1,276 logic cells per position
+of the table, so we read them as shares. About two thirds of the table goes
+to the selects that shift the sorted entries, a fifth to the prefix-sum
+adders and a tenth to the compares.
+
+The same way, the probe multiplexers of kd_fair_search (a 64-way, a 16-way
+and a 4-way select of 89-bit table words per probe) map to 15,533 cells per
+probe, 46,600 for the three probes. Its six 16 x 16 and three 8 x 16
+products take about 1,500 cells per 16 x 16 product, and with them the
+multiplexers account for most of the module. The divider is small at 3,352
+cells, and the reciprocal table of the key pipeline adds 2,472.
+
+Layout
+~~~~~~
+
+``make pnr`` lays out each unit on its own, because the whole polling build
+is far past what routes in an hour. The link-sized units run at the reduced
+parameters listed in ``syn/synth.mk``. A unit passes when every net is
+routed, the router reports no DRC violation, and setup and hold slack are
+non-negative at both corners with the SDC's port delays. ``syn/report.tcl``
+writes these figures with the cells and area of each run, and fails when one
+of them cannot be read. ``make pnr`` fails when any unit fails.
+
+Many units are narrow in logic and wide in ports. kd_cfg at 128 links has
+2,805 pins on 1,270 um2 of cells, and kd_frame has 1,744 pins on 356 um2.
+The pre-floorplan step (``syn/pre_floorplan.tcl``) enlarges the core of such
+a unit until its edges give every pin four tracks and a quarter more to
+spare. Pins go on M4 at the left and right edges and on M5 and M7 at the top
+and bottom. M6 is not used, because its power stripes end in pins at the
+core edge and the pin placer does not avoid them. A unit whose logic sets
+the core keeps 40% utilization.
+
+A pin-limited core is mostly empty, and detailed routing still pays for its
+area. With pins on M4 and M5 alone, kd_frame had a 102.6 um core at 3.4%
+utilization, and detailed routing took 84 minutes (36 minutes of CPU) and
+4.2 GB. With M7 added the core side fell to 74.1 um, and the same step took
+29 minutes (28 minutes of CPU) and 3.0 GB. kd_cfg went from a 166.3 um to a
+120.4 um core.
+
+Runs of this round
+^^^^^^^^^^^^^^^^^^
+
+Every run was started as ``make pnr PNR_UNITS=<unit> SYN_CORES=1`` (kd_cfg
+with ``SYN_CORES=2``) on a clone of the branch, at most three at a time on
+a shared machine, and with the parameters of ``syn/synth.mk``. A run that
+could not finish within the round was stopped, at the latest when detailed
+routing began, to keep cores and memory for runs that could. Unless marked otherwise, the runs used the
+present configuration with pins on M4, M5 and M7.
+
+Passing layouts, with slack in ps at the slow (WC) and fast (BC) corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - cells
+     - area (um2)
+     - routed nets
+     - DRC violations
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+   * - kd_frame
+     - default
+     - 2,936
+     - 370.0
+     - 3,123
+     - 0
+     - 554.9
+     - 863.1
+     - 67.4
+     - 42.0
+   * - kd_cfg
+     - ``NLINK`` 128, ``NONU`` 64
+     - 11,220
+     - 1,406.4
+     - 12,471
+     - 0
+     - 268.9
+     - 729.0
+     - 24.5
+     - 32.2
+   * - kd_frame, pins on M4 and M5
+     - default
+     - 2,950
+     - 370.4
+     - 3,137
+     - 0
+     - 473.7
+     - 832.3
+     - 83.7
+     - 40.9
+
+Cells and area count standard cells after routing, without fill and tap
+cells. In both passing units the worst setup path runs from an input to an
+output or a register (kd_frame ``now`` to ``close_valid``, kd_cfg
+``await_vec`` to ``cnt_inc``), and register-to-register paths keep more than
+1.7 ns. kd_cfg needed four detailed-route iterations (2,137, 214, 120 and 0
+violations), 90 minutes and 8.1 GB on two threads. kd_frame needed six
+(626 to 0), 29 minutes and 3.0 GB on one thread.
+
+Runs that did not finish:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - how far it got
+   * - kd_stat, pins on M4 and M5
+     - ``NLINK`` 128
+     - 9,472 cells after synthesis, 548 pins on an 87.2 um core at 40%.
+       Hold repaired after clock tree synthesis (238 endpoints, 641
+       buffers), no global-route overflow, 2,257 violations after the first
+       detailed-route iteration, which took 52 minutes. Stopped, because the
+       next iterations could not end within the round.
+   * - kd_cfg, pins on M4 and M5
+     - ``NLINK`` 128, ``NONU`` 64
+     - 166.3 um core. Hold repaired (326 endpoints, 1,268 buffers). Stopped
+       in global routing and replaced by the run with pins on M7.
+   * - kd_map
+     - ``STORE`` 128
+     - 15,709 cells after synthesis, 1,942 pins on a 90.3 um core at 40%.
+       Hold repaired (962 endpoints, 1,361 buffers), global route without
+       overflow (13.1% of the routing resource). Stopped before detailed
+       routing, which could not end within the round and memory.
+   * - kd_disc
+     - ``NLINK`` 128
+     - 15,058 cells after synthesis, 3,068 pins on a 131.9 um core. Hold
+       repaired (650 endpoints, 2,660 buffers), global route without
+       overflow (8.0%). Stopped before detailed routing, which could not end
+       within the round.
+   * - kd_tl
+     - default
+     - 15,812 cells after synthesis, 2,838 pins on a 121.8 um core. Hold
+       repaired (532 endpoints, 980 buffers), global route without overflow
+       (7.9%). Stopped before detailed routing, which could not end within
+       the round.
+   * - kd_gq
+     - ``DEPTH`` 16
+     - 28,353 cells after synthesis, 613 pins four tracks apart on a 98.4 um
+       core at 40%. Hold repaired (263 endpoints, 90 buffers), global route
+       without overflow (19.2%). Stopped before detailed routing, which
+       could not end within the round.
+   * - kd_bmon
+     - ``NLINK`` 64, ``DEPTH`` 128
+     - 35,473 cells after synthesis, 2 macros, 2,570 pins on a 114.7 um core
+       at 40%. Stopped after the floorplan to measure its size.
+   * - kd_rpt
+     - ``NLINK`` 64
+     - 34,431 cells after synthesis, 3,579 pins on a 154.2 um core. Stopped
+       after the floorplan to measure its size.
+   * - kd_ctx
+     - ``NLINK`` 64, ``NONU`` 32
+     - 82,415 cells after synthesis, 2 macros, 3,013 pins on a 194.8 um core
+       at 40%. Stopped after the floorplan to measure its size.
+   * - kd_reg, kd_fair, kd_alloc
+     - as in ``syn/synth.mk``
+     - Not run in this round. The three runs at a time went to the smaller
+       units first.
+
+At these sizes kd_bmon, kd_rpt and kd_ctx are past what the machine routes
+in an hour. kd_ctx is larger at 64 links than at full size (79,863 cells),
+because its link arrays shrink to 4,096 bits or fewer, and the RAM wrappers
+then build them from flops (12,288 bits in ``u_lw``, ``u_ld``, ``u_op0`` and
+``u_op1``) instead of macros.
+
+Hold after clock tree synthesis was repaired in every unit that reached it,
+with the endpoints and buffers given above. In kd_map the worst hold
+endpoints before repair were the register-file write data and address, at
+-127 ps.
+
+Earlier runs
+^^^^^^^^^^^^
+
+The first runs used a minimum input delay of 50 ps, the clock-to-output time
+of the launching flop alone. Input-to-register paths then failed hold by up
+to 361 ps after clock tree synthesis, and in kd_cfg, kd_tl, kd_disc and
+kd_map the hold repair stopped at the resizer's buffer limit. The SDC now
+adds 100 ps of insertion delay of the launching flop to the minimum input
+delay.
+
+kd_gq at 16 entries is not pin-limited (613 pins on a 100 um core at 40%
+utilization), yet an earlier run of it left 7,285 violations after two hours
+of detailed routing. With the pins at the placer's default spacing of two
+tracks, the placer put each pin next to its logic, so the 179 bits of
+``s_gq_data`` and the 128 bits of ``m_gate_tdata`` gathered at the edge:
+336 of the 615 pins sat within 0.15 um of a neighbour, and the densest
+10 um of edge held 82 pins. With the pins four tracks apart, 4 pins have a
+neighbour that close and the densest 10 um holds 55. With that spacing the
+global route of this round had no overflow, but detailed routing, where the
+earlier run failed, has not been run again.
+
+kd_fair keeps about 60,000 cells at 16 entries, the smallest table the RTL
+accepts because the table is built from groups of 16 positions, so most of
+it does not follow the table size. kd_reg came to 37,443 cells and kd_alloc
+to 39,165 at 64 links. kd_reg barely shrinks with the link count (43,503
+cells at full size), because its counters and event FIFO do not depend on
+it.
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+``make gls`` (outside CI) synthesizes the whole polling build at 32 links,
+16 ONUs and an 8-entry GATE queue, because the full netlist is past 700,000
+cells and too slow to compile and simulate. The netlist then runs twice:
+
+* In Icarus, with the ASAP7 cell models and behavioural models of the RAM
+  macros (``dv/gls/kd_gls_macros.v``), every flop and RAM starts unknown.
+  ``rst_n`` is held for 8 clocks with the inputs idle, and from the first
+  clock after reset for 200 clocks every valid, ready and interrupt output
+  must be known. In that first clock none of them may be high.
+* In Verilator, the class-based testbench runs ``link_add`` with seed 1 on
+  the netlist. The bound checkers and the commit probe need the RTL
+  hierarchy, so ``KD_GLS`` leaves them out. The testbench keeps its 256-link
+  model, so the test must stay below the reduced sizes. ``link_add`` uses
+  link 5 on ONU 3, and it passes on the RTL at these sizes.
+
+Three settings shorten the steps:
+
+* The RAM wrappers keep an array in flops only up to ``KD_RAM_FLOP_BITS``
+  bits, 4,096 by default. The gate-level build sets 512, an eighth like its
+  link and ONU counts, so every array that is a macro at full size stays a
+  macro. At 4,096 bits the link and ONU tables of kd_ctx, kd_stat and kd_bmon
+  fell into flops, and the netlist had 415,660 cells with 58,419 flops and 8
+  macros. At 512 it has 295,248 cells with 36,118 flops and 28 macros.
+* The netlist is mapped with the area script of ABC, because nothing times
+  it. With the speed script the synthesis ran for over two hours on a loaded
+  machine without finishing. With the area script it took 26 minutes (778 s
+  of CPU).
+* Verilator keeps two states, so in its run the flops use a plain model
+  (``dv/gls/kd_gls_cells.v``) in place of the vendor UDPs. On kd_disc alone
+  the vendor flop model more than doubled the generated C++ (20 MB against
+  8.5 MB). Icarus keeps the vendor models, because the reset check depends
+  on their X behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - result
+   * - synthesis at 32 links, 16 ONUs, 8 GATE entries
+     - 295,248 cells, 36,118 flops, 28 macros, 48,606 um2
+   * - reset from X in Icarus (``gls_reset``)
+     - passed
+   * - ``link_add`` 1 on the netlist in Verilator
+     - not finished
+
+The synthesis and the Icarus run are from ``make gls`` on the RTL of commit
+ba27958. The Verilator build was stopped after 45 minutes (25 minutes of
+CPU) in its front end, where nearly all the time went to inlining the cells
+into the flat netlist. That step grows faster than the square of the netlist
+size. Measured with ``--stats`` on single units, it took 2.1 s for the 17,246
+cells of kd_disc and 124 s for the 74,824 cells of kd_rpt, and neither
+``--flatten`` nor ``--inline-mult -1`` shortened it. A netlist that keeps
+each unit as a module would let Verilator inline one unit at a time. It has
+not been tried.

@@ -81,7 +81,7 @@ First review
      - Every link has a base ``max(F + a, MIN_GRANT)``. The level splits
        ``B`` less every base, the ledger reserves the bases of unserved links,
        and BASE_SUM checks the sum of ``max(F + A, MIN_GRANT)``.
-     - ``min_grant``, ``regmap``, ``ledger_binds`` (pass), ``ledger_binds_tiered`` (known issue, its stimulus does not yet make the ledger bind with an assured part)
+     - ``min_grant``, ``regmap``, ``ledger_binds``, ``ledger_binds_tiered`` (pass)
    * - DR-7
      - A serial binary search in kd_fair took about 50 clocks and accepted an
        operation only every 33 clocks, and overlapping operations read a
@@ -234,12 +234,18 @@ DR-17 to DR-30 were found, and the plan was fixed for each.
      - After a time load the first new frame can overlap a ranging window of
        a map presented before the load.
      - high
-     - Not changed in the design. The new timeline avoids such windows when
-       the load keeps time or moves it forward, except for a discovery or
-       ranging window longer than its frame or after ``FRAME_LEN`` was
-       shortened. The polling build behaves the same for GATEs sent before a
-       load, and the specification says so.
-     - listed in the README
+     - SEI keeps its distance ahead of ``now`` through a time load
+       (``mpcp_load_time + max(0, SEI - now)``) in both builds, and in the
+       framed build SEI moves up as each part of a split window is handed
+       over. Every window placed after a load thus starts after every window
+       placed before it, whatever its type and whether or not it was
+       presented. In the framed build the frame of a start is found by
+       power-of-two steps in at most ``KD_TL_SEARCH_MAX`` (100) clocks, so a
+       SEI carried far ahead costs no long search.
+     - kd_tl bench, kd_frame bench (also after frames shortened by the
+       load), ``time_load``, ``time_load_presented`` (pass).
+       ``frame:time_load_presented`` finds no window too early at its loads,
+       but has not yet made the load after a shortened ``FRAME_LEN`` (xfail)
    * - DR-22
      - After a time load the bursts of maps (or GATEs) sent before it match
        no window, so every sending ONU is blocked as rogue.
@@ -253,8 +259,9 @@ DR-17 to DR-30 were found, and the plan was fixed for each.
        the reset values failed the check.
      - medium
      - The check adds 16 TQ, and ``MAP_LEAD`` resets to 12,800.
-     - ``regmap`` checks the reset value (pass); no test commits a
-       ``MAP_LEAD`` that fails cause 11
+     - ``regmap`` checks the reset value, and ``frame:commit_traffic``
+       commits a ``MAP_LEAD`` 1 TQ short of the check, which fails with
+       cause 11 and changes nothing active (pass)
    * - DR-24
      - A map entry did not say which RTT the MAC should use, and a follower's
        own RTT can differ from its leader's.
@@ -302,3 +309,137 @@ DR-17 to DR-30 were found, and the plan was fixed for each.
      - low
      - Each is stated in the specification.
      - ``stat_read_clear``, ``frame:commit_traffic`` (pass); the frame number after a load in ``frame:frame_time_load`` (pass)
+
+Review of discovery and ranging
+-------------------------------
+
+Two faults of the ranging unit were fixed after the integrated design ran.
+The tests named below are the ones written for each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-31
+     - A short ``DISC_PERIOD`` under long polling cycles places the next
+       discovery window before the REGISTER_REQs of the previous one have
+       arrived. Only the last window placed was kept, so those valid
+       requests were dropped as ``DROP_WINDOW`` and their ONUs had to wait
+       for a later window.
+     - high
+     - kd_disc_win keeps every open discovery window in a table of
+       ``KD_DISC_OPEN`` (8) entries until ``now`` passes
+       ``E + RX_TOLERANCE + RTT_MAX``, checks a REGISTER_REQ against all of
+       them in parallel, and holds a discovery request while the table has
+       no free entry.
+     - kd_disc_win bench, ``disc_overlap_windows``,
+       ``disc_overlap_windows_256`` (pass)
+   * - DR-32
+     - A commit lands while kd_tl holds a ranging request (for example in a
+       lookahead wait) or while the ONU answers. The ranging window was
+       sized from the new RTT bounds and ONU overheads, and the ACK was
+       judged and timed out with the new ``RTT_MIN``, ``RTT_MAX``,
+       ``RX_TOLERANCE`` and ``MISS_TIMEOUT``, while the REGISTER had gone out
+       under the old ones.
+     - medium
+     - Every attempt copies these values when kd_tl takes its REGISTER
+       record, reads the ONU word again when a commit landed since it was
+       read, and carries the copies in the ranging request.
+     - ``commit_in_ranging`` (pass)
+
+Close windows in the burst monitor
+----------------------------------
+
+The bench cases of close windows were run against the burst monitor as it
+stood, with its cursor pair, before the matching was changed. Pairs of
+windows 0 to ``RX_TOLERANCE`` apart with one burst missing passed. Groups of
+three to eight short windows within one tolerance span showed the three
+faults below, in 248 of 448 present bursts of one seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-33
+     - Three or more windows lie within ``RX_TOLERANCE`` of a burst start,
+       and the windows ahead of the burst's own window are missing,
+       cancelled or not yet ended. The own window is not among the two
+       judged, so an on-time burst raises ROGUE and blocks its ONU, and its
+       window later retires with ``BURST_MISS``.
+     - high
+     - A burst is judged against the cursor window, the one after it and
+       every later window of the eight from the cursor whose span
+       ``[S - RX_TOLERANCE, E + RX_TOLERANCE]`` holds its start.
+     - kd_bmon bench, phases ``crowd`` and ``crowd_links`` (pass)
+   * - DR-34
+     - As DR-33, but the burst also overlaps a judged window of its own ONU's
+       other link. The burst is ignored instead of matched, and its window
+       retires with ``BURST_MISS``.
+     - medium
+     - As DR-33.
+     - kd_bmon bench, phase ``crowd`` (pass)
+   * - DR-35
+     - One link has two windows among those judged and the first is missing.
+       The burst is judged against the first, counts ``BURST_LATE`` and a
+       miss, and the window it answers retires with a second miss. Its used
+       quanta are charged against the wrong grant.
+     - medium
+     - The burst is judged against its first own window on time, and only
+       when it is on time for none against its first own window.
+     - kd_bmon bench, phase ``crowd_links`` (pass)
+
+Intake and commit hold
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-36
+     - A REPORT whose table read came before a placement and whose decision
+       came after it was dropped as ``DROP_TOKEN``, although the link was
+       awaiting in the decision clock. The counter depended on pipeline
+       timing, and a REPORT inside the new window was not judged against it.
+     - low
+     - The head of the decision queue reads its window again when the link's
+       serial has moved on since its table read, and is decided against the
+       awaiting bit and window of the decision clock.
+     - kd_rpt_chk ``a_drop_token_follows_state``,
+       ``a_drop_window_follows_state``, ``a_window_current_at_decision``;
+       ``drop_token_window``
+   * - DR-37
+     - A commit re-derived every live link whose entry was written and every
+       live link when ``MODE`` or ``MIN_GRANT`` changed, whether or not an
+       entry changed. A ``MODE`` change from weighted to tiered with ``F``,
+       ``A`` and ``P`` zero held the REPORT at the commit point for 925
+       clocks.
+     - medium
+     - Validation compares each link's active and shadow key and the commit
+       re-derives only the live links whose key changes.
+     - ``commit_rederive``, ``commit_hold``, ``commit_latency``
+   * - DR-38
+     - The kd_alloc checker expected a table request's end only after its
+       operation had been sent to kd_fair. kd_alloc ends a table request when
+       the operation enters its queue towards kd_fair, so a commit that
+       re-derived many entries behind level searches stopped the run on a
+       correct end.
+     - low
+     - The checker expects the end of every table request in request order
+       from the clock the request is accepted.
+     - ``ledger_binds_tiered`` (its ``MIN_GRANT`` commit during weighted
+       traffic, pass)

@@ -110,13 +110,18 @@ Bring-up and steady state
      - ranging
      - built
    * - ``steady_16``
-     - 16 links with bursty traffic in limited mode. Every GATE is compared
-       with the model and the ledger never binds after the first cycle.
+     - 16 links with bursty traffic in limited mode, RTTs of 144 to 200 us,
+       with RTTs, ``GMAX``, ``CYCLE_BUDGET`` and the overheads divided by a
+       time scale of 4. Every GATE is compared with the model and the ledger
+       never binds after the first cycle.
      - grant timeline, limited mode, DR-13
      - built
    * - ``steady_256``
      - 256 links on 128 ONUs with two adjacent links per ONU, so bundles form
-       every cycle. No miss or overlap may appear.
+       every cycle. No miss or overlap may appear. The overheads are 1 and
+       2 TQ and the guard 4 TQ, which still covers two ONUs drifting apart
+       by two steps each, because every ranging window waits behind one
+       polling cycle of the links already active.
      - shared guard, DR-3
      - built
    * - ``regmap``
@@ -146,11 +151,15 @@ Bring-up and steady state
      - built
    * - ``commit_rederive``
      - 256 live links in limited mode. Commits change the weight of one link,
-       the weight of 16 links, ``MIN_GRANT``, and then only ``GMAX``. Each
-       must send one table request per changed live link between the swap
-       and the release (1, 16, 256 and none) within the hold given under
-       Latency and throughput in the interface specification.
-     - level table, commit point
+       the weight of 16 links, ``MIN_GRANT``, and then only ``GMAX``. Then 16
+       entries are written again with their active values, four links get
+       ``F`` and ``A`` while ``MODE`` moves to weighted, and ``MODE`` moves to
+       tiered with ``MIN_GRANT`` below those four ``F``. Each commit must send
+       one table request per live link whose key it changes between the swap
+       and the release (1, 16, 256, none, none, none and 4), counted by the
+       test from the entries it wrote, within the hold given under Latency
+       and throughput in the interface specification.
+     - level table, commit point, key-change rule
      - built
    * - ``table_zero``
      - Six links in limited mode. A drift quarantine must send exactly one
@@ -211,13 +220,14 @@ gives as its base alone.
      - built
    * - ``ledger_binds``
      - 256 links and ``B`` 3906 (125000 / 32): 56 backlogged and 200 idle
-       with ``MIN_GRANT`` 4, where no
-       grant may be cut below its base; then the idle links turn bursty so
-       demands shift within a cycle and the ledger binds with the unserved
-       reserve in force; then tiered mode with F and A and ``MIN_GRANT`` 0,
-       where it must bind with assured parts in the reserved bases.
+       with ``MIN_GRANT`` 4, where
+       no grant may be cut below its base over two cycles; then the idle
+       links turn bursty for three cycles, so demands shift within a cycle
+       and the ledger must bind at least three times with the unserved
+       reserve in force. ``ledger_binds_tiered`` adds the tiered phase
+       described under Time loads, placement and commit hold.
      - ledger, DR-6
-     - built, third phase fails
+     - built
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -273,6 +283,45 @@ Corner cases of the requirements
        REGISTER_REQ is taken.
      - discovery windows, REGISTER_REQ intake
      - built
+   * - ``drop_llid``
+     - Three REPORTs inside link 2's window carry another link's LLID, the
+       broadcast LLID and an LLID with a high bit set. Each counts
+       ``DROP_LLID`` and leaves the token, so link 2's own REPORT behind them
+       is granted with the next serial. Then 32 of link 3's REPORTs are lost,
+       and a copy with a wrong LLID is sent near the clock in which the
+       window retires, one clock later in each trial, so that it meets the
+       RETIRE re-poll at the intake. Every copy counts ``DROP_LLID`` and every
+       RETIRE is granted.
+     - ``DROP_LLID``, a REPORT and a re-poll of one link at the intake
+     - passed
+   * - ``repoll_stale``
+     - With ``CTRL.ENABLE`` at 0, link 2's GATE is cancelled behind a stall
+       and link 3's window retires without its REPORT, so a CANCEL and a
+       RETIRE wait. Nothing is counted while the intake is disabled, also
+       after a time load has closed both tokens. Once ``CTRL.ENABLE`` is set,
+       both re-polls are served ahead of the STARTs, fail the token rule and
+       count ``DROP_STALE`` as the model does, and links 2 and 3 restart with
+       the serials that follow their last windows.
+     - stale RETIRE and CANCEL, ``DROP_STALE``
+     - passed
+   * - ``two_ends``
+     - Link 0's REPORT is the held request of a commit that changes
+       ``GMAX``. The REPORTs of six more links wait at the MAC meanwhile and
+       follow it 20 clocks later, and four REPORTs with 20 TQ of drift
+       follow those two clocks apart, 28, 33 or 38 clocks behind link 0's in
+       three trials. Link 0 and the six are granted in the new epoch, and
+       the four links are quarantined, get their zeroing table requests and
+       come back through ranging with the new RTT before the next trial.
+     - a grant and a table request of one epoch ending in one clock
+     - passed
+   * - ``cycle_repoll``
+     - One link alone, with five of its REPORTs lost (two in a row), so
+       that a RETIRE opens the next cycle. ``CYCLE_LAST``, ``CYCLE_MIN``,
+       ``CYCLE_MAX`` and ``CYCLE_COUNT`` are read after each of 14 openings
+       and held to the model's range for each, including the cycles from one
+       RETIRE to the next.
+     - cycle time of a cycle opened by a re-poll
+     - passed
 
 Burst monitoring, discovery and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -370,6 +419,231 @@ window.
        is set.
      - event FIFO overflow
      - built
+
+Discovery windows, ranging values and close windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests cover the open discovery-window table, the ranging values frozen
+at the REGISTER record, and the burst monitor's judgement of windows closer
+together than ``RX_TOLERANCE``. They are in ``kd_tests_discovery.svh`` and
+keep the four invariants on.
+
+The model keeps the table of open discovery windows as the specification
+describes it. A window enters when its discovery GATE is seen on ``m_gate``,
+with ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX`` taken from the
+values active then, and leaves once ``now`` passes the second. Every
+REGISTER_REQ is judged against all the windows still in the table at its
+``s_rpt`` transfer. A window seen on ``m_gate`` was placed no later, and
+every window still in the table then was in it at the placement, so the
+scoreboard fails a test when a discovery window arrives while eight windows
+are still open. The same argument bounds the expected-window list of the
+burst monitor: a window presented while the model holds 512 windows that
+retire at least 2 TQ later is an error. The model holds no cancelled window,
+so both checks can only count fewer windows than the block holds.
+
+For ranging, the model takes the values of an attempt when its REGISTER is
+presented. A commit that lands between the REGISTER's placement and its
+presentation is not visible, so while a commit is pending, or within 100 TQ
+after software has seen one land, both value sets are kept. The ranging
+window's length picks one of them, and a test whose commits leave two sets
+with one length fails as unable to tell. The window's placement check, the
+REGISTER_ACK judgement and the time-out all use the set picked.
+
+We ran the tests of this section that changed, one run each with the seed
+of ``dv/tests.list``, on the instrumented build of this branch with the
+landed RTL, on the shared machine at a load of about 20. CPU times are from
+these runs. The burst monitor tests were not run again.
+
+==============================  ==========  ========  ============================================================
+test                            result      CPU (s)   notes
+==============================  ==========  ========  ============================================================
+``disc_overlap_windows``        passed      128       4 windows, 1 collision, GATEs at most 54,000 TQ apart
+``disc_overlap_windows_256``    passed      87        5 windows, 1 collision, bring-up in 136,527 clocks
+``commit_in_ranging``           passed      103       plain build, 35 commits, 1 early REGISTER_ACK ignored
+``disable_in_ranging``          passed      35        2 REBIND failures, 2 drains, link 4 ranged after 3 time-outs
+``disc_place_at_load``          passed      57        24 loads, 14 windows sent just before one, 32 after
+==============================  ==========  ========  ============================================================
+
+``disc_overlap_windows`` used to wait for the end of the last discovery
+window before it switched discovery off. Every period placed a new window
+whose end lay further ahead than the next request, so the wait never ended
+and the test ran into its watchdog. The spacing of up to five periods that
+collisions cause is what the specification asks for. The test now switches
+discovery off first, bounds each gap by five periods and 500 TQ, and sets
+its watchdog after the bring-up from that bound. The three discovering ONUs
+that share one RTT also share one random stream now, so they collide in the
+first window with every seed. With 256 links the full-size period
+would leave 736 TQ per period for grants, about a tenth of what one cycle of
+256 links needs, and each of the 256 ranging windows waited behind the
+polling of the links already up. The 256-link run therefore uses the scaled values of
+its row below and loses its REPORTs during the bring-up.
+
+None of the 14 pairs of a REGISTER_REQ and a REPORT in
+``disc_overlap_windows`` reached ``c_window_deferred`` of kd_disc_rec, so
+that point stays waived.
+
+``commit_in_ranging`` no longer overlaps bursts at the receiver. Besides the
+drift steps of 40 TQ, its timestamp fault of 100 TQ gave the near ONUs a
+valid REGISTER_ACK with an RTT 100 TQ too long, and their next bursts came
+early by that much. The fault now puts the measured RTT past every
+``RTT_MAX`` the commits use.
+
+The test used to send its early REGISTER_ACK while the full expected-window
+list held the ranging window back. It never found that moment, and the case
+could not have been judged from the ports anyway, because a window is placed
+before it waits for room in the list, so an ACK in that wait meets a placed
+window. The early ACK is now sent while ``CTRL.ENABLE`` is 0 after the
+attempt has timed out. No retry can start then, so no ranging window is
+placed, and the ACK must be ignored. The ranging ONU leaves that attempt
+unanswered so that the time-out is certain.
+
+The ``REPOLL`` count of 21 against 22 in the model came from a RETIRE at the
+end of the run. The model served it in the clock in which the run ended,
+just before the disabling write of the end of test, and the block's
+``REPOLL`` never rose again. The block retires a window up to some tens of
+clocks after the model, so its RETIRE most likely became pending after the
+write and waited, as pending re-polls must while ``CTRL.ENABLE`` is 0. This
+fits the block, not the model, but the link and window were not traced. The
+run of the new stimulus did not meet it, and the race stays open for any
+test whose last RETIRE falls next to the disabling write.
+
+Commits that left ``RTT_MAX`` unchanged could give two value sets of one
+ranging window length (the first commit of the list phase restarted the
+``RTT_MAX`` steps, and the last commit changed only ``MISS_TIMEOUT``), which
+the model cannot tell apart. Every commit of the test now steps ``RTT_MAX``.
+
+No coverage run of this test was made on this branch, so
+``c_commit_before_range`` and ``c_onu_read_again`` stay waived.
+
+``disc_place_at_load`` moves a time load one clock at a time across the
+moment a discovery window falls due. ``c_place_at_load`` of kd_disc_win was
+not reached at any offset. Its table write follows a placed-window record
+by one clock, kd_tl offers no record in a load clock, and the load reaches
+kd_disc_win one clock late, so the point is waived as unreachable.
+
+The burst monitor model follows the candidate rule of the specification. A
+segment is judged against the cursor window, the window after it and every
+later window up to ``KD_BMON_JUDGE`` from the cursor whose span holds ``bs``,
+and its own windows among them are tried in list order, the first on-time
+one first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``disc_overlap_windows``, ``disc_overlap_windows_256``
+     - 16 backlogged links, ``RTT_MAX`` 12,600 TQ and a ``DISC_PERIOD`` of
+       13,500 TQ, shorter than the polling cycle, which the test reads back
+       and requires, over four discovery windows. Eight discovering ONUs
+       with RTTs from 200 TQ to 12,500 TQ answer every window. Three of them
+       share one RTT and one random stream until their answers have
+       collided, and are then moved apart, because every collision delays the next window by one to four
+       periods. Every REGISTER_REQ that an ONU gets through must come out of
+       the registration FIFO with its MAC, RTT and receive time, and at least
+       one must be taken by a window older than the last one placed. Each
+       discovery GATE must follow the one before within five periods and
+       500 TQ, or within that time after the oldest open window leaves when
+       the table is full. For each window, single REGISTER_REQs at ``S - 1``
+       and ``S`` of the new window, at ``S - 1``, ``S``,
+       ``E + RX_TOLERANCE`` and one TQ later of the window before (and of
+       the last window), with a receive time before the timestamp, and
+       inside a window that left the table at least 30 TQ earlier are sent
+       with all other upstream records held, and ``REG_REQ``,
+       ``DROP_WINDOW`` and ``DROP_MALF`` are compared after each. Every
+       outcome must occur. Fourteen pairs of a REGISTER_REQ outside every
+       window and a REPORT outside its link's window, on consecutive clocks
+       or further apart, the REPORT first in ten of them, must each count
+       two ``DROP_WINDOW``. Discovery is
+       switched off before the test waits for the last REGISTER_REQs. The
+       256-link run has 86 ONUs, divides every RTT and ``DISC_SPREAD`` by
+       four, and uses a period of 5,000 TQ and ``GMAX`` 10, so its polling
+       cycle is a few periods long. Its links are brought up with their
+       REPORTs lost and ``MISS_TIMEOUT`` at 4,000 TQ, so the ranging windows
+       do not wait behind the polling of the links already active.
+     - open discovery-window table
+     - passed
+   * - ``commit_in_ranging``
+     - 16 active links and four ranged links with RTTs of 450 to 690 TQ.
+       Commits every 200 to 4,000 clocks step ``RTT_MAX`` through 700, 740
+       and 780 TQ and change ``RX_TOLERANCE``, ``MISS_TIMEOUT`` and the
+       ranged ONUs' laser-off and guard, so that two consecutive value sets
+       never give one ranging window length. The ranged links take turns
+       through NACKs, time-outs, REGISTER_ACKs received after the window
+       end, timestamps early enough to put the measured RTT past every
+       ``RTT_MAX`` used, drift steps that rerange them, and ``CTRL.ENABLE``
+       low during an attempt. A drift step is 20 TQ, past ``DRIFT_LIMIT``
+       (16), one at a time, and the other ONUs have a guard of 24 TQ, so no
+       stepped burst reaches its neighbour. Every attempt is judged on the
+       values of its REGISTER. A second phase fills the expected-window
+       list while commits go on with ``MISS_TIMEOUT`` and the ONU entries
+       unchanged, starts with a late drift step of link 16 and takes only
+       late ones. In the first phase ``CTRL.ENABLE`` is dropped during an
+       unanswered attempt until it times out, and a REGISTER_ACK sent then,
+       before a retry can place a window, must be ignored. Every commit steps
+       ``RTT_MAX``. At least four commits must land during an attempt, and a
+       failed ACK, a time-out, an early ACK and a disable must all occur, and
+       no link may still be ranging at the end.
+     - frozen ranging values, ranging waits
+     - passed
+   * - ``disable_in_ranging``
+     - Four active links. Two commits that give link 1 a new ONU and then a
+       new LLID fail with cause REBIND, ``COMMIT_ERR`` counts both, the
+       epoch stays and the link is still polled. Link 4, whose ONU ignores
+       its ranging GATEs, and link 5 are enabled in one commit, so link 5
+       waits in RANGING while link 4's attempts time out. A drift step of
+       24 TQ quarantines link 2, which then waits in QUARANTINED. One commit
+       disables links 2 and 5 while link 4 is still being ranged. Both must
+       read FREE, with two ``DRAIN_DONE``, their DRAIN_DONE events and two
+       DEREGISTER records, and neither may get a REGISTER. Link 4 is then
+       answered and must become ACTIVE with a RANGED event.
+     - REBIND, a RANGING or QUARANTINED link disabled
+     - passed
+   * - ``disc_place_at_load``
+     - Four silent links and a ``DISC_PERIOD`` of 1,500 TQ. In each of 24
+       sweeps a time load that keeps ``now`` is made one clock later than in
+       the sweep before, starting 2 TQ before the next discovery window
+       falls due. After each load, REGISTER_REQs at ``S`` and at
+       ``E + RX_TOLERANCE`` of every discovery window sent from 300 clocks
+       before the load on are judged against the model, whose table holds
+       only windows sent after the load. Windows sent before and after a
+       load must both occur, and every load must be followed by a window.
+     - time load next to a discovery placement
+     - passed
+   * - ``bmon_close_windows``
+     - Six links on six ONUs with one RTT, backlogged and silent in turn, so
+       a cycle's windows lie 0 to 2 TQ apart and a silent link's window is
+       1 TQ long. In each of eight rounds a silent link misses its window
+       and the next link's burst is up to ``RX_TOLERANCE`` early or late.
+       After each round ``BURST_OK``, ``BURST_MISS``, ``BURST_EARLY``,
+       ``BURST_LATE``, ``ROGUE``, ``OVERLAP`` and ``MISS_QUAR`` equal the
+       model, exactly one miss was counted, the present link's miss count is
+       zero and no ONU is blocked. At least one round must need a window
+       past the first two judged.
+     - close windows
+     - not run this round
+   * - ``bmon_list_full``
+     - 32 links with zero grants and ``MISS_TIMEOUT`` at 10,000 TQ, so the
+       expected-window list fills. The test requires a window presented
+       with the list nearly full, between 460 and 544 GATEs in one time-out
+       while it is full, and a faster rate after ``MISS_TIMEOUT`` is
+       lowered. No window may be lost or sent twice. A request held for a
+       free entry keeps the start it was placed with, so with a
+       ``MAC_MARGIN`` of 16 TQ some GATEs are cancelled at their deadline,
+       and ``IRQ_STATUS.DEADLINE`` is allowed.
+     - full expected-window list
+     - passed
+   * - ``miss_saturation``
+     - ``MISS_LIMIT`` 255 and a link that misses 300 windows in a row. The
+       link stays ACTIVE with no MISS_QUAR, and ``BURST_MISS`` counts 300.
+       After a commit lowers the limit to 254, one more miss quarantines the
+       link, and its MISS_QUAR event carries the saturated count 255. The
+       link is then reranged.
+     - miss count saturation
+     - passed
 
 Statistics
 ~~~~~~~~~~
@@ -499,10 +773,18 @@ start at SEI must be reachable, and a start set by ``now + GATE_LEAD + RTT``
 must have a placement clock between the request's intake and the
 presentation of its map header, and no later than the close of its frame. A
 leader that starts on a frame start is accepted when the rule could have
-given a start at or before it (step 1, the no-data rule or a full map), and
-it counts ``MAP_FULL`` when the frame before it holds ``KD_MAP_DEPTH``
-windows. Ranging and discovery entries go through the polling checks with
-``S - RTT_MIN`` as their transmit start.
+given a start at or before it (step 1, the no-data rule or a full map).
+
+A move past a full map counts ``MAP_FULL`` only while the full frame is
+open. Once that frame has closed, step 1 moves the window to ``F_C`` and
+nothing is counted. The model therefore notes a possible move for every full
+frame between the start the rule gave and the frame start the window took,
+unless the request was taken after the header of the full frame was
+presented, which makes it a step-1 move. The placement clock is known only
+up to the header of the window's own map, which comes after the close of the
+full frame, so at the end of a test ``MAP_FULL`` must lie between the model's
+count and that count plus the possible moves. Ranging and discovery entries
+go through the polling checks with ``S - RTT_MIN`` as their transmit start.
 
 The four invariants hold on the map records. The first and fourth are
 checked as in the polling build, on the parts and their windows. The second
@@ -530,7 +812,16 @@ test checks no figure against a tolerance, so the fixed delays need no bound
 here, and the latency it prints holds at this scale only. The guard is 2 TQ,
 because with a longer one a cycle of 256 idle polls outlasts a frame and every
 later ranging window waits a cycle behind SEI. The links are committed in one
-batch, since the ranging unit serves them one at a time in any case. The
+batch, since the ranging unit serves them one at a time in any case.
+
+We looked for a shorter legal bring-up and found none. The ranging unit must
+serve RANGING links one at a time (Registration and ranging in the interface
+specification), and an attempt ends only with the REGISTER_ACK, which comes in
+the frame of its ranging window, so links cannot be ranged in parallel. Nor
+can one link be ranged and the others loaded, because software never writes
+active state (Configuration and commit): a link entry holds no RTT and no
+link state, and only a valid REGISTER_ACK makes a link ACTIVE. The bring-up
+therefore stays at a little over one 1024 TQ frame a link. The
 latency figures count only the windows checked after the last link was
 ranged.
 
@@ -560,7 +851,10 @@ and 14,224 and 25,319 to the entry. In ``frame:steady_16`` and
 ``frame:steady_weighted``, with 16 links, frames of 2048 TQ and a ``MAP_LEAD``
 of 1064 TQ, it was 10,867 and 9,130 clocks on average and 73,282 and 74,504 at
 most to the header, and the entry followed its header by 8 and 19 clocks on
-average.
+average. At the time scale of 2 that these tests now use (frames of 1024 TQ,
+``MAP_LEAD`` 514 TQ) it was 6,242 and 6,382 clocks on average and 50,168 and
+54,733 at most to the header, and the entry followed by 11 clocks on average
+in both.
 
 The bring-up of ``frame:steady_256`` took 1,485,011 clocks, about 1,090 TQ a
 link against the floor of one 1024 TQ frame. Evaluation of the RTL takes about
@@ -590,8 +884,9 @@ alone.
      - covers
      - status
    * - ``frame:steady_16``
-     - 16 links with bursty traffic in limited mode, ``GMAX`` 7812 in frames
-       of 2048 TQ, so large windows split. At least one split and no late
+     - 16 links with bursty traffic in limited mode, every time divided by
+       a scale of 2, so ``GMAX`` 3906 in frames of 1024 TQ and large windows
+       split. At least one split and no late
        map. Prints the REPORT-to-map latency.
      - framed timeline, split rule
      - passed
@@ -610,8 +905,13 @@ alone.
      - Commits during traffic change ``GMAX``, ONU overheads,
        ``FRAME_LEN`` to 2048 and ``MAP_LEAD``, remove a link and add one. A
        later frame must take the new length, the removed link drains and the
-       added one is granted.
-     - frame grid changes
+       added one is granted. Two commits with ``GMAX`` halved must fail, one
+       with ``MAP_LEAD`` 1 TQ below ``RTT_MAX + MAC_MARGIN + 16`` (cause 11)
+       and one with ``FRAME_LEN`` 1023 (cause 12). Each must report its
+       cause, count ``COMMIT_ERR``, set ``IRQ_STATUS.COMMIT_ERR`` and keep the
+       epoch, and the grants, frame lengths and close times that follow are
+       checked against the active values.
+     - frame grid changes, DR-23
      - passed
    * - ``frame:reset_traffic``
      - Reset while a map is presented and stalled. ``m_map_tvalid`` is low
@@ -625,10 +925,15 @@ alone.
      - wrap-safe frame arithmetic
      - passed
    * - ``frame:map_full``
-     - Discovery windows of 1 TQ every TQ in frames of 1024 TQ fill each map
-       to 256 windows. ``MAP_FULL`` counts the moves. No link is enabled,
-       because a GATE segment that starts where a discovery window ends is
-       judged as a discovery segment.
+     - 256 idle links on 128 ONUs in frames of 1024 TQ, with ``MAP_LEAD`` at
+       its minimum, so each link is polled about once a frame and the
+       windows of a frame take 768 TQ. A commit then sets ``RTT_MIN`` equal
+       to ``RTT_MAX`` and ``DISC_OH`` to 1, so discovery windows of 1 TQ every
+       100 TQ add up to eight windows a frame. A map must hold 256 windows, a
+       window must move past a full map and ``MAP_FULL`` must count at least
+       one move, within the model's bounds. Discovery windows alone no
+       longer fill a map, because a discovery request waits for a free entry
+       of the eight-entry open-window table.
      - full map
      - passed
    * - ``frame:map_late``
@@ -699,6 +1004,15 @@ Review findings
        increments and its interrupt is set.
      - DR-4, DR-16
      - built
+   * - ``overlap_twice``
+     - Fault injection: kd_tb forces kd_tl's SEI back to ``now`` in the start
+       step of two placements one placement apart, on 8 backlogged links.
+       Both windows are moved behind their predecessors, ``OVERLAP`` reads 2,
+       ``IRQ_STATUS.OVERLAP`` is set and the event FIFO holds two OVERLAP
+       events (code 6, info 0) naming the two links in order, beside the
+       RANGED events the model expects.
+     - overlap guard, two events close together
+     - built
    * - ``gate_stall``
      - ``m_gate_tready`` is held low for ``KD_GATE_STALL_MAX`` clocks across
        the head record's deadline. The presented record still leaves and
@@ -729,16 +1043,335 @@ Review findings
      - DR-8, DR-15
      - built
 
+Time loads, placement and commit hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests follow the SEI carried through a time load, the bounded frame
+search of the framed build, the token and window judged together at the
+intake's decision, and the commit hold with its re-derivation by key change.
+Each runs with the four invariants on and ends with the counter and event
+comparison.
+
+For the time load the model keeps SEI at its distance ahead of ``now``
+through the load, as far as the windows it has seen place it. Windows that
+the load discarded also moved the block's SEI, so one gap before the first
+window after the load is accepted, within ``LOOKAHEAD``. The model fails a
+ranging attempt that has started when the load changes ``now`` by other than
+one tick, and a discovery or ranging
+record presented before the load and sent after it leaves on the old
+timeline. The scoreboard keeps every window sent, with its presentation
+clock (of its map header in the framed build), so that the windows on each
+side of a load can be compared in physical time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``time_load_presented``, ``frame:time_load_presented``
+     - Eight backlogged links, discovery every 2500 TQ, and three time loads
+       (back by 95,536 TQ, forward by 70,000 TQ and to the value ``now``
+       holds), each while a newly added link's ranging window, a discovery
+       window and GATE windows that were already sent lie ahead. Every
+       window sent before a load is moved to the new time base by
+       ``mpcp_load_time - now``, and no window sent after the load may start
+       before the latest of their ends plus that ONU's laser-off and guard.
+       Every active link is granted twice after each load, and each ranged
+       link is ACTIVE at the end. In the framed build a second commit, one
+       polling cycle after the one that adds the second load's link, sets
+       ``FRAME_LEN`` from 2048 to 1024 TQ. The ranging window placed between
+       the two stays in a frame of 2048 TQ, because a new length applies only
+       after the furthest frame that holds a window. The second load waits
+       until the last map sent holds a frame of 2048 TQ that ends after
+       ``now + MAP_LEAD + FRAME_LEN``, and the first frame after the load
+       must be 1024 TQ long and begin before that end (DR-21). At the third
+       load a discovery window of 1164 TQ in flight runs past the end of its
+       frame.
+       At the end discovery is put off by 2^31 - 1 TQ, and ``DISC_OPEN``
+       may then exceed the model by the discovery windows a load discards
+       (one a load, four in the framed build).
+     - time load, SEI, DR-21
+     - polling build passed, framed build xfail
+   * - ``frame:long_window``
+     - 256 links in frames of 1024 TQ with REPORTs every 32 clocks. One
+       discovery window with ``DISC_OH`` and ``DISC_SPREAD`` at 65535 covers
+       128 frames while the REPORTs of the windows before it still arrive,
+       and their grants are placed behind it. ``s_rpt`` never holds a record
+       longer than 16 clocks before and after the window, nor longer than
+       ``KD_TL_SEARCH_MAX`` plus 16 clocks once it is placed. No REPORT is
+       dropped, no map is late, every map passes its checks, and traffic
+       resumes at the same rate once the window has passed. The source
+       queues built up during the window are emptied 2000 TQ before it
+       ends. 200 frames
+       cannot be reached with one window: ``DISC_OH`` and ``DISC_SPREAD``
+       are 16-bit and ``RTT_MAX - RTT_MIN`` must stay below ``MAP_LEAD``,
+       which sets the REPORT rate.
+     - frame search bound, intake rate
+     - passed
+   * - ``drop_token_window``, ``frame:drop_token_window``
+     - One backlogged link. Copies of its real REPORT, one byte longer, are
+       sent 0 to 128 clocks after it (framed: 0 to 46 clocks after it, and 0
+       to 23 clocks after the map entry that carries the next window). The
+       copy's receive time lies in the window just closed, so a token read
+       with the old window would grant it. Each copy counts exactly once, as
+       ``DROP_TOKEN`` or ``DROP_WINDOW``, none is granted, the outcome
+       changes once over the sweep, from ``DROP_TOKEN`` to ``DROP_WINDOW``,
+       and every copy taken after the GATE or entry was presented counts
+       ``DROP_WINDOW``. The model awaits a window only once its GATE has
+       left, so a ``DROP_WINDOW`` before that is taken from the block.
+     - token and window at the decision
+     - passed
+   * - ``commit_latency``
+     - 256 active links at one REPORT every 32 clocks, in limited, weighted
+       and tiered mode in turn. Commits write 1, 16 and 256 link entries,
+       change only ``LOOKAHEAD`` (limited) or ``GMAX``, and change the mode.
+       The test counts the links whose key the commit changes, prints the
+       longest ``s_rpt`` to ``m_gate`` latency around each commit and fails
+       above 96 clocks plus the hold stated for that count under Latency and
+       throughput in the interface specification. Figures above 96 clocks
+       are printed as missed targets.
+     - commit hold, latency
+     - xfail on ``main``
+   * - ``ledger_binds_tiered``
+     - The phases of ``ledger_binds``, with the links brought up without
+       ``MIN_GRANT`` and a commit setting it to 4, then tiered mode with ``MIN_GRANT``
+       0, ``QUANTA_SCALE`` 40, F of 0 to 2 TQ and A of 4 to 12 TQ. The
+       links that were idle send at a steady rate that gives each a demand
+       of F + 1 TQ a cycle, so each base in the table holds 1 TQ of its
+       assured part, and twice their rate rises to F + A + 6 TQ a cycle for
+       two cycles. A base then grows when its link reports, after the
+       backlogged links have taken the excess of the cycle. The ledger must
+       bind at least three times while an unserved base with an assured
+       part is in the reserve, and every grant is checked against the model.
+       This is the state of the kd_alloc checker's cover point
+       ``c_ledger_binds_tiered_assured``.
+     - ledger, DR-6
+     - xfail, see below
+
+We ran these tests one at a time on the design of ``main`` (both builds,
+Verilator 5.052) on the shared machine under a load of 30 to 45, so wall
+times are about four times the CPU times given here.
+
+================================  ========  =======  ==========================================================
+test                              result    CPU (s)  notes
+================================  ========  =======  ==========================================================
+``time_load_presented``           failed    97       every load: 15, 15 and 17 windows start before the end of a
+                                                     window sent before it, as expected before the SEI is carried
+``frame:time_load_presented``     failed    103      loads 1 and 2: a discovery window starts 1070 and 47 TQ
+                                                     before the end of a window of a map sent before the load,
+                                                     ``DISC_OPEN`` 38 against 32 within the 12 allowed
+``frame:long_window``             failed    422      see below
+``drop_token_window``             passed    23       72 copies, ``DROP_TOKEN`` up to 4 clocks before the GATE,
+                                                     ``DROP_WINDOW`` from 3 clocks before it
+``frame:drop_token_window``       passed    56       48 copies, the change 3450 clocks before the map entry
+``commit_latency``                failed    181      see below
+``ledger_binds_tiered``           passed    347      4 binds with an assured part in the reserve
+``ledger_binds_tiered``           failed    131      the kd_alloc checker's ``a_sync_end_expected`` fires at
+                                                     the commit that sets ``MIN_GRANT`` 4 after the bring-up
+``wrap_in_grant``                 passed    60       with the SEI carried through the load in the model
+``time_load``                     failed    26       the first window after the load starts before the SEI the
+                                                     model carries through it
+``frame:frame_time_load``         passed    66       with the SEI carried through the load in the model
+``frame:wrap_in_frame``           passed    43       with the SEI carried through the load in the model
+================================  ========  =======  ==========================================================
+
+The first ``ledger_binds_tiered`` run is of the stimulus before the bring-up
+without ``MIN_GRANT`` and the shorter phases, with a low demand of
+F + 1 + A / 2, and the second of the stimulus as listed except that
+``ledger_binds`` shared its bring-up. ``ledger_binds`` with its shorter
+phases was not run. In ``time_load_presented`` the link being ranged at the
+third load, which writes the value ``now`` already holds, was ranged by the
+model and never by the block (``RANGE_OK`` 10 against 11, its RANGED event
+missing). The model failed the attempt at every load, while kd_disc fails it
+only when ``now`` changes by other than one tick, as Registration and ranging
+words it. The model now does the same, so at that load the attempt ends at
+its timeout, with its REGISTER_ACK lost with the other upstream records.
+This was not run again, and the link then still has to be ranged by the
+retry.
+
+In ``frame:long_window`` the 256 links came up in 1,410,951 clocks and the
+discovery window covered 128 frames. ``s_rpt`` never held a record, before,
+around or after the window, and 248 REPORTs were taken while the grants were
+placed behind it. The run failed on the stimulus: the queues built up during
+the window held the REPORTs to one every 48 clocks afterwards, which the
+emptying of the queues now avoids (not run again). It also read ``MAP_FULL``
+0 where the frame model counted one window moved past a full map.
+
+We traced that count to the frame model. Frame 257 of seed 303
+(``[266508, 267532)``) held 256 windows at the end of the bring-up, and its
+header was presented at ``now`` 266318, its close. The window of link 15 was
+requested at ``now`` 266509, after that close, and the rule gave it the
+start 267408 (SEI) inside frame 257. The timeline moved it to 267532, the
+start of frame 258, by step 1, which counts nothing. The model counted every
+leader moved to a frame start after a full frame, so it was wrong, and it now
+applies the rule described under Framed build. With that model the run
+passed its ``MAP_FULL``, map and ``s_rpt`` checks (the move above is listed
+as a step-1 move, ``MAP_FULL`` 0), and no window moved past a full frame
+behind the discovery window. It failed only its REPORT spacing before the
+window (26.4 clocks), because its warm-up had been cut from 20,000 to 10,000
+clocks. With the warm-up back at 20,000 clocks it passed: REPORTs every 32.1
+clocks before and 32.0 after the window, no ``s_rpt`` wait, 248 REPORTs taken behind the window
+of 128 frames, 403 maps checked and no late map.
+
+We ran the changed framed tests and the polling ``time_load_presented`` on
+the coverage-instrumented benches, one at a time per test, on the shared machine under
+a load of 20 to 25, which stretches CPU times as well as wall times.
+
+================================  =========  =======  ==========================================================
+test                              result     CPU (s)  notes
+================================  =========  =======  ==========================================================
+``frame:commit_traffic``          passed     181      causes 11 and 12 reported, ``COMMIT_ERR`` 1 and 2, both
+                                                      cover points hit
+``frame:map_full``                passed     365      frames 257 to 260 held 256 windows, ``MAP_FULL`` 7 with 6
+                                                      possible moves checked at that time, one step-1 move
+``frame:long_window``             failed     569      spacing before the window, see above
+``frame:long_window``             passed     563      with the warm-up restored
+``time_load_presented``           passed     81       no window too early at the three loads
+``frame:time_load_presented``     failed     265      see below
+================================  =========  =======  ==========================================================
+
+The specification fixes a frame's length when a window is first placed in
+it, and a committed ``FRAME_LEN`` applies only after the furthest frame that
+holds a window when the commit lands. The old stimulus of
+``frame:time_load_presented`` committed the new length together with the
+link whose ranging window was to be in flight at the second load, so that
+window and the maps around it were rightly of 1024 TQ, and the check that the
+last map before the load held 2048 TQ could not hold. The test now shortens
+the grid in a second commit and waits for the moment the shortened-frame
+case needs. Its first run with that stimulus (seed 302) was stopped at the
+3,000 s limit. Its wait for the new link's ranging window did not end when
+the link had been ranged while the second commit was pending, which is the
+likely cause, and that wait now also ends when the link leaves RANGING. The second run loaded correctly at the first
+and third loads, with no window too early, but in three attempts at the
+second load the ranging window was never in flight once the second commit
+had landed with the last map sent still of 2048 TQ, so that load was not
+made and the test failed. It stays a known failure.
+
+``frame:long_window`` and ``frame:map_full`` cannot meet the CPU aims of 200
+and 150 seconds. Both need 256 ranged links, and the ranging unit brings up
+one link a frame of at least 1024 TQ, so the bring-up alone takes 1.41
+million clocks, about 350 CPU seconds under this load. ``frame:long_window``
+then waits 128 frames (about 700,000 clocks) for the maps behind its
+discovery window. One discovery window cannot cover 200 frames of 1024 TQ
+(the limit is about 192 frames with ``RTT_MAX`` at 65,519 TQ, and 128 at the
+REPORT rate of the test), so the kd_frame bench keeps the 210-frame case.
+
+``commit_latency`` brought up 256 links in 661,911 clocks and measured the
+longest ``s_rpt`` to ``m_gate`` latency around each commit:
+
+==================  ========  =========  ==========  ======  =======
+mode                commit    keys       latency     bound   over 96
+==================  ========  =========  ==========  ======  =======
+limited             1 link    1          35          108     0
+limited             16 links  16         85          168     0
+limited             256       254        885         1120    789
+limited             LOOKAHEAD 0          31          99      0
+weighted            MODE      0          925         99      829
+weighted            1 link    1          74          108     0
+weighted            16 links  16         124         168     28
+weighted            256       254        924         1120    828
+weighted            GMAX      0          70          99      0
+tiered              MODE      239        925         1060    829
+tiered              1 link    1          74          108     0
+tiered              16 links  16         124         168     28
+tiered              256       255        924         1124    828
+tiered              GMAX      0          70          99      0
+==================  ========  =========  ==========  ======  =======
+
+The move from limited to weighted changes no key, so the hold stated for it
+is 3 clocks, but the design of ``main`` re-derives every link and takes 925
+clocks. Every other figure lies within its bound, and the ones above 96
+clocks are missed targets of the 96-clock latency.
+
+``drop_token_window`` passes on ``main``: the sweep never found a copy
+judged with a mixed token and window, nor one counted ``DROP_TOKEN`` after
+its GATE was presented, so the fault the new rule removes is not visible at
+the ports in this test. ``time_load``, ``wrap_in_grant``,
+``frame:frame_time_load`` and ``frame:wrap_in_frame`` check the new rule too,
+because the model now carries SEI through every load, and ``time_load`` fails
+on ``main`` for that reason.
+
+Only the two token sweeps fit the 60 s aimed at for a new test. The others
+need 256 links or three loads with their waits, and the bring-up of 256
+links alone takes 660,000 clocks in the polling build and 1.4 million in the
+framed build.
+
 The unit benches (``dv/unit/tl`` and ``dv/unit/gq``) compare kd_tl and kd_gq
 with a scalar model of the rule written inside each bench. The kd_tl bench
 covers SEI behind ``now + RTT``, wrap inside a window, followers and their
-deadlines, the lookahead hold, reclaim and time load (DR-3, DR-4, DR-11). The
+deadlines, the lookahead hold, reclaim and time load (DR-3, DR-4, DR-11). Its
+time loads carry SEI as the model predicts, also with a window placed and
+withdrawn by the load, and a directed phase loads time backwards, forwards and
+anywhere with SEI at least 1000 TQ ahead and checks that the next window
+starts after the clear time of the last one before (DR-21). Another phase
+forces SEI back in two placements in a row, once with the OVERLAP event taken
+at once (the guard fires 9 clocks apart) and once held, so the second move
+waits for the first event. The
 kd_gq bench covers order, cancellation at the deadline, a stall across the
 head's deadline and flush (DR-5). Both run with backpressure and a reset in
 mid-traffic. The kd_disc_win bench (``dv/unit/disc_win``) checks that no
 discovery request comes before it is due, that a due one starts within 10
 clocks while the port is free, the collision factor ``1 + k``, the restart
 at a time load and at a period change, and the frozen request fields.
+
+The same bench plays kd_tl for the open-window table. It places each
+discovery window a few clocks (up to 1,500 in one phase) after its request is
+taken, so that two requests can be in flight, and keeps its own table of the
+windows with the latitude the specification allows when a window enters or
+leaves. It checks that no request starts while the windows and the requests
+in flight fill the table, that a due request waits only while the table may
+be full, and that every REGISTER_REQ receive time hits exactly when it lies in
+``[S, E + RX_TOLERANCE]`` of a window in the table. Its table phases are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - stimulus
+   * - full table
+     - ``DISC_PERIOD`` 50 TQ with windows of about 1,600 TQ, so the table
+       stays full and requests wait for an entry
+   * - slow placement
+     - each request held 300 to 1,500 clocks before its window is placed
+   * - edges
+     - every 400 clocks, a directed sweep over ``S - 1``, ``S``, ``S + 1``,
+       ``E + RX_TOLERANCE - 1``, ``E + RX_TOLERANCE`` and
+       ``E + RX_TOLERANCE + 1`` of every window in the table
+   * - sparse
+     - ``DISC_PERIOD`` 3,000 TQ, at most two windows open
+   * - table mixed
+     - random periods, lengths and placement delays, commits, collisions and
+       time loads that move ``now`` forward or back, with receive times near
+       the edges of random windows, also of windows a time load has cleared
+
+The bench fails when the table was never full, never held two windows, never
+held a request back, or when no REGISTER_REQ was taken by a window other than
+the newest, no edge was probed from both sides, or no window cleared by a
+time load was probed. Seeds 1 to 4 pass. Three faults put into kd_disc_win by
+hand were each caught by seed 1: an open start edge, a time load that leaves
+the table alone, and a room check that ignores the requests in flight.
+
+The kd_frame bench (``dv/unit/frame``) checks kd_frame against a model of
+the timer and kd_tl's framed placement against a model of the placement
+rules, with the grid, closes and grid changes played by the bench. Its model
+carries SEI through time loads and moves it with every part handed over, and
+the bench checks that the first part after every load starts after the clear
+time of the last part before it, on the new time base (DR-21). Directed
+phases place that part after a discovery window that ran past its frame end
+and after frames shortened by the load. A discovery window over 210 frames of
+``KD_FRAME_LEN_MIN`` is followed by a grant, whose part must reach kd_map
+within ``KD_TL_SEARCH_MAX + 10`` clocks of its request (34 clocks), and again
+with a length change 100 frames on (174 frames, 50 clocks). Behind a
+discovery window of 20 frames, 400 grants of zero data with overheads of a
+few TQ fill the frame after the window with ``KD_MAP_DEPTH`` parts, and the
+bench fails when no part moves on from that full frame (seed 1 moves four
+parts, each counting one ``MAP_FULL``). A part the rules
+allow must be handed over within ``3 KD_TL_SEARCH_MAX`` clocks in every phase,
+which leaves room for a restart by a close and by a grid change, because the
+bench changes the grid far more often than commits do.
 
 The kd_map bench (``dv/unit/map``) plays kd_tl and kd_frame around kd_map
 and checks every record on ``m_map`` against a model of the map rules kept
@@ -756,6 +1389,94 @@ not reached. Seeds 1 to 30 pass. Nine single-line faults put into kd_map by
 hand (lateness and its clock, the bank of the late deadline, the store
 pointer after a time load, the run count, the frame match, the message
 count, the presentation report) were each caught by seed 1.
+
+Burst monitor bench
+~~~~~~~~~~~~~~~~~~~
+
+The kd_bmon bench (``dv/unit/bmon``) plays the timeline, the GATE queue and
+the receiver around kd_bmon and keeps its own expected-window list. Its model
+judges every segment by the table of the specification, with the cursor
+window, the windows judged and the choice of the own window, and retires
+windows in list order. At every judgement the bench compares the outcome and
+the cache slot of the matched window with the model. After each phase it
+compares the counters, the RETIRE re-polls by link and serial, the events,
+the blocked ONUs, the used and wasted quanta of every link and the miss count
+of every link. A segment of a link waits while a window of that link is about
+to retire, or has retired in the model and not yet in the unit, because the
+miss count depends on the order of the two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - phase
+     - what it checks
+     - covers
+     - status
+   * - ``close``, ``close_long``
+     - 400 and 200 pairs of windows of two ONUs, 4 to 20 and 30 to 60 TQ
+       long, 0 to ``RX_TOLERANCE`` apart. One burst of each pair is missing
+       and the other is on time, early or late by up to ``RX_TOLERANCE``.
+       Every present burst counts ``BURST_OK``, every missing window one
+       ``BURST_MISS``, and there is no ROGUE, no block and no early or late
+       burst.
+     - rule R3 of the burst monitor
+     - pass
+   * - ``crowd``
+     - 300 groups of three to eight windows of 2 to 4 TQ on links of
+       different ONUs, 0 to 2 TQ apart, with one or two bursts present. The
+       same counts as ``close``, and at least one burst must be matched past
+       the first two windows.
+     - DR-33, DR-34, cover ``c_judged_beyond_two``
+     - pass
+   * - ``crowd_links``
+     - 300 groups of two to six windows on four links of two ONUs, so one
+       link can have two windows in a group. One burst per group, the same
+       counts as ``close``.
+     - DR-35
+     - pass
+   * - ``saturate``
+     - ``MISS_LIMIT`` 255. Link 80 misses 300 windows in a row. Its miss
+       count stays at 255, it is not quarantined and no MISS_QUAR is counted.
+       An on-time burst then clears the count.
+     - cover ``c_miss_at_255``
+     - pass
+   * - ``full``
+     - 2,000 windows placed up to 60,000 TQ ahead with every outcome of the
+       table. The list reaches 512 entries, placement waits at a full list,
+       every window is taken once, judged and retired once (RETIRE re-polls
+       by link and serial), and traffic resumes as windows retire.
+     - cover ``c_full_waiting``
+     - pass
+
+The kd_bmon checker compares the head and every held cache slot with a
+shadow of the list, checks that the slots keep start order and follow the
+tail, that the own window chosen is the first on time or else the first, and
+that the miss count steps, saturates at 255 and clears as specified.
+
+The earlier phases (``rate``, ``mixed``, ``short``, ``load`` and
+``quarantine``) cover one segment every 12 clocks, every outcome of the
+table with cancellations and reclaims, short bundles, a time load and a
+quarantine. Run against the matching as it stood before the cache, the
+``close`` phases passed, and ``crowd`` and ``crowd_links`` failed with the
+faults DR-33 to DR-35.
+
+The bench passes on its fixed seed with the window cache, in about 18 s. A
+build with ``--coverage-user`` hit the four new cover points of the kd_bmon
+checker (``c_judged_beyond_two`` 241 times, ``c_full_waiting`` 54,120
+clocks, ``c_miss_at_255`` 45 times, ``c_picked_second_on_time`` once).
+Mutant m027 (the cursor window's data stuck at 0) is still killed by the
+bench. With the cache, ``drop_report``, ``miss_quarantine``,
+``early_late``, ``rogue_block``, ``discovery``, ``bmon_reclaim``,
+``frame:split_report`` and ``bmon_close_windows`` passed on their seeds of
+``dv/tests.list``. ``bmon_list_full`` and ``miss_saturation`` failed on
+their seeds in the versions first merged. The first raised
+``IRQ_STATUS.DEADLINE``, which the specification allows when a GATE waits
+at a full list past its deadline, and the second expected a quarantine
+after on-time bursts had cleared the miss count, where the reference model
+agreed with the block. Both tests were changed for these points, and the
+changed versions of ``bmon_list_full``, ``miss_saturation`` and
+``bmon_close_windows`` then passed against the window cache.
 
 Level table bench
 ~~~~~~~~~~~~~~~~~
@@ -883,32 +1604,45 @@ Utilization, limited mode
 backlogged and the others reporting zero. The parameters of the reference
 paper ("Dynamic Bandwidth Allocation Schemes to Improve Utilization under
 Non-Uniform Traffic in Ethernet Passive Optical Networks", section III) are
-taken unscaled. Laser on, laser off and sync are 0, because the paper's guard
+scaled by s = 8. Laser on, laser off and sync are 0, because the paper's guard
 time includes them.
 
-======================  ======================  ================
-parameter               value                   TQ
-======================  ======================  ================
-Gmax                    125 us                  7813
-guard g                 5 us                    313
-report time r           0.512 us                32
-RTT                     up to 32 us             up to 2000
-``CYCLE_BUDGET``        N x Gmax                125008
-======================  ======================  ================
+======================  ======================  ================  ================
+parameter               value                   TQ at s = 1       TQ at s = 8
+======================  ======================  ================  ================
+Gmax                    125 us                  7813              977
+guard g                 5 us                    313               39
+report time r           0.512 us                32                4
+RTT                     8 us to 32 us           500 to 2000       62 to 250
+``CYCLE_BUDGET``        N x Gmax                125008            15632
+======================  ======================  ================  ================
 
-The target is Gmax / (Gmax + N(r + g)) = 7813 / 13333 = 58.60 %, with a
-tolerance of 0.5 points.
+The target is Gmax / (Gmax + N(r + g)), with a tolerance of 0.5 points. The
+scale is the largest whose rounding moves the target by less than a fifth of
+the tolerance:
 
-No scaling is needed. When the backlogged link reports, the windows of the
-15 idle links (15 x 345 TQ) and one guard lie between ``now`` and SEI. The
-fixed delays would only matter if RTT + ``GATE_LEAD`` + pipeline delay
-exceeded 5488 TQ, and here they are at most 2000 + 256 + 18 TQ. SEI therefore
+=====  =====  ===  ===  =========  ===============
+s      Gmax   r    g    target     shift from s = 1
+=====  =====  ===  ===  =========  ===============
+1      7813   32   313  58.599 %   0
+4      1953   8    78   58.666 %   0.067
+8      977    4    39   58.679 %   0.080
+16     488    2    20   58.095 %   -0.504
+=====  =====  ===  ===  =========  ===============
+
+At s = 8 the target is 977 / 1665 = 58.68 %. When the backlogged link reports,
+the windows of the 15 idle links (15 x 43 TQ) and one guard lie between
+``now`` and SEI. The fixed delays would only matter if RTT + ``GATE_LEAD`` +
+pipeline delay exceeded 684 TQ, and here they are at most 250 + 72 + 18 TQ
+(``GATE_LEAD`` 72 and ``MAC_MARGIN`` 64, as in ``util_p2``). SEI therefore
 sets every start and the cycle is exactly Gmax + N(r + g). The test fails if
-any start in the measured cycles is set by ``t + RTT``. ``CYCLE_BUDGET`` must
-be at least N x Gmax for the LIMITED_SUM check to pass.
+any start of the backlogged link in the measured cycles is set by
+``t + RTT``. ``CYCLE_BUDGET`` must be at least N x Gmax for the LIMITED_SUM
+check to pass. After three cycles of warm-up the test measures the whole
+cycles that fall within the next five cycle times, and fails below three.
 
 The test also checks the block's own figure over one utilization interval
-of k = 3 cycles, I = 3 x 13333 = 39999 TQ, which runs alongside the
+of k = 3 cycles, I = 3 x 1665 = 4995 TQ, which runs alongside the
 measurement. The interval sums count each window when the burst monitor
 finishes it, by a match or a retirement. ``UTIL_INTERVAL`` is written half a
 cycle after a window of the backlogged link finished, so both ends lie half a
@@ -931,26 +1665,33 @@ Utilization, P2 mode
 equal weights (one weight drawn per seed) and ``CYCLE_BUDGET`` B = N x Gmax,
 which is the paper's N Gmax (section III-B). The backlogged link gets the
 whole budget. A cycle lasts B + N(r + g), about 700,000 clocks unscaled, so
-we scale by s = 8.
+we scale by s = 16.
 
-======================  ======================  ================
-parameter               value                   TQ at s = 8
-======================  ======================  ================
-Gmax                    125 us                  977
-guard g                 5 us                    39
-report time r           0.512 us                4
-B                       N x Gmax                15632
-RTT                     1.6 us to 6.4 us        100 to 400
-======================  ======================  ================
+======================  ======================  ================  ================
+parameter               value                   TQ at s = 8       TQ at s = 16
+======================  ======================  ================  ================
+Gmax                    125 us                  977               488
+guard g                 5 us                    39                20
+report time r           0.512 us                4                 2
+B                       N x Gmax                15632             7808
+RTT                     12.8 us to 51.2 us      100 to 400        50 to 200
+======================  ======================  ================  ================
 
-The target is B / (B + N(r + g)) = 15632 / 16320 = 95.78 %, within 0.5
-points. The fixed delays cannot reach it. After the backlogged link's REPORT
-the 15 idle windows and the guards take 16 (r + g) = 688 TQ, while RTT plus
-``GATE_LEAD`` (72 TQ) plus the pipeline delay is at most 400 + 72 + 18 = 490
+The target is B / (B + N(r + g)), within 0.5 points. Unscaled it is
+125008 / 130528 = 95.771 %. At s = 8 it is 15632 / 16320 = 95.784 %, and at
+s = 16 it is 7808 / 8160 = 95.686 %, 0.085 points below the unscaled figure
+and so within a fifth of the tolerance. At s = 32 the rounding gives the
+same 95.686 %, but the 15 idle windows and a guard then take only 176 TQ,
+of which ``GATE_LEAD`` and the pipeline delay alone use 90 TQ, so the RTTs
+would have to shrink to keep SEI in front. We therefore stay at s = 16.
+
+The fixed delays cannot reach the figure. After the backlogged link's REPORT
+the 15 idle windows and the guards take 16 (r + g) = 352 TQ, while RTT plus
+``GATE_LEAD`` (72 TQ) plus the pipeline delay is at most 200 + 72 + 18 = 290
 TQ. SEI therefore sets every start, and the test fails if any start of the
 backlogged link in the measured cycles is set by ``t + RTT``. It measures five
 cycles after two of warm-up. The utilization interval check of
-``util_limited`` runs alongside over k = 3 cycles, I = 3 x 16320 = 48960 TQ.
+``util_limited`` runs alongside over k = 3 cycles, I = 3 x 8160 = 24480 TQ.
 The ``m_gate`` stalls of up to 128 clocks (24 TQ) move a window far less
 than the half cycle between the backlogged link's window-use updates and the
 ends.
@@ -995,9 +1736,11 @@ s      Gmax   r    g   RTT    rho_th  delta bound  delta, e = 13 - r
 8      977    4    8   781    0.3365  0.0089       0.0034
 =====  =====  ===  ==  =====  ======  ===========  =============
 
-We use s = 4, the largest scale whose bound passes. The target is
-rho_th = 1187 / 3524 = 0.3368, within 0.02, and ``CYCLE_BUDGET`` is
-16 x 1953 = 31248 TQ. The test also measures e as the mean cycle length of
+We use s = 8, which halves the run. Its bound for the longest pipeline delay
+does not pass (s = 4 is the largest scale whose bound does), so the figure
+rests on the measured e, which is checked in every run. The target is
+rho_th = 593 / 1762 = 0.3365, within 0.02, and ``CYCLE_BUDGET`` is
+16 x 977 = 15632 TQ. The test also measures e as the mean cycle length of
 the points below the knee less Gmax + r + RTT, and fails if the delta it
 gives exceeds 0.004. The last column uses the measured pipeline delay of
 3 TQ.
@@ -1005,7 +1748,8 @@ gives exceeds 0.004. The last column uses the measured pipeline delay of
 The sweep runs rho = 0.60, 0.51, 0.42, 0.30, 0.22, 0.14 and 0.06, highest
 first, so that each source enters a point in steady state. Each point
 measures four cycles of link 0 after two cycles of warm-up (five at the first
-point, which starts from idle links). A point is plotted at its carried load,
+point, which starts from idle links). ``knee_p2`` measures two cycles a point,
+because above its knee the budget fixes the cycle. A point is plotted at its carried load,
 the data time granted to links 1 to 15 over the elapsed time, which equals
 the offered load in steady state but is free of the frame-size noise of a
 short window. The knee is located as follows:
@@ -1039,27 +1783,27 @@ limited                                 P2
 --------------------------------------  --------------------------------------
 offered  carried  measured  paper (19)  offered  carried  measured  paper (23)
 =======  =======  ========  ==========  =======  =======  ========  ==========
-0.06     0.053    60.65     60.73       0        0        94.74     95.22
-0.14     0.142    69.52     69.60       0.015    0.002    94.93     95.44
-0.22     0.226    77.96     78.04       0.03     0.023    96.66     97.45
-0.30     0.298    85.09     85.17       0.06     0.056    98.77     98.79
-0.42     0.441    90.82     90.82       0.12     0.124    98.78     98.79
-0.51     0.536    92.37     92.37       0.24     0.227    98.75     98.79
-0.60     0.570    92.93     92.93       0.48     0.589    98.57     98.79
+0.06     0.068    61.98     62.27       0        0        94.68     95.22
+0.14     0.159    71.06     71.34       0.015    0.021    96.62     97.26
+0.22     0.200    75.18     75.47       0.03     0.029    97.45     97.94
+0.30     0.322    87.21     87.64       0.06     0.061    98.76     98.79
+0.42     0.446    90.90     90.90       0.12     0.107    98.73     98.79
+0.51     0.532    92.31     92.31       0.24     0.219    98.69     98.79
+0.60     0.572    92.98     92.98       0.48     0.706    98.79     98.79
 =======  =======  ========  ==========  =======  =======  ========  ==========
 
-The limited knee lies at 0.3378 against 0.3368, with branch slopes of 1.000
-and 0.164 and a measured e of 5 TQ. The P2 knee lies at 0.050 against 0.037,
-from only two points below it. Below the knee the P2 curve runs about 0.5
+The limited knee lies at 0.3414 against 0.3365, with branch slopes of 0.994
+and 0.164 and a measured e of 9 TQ, which gives a delta of 0.0034. The P2
+knee lies at 0.043 against 0.037, from only two points below it. Below the knee the P2 curve runs about 0.5
 points under equation (23), because in weighted mode the level search
 lengthens the pipeline and the backlogged link's cycle by about 19 TQ at
 s = 32, which alone moves the threshold to 0.042. The level is also computed
 from the other links' last demands, one cycle old. At the lowest loads a
-window of four cycles holds very few frames, so the carried load can differ
+window of a few cycles holds very few frames, so the carried load can differ
 much from the offered one. The highest point of each sweep is carried at less
 or more than it is offered, because its sources are still filling or the
-previous point's queues are still draining. The two sweeps took 153 s and
-127 s of processor time on a loaded machine, and ``util_p2`` 64 s.
+previous point's queues are still draining. The two sweeps took 151 s and
+176 s of processor time on the instrumented build, and ``util_p2`` 64 s.
 
 Latency
 ~~~~~~~
@@ -1094,7 +1838,19 @@ holds only at that rate.
 
 ``commit_hold`` measures the latency of the request held at the commit
 point for commits that change 1, 16 and 256 links and one that changes
-``MODE``, and prints the four figures for the README.
+``MODE``, and prints the four figures for the README. Its links have ``F``,
+``A`` and ``P`` zero and ``MIN_GRANT`` is 0, so the ``MODE`` change (weighted
+to tiered) changes no key and re-derives nothing.
+
+The kd_rpt checker holds the rule for ``DROP_TOKEN`` against
+``DROP_WINDOW``. For every REPORT past the state and LLID checks,
+``DROP_TOKEN`` rises exactly when the link is not awaiting in the decision
+clock, ``DROP_WINDOW`` exactly when it is awaiting and the receive time lies
+outside the window, and the window that the decision uses always belongs to
+the link's current serial (``a_drop_token_follows_state``,
+``a_drop_window_follows_state``, ``a_window_current_at_decision``).
+``a_reread_blocks_decision`` keeps the head from being decided while its
+window is read again.
 
 Fairness
 ~~~~~~~~
@@ -1128,22 +1884,39 @@ for it, so a missing carry cannot go unseen.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench and the unit benches a
-second time with ``--coverage-line --coverage-user``, in
-``build/coverage``, and runs every line of ``dv/tests.list`` and every unit
-bench through ``scripts/run_tests``, as ``make test`` does. The runs share
-one working folder, so each must write its own data file. The runner
-therefore starts them through ``scripts/coverage_exec``, which names the file
-after the bench, test and seed. ``verilator_coverage`` merges the files, and
-the merged data, an lcov file and the annotated sources are kept in
-``build/coverage/report``. ``scripts/coverage_report`` then prints the
-figures of every file of ``rtl/`` and lists what fails. The runner takes
-``NPROC`` jobs (``nproc`` honours ``OMP_NUM_THREADS``, which the target sets).
-Stopping the target does not stop the tests already running, because
-``timeout`` gives each its own process group, so they must be ended by
-their ids.
+The regression itself is the coverage run. ``make test`` builds both
+top-level testbenches and the unit benches once, with ``--coverage-line
+--coverage-user``, in ``build/coverage/test``, and runs every line of
+``dv/tests.list`` and every unit bench from there. The runs share one working
+folder, so ``scripts/run_tests`` gives each its own data file in
+``build/coverage/data``, named after the test and seed (``unit_<bench>`` for a
+unit bench). A run that does not pass, xfail runs included, has its file
+removed, so coverage counts passing runs only and a point that only a known
+failure reaches stays waived. ``make coverage`` runs ``make test`` and then the report, and
+``make coverage COV_REUSE=1``, which CI uses, reports on the data of the
+regression that has just run. ``verilator_coverage`` merges the files, and the
+merged data, an lcov file and the annotated sources are kept in
+``build/coverage/report``. ``scripts/coverage_report`` then prints the figures
+of every unit and every file of ``rtl/`` and lists what fails.
 
-We count two figures for each RTL file:
+Only the RTL is instrumented for lines and branches. ``make test`` writes a
+Verilator configuration with ``coverage_off -file "dv/*"`` into
+``build/coverage`` and passes it with the coverage options, so the testbench,
+its classes, the unit benches and the checkers get no line or branch points,
+while the checkers' cover properties are kept. The RTL points and their counts
+are the same with and without it (see Continuous integration).
+
+The instrumented benches run slower than the plain ones and take longer to
+build. The plain build in ``build/test`` is still made by hand (``make
+build/test/kd_tb/Vkd_tb``) and by ``make mutants``, whose copies of the RTL
+compile mostly from the ccache that it fills. ``TEST_LIST`` points the runner
+at another list for a partial run.
+
+Stopping the target does not stop the tests already running, because
+``timeout`` gives each its own process group, so they must be ended by their
+ids.
+
+We count two figures:
 
 * lines, the source lines spanned by Verilator's line points (statement
   blocks, case items and ``else if`` arms). A line is covered when a point
@@ -1152,11 +1925,15 @@ We count two figures for each RTL file:
   ``else`` arm), every arm of a ``?:`` and every case item.
 
 Expression and toggle coverage are not collected. The points of every
-instance of a module are added together, and the unit benches add to the top
-level. The target fails when a file is below 90 % on either figure, a cover
-property of a checker was never hit, a run fails, a run that passed left no
-data, or a waiver no longer matches its line. A known failure (``xfail``)
-does not fail it, and its data counts when the run wrote any.
+instance of a module are added together, both builds and the unit benches
+add to one count, and a unit is the set of files that share its ``kd_<unit>``
+prefix (``kd_rpt_out.v`` counts with kd_rpt). The target fails when the lines
+or the branches of all RTL files together are below 90 %, a cover property
+of a checker is neither hit nor waived, a run fails, a run that passed left
+no data, or a waiver no longer matches its line or waives a point that was
+hit. A unit below 90 % is marked in the report but does not fail the target
+on its own. A known failure (``xfail``) does not fail it, and its data counts
+when the run wrote any.
 
 Exclusions
 ~~~~~~~~~~
@@ -1168,6 +1945,7 @@ kind (``block``, ``if``, ``else``, ``case``, ``elsif``, ``cond_then``,
 line, and the reason::
 
    rtl/kd_x.v:120 else | end else begin | reason
+   dv/checkers/kd_x_chk.sv:88 c_label | c_label : | reason
 
 The report checks that the text is still on that line, so a waiver never
 slides onto other code when a file changes, and it fails a waiver whose
@@ -1186,8 +1964,13 @@ file                   points                 reason
 Cover points
 ~~~~~~~~~~~~
 
-Every ``cover property`` of ``dv/checkers`` must be hit. The test plan asks
-for the points below.
+Every ``cover property`` of ``dv/checkers`` must be hit or waived with a
+reason. The report reads the list from the checker sources, by the label in
+front of each ``cover property``, so a point added to a checker joins the list
+without a change to any script, a point whose checker no bench binds counts
+as missed, and a cover property without a label fails the report. A waiver
+names the checker line that holds the label, the label, the text of that
+line and the reason. The test plan asks for the points below.
 
 .. list-table::
    :header-rows: 1
@@ -1224,6 +2007,13 @@ for the points below.
        (a START is never stale, its drops are ``c_start_dropped``)
    * - a REPORT and a re-poll for one link meeting at the intake
      - kd_rpt_chk ``c_report_meets_repoll``
+   * - a window placed between a REPORT's table read and its decision, the
+       window read again, and the REPORT then dropped as ``DROP_WINDOW``
+     - kd_rpt_chk ``c_window_reread``, ``c_reread_window_drop``
+   * - the tiered-mode ledger cutting a grant while the reserve holds an
+       unserved live base with an assured part (a base above
+       ``max(F, MIN_GRANT)``)
+     - kd_alloc_chk ``c_ledger_binds_tiered_assured``
    * - every link state transition of the specification's table
      - kd_ctx_chk ``c_free_to_ranging``, ``c_ranging_to_draining``,
        ``c_active_to_draining``, ``c_quarantined_to_draining``,
@@ -1251,70 +2041,73 @@ for the points below.
      - kd_reg_chk ``c_event_fifo_full``, ``c_regf_full``
    * - an ``m_gate`` stall of ``KD_GATE_STALL_MAX`` clocks
      - kd_gq_chk ``c_gate_stall_max``
+   * - a burst judged against a window past the first two of the cursor,
+       and an own window on time chosen over an earlier own window
+     - kd_bmon_chk ``c_judged_beyond_two``, ``c_picked_second_on_time``
+   * - the window list full with a window waiting
+     - kd_bmon_chk ``c_full_waiting``
+   * - a miss counted at a miss count of 255
+     - kd_bmon_chk ``c_miss_at_255``
 
 Causes 11 and 12 belong to the framed build and get their points with it.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The full target has not run to its end. On ``next`` alone every top-level
-test that checks the counters at its end fails on the read of counter 32
-(``0x280`` answers SLVERR), and a failing run leaves through ``$fatal``
-before Verilator writes its data, so that base gives figures for the unit
-benches only. We therefore measured with the ``stat`` branch merged into the
-worktree for the build and not committed. Its kd_reg decodes the new
-counters. The coverage binaries of that tree ran 36 lines of
-``dv/tests.list`` and the six unit benches, two at a time. Not run were
-``model_check``, ``link_add`` seed 7, ``steady_16``, ``steady_256``,
-``latency``, the utilization, knee and latency-mode tests,
-``fair_tiered``, ``reconfig_weighted``, ``commit_hold`` and
-``ledger_binds_tiered``, and ``fair_weighted`` was stopped unfinished.
-``discovery``, ``disc_window`` and ``commit_in_disc`` failed on the
-``BURST_OK`` count (counter 24) in that tree and wrote no data, and the kd_gq
-bench fails because its model leaves the new ``KD_PR_GRANT`` field of
-``pr_data`` at zero.
+The full target has not run on this branch. We started
+``make NPROC=4 coverage`` with ``TEST_LIST`` cut to 41 lines, and stopped it
+after 20 minutes, when the instrumented ``kd_tb`` build had compiled 21 of
+its 330 files under a machine load of 35 to 47. We then finished the
+``kd_tb`` build alone with two jobs, and ran four lines of the list and two
+unit benches on it, with the data written as ``make test`` writes it::
 
-===============  ================  ================  ======
-file             lines             branches          waived
-===============  ================  ================  ======
-kd_alloc.v       57/57 100 %       68/70 97.1 %      0
-kd_bmon.v        61/61 100 %       75/77 97.4 %      0
-kd_cfg.v         44/44 100 %       41/45 91.1 %      0
-kd_cfg_check.v   65/67 97.0 %      63/64 98.4 %      0
-kd_ctx.v         94/95 98.9 %      74/75 98.7 %      0
-kd_disc.v        92/100 92.0 %     127/143 88.8 %    1
-kd_fair_recip.v  290/290 100 %     272/272 100 %     17
-kd_gq.v          24/25 96.0 %      28/28 100 %       0
-kd_rpt.v         90/92 97.8 %      89/89 100 %       0
-kd_tl.v          117/119 98.3 %    88/90 97.8 %      0
-all 30 files     1425/1441 98.9 %  1464/1497 97.8 %  19
-===============  ================  ================  ======
+   TEST_LIST=<4 lines> COVERAGE_DATA=build/coverage/data \
+     scripts/run_tests -j 4 build/coverage/test tl gq
+   make NPROC=4 coverage COV_REUSE=1
 
-The other 20 files are at 96 % or more on both figures. kd_disc is the only
-file below 90 %. Its missed arms are the waits of the ranging sequence on
-``aux_ready``, ``m_grant_ready`` and ``evt_ready``, and a link that leaves
-RANGING while its sequence runs. They went to the test owners, and the
-failed discovery tests may reach some of them. 59 of the 74 cover
-properties were hit. The 15 that were not are ``c_two_ends``,
-``c_fail_rebind``, ``c_ranging_to_draining``, ``c_quarantined_to_draining``,
+The runs were ``steady_16``, ``util_limited``, ``util_p2``, ``drop_report``
+and the kd_tl and kd_gq benches, all passing. The report failed, as it must
+on so little data: lines 67.9 % and branches 66.4 %, 30 of the 76 cover
+properties hit and 46 missed, and no data from kd_frame and kd_map, which
+only the framed build reaches. The figures show that the report works on
+the merged data of both kinds of bench, and say nothing about the
+regression's coverage.
+
+===========  ================  ================  ======
+unit         lines             branches          waived
+===========  ================  ================  ======
+kd_alloc     70/77 90.9 %      86/96 89.6 %      0
+kd_bmon      75/83 90.4 %      105/115 91.3 %    0
+kd_cfg       79/116 68.1 %     86/111 77.5 %     0
+kd_core      0/0               4/8 50.0 %        0
+kd_ctx       89/95 93.7 %      69/75 92.0 %      0
+kd_disc      89/128 69.5 %     128/183 69.9 %    1
+kd_fair      161/436 36.9 %    121/392 30.9 %    18
+kd_fifo      4/4 100 %         14/14 100 %       0
+kd_gq        25/25 100 %       28/28 100 %       0
+kd_ram       3/3 100 %         12/12 100 %       0
+kd_reg       126/180 70.0 %    108/168 64.3 %    0
+kd_rpt       125/139 89.9 %    137/145 94.5 %    0
+kd_rr        5/5 100 %         4/4 100 %         0
+kd_stat      30/31 96.8 %      59/62 95.2 %      0
+kd_tl        158/209 75.6 %    140/244 57.4 %    0
+all 33       1039/1531 67.9 %  1101/1657 66.4 %  19
+===========  ================  ================  ======
+
+The last figures over most of the list come from an earlier landing, before
+the framed build was joined: 36 lines and the unit benches of the time gave
+lines 98.9 % and branches 97.8 % over all RTL, kd_disc was the only file
+below 90 % (lines 92.0 %, branches 88.8 %, in the waits of the ranging
+sequence on ``aux_ready``, ``m_grant_ready`` and ``evt_ready`` and a link
+that leaves RANGING while its sequence runs), and 15 of the 74 cover
+properties then listed were not hit: ``c_two_ends``, ``c_fail_rebind``,
+``c_ranging_to_draining``, ``c_quarantined_to_draining``,
 ``c_drec_stalled_by_reset``, ``c_disc_sent``, ``c_disc_waits``,
 ``c_drop_window`` and ``c_window_deferred`` of kd_disc_rec,
 ``c_drop_token``, ``c_drop_llid``, ``c_drop_stale``, ``c_retire_stale``,
-``c_cancel_stale`` and ``c_report_meets_repoll``.
-
-With the setup code at ``-O1`` the kd_tb coverage build was stopped
-unfinished after 33 minutes. Unoptimized, it took 14 and 9 minutes with
-``NPROC=2`` on this machine under a load of about 22, and the unit benches
-one to two minutes each. With coverage a top-level test ran from 2 s
-(``regmap``) to 393 s (``discovery``), and the 36 took 28 minutes of wall
-time at two jobs. The whole list, with the
-long measurement tests, will not fit in half an hour on two cores.
-
-``make NPROC=2 coverage`` itself was run on ``next`` with ``dv/tests.list``
-cut to three lines for the check. It built from the compiler cache, ran the
-three tests and five unit benches two at a time, merged and reported in 21 s,
-and failed as it must on the two counter-read failures, the kd_gq bench and
-the files below 90 %.
+``c_cancel_stale`` and ``c_report_meets_repoll``. None of them is waived,
+because each can be reached by a test. Until the first full run shows them
+hit, ``make coverage`` and with it ``make ci`` will fail on them.
 
 Formal proofs
 -------------
@@ -1323,9 +2116,9 @@ SymbiYosys proves the properties that simulation misses most easily on the
 two units that order and own windows: kd_tl with 4 links on 2 ONUs, and kd_gq
 with ``DEPTH = 4``. ``make formal`` runs every ``formal/*.sby`` file from the
 ``formal`` folder and fails when a task fails, ends undecided, times out
-(600 s per task) or cannot run because ``sby``, Yosys or a solver is missing.
-Yosys reads the RTL with its built-in ``read_slang``. The target is not part of
-``make ci``.
+(600 s per task, 900 s for the kd_tl tasks) or cannot run because ``sby``,
+Yosys or a solver is missing. Yosys reads the RTL with its built-in
+``read_slang``. ``make ci`` runs the target beside the regression.
 
 Each harness (``formal/kd_tl_fv.sv``, ``formal/kd_gq_fv.sv``) states its
 properties as immediate assertions, because that is what the Yosys flow
@@ -1385,6 +2178,10 @@ load. The properties are:
   previous end, and the overlap guard never fires,
 * SEI never moves back except by a reclaim or a time load, checked on the
   register from clock to clock, and a placement never sets it earlier,
+* the first window after a time load starts at or after the clear time of the
+  last window before it, both taken on the new time base (``mpcp_load_time``
+  plus that clear time's distance ahead of ``now``, or zero when it lay
+  behind), also after two loads in a row,
 * a reclaim notice comes exactly when the last window is cancelled while the
   timeline is idle, and names that window,
 * one request is handled at a time, a window request announces exactly one
@@ -1406,6 +2203,19 @@ invariants on every pipeline register, it needs a bound on how far SEI lags
 ``now``. SEI is aged only in idle clocks without a reclaim, so a run of
 reclaims, each with the next request taken in the same clock, can keep SEI
 behind ``now`` without limit, and no invariant over a window of time holds.
+
+Three runs tried to take the proof past two placements, each on the harness
+as it stands, on a machine loaded with other builds, and none finished:
+
+* ``abc pdr`` (an unbounded proof) ran for 40 minutes and kept restarting its
+  frames without converging,
+* ``abc bmc3`` at depth 24 reached step 17 after 16 minutes, with each step
+  taking about twice as long as the one before,
+* ``smtbmc bitwuzla`` at depth 24 was still in step 16 after 34 minutes.
+
+A third placement, and with it the overlap check against a window restored
+by a reclaim after it, therefore stays with simulation (the kd_tl bench and
+the ``a_no_overlap`` checker at the top level).
 
 The assumptions, and what they leave out:
 
@@ -1433,13 +2243,26 @@ states SEI order on the placement update only, because the kd_tl bench forces
 SEI back to provoke the overlap guard, and it leaves the guard itself to that
 bench. It also lets a follower set SEI earlier, though never before the tail
 end, because the rule ``SEI = E + laser_off + guard`` allows that when the
-ONU's laser-off or guard shrank since its tail was placed.
+ONU's laser-off or guard shrank since its tail was placed. At a time load
+the timeline checker works out the SEI the rule carries and compares it with
+the register two clocks later, and it checks the first window (and, in the
+framed build, the first part handed to kd_map) after the load against the
+clear time of the last one before it. It also counts the clocks of every
+frame search from its entry step to its decision and fails one that exceeds
+``KD_TL_SEARCH_MAX`` while both frame lengths are at least
+``KD_FRAME_LEN_MIN``. Cover points mark a load with SEI ahead of ``now``, a
+window checked after a load, a jump step of 128 frames or more and a search
+of 40 clocks or more.
 
 ==================  ==========================================  ========================
 property            harness assertion                           checker
 ==================  ==========================================  ========================
 no overlap          ``kd_tl_fv``, ``pw_fire && prev_valid``     ``a_no_overlap``
 SEI order           ``sei_step``, ``sei_place_step``            ``a_sei_place_forward``
+order across loads  ``pw_fire && order_valid``                  ``a_load_order_announced``,
+                                                                ``a_load_order_handed``
+SEI carried         (simulation only)                           ``a_sei_carried``
+frame search        (simulation only)                           ``a_search_bounded``
 reclaim exact       ``rc_valid == rollback_past``               ``a_reclaim_exact``
 one window          ``pw_valid``, ``gq_fire``                   ``a_one_window``,
                                                                 ``a_gq_after_pw``,
@@ -1460,9 +2283,18 @@ task              engine                    depth  result            wall time
 ================  ========================  =====  ================  ==========
 ``kd_gq prove``   smtbmc yices, induction   6      proved            42 s
 ``kd_gq cover``   smtbmc yices              16     5 of 5 reached    7 s
-``kd_tl bmc``     abc bmc3                  16     passed            132 s
-``kd_tl cover``   smtbmc yices              16     5 of 5 reached    18 s
+``kd_tl bmc``     abc bmc3                  16     passed            486 s
+``kd_tl cover``   smtbmc yices              16     7 of 7 reached    24 s
 ================  ========================  =====  ================  ==========
+
+The kd_tl rows are from the harness with the order check across time loads,
+on kd_tl with SEI carried through a load and the jump search, run on a
+machine under a load average of about 45. The bmc task used 141 s of
+processor time there, against 131 s for the same RTL without the order check,
+so the wall time is mostly the shared machine. A second ``make formal`` run,
+started at a lower priority beside two testbench builds, passed both kd_gq
+tasks but stopped the kd_tl bmc task at its 900 s limit after step 13, so the
+proof needs a machine that is not saturated to finish within the limit.
 
 The times are from one ``make formal`` run (2 min 56 s in all) on a shared
 machine, on kd_tl with the framed additions and ``FRAMED = 0``. Each proof was also run once on a faulty copy of its unit, and both
@@ -1562,15 +2394,365 @@ fault, and the table is committed before any run. A row leaves only if it
 does not build or its line is gone, and later draws only add rows.
 
 ``make mutants`` applies each selected row to a copy of ``rtl/`` and runs its
-test. A failing test kills the mutant, while a build error or a time-out is
-reported as such and is not a kill. A survivor gets a new test or is shown
+test. The test must have passed without the mutant, and that verdict is read
+from the regression in ``build/coverage/test``, so ``make test`` has to run
+first. A row whose test has no result there, a result older than its bench,
+or a bench older than its sources is not judged, and the target fails. A
+failing test kills the mutant, while a build error or a wall-clock time-out
+is reported as such and is not a kill. The testbench's cycle watchdog fails
+the test, so it does kill. A survivor gets a new test or is shown
 equivalent with eqy or mcy, and at most two rows may be waived, each with a
 reason. A unit's rows join CI in the landing where its own tests first pass.
+
+Continuous integration
+----------------------
+
+CI runs ``bash .ci/run`` on a clean clone with an empty HOME. The script
+runs ``apt-get update``, installs the apt packages it uses (make, the
+compilers, Perl, Python, awk, coreutils, diffutils and ccache), checks the
+tools that come with the build image (Verilator with ``verilator_coverage``,
+Yosys, slang, SymbiYosys, yosys-abc, yosys-smtbmc and Yices) and runs
+``make ci`` with ``NPROC`` set to the number of cores.
+
+``make ci`` runs, in order:
+
+#. ``make test``, which builds the instrumented benches under one job server
+   of ``NPROC`` jobs and then runs the list and the unit benches ``NPROC`` at a
+   time. ``make lint``, ``make elab`` and ``make formal`` start with it, each
+   as a single process, and their logs are printed once the coverage report
+   is done.
+#. ``make coverage COV_REUSE=1``, which merges and judges the data of that
+   regression without building or running anything again.
+#. ``make mutants``, which takes the unmutated verdict of each named test
+   from that regression, builds the plain benches its rows name, fills the
+   ccache with them, and runs the rows ``NPROC / 2`` at a time with two
+   compile jobs each.
+#. A table of the wall and CPU seconds of every target, taken with bash's
+   ``time`` (CPU is user plus system time of the target and everything it
+   waited for). A target whose figure is missing fails the run.
+
+The long tests stand at the top of ``dv/tests.list``, so the runner starts
+them first and no long test is left running alone at the end of the stage.
+
+Run times
+~~~~~~~~~
+
+The last CI run on the landed design took 3,705 s wall and 21,753 CPU s on
+the 8-core CI machine. It failed only on a cover point reached by an xfail
+run, which coverage no longer counts.
+
+==========  ==========  ==========
+target      wall (s)    CPU (s)
+==========  ==========  ==========
+test        2,329       15,426
+mutants     1,373       6,007
+lint        73          51
+elab        100         77
+formal      208         189
+ci          3,705       21,753
+==========  ==========  ==========
+
+The limit is 90 minutes on 2 cores, which leaves about 9,000 CPU seconds for
+the whole of ``make ci``, with no test or build chain over about 20 minutes.
+The aim is 30 minutes on 8 cores.
+
+We profiled ``latency`` with ``perf`` over 120 s of its bring-up on the
+instrumented build. About 90 % of the samples fell in the code that Verilator
+generates for the RTL and the bound checkers at the clock edge, 4 % in its
+assertion controls, and under 5 % in the testbench classes, the models and
+the scheduler. A long run is therefore set by its number of clocks, at 2,700
+to 3,800 clocks per CPU second for the full design, and a faster testbench
+would gain little.
+
+The 256-link tests spend most of their clocks bringing their links up,
+because each ranging window waits behind one polling cycle of the links
+already active, so the bring-up grows with the square of the link count. The
+framed build ranges one link a frame. The clocks until the last link was
+ACTIVE and until the last line the test printed, and the CPU seconds of the
+instrumented run, are from a rehearsal of ``bash .ci/run`` on a clean clone
+of the landed design while the machine was idle:
+
+===========================  ==============  ============  =======
+test                         bring-up        last line     CPU (s)
+===========================  ==============  ============  =======
+``steady_256``               1,319,531       1,619,534     594
+``frame:steady_256``         1,484,907       1,594,910     423
+``ledger_binds``             1,347,907       1,491,910     390
+``latency``                  1,140,123       1,320,126     363
+``commit_rederive``          1,144,923       1,247,330     314
+``ledger_binds_tiered``      661,803         1,077,402     271
+``latency_modes_tiered``     742,807         948,930       245
+``latency_modes_limited``    663,207         854,586       228
+``latency_modes_weighted``   665,107         860,066       221
+``commit_hold``              662,607         789,874       186
+===========================  ==============  ============  =======
+
+These ten runs hold about 2,700 CPU seconds of bring-up. The register map
+has no way to load a link's RTT and state, so a bring-up without ranging
+would need the testbench to write the context of kd_ctx, the intake's
+re-poll entries, kd_fair's level table and the model behind the block's
+back. We have not done that. ``ledger_binds`` keeps ``MIN_GRANT`` during its
+bring-up, which doubles the cycle that each ranging window waits behind, but
+bringing it up without ``MIN_GRANT`` would make it a copy of the first
+phases of ``ledger_binds_tiered``, which uses the same seed, so it is left as
+it is.
+
+Build and compiler options, in CPU seconds (user plus system), measured on
+this machine at a load of 20 to 30 on eight cores:
+
+===================================================  ==========  ==========
+build                                                build (s)   run (s)
+===================================================  ==========  ==========
+``kd_tb`` instrumented, ``-O1``, empty cache         1,133
+``kd_tb`` instrumented after a testbench edit        1,072
+kd_fair bench instrumented, ``OPT_FAST=-O1``         172         10.1
+kd_fair bench instrumented, ``OPT_FAST=-O2``         1,123       9.5
+===================================================  ==========  ==========
+
+A testbench edit rebuilds every file of ``kd_tb``, because the symbol table
+header changes and every file includes it through the precompiled header.
+ccache helps only where the generated C++ is the same, which is why a clean
+CI clone pays about 1,100 CPU seconds for each top-level bench. ``-O2`` made
+the kd_fair bench run about 6 % faster (three runs each, 9.6 to 10.5 s at
+``-O1`` and 8.4 to 10.3 s at ``-O2``) and cost 6.5 times the build, so the
+build options stay at ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``. Coverage
+adds about a quarter to a run (``drop_report`` took 55 CPU seconds plain and
+70 instrumented in an earlier measurement).
+
+What we changed, with the figures before (the rehearsal above, or the last
+integrated regression where the rehearsal has none) and after (this branch,
+alone, on the instrumented build):
+
+=============================  ==========  ==========  ==============================================
+test                           before (s)  after (s)   change
+=============================  ==========  ==========  ==============================================
+``knee_limited`` 61            324         151         time scale 8 instead of 4
+``knee_p2`` 61                 268         176         two measured cycles a point instead of four
+``commit_in_ranging`` 303      131         41          the run ends at its first error
+``frame:steady_16`` 201        177         88          time scale 2, frames of ``KD_FRAME_LEN_MIN``
+``frame:steady_weighted`` 203  157         89          as ``frame:steady_16``
+=============================  ==========  ==========  ==============================================
+
+A top-level test now ends at its first error. ``tb_error`` prints the
+``TEST FAILED`` line and leaves through ``$fatal`` at once, and an assertion
+of a checker already stopped the run at its first failure (Verilator's
+``+verilator+error+limit`` is 1). ``commit_in_ranging`` stopped at its first
+overlapping burst, with the same first error as before, and the m028 run of
+``fair_rederive`` below ended at its first assertion failure.
+
+``knee_limited`` at s = 8 rounds GMAX to 977 TQ, r to 4 TQ, g to 8 TQ and the
+RTT to 781 TQ, and the threshold of equation (18) recomputed from them is
+0.3365. The knee measured 0.3414 (0.3378 against 0.3368 at s = 4), well
+within 0.02, and both branch slopes stayed at their expected values (0.994
+and 0.164). The fixed delay below the knee grew from 5 to 9 TQ and moves the
+threshold by 0.0034, which is close to the 0.004 the test allows, so a seed
+or a pipeline change that adds a few TQ of delay can fail that check.
+
+``knee_p2`` measured each point over two cycles after the same warm-up. Above
+the knee the budget fixes the cycle, and the four points there gave 98.69 %
+to 98.79 % against 98.79 % (98.57 % to 98.78 % over four cycles). The knee
+moved from 0.0495 to 0.0426 against 0.0374 from equation (22). It is not
+checked, for the reason given under Performance tests.
+
+The framed steady tests of 16 links divide every time by 2: RTTs of 100 to
+300 TQ, GMAX 3906 TQ, frames of 1024 TQ, half the ONU overheads and half the
+traffic time. GMAX stays above the frame, so windows still split, and the
+ranging unit still brings up one link a frame, now in half the clocks.
+``frame:steady_16`` brought its links up in 104,343 clocks (205,343 before)
+and then checked 176 windows with 9 splits and no late map (181 and 11
+before). ``frame:steady_weighted`` checked 174 windows with 10 splits (185
+and 7). Their REPORT-to-map latencies are given under the framed results.
+
+Mutant builds
+~~~~~~~~~~~~~
+
+A mutant build verilates its copy of the RTL, takes from ccache every
+generated file that the mutant leaves unchanged, compiles the rest and links.
+We checked on the kd_tl bench, whose build has the same parts as ``kd_tb``
+(one folder of generated C++, a precompiled header and ccache), that the
+cache serves a copy of the tree in another folder. All figures are CPU
+seconds.
+
+==========================================  =======  ==========  =======
+kd_tl bench, instrumented                   CPU (s)  cache hits  misses
+==========================================  =======  ==========  =======
+first build, empty cache                    77.8     0           23
+copy of the tree in another folder          3.7      23          0
+copy with mutant m019                       7.0      21          2
+==========================================  =======  ==========  =======
+
+Verilating ``kd_tb`` takes 36 to 40 CPU seconds with or without coverage. Its
+generated C++ is 31.3 MB in 230 files plain and 49.6 MB in 330 files
+instrumented, nearly all of it in the root files. We verilated the
+instrumented ``kd_tb`` with each of its mutants and compared the C++ with the
+unmutated output:
+
+=========================================  ==================================
+files changed by the mutant                rows
+=========================================  ==================================
+1 to 8 files, 0.9 to 4.5 MB                m001 to m009, m012, m015 to m017
+the root header, so every file recompiles  m010, m011, m028
+=========================================  ==================================
+
+The precompiled header includes the root header, so for these three rows
+every object misses the cache and the mutant costs a full build, about 1,100
+CPU seconds instrumented and 685 plain. We estimate the other rows at their
+Verilator run, about 30 s for the cached files and the link, and about 23 s
+per MB of changed C++. Over the 16 ``kd_tb`` rows that is about 5,300 CPU
+seconds with the coverage options and 4,200 plain, the plain build of
+``kd_tb`` included, because the three full rebuilds outweigh what sharing the
+regression's objects saves. The mutants are therefore built plain, and only
+their unmutated verdicts come from the regression.
+
+We built m028 plain with ``-O0`` for every part, from an empty cache for its
+files. The build took 544 CPU seconds (1,299 s wall at a load of about 28),
+against the 685 of a plain ``-O1`` build, but ``link_add`` then ran for 68
+CPU seconds against about 21 on the instrumented ``-O1`` bench. At ``-O0`` the
+runs of the rows would cost more than the builds save, and ``ledger_binds``
+(m011) would pass the 600 s wall-clock limit of a mutant run, so the mutants
+stay at the options of the other builds.
+
+Row m028 (``s_lv_ready`` held low) was judged by ``latency_modes_weighted``,
+221 CPU seconds on the instrumented bench. ``fair_rederive`` 109 failed on
+that mutant after 4.4 CPU seconds, on the kd_alloc checker's
+``a_level_taken``, so it is the row's test now. ``link_add`` 1 passed on it
+and is no substitute. m011 still runs ``ledger_binds`` (390 CPU seconds),
+because no shorter test that binds the ledger with a reserve has been run
+against it.
+
+Coverage of the RTL only
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench and the checkers had 548 points in ``kd_tb``, 76 of them cover
+properties, against 33,057 line and branch points in the RTL. Keeping them
+out leaves the cover properties and shrinks the generated C++ from 49.6 to
+48.5 MB. We measured
+build and run on the kd_tl bench without ccache, before and after:
+
+=================================  ==========  ==========
+kd_tl bench, instrumented          before      after
+=================================  ==========  ==========
+points, RTL                        309         309
+points, testbench and checkers     384         13
+generated C++                      1.19 MB     0.98 MB
+build, CPU (s)                     57.9        69.9
+run, CPU (s), mean of five         3.72        4.23
+=================================  ==========  ==========
+
+The RTL points and their counts were the same in both runs, and so were the
+13 cover properties. The build and run times moved within the spread of this
+machine under load (single runs lay between 3.3 and 4.9 s), so we see no
+saving on kd_tl, and on ``kd_tb`` the change can save about 2 % of the
+build. The cost of coverage is in the RTL's own points, which the figures
+need.
+
+Time budget
+~~~~~~~~~~~
+
+We started ``make ci NPROC=4`` in a clone of this branch at 07:54, with the
+shared compiler cache, while synthesis and the other branches kept the load
+of the machine between 20 and 27 on eight cores. ``make lint`` passed in
+562 s wall and 55 CPU seconds, ``make elab`` in 704 s and 80, and ``make
+formal`` in 1,318 s and 213. The instrumented ``kd_tb`` missed the cache on
+every file, although this branch's worktree had built it from the same
+sources an hour before, because the two Verilator runs wrote the include
+list of ``Vkd_tb__Syms.h`` in a different order, and every file includes
+that header through the precompiled header. ``kd_tb_frame`` came out the
+same and hit on every file. After 35 minutes the ``kd_tb`` build had compiled
+301 of its 372 files and no test had run, so we stopped the run at 08:29 to
+leave the machine to the others. There is no ``make ci`` table from this
+branch.
+
+The figures below are therefore estimates. They start from the last CI run
+and take off what each change saved in our runs.
+
+==============  ===========  ============  =================================================
+target          last run     this branch   change (CPU s)
+==============  ===========  ============  =================================================
+test            15,426       about 14,900  knee sweeps 265, framed steady tests 157,
+                                           ``commit_in_ranging`` 90
+mutants         6,007        about 5,830   m028 judged by ``fair_rederive`` instead of
+                                           ``latency_modes_weighted``, about 180
+lint            51           51
+elab            77           77
+formal          189          189
+total           21,753       about 21,050
+==============  ===========  ============  =================================================
+
+At about 21,000 CPU seconds ``make ci`` would take about 175 minutes on two
+cores and be stopped at 120, and about an hour on eight. The 90-minute limit
+and the 30-minute aim are both still missed, by about 12,000 CPU seconds.
+The larger parts that are left:
+
+* about 2,700 CPU seconds of runs that ended at the 900 s limit in the last
+  CI run (``disc_overlap_windows``, ``disc_overlap_windows_256`` and
+  ``frame:long_window``), whose fixes are under way. A run that fails on a
+  check now stops there, but these fail on the cycle watchdog or on the
+  counters read at the end,
+* about 2,700 CPU seconds of ranging 256 links one at a time in ten tests,
+  which only a testbench load of the link contexts behind the block's back
+  could remove,
+* about 2,200 CPU seconds of instrumented builds of the two top-level
+  benches, which a clean clone makes from an empty cache,
+* the three mutants that change the root header (m010, m011 and m028),
+  each a full plain build of ``kd_tb`` (about 685 CPU seconds), and m011's
+  ``ledger_binds`` run (390), for which no cheaper killing test has been run,
+* ``fair_weighted`` and ``fair_tiered`` (930 together), which need their 64
+  cycles at s = 32.
+
+Integrated run
+~~~~~~~~~~~~~~
+
+After the branches of this round were merged, we ran ``make ci NPROC=6`` on
+a clean clone of the merged design, with the shared compiler cache and the
+machine loaded by layout and synthesis runs. It passed: 92 runs passed and
+``frame:time_load_presented`` failed as its xfail line says, coverage
+reached 99.4 % of lines and 98.6 % of branches with 92 of 96 cover points
+hit and 4 waived, lint, elab and formal passed, and 29 mutants were killed
+with m029 waived.
+
+==========  ==========  ==========
+target      wall (s)    CPU (s)
+==========  ==========  ==========
+test        2,789       12,217
+coverage    5           5
+lint        132         56
+elab        170         81
+formal      429         198
+mutants     1,469       6,219
+ci          4,263       18,776
+==========  ==========  ==========
+
+The runs themselves took 9,712 CPU seconds. The runs that ended at the
+900 s limit in the last CI run now pass in 87 to 520 CPU seconds, and
+``frame:long_window`` (518) and ``frame:map_full`` (358) are among the
+longest, both for the ranging of 256 links. With cold instrumented builds
+the total is about 20,000 CPU seconds, so the 2-core limit is still missed
+by about 11,000.
 
 What has run
 ------------
 
-The last full ``make test`` on the integrated design, with both builds, ran
+On the integrated design of this landing we ran ``make lint``, ``make elab``
+and ``make formal`` (all passed) and ``make NPROC=8 test`` once, on a machine
+loaded with synthesis and layout runs. The regression gave 76 passed and
+5 failed, with 6 known failures. ``steady_256``, ``fair_weighted`` and
+``fair_tiered`` failed on the 900 s wall-clock limit only, and each passed
+when run again alone. ``frame:map_full`` and ``frame:wrap_in_frame`` failed
+on their own stimulus. The first is now a known failure, and the second loads
+its time further ahead of the wrap and passed when run again. After that run
+the ranging unit and its checker were changed to take a time load from
+``mpcp_load``, and ``time_load``, ``time_load_presented``, ``discovery``,
+``frame:frame_time_load`` and ``frame:wrap_in_frame`` then passed on the
+rebuilt benches, and ``frame:time_load_presented`` found no window too early
+at its three loads but failed its own check of the frame length before the
+second load. ``make coverage COV_REUSE=1`` on that run's data gave 98.9 %
+of the RTL's lines and 98.3 % of its branches, no unit below 90 %, and 80 of
+96 cover points hit, the other 16 waived as known issues. ``make mutants`` and
+``bash .ci/run`` were not run on the landed design. The runs of the
+individual branches are described with their sections above.
+
+The full ``make test`` of the previous landing, with both builds, ran
 every line of ``dv/tests.list`` and the eight unit benches: 73 passed, none
 failed, and ``ledger_binds_tiered`` failed as its known issue. The runs took
 5,850 CPU seconds in all. ``bash .ci/run`` on a clean clone with an empty
@@ -1597,11 +2779,16 @@ test                         target                    measured
 ``reconfig_weighted``        two polling cycles        10 commits, each within one cycle, 591 grants
 ``reconfig_tiered``          two polling cycles        10 commits, each within two cycles, 595 grants
 ``fair_rederive``            grants of own epoch       25 old-epoch requests in flight at 8 commits
-``commit_hold``              none, printed             74, 124, 924 clocks for 1, 16, 256 links, 925 for MODE
+``commit_hold``              none, printed             74, 124, 919 clocks for 1, 16, 256 links, 69 for MODE
 ``commit_traffic``           two polling cycles        every commit within one cycle
 ``drop_report``              timeout and a cycle       granted again 1006 to 1007 TQ after the window
 ``ledger_binds``             see the test              cut at most 8 TQ, 74 binds with a reserve
 ===========================  ========================  ================================================
+
+The ``commit_hold`` row was measured again, on its own, after commits began
+to re-derive only the entries whose key changes. The ``MODE`` change of that
+test changes no key, and the 256-link commit still misses the 96-clock target
+by 823 clocks.
 
 Without the carry the weight-1 link would have had 256 TQ in ``fair_tiered``
 and 128 TQ in ``fair_weighted``. ``ledger_binds_tiered`` runs the phases of

@@ -28,38 +28,39 @@ The ports, records and registers are specified in `doc/interface.rst`. `doc/arch
 
 Both builds share every unit except the last stage: `kd_core` holds the shared units and their wiring, and each top adds its last stage. The polling build is `kd_top_poll` (file list `rtl/kd_poll.f`) and the framed build `kd_top_frame` (`rtl/kd_frame.f`).
 
-- REPORT intake with the state, LLID, token, window and drift checks, bytes-to-quanta conversion, drop counters, the per-link re-poll entries, the polling-cycle tracking, and the level-table requests that keep the water level in step with link state and commits.
+- REPORT intake with the state, LLID, token, window and drift checks (token and window judged together on the state of the decision clock), bytes-to-quanta conversion, drop counters, the per-link re-poll entries, the polling-cycle tracking, and the level-table requests that keep the water level in step with link state and commits.
 - Limited mode `max(min(R, GMAX), MIN_GRANT)`, weighted max-min mode (the reference paper's P2 generalized to per-link weights) and tiered SLA mode (fixed, then assured, then the weighted max-min excess up to each peak, with the minimum grant for every active link). kd_fair keeps the 256-entry level table ordered by demand level with running prefix sums and finds the water level by a pipelined four-way search and a radix-16 divider. kd_alloc adds each link's remainder carry, caps every grant with the per-cycle budget ledger, and bundles grants of one ONU.
-- The grant timeline of the reference paper's Table I with `GATE_LEAD`, per-ONU overheads, the shared guard for bundled links, transmit deadlines, the lookahead limit, the overlap guard, reclaim of a cancelled last window and time loads.
+- The grant timeline of the reference paper's Table I with `GATE_LEAD`, per-ONU overheads, the shared guard for bundled links, transmit deadlines, the lookahead limit, the overlap guard, reclaim of a cancelled last window, and time loads that carry SEI's distance ahead of `now`, so no window placed after a load meets one placed before it.
 - Polling build: the deadline-ordered GATE queue with cancellation at the deadline, CANCEL re-polls, and withholding of the GATEs of a blocked ONU.
-- Framed build: the frame timer with committed frame-length changes, placement of windows in open frames up to the lookahead, splitting of a window at a frame end with the start overhead paid again, 256 windows per map, and kd_map's window store of 512 parts that sends each frame's map `MAP_LEAD` before the frame starts, with late maps counted and REGISTER and DEREGISTER records at the end of a map.
-- The burst monitor: a 512-entry expected-window list merged with the `s_burst` segments, on-time, early, late, missing and rogue outcomes, retirement of every window with a RETIRE re-poll, miss counts and quarantine, and the rogue-ONU alarm with a block that software clears.
+- Framed build: the frame timer with committed frame-length changes, placement of windows in open frames up to the lookahead, with the frame of a start found by power-of-two jumps in at most 100 clocks, splitting of a window at a frame end with the start overhead paid again, 256 windows per map, and kd_map's window store of 512 parts that sends each frame's map `MAP_LEAD` before the frame starts, with late maps counted and REGISTER and DEREGISTER records at the end of a map.
+- The burst monitor: a 512-entry expected-window list merged with the `s_burst` segments, each segment judged against up to eight close windows held in flops ahead of the list, on-time, early, late, missing and rogue outcomes, retirement of every window with a RETIRE re-poll, miss counts and quarantine, and the rogue-ONU alarm with a block that software clears.
 - Statistics: per-link granted, used and wasted quanta in 48-bit counters read with a snapshot or read-and-clear command, the polling cycle time (last, minimum, maximum, count) and the granted and used utilization over a software-set interval.
-- Shadow and active global parameters, link and ONU tables in two banks, commits with every validation check, epochs, re-derivation of the level table at the commit point, and no grant computed from mixed values.
-- Link add through REGISTER, ranging GATE and REGISTER_ACK with retries and random backoff, reranging of quarantined links, link removal through drain and DEREGISTER, discovery windows with collision backoff, and the registration FIFO for REGISTER_REQ records.
+- Shadow and active global parameters, link and ONU tables in two banks, commits with every validation check, epochs, re-derivation at the commit point of only the level-table entries whose key changes, and no grant computed from mixed values.
+- Link add through REGISTER, ranging GATE and REGISTER_ACK with retries and random backoff, reranging of quarantined links, ranging attempts that keep the parameters in force at their REGISTER record, link removal through drain and DEREGISTER, discovery windows with collision backoff, a table of up to eight open discovery windows against which every REGISTER_REQ is matched, and the registration FIFO for REGISTER_REQ records.
 - Interrupts, an event FIFO and 36 counters.
 
 ## Building and testing
 
-The test command is `make ci`. It runs `make test` with `make lint`, `make elab` and `make formal` beside it, then `make mutants`, and prints the regression summary last. `bash .ci/run` installs what CI needs and runs it. Outputs go to `build/`. On a shared machine, pass `NPROC=2` (for example `make NPROC=2 test`).
+The test command is `make ci`. It runs `make test` and then `make coverage` on the data of that run, with `make lint`, `make elab` and `make formal` beside them, then `make mutants`, and ends with a table of the wall and CPU seconds of every target and the regression summary. `bash .ci/run` installs what CI needs and runs it. Outputs go to `build/`. On a shared machine, pass `NPROC=2` (for example `make NPROC=2 test`).
 
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` with the waivers in `rtl/kd_lint.vlt`, and slang with `-Wextra -Werror`, over `rtl/kd_poll.f` (top `kd_top_poll`) and `rtl/kd_frame.f` (top `kd_top_frame`) |
-| `make test` | builds the top-level testbench (`dv/tb`) once per build and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon, the discovery schedule, kd_map, kd_frame and kd_stat (`dv/unit`), runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
+| `make test` | builds the top-level testbench (`dv/tb`) once per build and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon, the discovery schedule, kd_map, kd_frame and kd_stat (`dv/unit`), all with line, branch and cover-property coverage of the RTL, runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
+| `make coverage` | runs `make test` and judges the coverage data of its passing runs: at least 90% of the RTL's lines and of its branches over both builds and every unit, and every cover point of the checkers hit or waived with a reason in `dv/coverage_waivers.txt` (`make coverage COV_REUSE=1` judges the last run only, which is what `make ci` does) |
 | `make elab` | Yosys (`read_slang`) elaborates `kd_top_poll` and `kd_top_frame` and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of kd_gq and kd_tl with 4 links (`formal/`) |
-| `make mutants` | runs the rows of `dv/mutants.tsv` for the units in `MUTANT_UNITS` |
-| `make coverage` | line, branch and cover-point coverage of the whole list (outside CI, see Known issues) |
+| `make mutants` | runs the rows of `dv/mutants.tsv` for the units in `MUTANT_UNITS`, taking each test's unmutated verdict from the last `make test` |
 | `make model` | runs the two Murphi models in `model/` with rumur (outside CI) |
-| `make synth` | synthesizes and times the full polling build in the ASAP7 OpenROAD flow (outside CI) |
+| `make synth` | synthesizes and times one top or unit at full size in the ASAP7 OpenROAD flow, `SYN_TOP=kd_top_poll` by default (outside CI) |
 | `make pnr` | lays out each unit on its own from one config and SDC (`syn/`), because the full design is past 40,000 cells (outside CI) |
+| `make gls` | synthesizes a reduced polling build, checks in Icarus that it leaves reset from X with every control output known, and runs one top-level test on the netlist in Verilator (outside CI) |
 
 Simulation uses Verilator with `--assert`, random initial state (`--x-assign unique --x-initial unique`, `+verilator+rand+reset+2`) and the bound checkers in `dv/checkers/`. A test passes when it prints exactly one line `TEST PASSED <name>` and exits with zero.
 
-Each line of `dv/tests.list` is one run, `<test> <seed>` on the polling build or `frame:<test> <seed>` on the framed build, optionally followed by `xfail <reason>`. The framed build is the same testbench compiled with `+define+KD_FRAMED` and `rtl/kd_frame.f`. A line that carries `xfail` is a known issue: its failure is listed but not counted. The tests of a bench that did not build count as failed, xfail or not. `scripts/run_tests` runs `NPROC` tests at a time, prints the results in list order, fails a run that lasts longer than `TEST_TIMEOUT` (900 s), and writes every run's wall and CPU seconds to `build/test/times.txt`.
+Each line of `dv/tests.list` is one run, `<test> <seed>` on the polling build or `frame:<test> <seed>` on the framed build, optionally followed by `xfail <reason>`. The framed build is the same testbench compiled with `+define+KD_FRAMED` and `rtl/kd_frame.f`. A line that carries `xfail` is a known issue: its failure is listed but not counted. The tests of a bench that did not build count as failed, xfail or not. `scripts/run_tests` runs `NPROC` tests at a time, long tests first, prints the results in list order, fails a run that lasts longer than `TEST_TIMEOUT` (900 s), and writes every run's wall and CPU seconds to a `times.txt` beside its summary.
 
-`dv/mutants.tsv` holds one-line faults planted on purpose in copies of the RTL, as deliberate test bugs. `scripts/mutant_draw` draws them, and `scripts/mutant_run` applies each to a copy of `rtl/` and runs its test (`unit:<unit>`, `<test>:<seed>` or `frame:<test>:<seed>`). A mutant is killed when its test fails. Mutant builds reuse the unchanged objects through ccache, because Verilator writes one object per source file.
+`dv/mutants.tsv` holds one-line faults planted on purpose in copies of the RTL, as deliberate test bugs. `scripts/mutant_draw` draws them, and `scripts/mutant_run` applies each to a copy of `rtl/` and runs its test (`unit:<unit>`, `<test>:<seed>` or `frame:<test>:<seed>`) on a build without coverage. A mutant is killed when its test fails, and a build error or a wall-clock time-out is never a kill. Mutant builds reuse the unchanged objects through ccache, because Verilator writes one object per source file.
 
 ## Measured results
 
@@ -68,57 +69,84 @@ Figures from `make test` name the test that measured them.
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | REPORT to GATE latency, 256 active links, one REPORT every 32 clocks on average, bundled pairs back to back | 96 clocks in every mode | limited 25, weighted 70 (mean 64), tiered 70 (mean 64) clocks at most | `make test` (`latency`, `latency_modes_limited`, `latency_modes_weighted`, `latency_modes_tiered`) |
-| limited-mode utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us | 58.60% ± 0.5 (from the rounded values) | 58.60% granted, 56.90% used | `make test` (`util_limited`) |
-| P2 utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, one backlogged link, time scale 8 | 95.78% ± 0.5 (from the rounded values) | 95.78% granted, 93.26% used | `make test` (`util_p2`) |
-| limited-mode utilization knee, RTT 100 us, g 1 us, N = 16, time scale 4 | 0.3368 ± 0.02 (equation 18 from the rounded values) | 0.3378 | `make test` (`knee_limited`) |
+| limited-mode utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, time scale 8 | 58.68% ± 0.5 (from the rounded values) | 58.68% granted, 56.27% used | `make test` (`util_limited`) |
+| P2 utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, one backlogged link, time scale 16 | 95.69% ± 0.5 (from the rounded values) | 95.69% granted, 92.97% used | `make test` (`util_p2`) |
+| limited-mode utilization knee, RTT 100 us, g 1 us, N = 16, time scale 8 | 0.3365 ± 0.02 (equation 18 from the rounded values) | 0.3414 | `make test` (`knee_limited`) |
 | weighted share over 64 cycles, mixed weights, bursty on-off sources | within 1% of the model's weighted max-min allocation | worst 0.07% (weighted), 0.24% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
 | commit landing during traffic | within two polling cycles | within one (limited, weighted), within two (tiered) | `make test` (`commit_traffic`, `reconfig_weighted`, `reconfig_tiered`) |
-| first REPORT behind a commit, 256 active links | reported, no target | 74, 124 and 924 clocks for 1, 16 and 256 re-derived links, 925 for a mode change | `make test` (`commit_hold`) |
+| first REPORT behind a commit, 256 active links | reported, no target | 74, 124 and 919 clocks for 1, 16 and 256 re-derived links, 69 for a mode change that alters no level-table key | `make test` (`commit_hold`) |
+| REPORT to GATE latency of REPORTs that arrive during a commit, 256 active links | 96 clocks | 1 changed link: 35 (limited), 74 (weighted), 74 (tiered); 16 links: 85, 124, 124; 256 links: 877, 916, 919; no key changed: 30, 70, 69; change into tiered mode with 239 keys changed: 866 clocks at most | `make test` (`commit_latency`) |
 | link granted again after its REPORT is lost, `MISS_TIMEOUT` 1000 TQ | within the timeout and a cycle | 1006 to 1007 TQ after the window | `make test` (`drop_report`) |
 | kd_fair latency and operation interval, 256 live links | 40 clocks, a search every 24 clocks | 36 clocks, a search every 16 to 18 clocks | `make test` (kd_fair bench) |
-| worst setup slack, slow corner, kd_fair alone, before placement | no negative slack at 3.0 ns | +1.21 ns, 407,162 cells | `make synth SYN_TOP=kd_fair` |
+| worst setup slack, slow corner, kd_fair alone, before placement, submodules kept | no negative slack at 3.0 ns | +1.031 ns (`u_search` to `s_op_ready`), +1.411 ns register to register, 438,686 cells, 2 macros, 50,854 µm² | `make synth SYN_TOP=kd_fair SYN_HIER=1` |
 | worst setup slack, slow corner, full polling build before placement (design as it stood before kd_stat was added) | no negative slack at 3.0 ns | +0.765 ns (input `mpcp_load` to `s_burst_tready`), +1.036 ns register to register, 763,511 cells, 28 macros | `make synth` |
-| worst setup slack, slow corner, kd_map alone, before placement | no negative slack at 3.0 ns | +0.867 ns, 16,907 cells, 16 register-file macros | `make synth SYN_TOP=kd_map` |
-| framed build, REPORT to the map that carries its window, 16 links, `FRAME_LEN` 2048 TQ, `MAP_LEAD` 1064 TQ | reported, no target | header: mean 10,867, max 73,282 clocks; entry: mean 10,875, max 73,285 clocks | `make test` (`frame:steady_16`) |
-| framed build, REPORT to the map that carries its window, 256 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 240 TQ, time scale 32 | reported, no target | header: mean 14,163, max 25,223 clocks; entry: mean 14,224, max 25,319 clocks | `make test` (`frame:steady_256`) |
-| block's own utilization figure (`UTIL_GRANTED` over `UTIL_INTERVAL`, three cycles) against the scoreboard | equal within one window per interval end | 58.60% against 58.60% (limited), 95.78% against 95.78% (P2), edge 0 | `make test` (`util_limited`, `util_p2`) |
+| worst setup slack, slow corner, kd_map alone, before placement | no negative slack at 3.0 ns | +0.867 ns, 16,891 cells, 16 register-file macros | `make synth SYN_TOP=kd_map` |
+| layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC at 3.0 ns | 3,123 nets routed, 0 violations, setup +554.9 ps (WC) and +863.1 ps (BC), hold +67.4 ps (WC) and +42.0 ps (BC), 2,936 cells, 370.0 µm² | `make pnr PNR_UNITS=kd_frame` |
+| layout of kd_cfg, 128 links, 64 ONUs | as above | 12,471 nets routed, 0 violations, setup +268.9 ps (WC) and +729.0 ps (BC), hold +24.5 ps (WC) and +32.2 ps (BC), 11,220 cells, 1,406.4 µm² | `make pnr PNR_UNITS=kd_cfg` |
+| worst setup slack, slow corner, full framed build before placement (RTL before this round's changes to kd_disc, kd_bmon, kd_tl, kd_rpt, kd_alloc and kd_cfg) | no negative slack at 3.0 ns | +0.554 ns (input `mpcp_load` to kd_stat's utilization end register), +1.083 ns register to register, +0.894 ns input to output, 733,113 cells, 54 macros, 105,717 µm² | `make synth SYN_TOP=kd_top_frame` |
+| framed placement, frame search behind a long window | at most `KD_TL_SEARCH_MAX` (100) clocks | at most 98 clocks; a grant behind a discovery window over 210 frames of 1024 TQ reached kd_map 34 clocks after its request, 50 with a frame-length change on the way; at 256 links, 248 REPORTs taken behind a discovery window of 128 frames, one every 32 clocks, with no `s_rpt` wait | kd_frame bench, `make test` (`frame:long_window`) |
+| REGISTER_REQ matching with open discovery windows, `DISC_PERIOD` shorter than a polling cycle | every valid request taken | every request at the edges of the open windows judged as specified, every ONU's REGISTER_REQ registered and none counted as `DROP_WINDOW`, discovery GATEs at most 54,000 TQ apart after collisions | kd_disc_win bench, `make test` (`disc_overlap_windows`, `disc_overlap_windows_256`) |
+| burst monitor, 8-bit miss count and full list | as specified | count held at 255 after 300 misses with the link ACTIVE; list held 512 windows, no window lost or duplicated, traffic resumed | `make test` (`miss_saturation`, `bmon_list_full`), kd_bmon bench |
+| framed build, REPORT to the map that carries its window, 16 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 514 TQ, time scale 2 | reported, no target | header: mean 6,242, max 50,168 clocks; entry: mean 6,253, max 50,171 clocks | `make test` (`frame:steady_16`) |
+| framed build, REPORT to the map that carries its window, 256 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 240 TQ, time scale 32 | reported, no target | header: mean 14,139, max 25,223 clocks; entry: mean 14,199, max 25,255 clocks | `make test` (`frame:steady_256`) |
+| block's own utilization figure (`UTIL_GRANTED` over `UTIL_INTERVAL`) against the scoreboard | equal within one window per interval end | 58.68% against 58.68% (limited), 95.69% against 95.69% (P2) | `make test` (`util_limited`, `util_p2`) |
 | per-link granted, used and wasted counters after random traffic with misses, early and late bursts | equal to the model | equal on 24 links, granted = used + wasted on every link | `make test` (`stat_counters`, `stat_read_clear`) |
 
 The limited-mode and P2 sweeps of the reference paper's section IV.C, measured by `knee_limited` and `knee_p2`, against the paper's equations (19) and (23) at the carried load of links 2 to 16:
 
 | scheme | rho offered | rho carried | measured | paper |
 | --- | --- | --- | --- | --- |
-| limited | 0.06 | 0.053 | 60.65% | 60.73% |
-| limited | 0.14 | 0.142 | 69.52% | 69.60% |
-| limited | 0.22 | 0.226 | 77.96% | 78.04% |
-| limited | 0.30 | 0.298 | 85.09% | 85.17% |
-| limited | 0.42 | 0.441 | 90.82% | 90.82% |
-| limited | 0.51 | 0.536 | 92.37% | 92.37% |
-| limited | 0.60 | 0.570 | 92.93% | 92.93% |
-| P2 | 0 | 0 | 94.74% | 95.22% |
-| P2 | 0.015 | 0.002 | 94.93% | 95.44% |
-| P2 | 0.03 | 0.023 | 96.66% | 97.45% |
-| P2 | 0.06 | 0.056 | 98.77% | 98.79% |
-| P2 | 0.12 | 0.124 | 98.78% | 98.79% |
-| P2 | 0.24 | 0.227 | 98.75% | 98.79% |
-| P2 | 0.48 | 0.589 | 98.57% | 98.79% |
+| limited | 0.06 | 0.068 | 61.98% | 62.27% |
+| limited | 0.14 | 0.159 | 71.06% | 71.34% |
+| limited | 0.22 | 0.200 | 75.18% | 75.47% |
+| limited | 0.30 | 0.322 | 87.21% | 87.64% |
+| limited | 0.42 | 0.446 | 90.90% | 90.90% |
+| limited | 0.51 | 0.532 | 92.31% | 92.31% |
+| limited | 0.60 | 0.572 | 92.98% | 92.98% |
+| P2 | 0 | 0 | 94.68% | 95.22% |
+| P2 | 0.015 | 0.021 | 96.62% | 97.26% |
+| P2 | 0.03 | 0.029 | 97.45% | 97.94% |
+| P2 | 0.06 | 0.061 | 98.76% | 98.79% |
+| P2 | 0.12 | 0.107 | 98.73% | 98.79% |
+| P2 | 0.24 | 0.219 | 98.69% | 98.79% |
+| P2 | 0.48 | 0.706 | 98.79% | 98.79% |
 
-The P2 knee measures 0.050 against 0.037 from equation (22). Below it the weighted-mode cycle of the backlogged link is about 19 TQ longer than the paper's, which alone moves the threshold to 0.042, and only two points lie below the knee. `knee_p2` checks the curve above the knee against equation (23), within 0.5 points.
+The P2 knee measures 0.043 against 0.037 from equation (22). Below it the weighted-mode cycle of the backlogged link is about 19 TQ longer than the paper's, which alone moves the threshold to 0.042, and only two points lie below the knee. `knee_limited` runs at time scale 8 and `knee_p2` measures two cycles a point after its warm-up, because above the knee the budget fixes the cycle. `knee_p2` checks the curve above the knee against equation (23), within 0.5 points.
+
+Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt, kd_alloc, kd_tl, kd_bmon, kd_cfg and kd_fair rows are from the RTL of this round, kd_disc from its last change (the register on its records' epoch field), and the other rows from earlier runs of units that have not changed since. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`); its table takes 352,330 cells and its search 65,510, and `doc/architecture.rst` breaks them down further.
+
+| unit | cells | macros | area (µm²) | worst setup slack (ns) |
+| --- | --- | --- | --- | --- |
+| kd_reg | 43,503 | 0 | 5,523 | +0.660 |
+| kd_ctx | 79,863 | 16 | 16,091 | +0.428 |
+| kd_rpt | 74,824 | 0 | 8,882 | +0.478 |
+| kd_fair | 438,686 | 2 | 50,854 | +1.031 |
+| kd_alloc | 56,658 | 0 | 8,031 | +0.868 |
+| kd_tl | 15,812 | 0 | 2,086 | +0.875 |
+| kd_gq | 56,021 | 0 | 7,555 | +0.953 |
+| kd_map | 16,891 | 16 | 6,658 | +0.867 |
+| kd_frame | 2,793 | 0 | 356 | +0.732 |
+| kd_disc | 17,235 | 0 | 2,243 | +0.611 |
+| kd_bmon | 54,520 | 10 | 9,482 | +0.901 |
+| kd_cfg | 12,717 | 0 | 1,610 | +0.514 |
+| kd_stat | 12,498 | 12 | 4,988 | +1.158 |
 
 ## Known issues
 
-- `ledger_binds_tiered` fails (listed as `xfail`): its stimulus does not yet make the tiered-mode ledger bind while an assured part is in the reserve, so that path of the reserve is not shown by a test. The weighted-mode reserve is (`ledger_binds`).
-- CI is far past the ten-minute aim. The last `bash .ci/run` on a clean clone with an empty HOME took 38 minutes on this 8-core machine, and the test runs alone add up to 5,850 CPU seconds (`build/test/times.txt` of the last full run), led by `steady_256` (431 s), `steady_16` (297 s), the fairness tests, `util_limited` and `ledger_binds`, none of which has been scaled down further. In the framed build ranging takes at least one frame per link, so the framed `steady_256` spends most of its run bringing up its 256 links.
-- `make coverage` is not part of CI. A full run takes longer than the half hour that CI aims at on two cores, and it has not run over the whole list: on 36 of the list's lines and the unit benches, before the framed build was joined, lines were 98.9% and branches 97.8% over all RTL, kd_disc was below 90% (lines 92.0%, branches 88.8%, in the waits of the ranging sequence) and 15 of 74 cover points were not hit.
-- The full-size `make synth` ran on the polling build as it stood before kd_stat, kd_frame and kd_map were added. The framed build has not been synthesized whole, and the flow flattens the design, so only registers can be given per unit (kd_fair 28,505, kd_alloc 10,585, kd_ctx 10,127, kd_rpt 7,220, kd_gq 7,050, kd_reg 5,251, kd_bmon 4,059, kd_tl 1,236, kd_disc 1,190, kd_cfg 1,086).
-- `make pnr` has not completed a layout. The kd_gq run (16 entries) was stopped after two hours in detailed routing with 7,285 violations left, and kd_fair, kd_stat, kd_map and kd_frame are not in the unit list. The gate-level check from X in Icarus has not been run.
-- The kd_tl proof is bounded at 16 steps, which hold two whole placements. An overlap against a window restored by a reclaim after a third placement is left to simulation. The kd_gq proof is unbounded.
-- After a time load the new timeline does not avoid windows of a map or GATE presented before the load. They cannot meet new windows when the load keeps time or moves it forward, except a discovery or ranging window that ran past its frame end, or after `FRAME_LEN` was shortened (review finding DR-21).
-- In the framed build kd_tl walks the frame grid one frame per three clocks, so after a discovery window that ran past hundreds of short frames the next placement takes hundreds of clocks.
-- A REGISTER_REQ is judged against the last discovery window placed. When the timeline places the next discovery window before the previous window's REGISTER_REQs arrive (a short `DISC_PERIOD` under long polling cycles), valid requests are dropped as `DROP_WINDOW`. The `discovery` test keeps `DISC_PERIOD` long enough to avoid it.
-- Among windows closer together than `RX_TOLERANCE`, an unmatched window can make a neighbour's on-time segment look rogue. No test builds that case.
-- No test raises two OVERLAP events close together, and neither the 8-bit miss-count saturation nor the full-list stall of kd_bmon is exercised by a test. The 48-bit statistics counters reach saturation only in the kd_stat bench (2^24 + 2 updates of the largest grant), because the top-level tests cannot reach 2^48 quanta, and no polling cycle opened by a re-poll has been timed against the model.
-- A ranging request takes its fields from the current parameters, so a commit that lands while kd_tl holds back a ranging GATE can change them under the handshake. Discovery requests freeze their fields and are not affected.
+- CI misses its time limits. An integrated `make ci NPROC=6` of this design, with a warm compiler cache on a machine loaded by layout runs, passed in 4,263 s wall and 18,776 CPU s: test 2,789 s and 12,217 CPU s (92 passed and one xfail, 9,712 CPU s in the runs themselves), mutants 1,469 s and 6,219 CPU s, lint, elab and formal beside them. With cold instrumented builds that is about 20,000 CPU s, about 170 minutes on 2 cores against the 90-minute limit, so a 2-core run would be stopped at 120 minutes, and about 45 minutes on 8 cores against the 30-minute aim. The larger parts left are the ranging of 256 links one at a time in ten tests (about 2,700 CPU s, which only a testbench load of the link contexts could remove), two cold instrumented builds (about 2,200), mutants that rebuild `kd_tb` in full (about 685 each), and the fairness tests' 64 cycles (930).
+- The REPORT-to-GATE target of 96 clocks is missed by REPORTs held at a commit that re-derives more than about six links: 124 clocks for 16 links and 919 for 256 (`commit_hold`, `commit_latency`). The intake and kd_fair take about 3.4 clocks per re-derived link. A second attempt sent the re-derivations back to back, so that kd_fair's rate of one table request every 2 clocks set the hold (103 clocks for 16 links, 581 for 256), but on it `ledger_binds_tiered` exceeded the hold bound it stated and `reconfig_weighted` failed a scoreboard order check, both untraced, so it was not taken into the design. The target stays missed; meeting it for large commits would take a level table that kd_fair updates in back-to-back clocks or a second table built before the commit point.
+- One known failure, listed as `xfail` in `dv/tests.list`: `frame:time_load_presented` finds no window starting too early at its loads, but in three attempts it found no moment for its second load with the ranging window still in flight after the `FRAME_LEN` commit had landed and the last map sent holding a frame of the old length, so the shortened-frame case of review finding DR-21 is shown only in the kd_frame bench. Its polling-build twin `time_load_presented` passes.
+- Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and between that record and the ranging unit's read of the ONU word) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
+- The reference model can count a RETIRE re-poll that the block leaves pending when it lands next to the write of `CTRL.ENABLE` = 0 at the end of a test, so `REPOLL` would read one below the model. `commit_in_ranging` met this with an earlier stimulus and no test meets it now.
+- `knee_limited` at time scale 8 rests on the fixed delay it measures in every run, because the largest scale whose a-priori delay bound still holds is 4. Its check of the measured delay's shift reads 0.0034 against a limit of 0.004, so a few TQ more pipeline delay or another seed could fail it.
+- The kd_tl proof is bounded at 16 steps, which hold two whole placements. Three runs towards a third placement did not finish (`abc pdr` for 40 minutes, `abc bmc3` to step 17 of 24, `smtbmc bitwuzla` to step 16 of 24), so an overlap against a window restored by a reclaim after a third placement is left to simulation. The kd_gq proof is unbounded.
+- `make pnr` has completed two of the thirteen units, kd_frame (default parameters) and kd_cfg (128 links, 64 ONUs). kd_map, kd_disc, kd_tl and kd_gq (16 entries) repaired hold after clock-tree synthesis and finished global routing without overflow, but were stopped before detailed routing because it could not end within the round, so whether the four-track pin spacing lets kd_gq route is still not measured. kd_stat reached 2,257 violations after its first detailed-route iteration and was stopped. kd_bmon, kd_rpt and kd_ctx were only synthesized at their layout sizes, and kd_reg, kd_fair and kd_alloc were not run.
+- At their reduced layout sizes kd_bmon (35,473 cells), kd_rpt (34,431) and kd_ctx (82,415) are past what routes in an hour on a shared machine. kd_ctx is larger at 64 links than at full size because its arrays fall to the flop side of the RAM wrappers' 4,096-bit limit (`KD_RAM_FLOP_BITS` can now lower that limit), and kd_fair keeps about 60,000 cells at its smallest table of 16 entries. Detailed routing of a pin-limited core takes 30 to 90 minutes even with pins on M4, M5 and M7.
+- Neither whole build has been synthesized on the present RTL: a full-size `make synth` of `kd_top_poll` needs about 4,300 CPU seconds and was stopped on the loaded machine, so the whole-build figures in the results table are from earlier RTL. Every unit alone has positive setup slack at 3.0 ns, the least being kd_ctx at +0.428 ns.
+- `make gls` has not run through. Its reduced netlist (32 links, 16 ONUs, an 8-entry GATE queue, RAM arrays above 512 bits as macros) synthesizes to 295,248 cells and leaves reset from X with every control output known in Icarus (`gls_reset` passed). The Verilator build of `link_add` on it did not finish in 45 minutes, because Verilator's inlining of a flat gate netlist grows faster than the square of its size; a netlist that keeps each unit as a module is the next step.
+- The burst monitor judges a segment against at most eight windows from its cursor (`KD_BMON_JUDGE`), so it relies on the spacing rule of the specification (Burst monitoring): the window eight places after any window starts more than `2 * RX_TOLERANCE` after that window's end. Neither the commit check nor the timeline enforces the rule, so software must keep it. It can break with short windows, for example with the reset `RX_TOLERANCE` of 8 and an ONU of ten idle links whose `report` is 2 TQ: an on-time burst of the last follower is then ignored and its window retires with a miss, and had it overlapped another ONU's windows it would have raised a rogue alarm.
+- A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
+- A second commit that lands between a ranging attempt's REGISTER record and the ranging unit's read of the ONU word would give the attempt the newer overheads. A checker assertion (`a_reread_in_epoch`) fires if it happens, and no test reaches that path.
+- The 48-bit statistics counters reach saturation only in the kd_stat bench (2^24 + 2 updates of the largest grant), because the top-level tests cannot reach 2^48 quanta.
 - The reference model cannot see a few internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and checks those grants within the two possible outcomes. It keeps cancelled GATEs out of its expected-window list.
-- Row m029 of the mutant table is waived as equivalent.
-- When a window is placed between a REPORT's table read and its decision, the REPORT is dropped as `DROP_TOKEN` rather than `DROP_WINDOW`. The grant outcome is right; only the counter depends on pipeline timing.
+- Row m029 of the mutant table is waived as equivalent, and the other 29 rows were killed in the integrated `make ci` of this design. No row was drawn this round, so the open discovery-window table, the burst monitor's window cache and the frame search carry no mutant row yet.
