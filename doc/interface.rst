@@ -613,7 +613,8 @@ to link i of ONU o, with ``RTT_i`` the link's stored RTT and the ONU's
 registers ``laser_on``, ``sync``, ``report`` (r), ``laser_off`` and ``guard``
 (g), and with ``t = now + GATE_LEAD`` at the clock of placement:
 
-* ``S = max(SEI, t + RTT_i)``, compared wrap-safe,
+* ``S = max(SEI, t + RTT_i, B)``, compared wrap-safe, with ``B`` the
+  spacing bound below,
 * ``E = S + laser_on + sync + G + report``,
 * ``SEI = E + laser_off + guard``.
 
@@ -624,6 +625,36 @@ request, or the clock in which it takes it up again after a lookahead wait or
 a time load. A leader counts as presented if its GATE entered the output
 register in or before that clock.
 
+Spacing bound. The timeline holds the ends ``E`` of the last eight windows
+it has entered into the burst monitor's expected-window list since the last
+reset or time load. Every placed window of every type counts, and in the
+framed build every part of a split window counts as a window of its own,
+because each part is its own list entry. A window that is later cancelled
+stays counted, and a reclaim does not remove the reclaimed window's end, so
+the bound after a reclaim can only be stricter than the list needs. With
+``E_old`` the oldest of the eight ends,
+
+* ``B = E_old + 2 * RX_TOLERANCE + 1``, compared wrap-safe,
+
+where ``RX_TOLERANCE`` is the value active in the placement clock, for every
+part of a split window too. While
+fewer than eight ends are held there is no bound, and the rules below read
+as if ``B`` were absent. Every window (leader, follower, ranging, discovery)
+and every part of a split window starts at or after ``B``. Because every
+window placed after window ``n`` starts at or after ``E_n``, the window eight
+places after window ``n`` of the list then starts later than
+``E_n + 2 * RX_TOLERANCE``, which is what the burst monitor needs (Burst
+monitoring).
+
+An end that falls 2^30 TQ behind ``now`` gives no bound any more. This
+changes no start, because such a bound lies before ``now``.
+
+Each window is spaced with the ``RX_TOLERANCE`` of its own placement clock. A
+commit that raises ``RX_TOLERANCE`` therefore leaves the windows already in
+the list with the spacing of the older value until they retire. Windows
+placed after the commit keep the new spacing from every earlier window. A
+commit that lowers ``RX_TOLERANCE`` needs no such care.
+
 A placed window keeps its start while it waits for room in the burst
 monitor's expected-window list (Burst monitoring), and its GATE record enters
 the GATE queue only after the window has entered the list. A wait that
@@ -632,12 +663,15 @@ deadline, as for any late record (GATE issue).
 
 Shared guard. A bundle candidate is placed as a follower when all of the
 following hold: the last window placed belongs to ONU o, its end ``E_tail``
-is still reachable (``E_tail >= t + RTT_i``), and the window that leads the
+is still reachable (``E_tail >= t + RTT_i``), ``E_tail >= B`` when there is a
+bound, and the window that leads the
 bundle has either been presented on ``m_gate`` already or has a transmit
 deadline at least ``KD_TL_OUT_LAT_TQ`` after ``now``. A follower starts at
-``S = E_tail`` and pays no laser-on and no sync time:
+``S = E_tail`` exactly and pays no laser-on and no sync time:
 ``E = S + G + report``, and ``SEI = E + laser_off + guard``. Otherwise the
-grant is placed as a leader. Only a GATE window can be a bundle tail: after a
+grant is placed as a leader, with the start rule above. A bundle therefore
+stays contiguous, and a candidate whose tail ends before ``B`` opens a new
+burst. Only a GATE window can be a bundle tail: after a
 ranging or discovery window the next grant is always a leader.
 
 One ONU sends one burst for a bundle, so every window of the bundle uses the
@@ -655,8 +689,8 @@ with. A follower still queued when its leader is presented is judged by that
 own deadline too, so a stall that lets the leader leave at its deadline does
 not cancel the follower alone.
 
-Lookahead. When the timeline set the start (``S = SEI`` for a leader or
-``S = E_tail`` for a follower, rather than ``t + RTT_i``) and ``S - now``
+Lookahead. When the timeline set the start (``S = SEI`` or ``S = B`` for a
+leader or ``S = E_tail`` for a follower, rather than ``t + RTT_i``) and ``S - now``
 exceeds ``LOOKAHEAD``, the grant waits until time has advanced far enough.
 A start set by ``t + RTT_i`` never waits.
 
@@ -685,7 +719,8 @@ Time load. A clock with ``mpcp_load`` high sets ``now`` to
 ``mpcp_load_time`` and restarts polling. SEI keeps its distance ahead of
 ``now``: it becomes ``mpcp_load_time + max(0, SEI - now)``, where SEI and
 ``now`` are the values from before the load and the difference is taken as a
-signed number. The tail and the saved state are forgotten, every GATE record not yet presented is
+signed number. The tail, the saved state and the ends held for the spacing
+bound are forgotten, every GATE record not yet presented is
 discarded without a cancellation, every link's awaiting token is cleared, the
 burst monitor forgets its expected windows without counting misses, and every
 link gets a START re-poll. Requests already accepted (busy links) are placed
@@ -773,7 +808,8 @@ through the load.
 Placement
 ~~~~~~~~~
 
-After the rule of Grant timeline has given a start ``S``:
+After the rule of Grant timeline, spacing bound included, has given a start
+``S``:
 
 #. A start before ``F_C`` moves to ``F_C``.
 #. The lookahead limit applies as in the polling build. The timeline also
@@ -795,7 +831,8 @@ follower) and ``d`` the data quanta not yet placed, a part that starts at
   ``X``,
 * otherwise the part ``[P, min(X, P + h + d))``, which carries
   ``min(d, X - P - h)`` data quanta and is followed by a part that starts at
-  ``X`` with ``h = laser_on + sync``.
+  ``max(X, B)`` with ``h = laser_on + sync``, where ``B`` is the spacing bound
+  (Grant timeline) taken after the part has entered the list.
 
 Every part thus ends where its data ends, and its data quanta are
 ``E - S - h``, less the report time on the last part. A part that carries the
@@ -804,14 +841,18 @@ last part then carries only the report.
 
 A first part that would carry no data quantum (``d`` is zero or
 ``X - S <= h``) starts at ``X`` instead, as a leader. A follower moved this way
-starts at SEI when SEI is later. A part that starts on a frame start
+starts at SEI when SEI is later. A later part that starts at ``B``, not on a
+frame start, and would carry no data quantum starts at ``X`` instead in the
+same way, with ``h = laser_on + sync``. A part that starts on a frame start
 and would still carry no data quantum becomes the last part, however long it
 is, so that placement always ends. Every part passes step 3 for its own
 frame, and a part moved by step 3 starts at the next frame start with
 ``h = laser_on + sync``. A follower moved by step 3 starts at SEI instead
 when SEI is later, so that its tail keeps its laser-off and guard time. A
-later part whose frame has closed before the part was placed (its map is
-then on its way) starts at ``F_C`` as a continued part. SEI becomes the last part's end plus
+later part whose start is before ``F_C`` (its frame closed before the part
+was placed and its map is on its way) starts at ``F_C`` as a continued part.
+Every move in this section is to a later start, so every part keeps the
+bound it was given. SEI becomes the last part's end plus
 ``laser_off + guard``. Each split window counts one ``FRAME_SPLIT``, and its
 parts carry the more and continued flags. The link's window for the REPORT
 check runs from the first part's start to the last part's end.
@@ -1141,23 +1182,14 @@ Some cases need a closer rule:
   window after it are judged whatever their spans, so a segment more than
   ``RX_TOLERANCE`` early or late for one of them is still counted early or
   late.
-* The monitor therefore relies on the spacing rule: for every window ``n``
-  of the list, the window eight places after it starts later than
-  ``E_n + 2 * RX_TOLERANCE``. Windows that start at least
-  ``RX_TOLERANCE / 3`` TQ apart keep the rule. Neither the commit check nor
-  the timeline enforces it, so software must choose ``RX_TOLERANCE`` and the
-  ONU overheads such that it holds. The shortest windows are a bundle
-  follower with a zero grant (``report`` TQ), a discovery window
-  (``RTT_MAX - RTT_MIN + DISC_OH + DISC_SPREAD`` TQ, no ONU overheads) and,
-  in the framed build, the first part of a split follower (1 TQ). With the
-  reset ``RX_TOLERANCE`` of 8, for example, ten idle links of one ONU whose
-  ``report`` is 2 TQ form one bundle with followers 2 TQ apart. A segment
-  for the last follower that starts 6 TQ early, and is thus on time, lies
-  eight windows after the cursor window. It finds no own window and is
-  ignored, because it overlaps judged windows of its own ONU, and its window
-  retires with ``BURST_MISS`` and a miss. Had the windows it overlaps
-  belonged to another ONU, it would have raised a rogue alarm and blocked
-  its ONU.
+* The cursor window and the window eight places after it are never both
+  within reach of one segment, because the timeline keeps the spacing rule
+  (Grant timeline, Spacing bound): for every window ``n`` of the list, the
+  window eight places after it starts later than ``E_n + 2 * RX_TOLERANCE``.
+  A window whose span holds ``bs`` is thus always among the windows judged.
+  The rule holds for the ``RX_TOLERANCE`` with which each window was placed,
+  so after a commit that raises ``RX_TOLERANCE`` it can fail until the
+  windows placed before the commit have retired.
 * Within that bound, windows closer together than ``RX_TOLERANCE`` do not
   disturb each other. When one of them is missing, a segment that is on time for another is
   judged against that window (``BURST_OK``, the miss count clears), and the
