@@ -118,6 +118,15 @@ module kd_tl #(
   reg tail_lead_presented_reg;
   reg [TW-1:0] load_gap_reg;  // SEI ahead of now at the last time load
 
+  // SPACING BOUND
+  reg [TW-1:0] ring_end_reg[0:7];  // ends of the last eight windows entered
+  reg [7:0] ring_live_reg;
+  reg [2:0] ring_next_reg;  // next entry written, the oldest once all eight are live
+  reg [2:0] ring_sweep_reg;
+  reg [15:0] tolerance_reg;  // RX_TOLERANCE of the placement clock
+  reg [TW-1:0] bound_reg;
+  reg bound_valid_reg;
+
   // SAVED BEFORE THE LAST WINDOW
   reg last_valid_reg;
   reg [`KD_GT_W-1:0] last_type_reg;
@@ -167,6 +176,8 @@ module kd_tl #(
   reg [`KD_OH_W:0] clear_ovh_reg;
   reg [TW-1:0] reach_reg;
   reg [LEN_W-1:0] len_lead_reg;
+  reg [TW-1:0] floor_reg;  // later of SEI and the bound
+  reg tail_bound_ok_reg;
   reg [TW-1:0] start_reg;
   reg [TW-1:0] lead_start_reg;  // start had the window been a leader
   reg follower_reg;
@@ -202,6 +213,7 @@ module kd_tl #(
   wire [`KD_GP_VW-1:0] cur_params = epoch[0] ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] cur_gate_lead = `KD_GP(cur_params, `KD_GP_GATE_LEAD, 16);
+  wire [15:0] cur_tolerance = `KD_GP(cur_params, `KD_GP_RX_TOL, 16);
   wire [`KD_GT_W-1:0] in_type = in_data[`KD_GR_TYPE];
   wire [`KD_OP_W-1:0] in_op = in_data[`KD_GR_OP];
 
@@ -250,14 +262,20 @@ module kd_tl #(
   // SUM STEP
   wire [TW-1:0] lead_slack = tail_lead_deadline_reg - now_snap_reg;
 
+  // REACH STEP
+  wire [TW-1:0] bound_over_sei = bound_reg - sei_reg;
+  wire [TW-1:0] tail_over_bound = tail_end_reg - bound_reg;
+  wire bound_later = bound_valid_reg & ~bound_over_sei[TW-1] & (bound_over_sei != {TW{1'b0}});
+
   // START STEP
-  wire [TW-1:0] sei_diff = sei_reg - reach_reg;
+  wire [TW-1:0] floor_diff = floor_reg - reach_reg;
   wire [TW-1:0] tail_diff = tail_end_reg - reach_reg;
-  wire sei_later = ~sei_diff[TW-1] & (sei_diff != {TW{1'b0}});
+  wire floor_later = ~floor_diff[TW-1] & (floor_diff != {TW{1'b0}});
   wire tail_reachable = ~tail_diff[TW-1];
   wire tail_later = tail_reachable & (tail_diff != {TW{1'b0}});
   wire can_follow = req_bundle_reg & (req_type_reg == `KD_GT_GATE) & tail_valid_reg &
-      tail_gate_reg & (tail_onu_reg == req_onu_reg) & tail_reachable & lead_ok_reg;
+      tail_gate_reg & (tail_onu_reg == req_onu_reg) & tail_reachable & lead_ok_reg &
+      tail_bound_ok_reg;
 
   // END STEP
   // A follower is sent with its leader's round-trip time, because the ONU sends the
@@ -358,7 +376,10 @@ module kd_tl #(
 
   // PLACEMENT DATAPATH
   always @(posedge clk) begin
-    if (accept | (state_reg == ST_SNAP)) now_snap_reg <= now_reg;
+    if (accept | (state_reg == ST_SNAP)) begin
+      now_snap_reg  <= now_reg;
+      tolerance_reg <= cur_tolerance;
+    end
 
     if (state_reg == ST_SUM) begin
       t_reg <= now_snap_reg + {16'd0, gate_lead_reg};
@@ -373,20 +394,23 @@ module kd_tl #(
       clear_ovh_reg <= {1'b0, laser_off_reg} + {1'b0, guard_reg};
     end
 
+    // The bound is folded into SEI a step ahead, so the start step keeps one compare.
     if (state_reg == ST_REACH) begin
       reach_reg <= t_reg + {16'd0, req_rtt_reg};
       len_lead_reg <= data_len_reg + {{(LEN_W - `KD_OH_W - 1) {1'b0}}, start_ovh_reg};
+      floor_reg <= bound_later ? bound_reg : sei_reg;
+      tail_bound_ok_reg <= ~bound_valid_reg | ~tail_over_bound[TW-1];
     end
 
     if (state_reg == ST_START) begin
       follower_reg   <= can_follow;
-      lead_start_reg <= sei_later ? sei_reg : reach_reg;
+      lead_start_reg <= floor_later ? floor_reg : reach_reg;
       if (can_follow) begin
         start_reg <= tail_end_reg;
         timeline_set_reg <= tail_later;
       end else begin
-        start_reg <= sei_later ? sei_reg : reach_reg;
-        timeline_set_reg <= sei_later;
+        start_reg <= floor_later ? floor_reg : reach_reg;
+        timeline_set_reg <= floor_later;
       end
     end else if (guard_fire) begin
       start_reg <= tail_clear_reg;
@@ -506,6 +530,39 @@ module kd_tl #(
     if (mpcp_load & ~restart_reg) load_gap_reg <= sei_stale ? {TW{1'b0}} : sei_ahead;
   end
 
+  // SPACING RING
+  // Framed parts are entered as kd_map takes them, a placed window in the polling build
+  // as it is placed. A load clears the ring in either case before the list sees them.
+  wire ring_push = (FRAMED != 0) ? hand : commit_go;
+  wire [TW-1:0] ring_in = (FRAMED != 0) ? part_last_end : end_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TW-1:0] sweep_behind = ring_end_reg[ring_sweep_reg] - now_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // An end 2^30 TQ behind now can no longer bind, and is dropped before it wraps. One
+  // entry is checked per clock, far faster than time can pass through that band.
+  always @(posedge clk) begin
+    if (!rst_n | mpcp_load) begin
+      ring_live_reg <= 8'd0;
+    end else begin
+      if (sweep_behind[TW-1:TW-2] == 2'b10) ring_live_reg[ring_sweep_reg] <= 1'b0;
+      if (ring_push) ring_live_reg[ring_next_reg] <= 1'b1;
+    end
+
+    if (!rst_n) begin
+      ring_next_reg  <= 3'd0;
+      ring_sweep_reg <= 3'd0;
+    end else begin
+      ring_sweep_reg <= ring_sweep_reg + 1'b1;
+      if (ring_push) ring_next_reg <= ring_next_reg + 1'b1;
+    end
+
+    if (ring_push) ring_end_reg[ring_next_reg] <= ring_in;
+
+    bound_reg <= ring_end_reg[ring_next_reg] + {15'd0, tolerance_reg, 1'b1};
+    bound_valid_reg <= rst_n & ~mpcp_load & ring_live_reg[ring_next_reg];
+  end
+
   // OUTPUT RECORDS
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -589,6 +646,8 @@ module kd_tl #(
       .go_start       (start_reg),
       .go_lead_start  (lead_start_reg),
       .go_sei         (sei_reg),
+      .bound_valid    (bound_valid_reg),
+      .bound          (bound_reg),
       .go_start_ovh   (start_ovh_reg),
       .go_len_lead    (len_lead_reg),
       .go_len_follow  (data_len_reg),

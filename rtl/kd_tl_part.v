@@ -31,6 +31,8 @@ module kd_tl_part #(
     input wire [  `KD_TIME_W-1:0] go_start,       // S of the timeline rule
     input wire [  `KD_TIME_W-1:0] go_lead_start,  // S had the window been a leader
     input wire [  `KD_TIME_W-1:0] go_sei,
+    input wire                    bound_valid,    // spacing bound, kept up to date by kd_tl
+    input wire [  `KD_TIME_W-1:0] bound,
     input wire [      `KD_OH_W:0] go_start_ovh,   // laser-on plus sync
     input wire [     `KD_Q_W+1:0] go_len_lead,    // laser-on, sync, grant and report
     input wire [     `KD_Q_W+1:0] go_len_follow,  // grant and report
@@ -210,6 +212,11 @@ module kd_tl_part #(
   wire [TW-1:0] room = q_end_reg - part_head_end_reg;
   wire [TW-1:0] sei_gap = q_end_reg - sei_reg;
 
+  // WAIT STEP
+  // The bound already holds the end of the part just handed over.
+  wire [TW-1:0] bound_over_next = bound - next_start_reg;
+  wire bound_after_next = bound_valid & ~bound_over_next[TW-1] & (bound_over_next != {TW{1'b0}});
+
   // DECIDE STEP
   wire decide = (state_reg == PS_DECIDE);
   wire room_left = ~room_reg[TW-1] & (room_reg != {TW{1'b0}});
@@ -219,20 +226,22 @@ module kd_tl_part #(
   wire [QW-1:0] data_after = data_exceeds ? data_over[QW-1:0] : {QW{1'b0}};
   wire no_data = (data_left_reg == {QW{1'b0}}) | ~room_left;
 
+  // Only a first part or a later part moved to the spacing bound can start off a frame start.
   wire restart_search = closed_reg | tail_bad_reg;
-  wire first_skip = gate & first_reg & ~at_start_reg & no_data;
+  wire part_skip = gate & ~at_start_reg & no_data;
   wire window_skip = ~gate & ~too_long_reg;
   wire last_anyway = at_start_reg & no_data;
   wire move_full = ~restart_search & full_reg;
-  wire move_on = ~restart_search & ~full_reg & ~fits_reg & (first_skip | window_skip);
+  wire move_on = ~restart_search & ~full_reg & ~fits_reg & (part_skip | window_skip);
   wire place_last = ~restart_search & ~full_reg & (fits_reg | (gate ? last_anyway : ~window_skip));
-  wire place_split = ~restart_search & ~full_reg & ~fits_reg & gate & ~last_anyway & ~first_skip;
+  wire place_split = ~restart_search & ~full_reg & ~fits_reg & gate & ~last_anyway & ~part_skip;
   wire place = place_last | place_split;
 
   // A follower moved on to a SEI past the frame end can land many short frames later. The
   // walk there is done with the hold dropped, so that the hold stays within
-  // KD_MAP_CLOSE_LAT.
-  wire move_far = (move_full | move_on) & follower_reg & sei_after_reg;
+  // KD_MAP_CLOSE_LAT. A later part skipped on from the bound keeps to the frame grid.
+  wire to_sei = follower_reg & sei_after_reg & (first_reg | full_reg);
+  wire move_far = (move_full | move_on) & to_sei;
   wire search_again = restart_search | move_far;
   wire q_step = (step_c & ~in_q) | (decide & (move_full | move_on));
 
@@ -462,7 +471,7 @@ module kd_tl_part #(
         head_reg <= start_ovh_reg;
         len_reg <= len_lead_reg;
       end else if (move_full | move_on) begin
-        part_start_reg <= (follower_reg & sei_after_reg) ? sei_reg : q_end_reg;
+        part_start_reg <= to_sei ? sei_reg : q_end_reg;
         q_start_reg <= q_end_reg;
         head_reg <= start_ovh_reg;
         len_reg <= len_lead_reg;
@@ -478,7 +487,7 @@ module kd_tl_part #(
     if (state_reg == PS_ANNOUNCE)
       len_lead_reg <= data_report_reg + {{(LEN_W - HW) {1'b0}}, start_ovh_reg};
     if (state_reg == PS_WAIT) begin
-      part_start_reg <= next_start_reg;
+      part_start_reg <= bound_after_next ? bound : next_start_reg;
       head_reg <= start_ovh_reg;
       len_reg <= len_lead_reg;
     end

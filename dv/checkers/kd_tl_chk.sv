@@ -55,7 +55,12 @@ module kd_tl_chk #(
     input logic                    start_step,
     input logic                    commit_step,
     input logic                    can_follow,
-    input logic                    sei_later,
+    input logic                    snap,
+    input logic [            15:0] rx_tolerance,
+    input logic                    floor_later,
+    input logic                    floor_is_bound,
+    input logic                    tail_bound_ok,
+    input logic                    part_to_bound,
     input logic                    req_bundle,
     input logic                    req_gate,
     input logic                    tail_same_onu,
@@ -224,6 +229,33 @@ module kd_tl_chk #(
       older_valid <= 1'b0;
     end
   end
+
+  // SPACING BOUND
+  // The ends of the last eight windows announced, and the tolerance of the clock in
+  // which the timeline last took or took up again its request.
+  logic [TW-1:0] spacing_end[8];
+  logic [2:0] spacing_next;
+  logic [3:0] spacing_count;
+  logic [15:0] spacing_tolerance;
+  wire spacing_full = spacing_count == 4'd8;
+  wire [TW-1:0] spacing_bound = spacing_end[spacing_next] + {15'd0, spacing_tolerance, 1'b1};
+  wire [TW-1:0] bound_gap = new_start - spacing_bound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart || mpcp_load) begin
+      spacing_next  <= '0;
+      spacing_count <= '0;
+    end else if (pw_fire) begin
+      spacing_end[spacing_next] <= new_end;
+      spacing_next <= spacing_next + 1'b1;
+      if (!spacing_full) spacing_count <= spacing_count + 1'b1;
+    end
+    if (snap) spacing_tolerance <= rx_tolerance;
+  end
+
+  a_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire && spacing_full |-> !bound_gap[TW-1]);
 
   // A later part of a split window starts where the part before it ends.
   logic prev_more;
@@ -394,10 +426,13 @@ module kd_tl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       mq_fire && mq_window |-> m_mq_data[`KD_MQ_CONT] == q_more);
 
+  wire [TW-1:0] bound_after_stop = spacing_bound - q_prev_stop;
+
   a_mq_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
       mq_fire && mq_window && q_more |->
-      (q_start == q_prev_stop || (on_frame_start && frame_step != '0)) &&
+      (q_start == q_prev_stop || (on_frame_start && frame_step != '0) ||
+       (spacing_full && q_start == spacing_bound && !bound_after_stop[TW-1])) &&
       m_mq_data[`KD_MQ_LINK] == q_prev_link && m_mq_data[`KD_MQ_SERIAL] == q_prev_serial);
 
   a_mq_no_message_inside :
@@ -522,9 +557,13 @@ module kd_tl_chk #(
   wire candidate = start_step && req_bundle && req_gate;
 
   c_start_sei :
-  cover property (@(posedge clk) disable iff (!rst_n) start_step && !can_follow && sei_later);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start_step && !can_follow && floor_later && !floor_is_bound);
   c_start_reach :
-  cover property (@(posedge clk) disable iff (!rst_n) start_step && !can_follow && !sei_later);
+  cover property (@(posedge clk) disable iff (!rst_n) start_step && !can_follow && !floor_later);
+  c_spacing_bound :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      start_step && !can_follow && floor_later && floor_is_bound);
   c_start_tail :
   cover property (@(posedge clk) disable iff (!rst_n) start_step && can_follow);
 
@@ -536,6 +575,11 @@ module kd_tl_chk #(
   c_refused_unreachable :
   cover property (@(posedge clk) disable iff (!rst_n)
       candidate && tail_same_onu && !tail_reachable);
+  c_spacing_leader :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      candidate && tail_same_onu && tail_reachable && lead_ok && !tail_bound_ok);
+  c_spacing_part :
+  cover property (@(posedge clk) disable iff (!rst_n) FRAMED != 0 && part_to_bound);
   c_refused_leader_late :
   cover property (@(posedge clk) disable iff (!rst_n)
       candidate && tail_same_onu && tail_reachable && !lead_ok);
@@ -606,7 +650,12 @@ bind kd_tl kd_tl_chk #(
     .start_step     (state_reg == ST_START),
     .commit_step    (state_reg == ST_COMMIT),
     .can_follow     (can_follow),
-    .sei_later      (sei_later),
+    .snap           (accept | (state_reg == ST_SNAP)),
+    .rx_tolerance   (cur_tolerance),
+    .floor_later    (floor_later),
+    .floor_is_bound (bound_valid_reg & (floor_reg == bound_reg) & (floor_reg != sei_reg)),
+    .tail_bound_ok  (tail_bound_ok_reg),
+    .part_to_bound  ((u_part.state_reg == 4'd11) & u_part.bound_after_next),
     .req_bundle     (req_bundle_reg),
     .req_gate       (req_type_reg == `KD_GT_GATE),
     .tail_same_onu  (tail_valid_reg & tail_gate_reg & (tail_onu_reg == req_onu_reg)),

@@ -32,6 +32,8 @@ typedef struct {
   bit  hold;
   bit  overlap;
   bit  timeline_set;
+  bit  bound_start;
+  bit  bound_leader;
 } place_t;
 
 function automatic bit later(tq_t a, tq_t b);  // a strictly after b
@@ -46,6 +48,7 @@ class kd_tl_model;
   tq_t saved_sei;
   tail_t saved;
   bit last_valid;
+  tq_t ends[$];  // ends of the windows announced since reset or load, a reclaim included
   bit [3:0] last_type;
   bit [7:0] last_link;
   bit [7:0] last_serial;
@@ -82,6 +85,8 @@ class kd_tl_model;
   int n_load_at_emit;
   int n_load_ahead;
   int n_load_placed;
+  int n_bound_starts;
+  int n_bound_leaders;
 
   function void reset();
     now = 0;
@@ -92,10 +97,21 @@ class kd_tl_model;
     last_valid = 0;
     flight = 0;
     announced = 0;
+    ends.delete();
   endfunction
 
-  function place_t compute(tq_t snap_now, bit pres);
+  // Spacing bound of the next window, from the oldest of the last eight ends.
+  function bit bound_of(bit [15:0] tol, output tq_t bound);
+    if (ends.size() < 8) return 0;
+    bound = ends[ends.size()-8] + 2 * tq_t'(tol) + 1;
+    return 1;
+  endfunction
+
+  function place_t compute(tq_t snap_now, bit pres, bit [15:0] tol);
     place_t p;
+    tq_t bound;
+    bit bounded = bound_of(tol, bound);
+    tq_t floor_time = (bounded && later(bound, sei)) ? bound : sei;
     bit [`KD_OP_W-1:0] op = req[`KD_GR_OP];
     tq_t t = snap_now + tq_t'(lead);
     tq_t reach = t + tq_t'(req[`KD_GR_RTT]);
@@ -103,13 +119,19 @@ class kd_tl_model;
     tq_t data_len = tq_t'(req[`KD_GR_GRANT]) + tq_t'(op[`KD_OP_RPT]);
     tq_t ahead;
     p.follower = req[`KD_GR_BUNDLE] && req[`KD_GR_TYPE] == `KD_GT_GATE && tail.valid &&
-        tail.gate && tail.onu == req[`KD_GR_ONU] && $signed(tail.end_time - reach) >= 0 && lead_ok;
+        tail.gate && tail.onu == req[`KD_GR_ONU] && $signed(tail.end_time - reach) >= 0 && lead_ok &&
+        (!bounded || $signed(tail.end_time - bound) >= 0);
+    p.bound_leader = req[`KD_GR_BUNDLE] && req[`KD_GR_TYPE] == `KD_GT_GATE && tail.valid &&
+        tail.gate && tail.onu == req[`KD_GR_ONU] && $signed(tail.end_time - reach) >= 0 && lead_ok &&
+        !p.follower;
+    p.bound_start = 0;
     if (p.follower) begin
       p.start = tail.end_time;
       p.timeline_set = later(tail.end_time, reach);
-    end else if (later(sei, reach)) begin
-      p.start = sei;
+    end else if (later(floor_time, reach)) begin
+      p.start = floor_time;
       p.timeline_set = 1;
+      p.bound_start = floor_time != sei;
     end else begin
       p.start = reach;
       p.timeline_set = 0;
@@ -173,7 +195,11 @@ class kd_tl_model;
       tail.lead_rtt = req[`KD_GR_RTT];
       tail.lead_pres = 0;
     end
+    ends.push_back(p.end_time);
+    if (ends.size() > 8) void'(ends.pop_front());
     n_windows++;
+    if (p.bound_start && !p.overlap) n_bound_starts++;
+    if (p.bound_leader) n_bound_leaders++;
     if (p.follower) n_followers++;
     if (p.end_time < p.start) n_wraps++;
     if (!p.follower && p.timeline_set) n_sei_start++;
@@ -212,6 +238,7 @@ class kd_tl_stim;
   bit [`KD_OP_W-1:0] op_of[4];
   bit [7:0] serial_of[8];
   bit [6:0] last_onu;
+  bit [`KD_GR_W-1:0] script[$];  // directed grants, sent before random ones
 
   function void shuffle();
     foreach (rtt_of[i]) rtt_of[i] = 16'($urandom_range(rtt_max, 0));
@@ -233,6 +260,11 @@ class kd_tl_stim;
     bit [`KD_GR_W-1:0] g = '0;
     bit [7:0] link = 8'($urandom_range(7, 0));
     bit [6:0] onu = 7'(link >> 1);
+    if (script.size() > 0) begin
+      g = script.pop_front();
+      last_onu = g[`KD_GR_ONU];
+      return g;
+    end
     g[`KD_GR_TYPE] = `KD_GT_GATE;
     g[`KD_GR_LINK] = link;
     g[`KD_GR_ONU]  = onu;
@@ -395,6 +427,7 @@ module kd_tl_tb;
   kd_tl_stim stim = new;
   longint cycle = 0;
   tq_t now_hist[longint];
+  bit [15:0] tol_hist[longint];  // RX_TOLERANCE active in each clock
   int errors = 0;
   string first_error = "";
   bit load_prev = 0;
@@ -414,6 +447,15 @@ module kd_tl_tb;
 
   function automatic bit [15:0] bank_lead(bit bank);
     return bank ? gp_bank1[32*`KD_GP_GATE_LEAD+:16] : gp_bank0[32*`KD_GP_GATE_LEAD+:16];
+  endfunction
+
+  function automatic bit [15:0] bank_tolerance(bit bank);
+    return bank ? gp_bank1[32*`KD_GP_RX_TOL+:16] : gp_bank0[32*`KD_GP_RX_TOL+:16];
+  endfunction
+
+  function automatic void set_tolerance(int tol0, int tol1);
+    gp_bank0[32*`KD_GP_RX_TOL+:32] = tol0;
+    gp_bank1[32*`KD_GP_RX_TOL+:32] = tol1;
   endfunction
 
   function automatic void set_bank(bit bank, int lead, int margin, int lookahead);
@@ -438,7 +480,7 @@ module kd_tl_tb;
       bit pres = model.tail.lead_pres && model.tail.pres_clock <= s;
       place_t p;
       if (!now_hist.exists(s)) continue;
-      p = model.compute(now_hist[s], pres);
+      p = model.compute(now_hist[s], pres, tol_hist[s]);
       if (!p.hold && p.start == seen[`KD_PW_START] && p.end_time == seen[`KD_PW_END] &&
           p.follower == seen[`KD_PW_BUNDLE]) begin
         if (!hit) found = p;
@@ -471,7 +513,7 @@ module kd_tl_tb;
     end else begin
       snap = cycle - 6;
       pres = model.tail.lead_pres && model.tail.pres_clock <= snap;
-      p = model.compute(now_hist[snap], pres);
+      p = model.compute(now_hist[snap], pres, tol_hist[snap]);
     end
     if (pw_data[`KD_PW_START] != p.start || pw_data[`KD_PW_END] != p.end_time)
       fail($sformatf("withdrawn window [%h,%h) not the rule's [%h,%h)", pw_data[`KD_PW_START],
@@ -520,7 +562,9 @@ module kd_tl_tb;
       rc_due = 0;
     end else begin
       now_hist[cycle] = model.now;
+      tol_hist[cycle] = bank_tolerance(epoch[0]);
       if (now_hist.exists(cycle - 70000)) now_hist.delete(cycle - 70000);
+      if (tol_hist.exists(cycle - 70000)) tol_hist.delete(cycle - 70000);
 
       if (now !== model.now) fail($sformatf("now %h expected %h", now, model.now));
       if (tl_restart !== (load_prev || mpcp_load))
@@ -651,6 +695,7 @@ module kd_tl_tb;
         model.tail.valid = 0;
         model.saved.valid = 0;
         model.last_valid = 0;
+        model.ends.delete();
         if (model.flight && !model.message && !model.announced) begin
           model.exact = 0;
           model.first_snap = cycle + 1;
@@ -703,7 +748,7 @@ module kd_tl_tb;
           model.exact = 0;
           model.first_snap = cycle + 1;
         end else begin
-          model.expect_place = model.compute(model.now, model.tail.lead_pres);
+          model.expect_place = model.compute(model.now, model.tail.lead_pres, bank_tolerance(epoch[0]));
           model.exact = !model.expect_place.hold;
           model.first_snap = cycle + 1;
           if (model.expect_place.hold) model.n_holds++;
@@ -714,7 +759,7 @@ module kd_tl_tb;
 
       // release bound for a held request
       if (model.flight && !model.message && !model.announced && !model.exact) begin
-        p = model.compute(model.now, model.tail.lead_pres);
+        p = model.compute(model.now, model.tail.lead_pres, bank_tolerance(epoch[0]));
         if (!p.hold) model.release_wait++;
         if (model.release_wait > 200) fail("held request not released");
       end
@@ -794,12 +839,12 @@ module kd_tl_tb;
       end
     end
 
-    // Fault injection: SEI is forced back to now in the start clock of a placement,
+    // Fault injection: SEI is forced back to now in the reach clock of a placement,
     // so the window lands on its predecessor and the overlap guard has to move it.
     if (sei_forced) begin
       release dut.sei_reg;
       sei_forced = 0;
-    end else if (injections_left > 0 && dut.state_reg == 4'd4) begin
+    end else if (injections_left > 0 && dut.state_reg == 4'd3) begin
       force dut.sei_reg = now;
       sei_forced = 1;
       injections_left--;
@@ -909,6 +954,85 @@ module kd_tl_tb;
       stim.pr_pct = 60;
       stim.cx_pct = 20;
       stim.shuffle();
+    end
+
+    // Ten idle links of one ONU with a report of 2 TQ and RX_TOLERANCE 8 would form one
+    // bundle with followers 2 TQ apart. The ninth window must open a new burst at the
+    // bound, 17 TQ after the first window's end, and the tenth follows it again.
+    if (only == "" || only == "spacing_idle_links") begin
+      bit [`KD_OP_W-1:0] op = '0;
+      bit [`KD_GR_W-1:0] g;
+      bit [`KD_PW_W-1:0] seen[$];
+      tq_t first_end;
+      reset_dut();
+      set_tolerance(8, 8);
+      op[`KD_OP_RPT] = 2;
+      op[`KD_OP_LON] = 4;
+      op[`KD_OP_SYNC] = 4;
+      for (int k = 0; k < 10; k++) begin
+        g = '0;
+        g[`KD_GR_TYPE] = `KD_GT_GATE;
+        g[`KD_GR_LINK] = 8'(16 + k);
+        g[`KD_GR_ONU] = 7'd9;
+        g[`KD_GR_LLID] = 15'(200 + k);
+        g[`KD_GR_SERIAL] = 8'(k + 1);
+        g[`KD_GR_RTT] = 16'd12;
+        g[`KD_GR_BUNDLE] = k != 0;
+        g[`KD_GR_OP] = op;
+        stim.script.push_back(g);
+      end
+      // Time stands still, so every tail stays reachable.
+      stim.disc_pct = 0;
+      stim.gap_max = 0;
+      stim.cx_pct = 0;
+      stim.tick_num = 0;
+      fork
+        begin
+          while (seen.size() < 10) begin
+            @(posedge clk);
+            if (pw_valid && pw_ready) seen.push_back(pw_data);
+          end
+        end
+      join_none
+      run_phase("spacing_idle_links", 10);
+      wait (seen.size() == 10);
+      first_end = seen[0][`KD_PW_END];
+      for (int k = 1; k < 8; k++)
+        if (!seen[k][`KD_PW_BUNDLE] || seen[k][`KD_PW_START] != first_end + tq_t'(2 * (k - 1)) ||
+            seen[k][`KD_PW_END] != first_end + tq_t'(2 * k))
+          fail($sformatf("idle link %0d not a 2 TQ follower", k));
+      if (seen[0][`KD_PW_END] - seen[0][`KD_PW_START] != 10) fail("idle leader not 10 TQ long");
+      if (seen[8][`KD_PW_BUNDLE] || seen[8][`KD_PW_START] != first_end + 17 ||
+          seen[8][`KD_PW_END] != first_end + 27)
+        fail($sformatf("ninth idle link [%h,%h) b%0d, expected a leader at %h", seen[8][`KD_PW_START],
+                       seen[8][`KD_PW_END], seen[8][`KD_PW_BUNDLE], first_end + 17));
+      if (!seen[9][`KD_PW_BUNDLE] || seen[9][`KD_PW_START] != seen[8][`KD_PW_END])
+        fail("tenth idle link does not follow the ninth");
+      else $display("ninth idle link starts %0d TQ after the first one's end", seen[8][`KD_PW_START] - first_end);
+      stim.disc_pct = 10;
+      stim.gap_max = 8;
+      stim.cx_pct = 20;
+      stim.tick_num = 3;
+    end
+
+    // Short windows under two tolerances, with the epoch and so the active value
+    // flipping under the placements.
+    if (only == "" || only == "spacing") begin
+      set_tolerance(40, 200);
+      stim.bundle_pct = 90;
+      stim.grant_max = 3;
+      stim.rtt_max = 40;
+      stim.shuffle();
+      stim.pr_pct = 90;
+      stim.cx_pct = 10;
+      run_phase("spacing", 500);
+      stim.bundle_pct = 50;
+      stim.grant_max = 400;
+      stim.rtt_max = 1500;
+      stim.shuffle();
+      stim.pr_pct = 60;
+      stim.cx_pct = 20;
+      set_tolerance(0, 0);
     end
 
     if (only == "" || only == "banks") begin
@@ -1136,6 +1260,8 @@ module kd_tl_tb;
              model.n_load_at_emit);
     $display("loads with SEI ahead %0d loads withdrawing a placed window %0d", model.n_load_ahead,
              model.n_load_placed);
+    $display("starts set by the spacing bound %0d bundle candidates led by it %0d",
+             model.n_bound_starts, model.n_bound_leaders);
     if (only == "") begin
       if (model.n_followers == 0) fail("no follower placed");
       if (model.n_follow_presented == 0) fail("no follower after a presented leader");
@@ -1150,6 +1276,8 @@ module kd_tl_tb;
       if (model.n_load_at_emit == 0) fail("no time load in the first emit clock");
       if (model.n_load_ahead == 0) fail("no time load with SEI ahead of now");
       if (model.n_load_placed == 0) fail("no time load withdrawing a placed window");
+      if (model.n_bound_starts == 0) fail("no start set by the spacing bound");
+      if (model.n_bound_leaders == 0) fail("no bundle candidate placed as a leader by the bound");
     end
 
     if (errors == 0) $display("TEST PASSED kd_tl_unit");
