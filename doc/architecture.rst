@@ -246,6 +246,26 @@ awaiting and stores ``[S, E)``), to kd_disc and to kd_bmon on the ``pw`` bus,
 and its GATE record goes to kd_gq. REGISTER and DEREGISTER
 messages take no window and go straight to kd_gq.
 
+kd_tl also keeps the window spacing that kd_bmon relies on, since kd_bmon
+judges a segment against at most ``KD_BMON_JUDGE`` windows from its cursor.
+We hold the ends of the last eight windows in a ring of flops with a live bit
+per entry:
+
+* the polling build writes an entry when a window is placed, the framed
+  build when kd_map takes a part, both before the ``pw`` handshake,
+* a time load clears every live bit in the clock in which the queued and
+  unannounced windows are dropped, so the ring matches kd_bmon's list,
+* a reclaim leaves the ring alone, which only makes the bound stricter,
+* one entry per clock is compared with ``now`` and loses its live bit once
+  it is 2^30 TQ behind, long before its difference could wrap.
+
+``B`` is registered every clock from the oldest entry and the
+``RX_TOLERANCE`` latched with the snapshot of ``now``. It is folded into SEI
+in the reach step, which also decides whether the tail still reaches ``B``,
+so the start step keeps its one compare against ``t + RTT_i`` and the
+placement path gets no deeper. A window is written to the ring at least two
+clocks before the next reach step, so ``B`` is always settled there.
+
 kd_gq keeps up to 32 records (parameter ``DEPTH``) in a register array sorted
 by deadline, with insertion by parallel compare and shift. The head moves to
 the output register when that register is free. At that moment a late record
@@ -485,6 +505,13 @@ a test that finds them changed starts the search again from step 1 with
 grid, so the search also starts again from step 1. A committed ``FRAME_LEN``
 reaches the grid at most once per commit and a frame closes at most once per
 ``FRAME_LEN``, so each restart happens at most once in a search.
+
+A later part starts at the registered ``B`` when that lies past the frame end
+``X``. The part before it was written to the ring when kd_map took it, and
+the wait step that picks the start comes two clocks later, so ``B`` includes
+that part. A part placed at ``B`` off a frame start goes through the same
+no-data move as a first part, to the next frame start. Only a first part or
+a full-frame move jumps to SEI.
 
 kd_tl takes up a first part that must wait (timer stopped, store full) again
 from its snapshot, as it does after a lookahead hold, so ``now + GATE_LEAD``

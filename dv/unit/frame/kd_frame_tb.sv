@@ -309,6 +309,7 @@ module kd_frame_tb;
   int pw_stall_pct = 20;
   int gap_max = 6;
   bit [15:0] gate_lead = 40;
+  bit [15:0] tolerance = 0;  // RX_TOLERANCE
 
   // BENCH FRAMES
   // The part of kd_frame and kd_map that the timeline sees: the grid, the closes and
@@ -491,6 +492,7 @@ module kd_frame_tb;
   bit [15:0] m_tail_lead_rtt;
   bit m_write_valid = 0;
   tq_t m_write;  // furthest frame that holds a part
+  tq_t m_ends[$];  // ends of the last eight parts announced since reset or load
 
   bit m_flight = 0;
   request_t m_req;
@@ -500,6 +502,7 @@ module kd_frame_tb;
   int unsigned m_data_left;
   tq_t m_first_start;
   bit [`KD_PW_W-1:0] m_pw_expect[$];
+  bit [`KD_PW_W-1:0] announced[$];  // every part announced, for directed checks
   bit m_pw_last[$];
   longint m_flight_since;
   int m_ready_run = 0;
@@ -514,6 +517,7 @@ module kd_frame_tb;
   int n_regrids = 0, n_store_full = 0, n_room_blocked = 0, n_grant_past = 0;
   int n_short_split = 0, n_follower_skip = 0;
   int n_load_ahead = 0;
+  int n_bound_first = 0, n_bound_leader = 0, n_bound_part = 0, n_bound_skip = 0;
   int n_order_checked = 0;
   int ready_run_max = 0;
 
@@ -528,13 +532,21 @@ module kd_frame_tb;
   bit order_due = 0;
   tq_t order_bound;
 
+  // Spacing bound from the oldest of the last eight ends.
+  function automatic bit bound_of(output tq_t bound);
+    if (m_ends.size() < 8) return 0;
+    bound = m_ends[0] + 2 * tq_t'(tolerance) + 1;
+    return 1;
+  endfunction
+
   function automatic bit is_message(bit [3:0] kind);
     return kind == `KD_GT_REGISTER || kind == `KD_GT_DEREGISTER;
   endfunction
 
   // Part the rules give now for the window in flight, or 0 while it must wait.
   function automatic bit plan(output part_t p, output bit moved, input bit count);
-    tq_t s, x, reach, fs, k, kt;
+    tq_t s, x, reach, fs, k, kt, bound, lead_start;
+    bit bounded = bound_of(bound);
     int h;
     int unsigned d = m_data_left;
     int unsigned head = 32'(m_req.laser_on) + 32'(m_req.sync);
@@ -553,15 +565,26 @@ module kd_frame_tb;
       reach = m_now + tq_t'(gate_lead) + tq_t'(m_req.rtt);
       candidate = gate && m_req.bundle && m_tail_valid && m_tail_gate &&
           m_tail_onu == m_req.onu && !earlier(m_tail_end, reach);
+      if (count && candidate && bounded && earlier(m_tail_end, bound)) n_bound_leader++;
+      candidate = candidate && !(bounded && earlier(m_tail_end, bound));
       if (candidate && later(m_tail_end, fr_start)) begin
         kt = frame_of(m_tail_end);
         follower = m_tail_end != frame_start_of(kt);
       end
       if (count && candidate && !follower) n_fallback++;
-      s = follower ? m_tail_end : (later(m_sei, reach) ? m_sei : reach);
+      lead_start = later(m_sei, reach) ? m_sei : reach;
+      if (bounded && later(bound, lead_start)) begin
+        lead_start = bound;
+        if (count && !follower) n_bound_first++;
+      end
+      s = follower ? m_tail_end : lead_start;
       h = follower ? 0 : head;
     end else begin
       s = m_next_start;
+      if (bounded && later(bound, s)) begin
+        s = bound;
+        if (count) n_bound_part++;
+      end
       h = head;
     end
 
@@ -601,8 +624,9 @@ module kd_frame_tb;
           p.data = d;
           return 1;
         end
-        if (first && (d == 0 || room <= 0)) begin
-          if (count) n_skip++;
+        if (d == 0 || room <= 0) begin
+          if (count && first) n_skip++;
+          if (count && !first) n_bound_skip++;
           if (count && follower) n_follower_skip++;
           s = (follower && later(m_sei, x)) ? m_sei : x;
           follower = 0;
@@ -639,6 +663,7 @@ module kd_frame_tb;
     m_sei = value + lead;
     m_tail_valid = 0;
     m_write_valid = 0;
+    m_ends.delete();
     if (m_flight && !is_message(m_req.kind)) begin
       if (m_part > 0 || m_pw_expect.size() > 0) n_loads_mid++;
       m_part = 0;
@@ -745,6 +770,9 @@ module kd_frame_tb;
     want = m_pw_expect.pop_front();
     last = m_pw_last.pop_front();
     if (seen !== want) fail($sformatf("pw %h expected %h", seen, want));
+    m_ends.push_back(seen[`KD_PW_END]);
+    if (m_ends.size() > 8) void'(m_ends.pop_front());
+    announced.push_back(seen);
     if (lw !== last) fail("link window write not exactly with the last part");
     window = want;
     window[`KD_PW_START] = m_first_start;
@@ -1010,6 +1038,7 @@ module kd_frame_tb;
   endfunction
 
   task automatic set_params();
+    gp_bank0[32*`KD_GP_RX_TOL+:32] = 32'(tolerance);
     gp_bank0[32*`KD_GP_GATE_LEAD+:32] = 32'(gate_lead);
     gp_bank0[32*`KD_GP_MAC_MARGIN+:32] = 32'd10;
     gp_bank0[32*`KD_GP_LOOKAHEAD+:32] = 32'hffff_ffff;
@@ -1162,6 +1191,82 @@ module kd_frame_tb;
       new_onus();
     end
 
+    // Ten idle links of one ONU with a report of 2 TQ and RX_TOLERANCE 8. The leader
+    // carries a grant so that the tail stays reachable while time runs between requests.
+    // The ninth window opens a new burst at the bound, 17 TQ after the leader's end.
+    begin
+      request_t r;
+      tq_t first_end;
+      tolerance = 8;
+      set_params();
+      len_min = 4000;
+      len_max = 4000;
+      close_rate = 0;
+      regrid_permille = 0;
+      load_at(m_now + 50);
+      announced.delete();
+      for (int k = 0; k < 10; k++) begin
+        r = plain_grant();
+        r.onu = 7'd9;
+        r.link = 8'(16 + k);
+        r.rtt = 0;
+        r.bundle = k != 0;
+        r.grant = (k == 0) ? 200 : 0;
+        r.laser_on = 4;
+        r.sync = 4;
+        r.report = 2;
+        r.laser_off = 0;
+        r.guard = 0;
+        offer_one("spacing_idle_links", r);
+      end
+      first_end = announced[0][`KD_PW_END];
+      if (announced.size() != 10) fail("idle links not placed as ten single parts");
+      else begin
+        for (int k = 1; k < 8; k++)
+          if (!announced[k][`KD_PW_BUNDLE] ||
+              announced[k][`KD_PW_START] != first_end + tq_t'(2 * (k - 1)) ||
+              announced[k][`KD_PW_END] != first_end + tq_t'(2 * k))
+            fail($sformatf("idle link %0d not a 2 TQ follower", k));
+        if (announced[8][`KD_PW_BUNDLE] || announced[8][`KD_PW_START] != first_end + 17 ||
+            announced[8][`KD_PW_END] != first_end + 27)
+          fail($sformatf("ninth idle link [%h,%h) b%0d, expected a leader at %h",
+                         announced[8][`KD_PW_START], announced[8][`KD_PW_END],
+                         announced[8][`KD_PW_BUNDLE], first_end + 17));
+        if (!announced[9][`KD_PW_BUNDLE] || announced[9][`KD_PW_START] != announced[8][`KD_PW_END])
+          fail("tenth idle link does not follow the ninth");
+      end
+    end
+
+    // Short windows in short frames under a wide tolerance, so that the part after a
+    // frame end is often held back to the bound.
+    begin
+      int parts_before = n_bound_part;
+      tolerance = 100;
+      set_params();
+      len_min = `KD_FRAME_LEN_MIN;
+      len_max = `KD_FRAME_LEN_MIN;
+      close_rate = 300;
+      grant_max = 60;
+      ovh_max = 3;
+      new_onus();
+      bundle_pct = 50;
+      onu_count = 4;
+      disc_pct = 0;
+      message_pct = 0;
+      load_at(m_now + 50);
+      run_phase("spacing_split", 800);
+      $display("later parts moved to the spacing bound %0d", n_bound_part - parts_before);
+      if (n_bound_part == parts_before) fail("no later part moved to the spacing bound");
+      tolerance = 0;
+      set_params();
+      grant_max = 2500;
+      ovh_max = 20;
+      onu_count = 2;
+      disc_pct = 10;
+      message_pct = 5;
+      new_onus();
+    end
+
     close_rate = 300;
     regrid_permille = 20;
     len_min = 200;
@@ -1200,6 +1305,10 @@ module kd_frame_tb;
     $display("timer grid changes %0d (deferred %0d)", ft_regrids, ft_deferred);
     $display("loads with SEI ahead %0d, first parts after a load checked %0d, longest ready wait %0d",
              n_load_ahead, n_order_checked, ready_run_max);
+    $display("spacing bound: first parts %0d, bundle candidates led %0d, later parts %0d (%0d skipped on)",
+             n_bound_first, n_bound_leader, n_bound_part, n_bound_skip);
+    if (n_bound_first == 0 || n_bound_leader == 0 || n_bound_part == 0)
+      fail("a start set by the spacing bound never seen");
     if (n_load_ahead == 0 || n_order_checked == 0)
       fail("time load with SEI ahead or part after a load never seen");
     if (n_split == 0 || n_full == 0 || n_followers == 0 || n_fallback == 0)
