@@ -1306,12 +1306,12 @@ have not changed since their rows were measured.
      - ``u_search`` to ``s_op_ready`` (hierarchy kept)
      - 1,410.7
    * - kd_tl
-     - 15,812
+     - 18,451
      - 0
-     - 2,086
-     - 875.0
+     - 2,425
+     - 828.6
      - ``mpcp_load`` to ``rq_end_valid``
-     - 1,914.7
+     - 1,897.9
    * - kd_gq
      - 56,021
      - 0
@@ -1374,7 +1374,9 @@ link state through the ranging link's state mux to the state write
 records comes from a register, because kd_tl takes the bank of ``s_disc``
 requests from its own ``epoch`` input, and with the field taken straight
 from ``epoch`` that path had 505.3 ps (487.2 ps worst, 17,246 cells).
-kd_tl is synthesized with ``FRAMED`` at 0. The kd_fair row
+kd_tl is synthesized with ``FRAMED`` at 0. Its row includes the spacing
+ring, and the paths it adds keep 1,924.7 ps (``sei_reg`` to ``floor_reg``)
+and 1,929.6 ps (into ``bound_reg``) of register to register slack. The kd_fair row
 is the run with its submodules kept (Level unit size below).
 
 Level unit size
