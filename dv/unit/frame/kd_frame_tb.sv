@@ -947,6 +947,10 @@ module kd_frame_tb;
     // Waits for closes that drain the store can be long, so this only catches a hang.
     if (m_flight && cycle - m_flight_since > 300000) begin
       fail("window in flight for 300000 clocks");
+      $display("  link %0d part %0d, store %0d of %0d, C %h F_C %h len %h, now %h sei %h, next start %h",
+               m_req.link, m_part, store_used, store_size, fr_number, fr_start, fr_len, m_now, m_sei,
+               m_next_start);
+      foreach (part_count[f]) $display("  frame %h holds %0d parts", f, part_count[f]);
       m_flight_since = cycle;
     end
 
@@ -1257,6 +1261,84 @@ module kd_frame_tb;
       run_phase("spacing_split", 800);
       $display("later parts moved to the spacing bound %0d", n_bound_part - parts_before);
       if (n_bound_part == parts_before) fail("no later part moved to the spacing bound");
+
+      // A split window behind a discovery window and six 2 TQ windows, in frames of
+      // KD_FRAME_LEN_MIN without closes. RX_TOLERANCE is set before the split window so
+      // that the bound after its first part lands 2 TQ before the next frame end (round
+      // 0, the part has no room and moves to that frame end) or 50 TQ after the frame
+      // end (round 1, the part starts at the bound).
+      len_min = `KD_FRAME_LEN_MIN;
+      len_max = `KD_FRAME_LEN_MIN;
+      close_rate = 0;
+      regrid_permille = 0;
+      for (int round = 0; round < 2; round++) begin
+        request_t r;
+        tq_t oldest, last_end, x, target, expect_start;
+        int unsigned gap;
+        int first_index;
+        tolerance = 0;
+        set_params();
+        load_at(m_now + 50);
+        r = long_disc(300);
+        offer_one("spacing_part_fill", r);
+        for (int k = 0; k < 6; k++) begin
+          r = plain_grant();
+          r.onu = 7'd10;
+          r.link = 8'(40 + k);
+          r.rtt = 0;
+          r.grant = 0;
+          r.laser_on = 1;
+          r.sync = 0;
+          r.report = 1;
+          r.laser_off = 0;
+          r.guard = 0;
+          offer_one("spacing_part_fill", r);
+        end
+        if (m_ends.size() != 7) begin
+          fail($sformatf("%0d ends held before the split window, expected 7", m_ends.size()));
+          break;
+        end
+        oldest = m_ends[0];
+        last_end = m_ends[6];
+        x = frame_start_of(frame_of(last_end)) + frame_len_of(frame_of(last_end));
+        gap = x - last_end;
+        target = (round == 0) ? x + `KD_FRAME_LEN_MIN - 2 : x + 50;
+        if ((target - oldest) % 2 == 0) target -= 1;
+        if (gap < 3) begin
+          fail($sformatf("split window would start %0d TQ before the frame end", gap));
+          break;
+        end
+        tolerance = 16'((target - oldest - 1) / 2);
+        set_params();
+        r = plain_grant();
+        r.onu = 7'd11;
+        r.link = 8'd50;
+        r.rtt = 0;
+        r.bundle = 0;
+        r.grant = gap + 10;
+        r.laser_on = 2;
+        r.sync = 0;
+        r.report = 1;
+        r.laser_off = 0;
+        r.guard = 0;
+        first_index = announced.size();
+        offer_one("spacing_part", r);
+        expect_start = (round == 0) ? x + `KD_FRAME_LEN_MIN : target;
+        if (announced.size() != first_index + 2) fail("split window not placed as two parts");
+        else if (announced[first_index][`KD_PW_START] != last_end ||
+                 announced[first_index][`KD_PW_END] != x ||
+                 !announced[first_index][`KD_PW_MORE])
+          fail($sformatf("first part [%h,%h) expected [%h,%h)", announced[first_index][`KD_PW_START],
+                         announced[first_index][`KD_PW_END], last_end, x));
+        else if (announced[first_index+1][`KD_PW_START] != expect_start ||
+                 announced[first_index+1][`KD_PW_END] != expect_start + 15)
+          fail($sformatf("round %0d: later part [%h,%h) expected [%h,%h) (bound %h, frame end %h)",
+                         round, announced[first_index+1][`KD_PW_START],
+                         announced[first_index+1][`KD_PW_END], expect_start, expect_start + 15,
+                         target, x));
+      end
+      $display("later parts held back to the bound and moved on %0d", n_bound_skip);
+      if (n_bound_skip == 0) fail("no later part moved on from the spacing bound");
       tolerance = 0;
       set_params();
       grant_max = 2500;
