@@ -651,8 +651,9 @@ changes no start, because such a bound lies before ``now``.
 
 Each window is spaced with the ``RX_TOLERANCE`` of its own placement clock. A
 commit that raises ``RX_TOLERANCE`` therefore leaves the windows already in
-the list with the spacing of the older value until they retire. Windows
-placed after the commit keep the new spacing from every earlier window. A
+the list with the spacing of the older value until they retire. A window
+placed after the commit keeps the new spacing to every window eight or more
+places before it. A
 commit that lowers ``RX_TOLERANCE`` needs no such care.
 
 A placed window keeps its start while it waits for room in the burst
