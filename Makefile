@@ -46,11 +46,13 @@ SLANG_FLAGS := -Irtl -Wextra -Werror -q
 
 # SIMULATION FLAGS
 # Verilator only writes the C++ here, and the compile runs as a sub-make under this make's job
-# server, so parallel bench builds share NPROC slots. Output groups are off so that every source
+# server, so parallel bench builds share NPROC slots. Output groups are off so that every root
 # file keeps its own object, which is what lets ccache reuse most of a mutant build.
 VFLAGS := --cc --exe --main --timing -Wall -Wno-fatal --assert \
           --x-assign unique --x-initial unique --output-groups 0 \
           -Irtl -Idv/checkers -Idv/tb -y rtl
+
+CLASS_GROUPS := 4   # compile units for the class files of a bench, see scripts/tidy_verilated
 
 # The __Slow files hold construction and initial code that runs once, so they are compiled
 # without optimization.
@@ -102,7 +104,7 @@ elab:
 # Every .sv of a bench folder is compiled, packages first, and .svh files are left to `include.
 # A kd_<bench>.f in the folder replaces that list.
 bench_src = $(if $(wildcard $(1)/$(2).f),-f $(1)/$(2).f,$(wildcard $(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard $(1)/*.sv)))
-TB_DEPS    := $(wildcard rtl/*.v rtl/*.vh dv/checkers/*.sv dv/tb/*)
+TB_DEPS    := $(wildcard rtl/*.v rtl/*.vh dv/checkers/*.sv dv/tb/*) scripts/tidy_verilated
 
 # Verilate and compile one bench: folder, top, options and sources. The compile joins the job
 # server of a parallel make, or takes NPROC jobs of its own, and a failed build leaves no binary.
@@ -112,6 +114,7 @@ define verilate
 	@echo "build: $(notdir $(1))"
 	@$(VERILATOR) $(VFLAGS) $(3) $(VLT) -Mdir $(1) -o V$(2) --top-module $(2) $(4) > $(1)/build.log 2>&1 || { \
 	  grep -E "%Error" $(1)/build.log | head -20; echo "build of $(notdir $(1)) failed, see $(1)/build.log"; exit 1; }
+	@scripts/tidy_verilated $(1) V$(2) $(CLASS_GROUPS)
 	+@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(NPROC)) \
 	  -C $(1) -f V$(2).mk $(VOPT) V$(2) >> $(1)/build.log 2>&1 || { \
 	  grep -E "error" $(1)/build.log | head -20; echo "build of $(notdir $(1)) failed, see $(1)/build.log"; exit 1; }
