@@ -2568,57 +2568,89 @@ Mutant builds
 
 A mutant build verilates its copy of the RTL, takes from ccache every
 generated file that the mutant leaves unchanged, compiles the rest and links.
-We checked on the kd_tl bench, whose build has the same parts as ``kd_tb``
-(one folder of generated C++, a precompiled header and ccache), that the
-cache serves a copy of the tree in another folder. All figures are CPU
-seconds.
+Every generated file includes the precompiled header, which holds the symbol
+table header and the root header, so a change to either misses the cache on
+every file of the bench. We timed each compile of a plain ``kd_tb`` built
+from an empty cache:
 
-==========================================  =======  ==========  =======
-kd_tl bench, instrumented                   CPU (s)  cache hits  misses
-==========================================  =======  ==========  =======
-first build, empty cache                    77.8     0           23
-copy of the tree in another folder          3.7      23          0
-copy with mutant m019                       7.0      21          2
-==========================================  =======  ==========  =======
+=====================================  =======  ============
+plain ``kd_tb``, empty cache           files    CPU (s)
+=====================================  =======  ============
+root files                             26       161
+precompiled headers                    2        11
+Verilator runtime library              4        17
+testbench classes and interfaces       248      464
+=====================================  =======  ============
 
-Verilating ``kd_tb`` takes 36 to 40 CPU seconds with or without coverage. Its
-generated C++ is 31.3 MB in 230 files plain and 49.6 MB in 330 files
-instrumented, nearly all of it in the root files. We verilated the
-instrumented ``kd_tb`` with each of its mutants and compared the C++ with the
-unmutated output:
+The 248 class files hold little code, but each one loads the 1.8 MB root
+header through the precompiled header, which took about a second even for a
+file of under 1 kB. ``scripts/tidy_verilated`` runs after Verilator and
+compiles these files in four fast and four slow groups, each of which
+includes its files in turn. The groups took 102 CPU seconds against the 464
+of the separate files. The root files, the constant pool and the symbol
+table keep their own objects, because they are the files that a mutant
+changes. ``link_add`` 1 passed on the grouped plain build in 15.7 CPU seconds
+(15.0 on the ungrouped build).
 
-=========================================  ==================================
-files changed by the mutant                rows
-=========================================  ==================================
-1 to 8 files, 0.9 to 4.5 MB                m001 to m009, m012, m015 to m017
-the root header, so every file recompiles  m010, m011, m028
-=========================================  ==================================
+Verilator 5.052 does not always write the same C++ from the same sources. In
+four of six runs on unchanged sources, in output folders of different names,
+``kd_stream_if`` and ``kd_time_if`` swapped places in the include list of
+``Vkd_tb__Syms.h`` and in the list of classes, and the indent of their
+``--debug`` trace lines changed with them. Address randomization made no
+difference (two of the four runs used ``--no-aslr``). Because the symbol
+table header is in the precompiled header, such a swap costs a full build,
+as the instrumented ``kd_tb`` of the clean clone under Time budget shows. The
+script therefore sorts that include list, cuts the trace indent to one space
+and groups the class names in sorted order. Each module header includes the
+headers it needs, so their order does not matter. After the script the
+outputs of the two orders were the same file for file.
 
-The precompiled header includes the root header, so for these three rows
-every object misses the cache and the mutant costs a full build, about 1,100
-CPU seconds instrumented and 685 plain. We estimate the other rows at their
-Verilator run, about 30 s for the cached files and the link, and about 23 s
-per MB of changed C++. Over the 16 ``kd_tb`` rows that is about 5,300 CPU
-seconds with the coverage options and 4,200 plain, the plain build of
-``kd_tb`` included, because the three full rebuilds outweigh what sharing the
-regression's objects saves. The mutants are therefore built plain, and only
-their unmutated verdicts come from the regression.
-
-We built m028 plain with ``-O0`` for every part, from an empty cache for its
-files. The build took 544 CPU seconds (1,299 s wall at a load of about 28),
-against the 685 of a plain ``-O1`` build, but ``link_add`` then ran for 68
-CPU seconds against about 21 on the instrumented ``-O1`` bench. At ``-O0`` the
-runs of the rows would cost more than the builds save, and ``ledger_binds``
-(m011) would pass the 600 s wall-clock limit of a mutant run, so the mutants
-stay at the options of the other builds.
+We verilated the plain ``kd_tb`` with each of its 16 mutants and compared the
+C++ with the unmutated output. Twelve rows change 1 to 11 generated
+files. m008, m010, m011 and m028 change the root header, because it declares every
+variable of the design and these mutants add or remove some, so they still
+compile every file. With the groups the compile of m011 took 322 CPU
+seconds, against about 685 for a full plain build before. We did not try
+Verilator's hierarchical mode, because ``kd_tb.sv`` reads signals inside
+``u_rpt`` and ``u_tl`` by hierarchical name.
 
 Row m028 (``s_lv_ready`` held low) was judged by ``latency_modes_weighted``,
 221 CPU seconds on the instrumented bench. ``fair_rederive`` 109 failed on
 that mutant after 4.4 CPU seconds, on the kd_alloc checker's
-``a_level_taken``, so it is the row's test now. ``link_add`` 1 passed on it
-and is no substitute. m011 still runs ``ledger_binds`` (390 CPU seconds),
-because no shorter test that binds the ledger with a reserve has been run
-against it.
+``a_level_taken``, so it is the row's test. ``link_add`` 1 passed on it and
+is no substitute.
+
+We ran ``make mutants NPROC=2`` with an empty cache after the class groups
+were in place, on a regression of the seven top-level tests that the rows
+name and the kd_tl, kd_gq, kd_fair and kd_bmon benches, while the load of the
+machine stood at 13 to 16 on eight cores. It took 3,974 s wall and 3,664 CPU
+seconds. 25 rows were killed and m029 was waived. m030 to m033 were not
+judged, because that regression had no kd_stat or kd_map bench, so their
+builds and runs are missing from the figure. m011 still ran ``ledger_binds``
+there. The cache counted 619 hits and 349 misses. The last CI record before
+this change was 6,219 CPU seconds at ``NPROC=6`` on a warm shared cache,
+with 3,285 hits and 1,548 misses.
+
+==============================================  ==========  ==========
+CPU seconds                                     before      after
+==============================================  ==========  ==========
+instrumented ``kd_tb`` and four unit benches    1,286       905
+their 11 runs                                   548         559
+full compile of a plain ``kd_tb``               about 685   322
+``make mutants``                                6,219       3,664
+==============================================  ==========  ==========
+
+The coverage files of the 11 runs were the same byte for byte with and
+without the groups. The ``make mutants`` figures differ in more than the
+groups, as said above.
+
+Row m011 (``s2_unserved_reg`` held at 0) is judged by
+``ledger_binds_tiered`` 111, which failed on the plain mutant build after 138
+CPU seconds (link 55 granted 293 against 5 from the model). ``ledger_binds``
+111 failed on the same build after 290 CPU seconds. ``min_grant`` 53,
+``remove_in_gq`` 45, ``commit_hold`` 110 and ``reconfig_tiered`` 108 passed
+on it. Without the mutant, ``ledger_binds_tiered`` 111 passed on the plain
+build in 230 CPU seconds.
 
 Coverage of the RTL only
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2692,11 +2724,13 @@ The larger parts that are left:
 * about 2,700 CPU seconds of ranging 256 links one at a time in ten tests,
   which only a testbench load of the link contexts behind the block's back
   could remove,
-* about 2,200 CPU seconds of instrumented builds of the two top-level
-  benches, which a clean clone makes from an empty cache,
-* the three mutants that change the root header (m010, m011 and m028),
-  each a full plain build of ``kd_tb`` (about 685 CPU seconds), and m011's
-  ``ledger_binds`` run (390), for which no cheaper killing test has been run,
+* the instrumented builds of the two top-level benches, which a clean clone
+  makes from an empty cache (905 CPU seconds for ``kd_tb`` and four unit
+  benches with the class groups of Mutant builds, 1,286 before, and
+  ``kd_tb_frame`` not measured),
+* the four mutants that change the root header (m008, m010, m011 and m028),
+  each a full plain compile of ``kd_tb`` (322 CPU seconds for m011 with the
+  class groups), and m011's run of ``ledger_binds_tiered`` (138),
 * ``fair_weighted`` and ``fair_tiered`` (930 together), which need their 64
   cycles at s = 32.
 

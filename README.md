@@ -60,7 +60,7 @@ Simulation uses Verilator with `--assert`, random initial state (`--x-assign uni
 
 Each line of `dv/tests.list` is one run, `<test> <seed>` on the polling build or `frame:<test> <seed>` on the framed build, optionally followed by `xfail <reason>`. The framed build is the same testbench compiled with `+define+KD_FRAMED` and `rtl/kd_frame.f`. A line that carries `xfail` is a known issue: its failure is listed but not counted. The tests of a bench that did not build count as failed, xfail or not. `scripts/run_tests` runs `NPROC` tests at a time, long tests first, prints the results in list order, fails a run that lasts longer than `TEST_TIMEOUT` (900 s), and writes every run's wall and CPU seconds to a `times.txt` beside its summary.
 
-`dv/mutants.tsv` holds one-line faults planted on purpose in copies of the RTL, as deliberate test bugs. `scripts/mutant_draw` draws them, and `scripts/mutant_run` applies each to a copy of `rtl/` and runs its test (`unit:<unit>`, `<test>:<seed>` or `frame:<test>:<seed>`) on a build without coverage. A mutant is killed when its test fails, and a build error or a wall-clock time-out is never a kill. Mutant builds reuse the unchanged objects through ccache, because Verilator writes one object per source file.
+`dv/mutants.tsv` holds one-line faults planted on purpose in copies of the RTL, as deliberate test bugs. `scripts/mutant_draw` draws them, and `scripts/mutant_run` applies each to a copy of `rtl/` and runs its test (`unit:<unit>`, `<test>:<seed>` or `frame:<test>:<seed>`) on a build without coverage. A mutant is killed when its test fails, and a build error or a wall-clock time-out is never a kill. Mutant builds reuse the unchanged objects through ccache, because every root file of a bench keeps its own object. After Verilator runs, `scripts/tidy_verilated` sorts the include list of the symbol table, which Verilator does not always write in the same order, and compiles the testbench class files in eight groups.
 
 ## Measured results
 
@@ -133,7 +133,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI misses its time limits. An integrated `make ci NPROC=6` of this design, with a warm compiler cache on a machine loaded by layout runs, passed in 4,263 s wall and 18,776 CPU s: test 2,789 s and 12,217 CPU s (92 passed and one xfail, 9,712 CPU s in the runs themselves), mutants 1,469 s and 6,219 CPU s, lint, elab and formal beside them. With cold instrumented builds that is about 20,000 CPU s, about 170 minutes on 2 cores against the 90-minute limit, so a 2-core run would be stopped at 120 minutes, and about 45 minutes on 8 cores against the 30-minute aim. The larger parts left are the ranging of 256 links one at a time in ten tests (about 2,700 CPU s, which only a testbench load of the link contexts could remove), two cold instrumented builds (about 2,200), mutants that rebuild `kd_tb` in full (about 685 each), and the fairness tests' 64 cycles (930).
+- CI misses its time limits. An integrated `make ci NPROC=6` of this design, with a warm compiler cache on a machine loaded by layout runs, passed in 4,263 s wall and 18,776 CPU s: test 2,789 s and 12,217 CPU s (92 passed and one xfail, 9,712 CPU s in the runs themselves), mutants 1,469 s and 6,219 CPU s, lint, elab and formal beside them. With cold instrumented builds that is about 20,000 CPU s, about 170 minutes on 2 cores against the 90-minute limit, so a 2-core run would be stopped at 120 minutes, and about 45 minutes on 8 cores against the 30-minute aim. The larger parts left are the ranging of 256 links one at a time in ten tests (about 2,700 CPU s, which only a testbench load of the link contexts could remove), two cold instrumented builds, the four mutants that change the root header of `kd_tb` and compile it in full, and the fairness tests' 64 cycles (930). With the class files compiled in groups, the instrumented `kd_tb` and four unit benches took 905 CPU s from an empty cache (1,286 before), a full compile of a mutant 322 (about 685 before), and `make mutants NPROC=2` 3,664 CPU s for 26 of its 30 rows.
 - The REPORT-to-GATE target of 96 clocks is missed by REPORTs held at a commit that re-derives more than about six links: 124 clocks for 16 links and 919 for 256 (`commit_hold`, `commit_latency`). The intake and kd_fair take about 3.4 clocks per re-derived link. A second attempt sent the re-derivations back to back, so that kd_fair's rate of one table request every 2 clocks set the hold (103 clocks for 16 links, 581 for 256), but on it `ledger_binds_tiered` exceeded the hold bound it stated and `reconfig_weighted` failed a scoreboard order check, both untraced, so it was not taken into the design. The target stays missed; meeting it for large commits would take a level table that kd_fair updates in back-to-back clocks or a second table built before the commit point.
 - One known failure, listed as `xfail` in `dv/tests.list`: `frame:time_load_presented` finds no window starting too early at its loads, but in three attempts it found no moment for its second load with the ranging window still in flight after the `FRAME_LEN` commit had landed and the last map sent holding a frame of the old length, so the shortened-frame case of review finding DR-21 is shown only in the kd_frame bench. Its polling-build twin `time_load_presented` passes.
 - Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and between that record and the ranging unit's read of the ONU word) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
