@@ -76,18 +76,77 @@ class kd_test_base;
     sw.write(`KD_A_CTRL, 1);
   endtask
 
+  // Polls every 10 clocks and prints, for each group of 64 links, when the
+  // last became ACTIVE and how the clocks of a ranging attempt were spent.
   task automatic wait_active(int count, longint unsigned limit);
     longint unsigned waited = 0;
-    while (model.active_links() < count) begin
-      env.clocks(100);
-      waited += 100;
-      if (waited % 200_000 == 0) tb_info($sformatf("%0d of %0d links active", model.active_links(), count));
+    longint unsigned from = env.tb.cycle;
+    longint unsigned last_active = env.tb.cycle;
+    longint unsigned register_clocks = 0;
+    longint unsigned gate_clocks = 0;
+    longint unsigned ack_clocks = 0;
+    longint unsigned ahead_tq = 0;
+    int attempts = 0;
+    int link = -1;
+    bit register_seen;
+    bit gate_seen;
+    longint unsigned register_at;
+    longint unsigned gate_at;
+    int ahead;
+    int active = model.active_links();
+    int reported = active;
+
+    while (active < count) begin
+      env.clocks(10);
+      waited += 10;
+
+      // ranging phases
+      if (model.active_links() > active) begin
+        active = model.active_links();
+        if (register_seen && gate_seen) begin
+          register_clocks += register_at - last_active;
+          gate_clocks += gate_at - register_at;
+          ack_clocks += env.tb.cycle - gate_at;
+          ahead_tq += ahead;
+          attempts++;
+        end
+        last_active = env.tb.cycle;
+        link = -1;
+      end
+      if (model.range_link != link) begin
+        link = model.range_link;
+        register_seen = 0;
+        gate_seen = 0;
+      end
+      if (link >= 0 && !register_seen && model.range_register_seen) begin
+        register_seen = 1;
+        register_at = env.tb.cycle;
+      end
+      if (link >= 0 && register_seen && !gate_seen && model.range_window_valid) begin
+        gate_seen = 1;
+        gate_at = env.tb.cycle;
+        ahead = tdiff(model.range_s, env.tb.now);
+      end
+
+      if (active >= reported + 64 || active >= count) begin
+        if (attempts > 0)
+          tb_info($sformatf("%0d links active at clock %0d, per link %0d clocks to REGISTER, %0d to ranging GATE, %0d to ACTIVE, window %0d TQ ahead of the GATE",
+                            active, env.tb.cycle, register_clocks / attempts, gate_clocks / attempts,
+                            ack_clocks / attempts, ahead_tq / attempts));
+        reported = active;
+        register_clocks = 0;
+        gate_clocks = 0;
+        ack_clocks = 0;
+        ahead_tq = 0;
+        attempts = 0;
+      end
       if (waited > limit) begin
         tb_error($sformatf("%0d of %0d links active after %0d clocks", model.active_links(), count, limit));
         return;
       end
     end
-    tb_info($sformatf("%0d links active at clock %0d", count, env.tb.cycle));
+    tb_info($sformatf("%0d links active at clock %0d, %0d clocks after the wait began", count, env.tb.cycle,
+                      env.tb.cycle - from));
   endtask
 
   // END OF TEST
