@@ -149,6 +149,56 @@ class kd_test_base;
                       env.tb.cycle - from));
   endtask
 
+  // QUIET BRING-UP
+  // Ranging waits behind every window already placed, and with all links
+  // polled that is a whole cycle of idle grants for each link ranged. Here
+  // every REPORT is lost on the fibre and MISS_TIMEOUT is long while the links
+  // are ranged, so an active link is polled again only when its window
+  // retires and the timeline stays nearly empty.
+  task automatic bring_up_quiet(int count, longint unsigned limit);
+    bit [31:0] timeout = model.gp_shadow[`KD_GP_MISS_TMO];
+    bit retire_wait = model.retire_wait;
+    bit [31:0] settle_by;
+    model.retire_wait = 1;
+    env.mac.drop_permille = 1000;
+    // 8000 TQ keeps the expected-window list far below 512 windows and every
+    // link below 128 windows within the timeout
+    sw.set_param(`KD_GP_MISS_TMO, 8000);
+    enable();
+    commit_ok();
+    wait_active(count, limit);
+
+    // Polling restarts from a disable. Every window of the bring-up then
+    // retires while no grant is given, and the enable serves their RETIRE
+    // re-polls together in link order. Windows still in flight at the
+    // disable retire as misses.
+    env.clocks(500);
+    while (!retire_clear(8000)) env.clocks(5);
+    env.mac.burst_hold = 1;
+    env.clocks(4);
+    sw.write(`KD_A_CTRL, 0);
+    env.clocks(4);
+    env.mac.burst_hold = 0;
+    sw.set_param(`KD_GP_MISS_TMO, timeout);
+    commit_ok();
+    settle_by = env.scoreboard.bmon.latest_end() + timeout + 200;
+    while (tdiff(env.tb.now, settle_by) < 0) env.clocks(50);
+
+    env.mac.drop_permille = 0;
+    enable();
+    model.retire_wait = retire_wait;
+    tb_info($sformatf("polling restarted at clock %0d", env.tb.cycle));
+  endtask
+
+  // The model learns of a CTRL write a few clocks after the block, so no
+  // retirement may land within 16 TQ of it.
+  function bit retire_clear(bit [31:0] timeout);
+    kd_bmon_model bmon = env.scoreboard.bmon;
+    if (bmon.retire_now.size() > 0 && tdiff(env.tb.now, bmon.retire_now[$]) < 16) return 0;
+    if (bmon.list.size() > 0 && tdiff(bmon.list[0].e + timeout, env.tb.now) < 16) return 0;
+    return 1;
+  endfunction
+
   // END OF TEST
   // Disabling stops every new grant, so the counters settle once the
   // outstanding GATEs have left and their REPORTs have been dropped. A full

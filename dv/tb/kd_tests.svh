@@ -132,9 +132,7 @@ class kd_test_latency extends kd_test_base;
     sw.set_param(`KD_GP_GATE_LEAD, 128);
     sw.set_param(`KD_GP_GMAX, 125000 / 256);
     setup_links(256, 2, 100, 300, KD_SRC_SILENT);
-    enable();
-    commit_ok();
-    wait_active(256, 4_000_000);
+    bring_up_quiet(256, 4_000_000);
     env.clocks(20_000);
     env.scoreboard.latency_max = 0;
     env.scoreboard.latency_sum = 0;
@@ -1882,11 +1880,9 @@ class kd_test_commit_rederive extends kd_test_base;
     sw.set_param(`KD_GP_GATE_LEAD, 128);
     sw.set_param(`KD_GP_GMAX, 125000 / 256);
     setup_links(256, 2, 100, 300, KD_SRC_SILENT);
-    enable();
-    commit_ok();
     // Silent sources keep every window at 3 TQ, so a polling cycle, which a
     // commit waits for, stays short.
-    wait_active(256, 4_000_000);
+    bring_up_quiet(256, 4_000_000);
     env.clocks(20_000);
     if (model.active_links() != 256) tb_error($sformatf("%0d links active", model.active_links()));
 
