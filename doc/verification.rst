@@ -158,7 +158,16 @@ Bring-up and steady state
        one table request per live link whose key it changes between the swap
        and the release (1, 16, 256, none, none, none and 4), counted by the
        test from the entries it wrote, within the hold given under Latency
-       and throughput in the interface specification.
+       and throughput in the interface specification. The links are ranged
+       with every REPORT lost on the fibre and ``MISS_TIMEOUT`` at 8000 TQ,
+       so a link already active is polled again only when its window
+       retires and each ranging window meets a nearly empty timeline instead
+       of a whole polling cycle. The block is then disabled,
+       ``MISS_TIMEOUT`` is committed back, every window retires, and the
+       enable serves the pending RETIRE re-polls in link order. The few
+       windows still in flight at the disable retire as misses. ``latency``
+       brings its links up the same way, and the other tests of 256 links do
+       not, for the reasons given under Run times.
      - level table, commit point, key-change rule
      - built
    * - ``table_zero``
@@ -1811,7 +1820,8 @@ Latency
 ``latency`` (built) runs 256 active links in limited mode with one
 REPORT every 32 clocks and ``m_gate_tready`` high. It reports the largest
 time from a REPORT's ``s_rpt`` transfer to the ``m_gate`` transfer of the
-GATE it produced and fails above 96 clocks.
+GATE it produced and fails above 96 clocks. Its links are brought up as in
+``commit_rederive``.
 
 The REPORT rate is set by the window length, because each REPORT ends its
 window. With ``GMAX`` 3 TQ, every link backlogged, r = 2, g = 1 and laser and
@@ -2496,6 +2506,48 @@ bring-up, which doubles the cycle that each ranging window waits behind, but
 bringing it up without ``MIN_GRANT`` would make it a copy of the first
 phases of ``ledger_binds_tiered``, which uses the same seed, so it is left as
 it is.
+
+We then ranged the links with every REPORT lost, as described in the
+``commit_rederive`` row. Ranging is still one link at a time, but each ranging
+window now meets a nearly empty timeline. A link took about 2,100 clocks
+with RTTs of 100 to 300 TQ and ``GATE_LEAD`` 128, and about 1,000 clocks
+with RTTs of 40 to 100 TQ and ``GATE_LEAD`` 100. We ran the ten tests once
+each with this bring-up, on the instrumented polling build at a load of
+about 15 on eight cores. The three limited-mode tests passed, and
+``latency`` and ``commit_rederive`` now use it. The figures before are
+those of the rehearsal above.
+
+========================  ================  ===============  ===========  ==========  ===========================================
+test                      bring-up before   bring-up after   CPU before   CPU after   figure after
+========================  ================  ===============  ===========  ==========  ===========================================
+``steady_256`` 12         1,319,531         547,855          594          382         latency max 148, mean 35 clocks over
+                                                                                      655 GATEs, 328 followers
+``latency`` 21            1,140,123         546,517          363          195         25 clocks at most over 6666 GATEs
+                                                                                      (25 over 6667 before)
+``commit_rederive`` 59    1,144,923         574,387          314          176         holds of 7, 57, 857, 2, 2, 2 and 17 clocks
+                                                                                      for 1, 16, 256, 0, 0, 0 and 4 requests
+========================  ================  ===============  ===========  ==========  ===========================================
+
+``steady_256`` is kept as it was, although it passed. Its traffic phase of
+300,000 clocks holds less than one polling cycle at ``GMAX`` 488 TQ, and
+most of the windows it checked came from the idle cycles of its bring-up:
+33,563 windows and 16,589 followers before against 2,615 and 328 (655
+GATEs, latency max 148 clocks, against 33,306 and 202 before, both
+counted from the start of the run). The quiet bring-up would drop those
+checks, and a longer traffic phase would have to replace them.
+
+The other seven stopped soon after the restart and are kept as they were.
+In weighted and tiered mode ``latency_modes_weighted``,
+``latency_modes_tiered``, ``commit_hold``, ``ledger_binds`` and
+``ledger_binds_tiered`` each failed a grant or two-cycle check within about
+8,000 clocks of the enable, and ``commit_latency`` passed its limited phase
+with the figures of before (35, 85, 877 and 30 clocks) and then failed a
+grant check after the commit into weighted mode. ``latency_modes_limited``
+passed every grant check but carried one REPORT every 41.3 clocks, outside
+the 30 to 40 it needs (37.6 with the usual bring-up). We have not traced
+these failures to the block or to the model. The model cannot see the
+intake order of re-polls against ``s_rpt``, and only limited mode has slack
+for it, so the restart with 256 pending re-polls is the first suspect.
 
 Build and compiler options, in CPU seconds (user plus system), measured on
 this machine at a load of 20 to 30 on eight cores:
