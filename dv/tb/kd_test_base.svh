@@ -76,19 +76,128 @@ class kd_test_base;
     sw.write(`KD_A_CTRL, 1);
   endtask
 
+  // Polls every 10 clocks and prints, for each group of 64 links, when the
+  // last became ACTIVE and how the clocks of a ranging attempt were spent.
   task automatic wait_active(int count, longint unsigned limit);
     longint unsigned waited = 0;
-    while (model.active_links() < count) begin
-      env.clocks(100);
-      waited += 100;
-      if (waited % 200_000 == 0) tb_info($sformatf("%0d of %0d links active", model.active_links(), count));
+    longint unsigned from = env.tb.cycle;
+    longint unsigned last_active = env.tb.cycle;
+    longint unsigned register_clocks = 0;
+    longint unsigned gate_clocks = 0;
+    longint unsigned ack_clocks = 0;
+    longint unsigned ahead_tq = 0;
+    int attempts = 0;
+    int link = -1;
+    bit register_seen;
+    bit gate_seen;
+    longint unsigned register_at;
+    longint unsigned gate_at;
+    int ahead;
+    int active = model.active_links();
+    int reported = active;
+
+    while (active < count) begin
+      env.clocks(10);
+      waited += 10;
+
+      // ranging phases
+      if (model.active_links() > active) begin
+        active = model.active_links();
+        if (register_seen && gate_seen) begin
+          register_clocks += register_at - last_active;
+          gate_clocks += gate_at - register_at;
+          ack_clocks += env.tb.cycle - gate_at;
+          ahead_tq += ahead;
+          attempts++;
+        end
+        last_active = env.tb.cycle;
+        link = -1;
+      end
+      if (model.range_link != link) begin
+        link = model.range_link;
+        register_seen = 0;
+        gate_seen = 0;
+      end
+      if (link >= 0 && !register_seen && model.range_register_seen) begin
+        register_seen = 1;
+        register_at = env.tb.cycle;
+      end
+      if (link >= 0 && register_seen && !gate_seen && model.range_window_valid) begin
+        gate_seen = 1;
+        gate_at = env.tb.cycle;
+        ahead = tdiff(model.range_s, env.tb.now);
+      end
+
+      if (active >= reported + 64 || active >= count) begin
+        if (attempts > 0)
+          tb_info($sformatf("%0d links active at clock %0d, per link %0d clocks to REGISTER, %0d to ranging GATE, %0d to ACTIVE, window %0d TQ ahead of the GATE",
+                            active, env.tb.cycle, register_clocks / attempts, gate_clocks / attempts,
+                            ack_clocks / attempts, ahead_tq / attempts));
+        reported = active;
+        register_clocks = 0;
+        gate_clocks = 0;
+        ack_clocks = 0;
+        ahead_tq = 0;
+        attempts = 0;
+      end
       if (waited > limit) begin
         tb_error($sformatf("%0d of %0d links active after %0d clocks", model.active_links(), count, limit));
         return;
       end
     end
-    tb_info($sformatf("%0d links active at clock %0d", count, env.tb.cycle));
+    tb_info($sformatf("%0d links active at clock %0d, %0d clocks after the wait began", count, env.tb.cycle,
+                      env.tb.cycle - from));
   endtask
+
+  // QUIET BRING-UP
+  // Ranging waits behind every window already placed, and with all links
+  // polled that is a whole cycle of idle grants for each link ranged. Here
+  // every REPORT is lost on the fibre and MISS_TIMEOUT is long while the links
+  // are ranged, so an active link is polled again only when its window
+  // retires and the timeline stays nearly empty.
+  task automatic bring_up_quiet(int count, longint unsigned limit);
+    bit [31:0] timeout = model.gp_shadow[`KD_GP_MISS_TMO];
+    bit retire_wait = model.retire_wait;
+    bit [31:0] settle_by;
+    model.retire_wait = 1;
+    env.mac.drop_permille = 1000;
+    // 8000 TQ keeps the expected-window list far below 512 windows and every
+    // link below 128 windows within the timeout
+    sw.set_param(`KD_GP_MISS_TMO, 8000);
+    enable();
+    commit_ok();
+    wait_active(count, limit);
+
+    // Polling restarts from a disable. Every window of the bring-up then
+    // retires while no grant is given, and the enable serves their RETIRE
+    // re-polls together in link order. Windows still in flight at the
+    // disable retire as misses.
+    env.clocks(500);
+    while (!retire_clear(8000)) env.clocks(5);
+    env.mac.burst_hold = 1;
+    env.clocks(4);
+    sw.write(`KD_A_CTRL, 0);
+    env.clocks(4);
+    env.mac.burst_hold = 0;
+    sw.set_param(`KD_GP_MISS_TMO, timeout);
+    commit_ok();
+    settle_by = env.scoreboard.bmon.latest_end() + timeout + 200;
+    while (tdiff(env.tb.now, settle_by) < 0) env.clocks(50);
+
+    env.mac.drop_permille = 0;
+    enable();
+    model.retire_wait = retire_wait;
+    tb_info($sformatf("polling restarted at clock %0d", env.tb.cycle));
+  endtask
+
+  // The model learns of a CTRL write a few clocks after the block, so no
+  // retirement may land within 16 TQ of it.
+  function bit retire_clear(bit [31:0] timeout);
+    kd_bmon_model bmon = env.scoreboard.bmon;
+    if (bmon.retire_now.size() > 0 && tdiff(env.tb.now, bmon.retire_now[$]) < 16) return 0;
+    if (bmon.list.size() > 0 && tdiff(bmon.list[0].e + timeout, env.tb.now) < 16) return 0;
+    return 1;
+  endfunction
 
   // END OF TEST
   // Disabling stops every new grant, so the counters settle once the
