@@ -288,7 +288,15 @@ class kd_frame_model;
     if (tdiff(e, s) <= 0) return $sformatf("window [%0d, %0d) is empty", s, e);
     if (tdiff(s, f.start) < 0 || tdiff(s, frame_end) >= 0)
       return $sformatf("window start %0d outside frame %0d [%0d, %0d)", s, f.number, f.start, frame_end);
-    if (record[`KD_M_CONT] && s != f.start) return $sformatf("continued part starts at %0d, not the frame start", s);
+    // The part before ends by the frame start, so the spacing bound can move a
+    // continued part at most 2 * RX_TOLERANCE + 1 past it.
+    if (record[`KD_M_CONT]) begin
+      int unsigned tolerance = umax(model.gp(`KD_GP_RX_TOL), umax(model.gp_shadow[`KD_GP_RX_TOL],
+                                                                  model.gp_before[`KD_GP_RX_TOL]));
+      if (tdiff(s, f.start) > int'(2 * tolerance + 1))
+        return $sformatf("continued part starts at %0d, more than the spacing bound after the frame start %0d", s,
+                         f.start);
+    end
     if (record[`KD_M_MORE] && tdiff(e, frame_end) > 0)
       return $sformatf("part with more ends at %0d, after the frame end %0d", e, frame_end);
     if (tdiff(e, frame_end) > 0) begin
@@ -314,6 +322,11 @@ class kd_frame_model;
     bit [31:0] latest;
     bit [31:0] heads;
     bit [31:0] tail_start;
+    bit [31:0] bound;
+    bit [31:0] bound_high;
+    bit bound_sure;
+    bit bounded = model.spacing_bound(w, bound, bound_high, bound_sure);
+    bit [31:0] floor = (bounded && tdiff(bound, model.sei) > 0) ? bound : model.sei;
     kd_frame home;
     bit candidate = w.kind == `KD_GT_GATE && model.last_grant_valid && model.last_grant_onu == w.onu;
     bit tail_ok = model.tail_valid && model.tail_onu == w.onu;
@@ -332,20 +345,30 @@ class kd_frame_model;
     if (w.bundle) begin
       if (!(candidate && tail_ok && tdiff(model.tail_end, earliest) >= 0))
         error = "bundle follower flag where the follower conditions cannot hold";
+      else if (bounded && tdiff(model.tail_end, bound) < 0)
+        error = $sformatf("follower on a tail that ends at %0d, before the spacing bound %0d", model.tail_end, bound);
       else if (start != model.tail_end)
         error = $sformatf("follower starts at %0d, tail ends at %0d", start, model.tail_end);
       else if (frame_start(start))
         error = $sformatf("follower starts on the frame start %0d", start);
       w.start_by_sei = 1;
     end else begin
-      bit [31:0] natural = tmax(model.sei, earliest);
+      bit [31:0] natural = tmax(floor, earliest);
       w.start_by_sei = 0;
+      if (candidate && tail_ok && bounded && tdiff(model.tail_end, earliest) >= 0 && tdiff(model.tail_end, bound) < 0)
+        model.spacing_leaders++;
       if (tdiff(start, model.sei) < 0) begin
         error = $sformatf("start %0d before SEI %0d", start, model.sei);
+      end else if (bounded && tdiff(start, bound) < 0) begin
+        error = $sformatf("start %0d before the spacing bound %0d (window ended %0d)", start, bound,
+                          model.spacing_ends[0]);
       end else if (start == model.sei && tdiff(model.sei, earliest) >= 0) begin
         w.start_by_sei = 1;
         // a follower moved past a full frame starts at SEI when SEI is later
         if (candidate && tail_ok && frame_of(model.tail_end) != frame_of(start)) full_passed(w, model.tail_end, start);
+      end else if (start == floor && tdiff(floor, earliest) >= 0) begin
+        w.start_by_sei = 1;
+        model.spacing_starts++;
       end else if (frame_start(start) && tdiff(natural, start) <= 0) begin
         // moved to a frame start by step 1, by the no-data rule or by a full map
         frame_moves++;
@@ -357,9 +380,16 @@ class kd_frame_model;
         w.start_by_sei = 1;
       end else begin
         bit [31:0] placed = start - w.rtt - lead;
-        if (tdiff(placed, w.now_low) < -slack || tdiff(placed, now_high) > slack)
-          error = $sformatf("start %0d needs placement at %0d, outside [%0d, %0d] (SEI %0d)", start, placed,
-                            w.now_low, now_high, model.sei);
+        if (tdiff(placed, w.now_low) >= -slack && tdiff(placed, now_high) <= slack) begin
+          // set by t + RTT
+        end else if (!bound_sure && bounded && tdiff(start, floor) > 0 && tdiff(start, bound_high) <= 0) begin
+          // RX_TOLERANCE changed around the placement
+          model.spacing_unsure++;
+          w.start_by_sei = 1;
+        end else begin
+          error = $sformatf("start %0d needs placement at %0d, outside [%0d, %0d] (SEI %0d, spacing bound %0s)", start,
+                            placed, w.now_low, now_high, model.sei, bounded ? $sformatf("%0d", bound) : "none");
+        end
       end
     end
     if (error == "" && w.start_by_sei && tdiff(start - model.gp(`KD_GP_LOOKAHEAD), now_high) > slack)
@@ -375,6 +405,8 @@ class kd_frame_model;
                           w.kind, w.s, w.e, home.start + home.length);
     end
 
+    // split_check enters the parts of a GATE window itself
+    if (w.kind != `KD_GT_GATE || error != "") model.spacing_enter(w.e);
     model.sei = w.e + o.laser_off + o.guard;
     model.tail_valid = w.kind == `KD_GT_GATE;
     model.tail_onu = w.onu;
@@ -410,6 +442,8 @@ class kd_frame_model;
   endfunction
 
   // Rebuilds the parts from the first start and the grant, and compares.
+  // Each part enters the spacing bound as it is checked, and a later part
+  // starts at the frame end or at the bound, whichever is later.
   function string split_check(kd_window w, bit [31:0] start, bit [31:0] heads, kd_onu_entry_t o);
     bit [31:0] part_start = start;
     bit [31:0] h = heads;
@@ -430,6 +464,11 @@ class kd_frame_model;
       // a first part carries a data quantum unless it starts a frame
       if (index == 0 && !last && (left == 0 || room == 0))
         return $sformatf("window at %0d split with no data quantum before the frame end %0d", part_start, frame_end);
+      // a later part at the bound that would carry none starts at the frame end instead
+      if (index > 0 && !last && part_start != f.start && (left == 0 || room == 0)) begin
+        part_start = frame_end;
+        continue;
+      end
       if (index >= w.parts.size())
         return $sformatf("%0d parts, the grant %0d needs more from %0d", w.parts.size(), w.grant, part_start);
       // a part whose data runs out before the frame end stops there
@@ -441,12 +480,29 @@ class kd_frame_model;
                          w.parts[index].e, part_start, stop, w.grant);
       if (w.parts[index].more == last || w.parts[index].cont != (index > 0))
         return $sformatf("part %0d flags more %0d continued %0d", index, w.parts[index].more, w.parts[index].cont);
+      model.spacing_enter(stop);
       if (last) break;
       if (left < room) short_parts++;
       left -= umin(left, room);
       part_start = frame_end;
       h = 32'(o.laser_on) + o.sync;
       index++;
+      begin
+        bit [31:0] bound;
+        bit [31:0] bound_high;
+        bit sure;
+        if (model.spacing_bound(w, bound, bound_high, sure) && tdiff(bound, part_start) > 0) begin
+          model.spacing_parts++;
+          // RX_TOLERANCE changed around the placement, so the part may use either
+          if (!sure && index < w.parts.size() && tdiff(w.parts[index].s, bound) > 0 &&
+              tdiff(w.parts[index].s, bound_high) <= 0) begin
+            model.spacing_unsure++;
+            part_start = w.parts[index].s;
+          end else begin
+            part_start = bound;
+          end
+        end
+      end
     end
     if (index + 1 != w.parts.size()) return $sformatf("%0d parts, expected %0d", w.parts.size(), index + 1);
     if (w.parts.size() > 1) begin

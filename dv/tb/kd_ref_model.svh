@@ -245,6 +245,17 @@ class kd_ref_model;
   bit              last_grant_valid;
   int              last_grant_onu;
 
+  // SPACING BOUND
+  // A cancelled window stays counted in the block but never shows on m_gate,
+  // so for eight placements after one the bound held here can be lower than
+  // the block's.
+  bit [31:0]       spacing_ends[$];    // ends of the last eight windows entered into the list
+  int unsigned     spacing_loose;      // placements left whose bound may rest on an unseen window
+  int unsigned     spacing_starts;     // leader starts set by the bound
+  int unsigned     spacing_leaders;    // bundle candidates placed as leaders because of the bound
+  int unsigned     spacing_parts;      // later parts of split windows moved past the frame end by the bound
+  int unsigned     spacing_unsure;     // starts taken from the block while the bound was uncertain
+
   // RANGING
   int              range_link;
   int              range_attempts;
@@ -366,6 +377,8 @@ class kd_ref_model;
     sei = 0;
     tail_valid = 0;
     last_grant_valid = 0;
+    spacing_ends.delete();
+    spacing_loose = 0;
     range_link = -1;
     range_register_seen = 0;
     range_window_valid = 0;
@@ -653,6 +666,7 @@ class kd_ref_model;
   function void count_cancel(kd_request r);
     bump(`KD_C_GATE_CANCEL);
     unseen_windows++;
+    spacing_loose = 8;
     if (r.cycle == cycle) begin
       ledger = (ledger > r.grant) ? ledger - r.grant : 0;
       cycle_sum[r.cycle] -= r.grant;
@@ -678,6 +692,8 @@ class kd_ref_model;
     disc_open_leave.delete();
     sei = now + ((tdiff(sei, old_now) > 0) ? sei - old_now : 0);
     tail_valid = 0;
+    spacing_ends.delete();
+    spacing_loose = 0;
     unseen_windows = 1;
     disc_last_now = now;
     // every load fails a ranging attempt that has started, also one that keeps now
@@ -1232,26 +1248,73 @@ class kd_ref_model;
     inflight[link] = null;
   endfunction
 
+  // SPACING BOUND
+  // RX_TOLERANCE of the placement clock, which lies between the request's
+  // intake and now. A commit that software has not yet seen land, or that
+  // landed after the intake, leaves two candidates.
+  function void spacing_tolerance(kd_window w, output int unsigned low, output int unsigned high);
+    low = gp(`KD_GP_RX_TOL);
+    high = low;
+    if (commit_open) begin
+      low = umin(low, gp_shadow[`KD_GP_RX_TOL]);
+      high = umax(high, gp_shadow[`KD_GP_RX_TOL]);
+    end
+    if (landed && tdiff(w.now_low, landed_now) <= place_slack) begin
+      low = umin(low, gp_before[`KD_GP_RX_TOL]);
+      high = umax(high, gp_before[`KD_GP_RX_TOL]);
+    end
+  endfunction
+
+  // Returns whether the model holds a bound for window w, and its lowest and
+  // highest value. The block's bound is exactly the model's when sure is set.
+  // Without sure it is at least low whenever the model holds one, and may
+  // exist when the model holds none.
+  function bit spacing_bound(kd_window w, output bit [31:0] low, output bit [31:0] high, output bit sure);
+    int unsigned tolerance_low;
+    int unsigned tolerance_high;
+    bit held = spacing_ends.size() >= 8 && tdiff(w.now_high, spacing_ends[0]) < (1 << 30);
+    spacing_tolerance(w, tolerance_low, tolerance_high);
+    low = spacing_ends.size() > 0 ? spacing_ends[0] + 2 * tolerance_low + 1 : 0;
+    high = spacing_ends.size() > 0 ? spacing_ends[0] + 2 * tolerance_high + 1 : 0;
+    sure = spacing_loose == 0 && (!held || tolerance_low == tolerance_high);
+    return held;
+  endfunction
+
+  function void spacing_enter(bit [31:0] e);
+    spacing_ends.push_back(e);
+    if (spacing_ends.size() > 8) void'(spacing_ends.pop_front());
+    if (spacing_loose > 0) spacing_loose--;
+  endfunction
+
   // Checks one window against the timeline rule, in placement order.
   // The placement clock t = now + GATE_LEAD is not visible. It lies between
-  // the request's intake and the GATE's handshake, so a start that SEI or the
-  // bundle tail sets is predicted exactly, and a start set by t + RTT is only
-  // checked to have S - RTT - GATE_LEAD inside that interval. The model then
-  // continues from the observed S. Follower decisions are judged the same way.
+  // the request's intake and the GATE's handshake, so a start that SEI, the
+  // spacing bound or the bundle tail sets is predicted exactly, and a start
+  // set by t + RTT is only checked to have S - RTT - GATE_LEAD inside that
+  // interval. The model then continues from the observed S. Follower
+  // decisions are judged the same way.
   function string place(kd_window w);
     kd_onu_entry_t o = (w.request != null) ? w.request.onu : w.own_onu ? w.onu_entry : onu_active[w.onu];
     int slack = place_slack;
     bit [31:0] lead = gp(`KD_GP_GATE_LEAD);
     bit [31:0] earliest = w.now_low + lead + w.rtt;
     bit [31:0] latest = w.now_high + lead + w.rtt;
+    bit [31:0] bound;
+    bit [31:0] bound_high;
+    bit bound_sure;
+    bit bounded = spacing_bound(w, bound, bound_high, bound_sure);
     bit candidate = w.kind == `KD_GT_GATE && last_grant_valid && last_grant_onu == w.onu;
     bit tail_ok = tail_valid && tail_onu == w.onu;
+    bit tail_spaced = !bounded || tdiff(tail_end, bound) >= 0;
+    bit tail_spaced_all = bound_sure && (!bounded || tdiff(tail_end, bound_high) >= 0);
     bit leader_any = tdiff(w.now_high, leader_presented) >= 0 ||
                      tdiff(leader_deadline, w.now_low + `KD_TL_OUT_LAT_TQ) >= 0;
     bit leader_all = tdiff(w.now_low, leader_presented) >= 0 ||
                      tdiff(leader_deadline, w.now_high + `KD_TL_OUT_LAT_TQ) >= 0;
-    bit possible = candidate && tail_ok && tdiff(tail_end, earliest) >= 0 && leader_any;
-    bit forced = candidate && tail_ok && tdiff(tail_end, latest) >= 0 && leader_all;
+    bit reachable = candidate && tail_ok && tdiff(tail_end, earliest) >= 0 && leader_any;
+    bit possible = reachable && tail_spaced;
+    bit forced = candidate && tail_ok && tdiff(tail_end, latest) >= 0 && leader_all && tail_spaced_all;
+    bit [31:0] floor = (bounded && tdiff(bound, sei) > 0) ? bound : sei;
     bit [31:0] expected_length;
     bit timeline_set;
     string error = "";
@@ -1260,32 +1323,50 @@ class kd_ref_model;
     // a discovery window pays no ONU overheads
     if (w.kind == `KD_GT_DISC) o = '{default: 0};
     if (w.bundle) begin
-      if (!possible)
+      if (reachable && !tail_spaced)
+        error = $sformatf("follower on a tail that ends at %0d, before the spacing bound %0d", tail_end, bound);
+      else if (!possible)
         error = "bundle follower flag where the follower conditions cannot hold";
       else if (w.s != tail_end)
         error = $sformatf("follower starts at %0d, tail ends at %0d", w.s, tail_end);
       expected_length = w.grant + o.report;
       timeline_set = 1;
     end else begin
+      timeline_set = 0;
       if (forced)
         error = $sformatf("leader where a follower was due (tail end %0d)", tail_end);
       else if (tdiff(w.s, sei) < 0)
         error = $sformatf("start %0d before SEI %0d", w.s, sei);
-      else if (unseen_windows > 0 && tdiff(w.s, sei) > 0 && tdiff(w.s - w.rtt - lead, w.now_high) > slack) begin
+      else if (bounded && tdiff(w.s, bound) < 0)
+        error = $sformatf("start %0d before the spacing bound %0d (window ended %0d)", w.s, bound, spacing_ends[0]);
+      else if (unseen_windows > 0 && tdiff(w.s, floor) > 0 && tdiff(w.s - w.rtt - lead, w.now_high) > slack) begin
         // space left by a cancelled window that was not reclaimed
         unseen_windows--;
         sei = w.s;
+        timeline_set = 1;
       end
-      else if (w.s == sei && tdiff(sei, earliest) < 0)
-        error = $sformatf("start %0d at SEI, but now + GATE_LEAD + RTT was at least %0d", w.s, earliest);
-      else if (w.s != sei) begin
+      else if (w.s == floor && tdiff(floor, earliest) < 0)
+        error = $sformatf("start %0d at %s, but now + GATE_LEAD + RTT was at least %0d", w.s,
+                          w.s == sei ? "SEI" : "the spacing bound", earliest);
+      else if (w.s == floor)
+        timeline_set = 1;
+      else begin
         bit [31:0] placed = w.s - w.rtt - lead;
-        if (tdiff(placed, w.now_low) < -slack || tdiff(placed, w.now_high) > slack)
-          error = $sformatf("start %0d needs placement at %0d, outside [%0d, %0d] (SEI %0d)",
-                            w.s, placed, w.now_low, w.now_high, sei);
+        if (tdiff(placed, w.now_low) >= -slack && tdiff(placed, w.now_high) <= slack) begin
+          // set by t + RTT
+        end else if (!bound_sure && tdiff(w.s, floor) > 0 &&
+                     (spacing_loose > 0 || (bounded && tdiff(w.s, bound_high) <= 0))) begin
+          // a bound the model cannot pin down
+          spacing_unsure++;
+          timeline_set = 1;
+        end else begin
+          error = $sformatf("start %0d needs placement at %0d, outside [%0d, %0d] (SEI %0d, spacing bound %0s)",
+                            w.s, placed, w.now_low, w.now_high, sei, bounded ? $sformatf("%0d", bound) : "none");
+        end
       end
+      if (bounded && w.s == bound && tdiff(bound, sei) > 0) spacing_starts++;
+      if (reachable && !tail_spaced) spacing_leaders++;
       expected_length = 32'(o.laser_on) + o.sync + w.grant + o.report;
-      timeline_set = w.s == sei;
     end
     w.start_by_sei = timeline_set;
     if (error == "" && w.length != expected_length)
@@ -1297,6 +1378,7 @@ class kd_ref_model;
     tail_valid = w.kind == `KD_GT_GATE;
     tail_onu = w.onu;
     tail_end = w.e;
+    spacing_enter(w.e);
     if (!w.bundle) begin
       leader_deadline = w.s - w.rtt - gp(`KD_GP_MAC_MARGIN);
       leader_presented = w.presented;

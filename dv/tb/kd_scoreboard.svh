@@ -71,6 +71,10 @@ class kd_scoreboard;
   bit [31:0]         map_ranging_presented[$];
   longint unsigned   map_ranging_clock[$];
 
+  // SPACING
+  bit [31:0]         spaced_ends[$];   // ends of the last eight windows and parts checked since reset or load
+  int unsigned       spacing_checked;
+
   // SENT WINDOWS
   bit                keep_sent;        // log every window sent, with its presentation clock
   kd_sent_window     sent[$];
@@ -140,6 +144,7 @@ class kd_scoreboard;
     early_presented.delete();
     early_clock.delete();
     sent.delete();
+    spaced_ends.delete();
     util_started = 0;
     bmon.reset();
   endfunction
@@ -736,6 +741,7 @@ class kd_scoreboard;
     // loaded time first, which would retire them all.
     step(now, 1, 0);
     model.time_load(now, presented_link, old_now);
+    spaced_ends.delete();
     bmon.time_load();
     load_seen = 1;
     load_clock = clock;
@@ -778,12 +784,28 @@ class kd_scoreboard;
       check_window(waiting.pop_front());
   endfunction
 
+  // Every window and part starts later than the end of the one eight places
+  // before it plus 2 * RX_TOLERANCE, with the RX_TOLERANCE of its own placement.
+  function void check_spacing(kd_window w, bit [31:0] s, bit [31:0] e);
+    int unsigned low;
+    int unsigned high;
+    model.spacing_tolerance(w, low, high);
+    spacing_checked++;
+    if (spaced_ends.size() == 8 && tdiff(s, spaced_ends[0] + 2 * low) <= 0)
+      tb_error($sformatf("type %0d window of link %0d at %0d starts within 2 * RX_TOLERANCE (%0d) of the end %0d eight windows before",
+                         w.kind, w.link, s, low, spaced_ends[0]));
+    spaced_ends.push_back(e);
+    if (spaced_ends.size() > 8) void'(spaced_ends.pop_front());
+  endfunction
+
   function void check_window(kd_window w);
     string error = (frames != null) ? frames.place(w) : model.place(w);
     int unsigned gmax = model.gp(`KD_GP_GMAX);
     windows_checked++;
     if (error != "")
       tb_error($sformatf("window link %0d serial %0d S %0d: %s", w.link, w.serial, w.s, error));
+    if (w.parts.size() > 0) foreach (w.parts[i]) check_spacing(w, w.parts[i].s, w.parts[i].e);
+    else check_spacing(w, w.s, w.e);
     if (w.bundle) followers++;
     if (w.start_by_sei) sei_starts++;
     // A cycle never spans two epochs, so it is held to the budget of its own.

@@ -32,6 +32,7 @@ package kd_tb_pkg;
   `include "kd_tests_intake.svh"
   `include "kd_tests_recovery.svh"
   `include "kd_tests_discovery.svh"
+  `include "kd_tests_spacing.svh"
   `include "kd_tests_perf.svh"
   `include "kd_tests_alloc.svh"
   `include "kd_tests_timeline.svh"

@@ -781,6 +781,7 @@ function automatic kd_test_base create_test_recovery(string name, kd_env env);
       if (t == null) t = create_test_intake(name, env);
       if (t == null) t = create_test_frame(name, env);
       if (t == null) t = create_test_discovery(name, env);
+      if (t == null) t = create_test_spacing(name, env);
       return t;
     end
   endcase
