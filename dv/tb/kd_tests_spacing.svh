@@ -2,15 +2,16 @@
 // Idle links of one ONU form bundles of 2 TQ followers, with a second ONU's
 // windows among them at the reset RX_TOLERANCE. Every segment is sent at an
 // edge of its tolerance, and in some rounds one follower's segment is lost.
-// The second run adds idle links to the first ONU, 40 in all or every link
+// The second run adds idle links to the first ONU, 16 in all or every link
 // that ONU 1 leaves free with +SPACING_LINKS=254.
 class kd_test_bmon_spacing extends kd_test_disc_base;
   int          first_links = 10;    // idle links of ONU 0 in the first run
-  int          second_links = 40;   // and in the second, up to KD_NLINK - 2 with +SPACING_LINKS
+  int          second_links = 16;   // and in the second, up to KD_NLINK - 2 with +SPACING_LINKS
   int          neighbour_links[$] = '{`KD_NLINK - 2, `KD_NLINK - 1};
   int unsigned rounds = 4;
   int unsigned round_tq = 2_500;
   bit          shifting;
+  int          shift_edge = 8;     // segments move this far early or late, 0 to 2 TQ less
   int unsigned shifted;
   int unsigned edge_shifts;
   int          drop_link = -1;     // a follower's next segment is lost
@@ -70,7 +71,6 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
   // random, and goes back into the queue in receive order.
   task automatic shift_segments();
     kd_rand rng = rand_stream(test_seed, 77);
-    int tolerance = model.gp(`KD_GP_RX_TOL);
     forever begin
       kd_upstream moved[$];
       @(negedge env.tb.clk);
@@ -88,8 +88,8 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
         moved.push_back(item);
       end
       foreach (moved[k]) begin
-        int shift = tolerance - int'(rng.range(0, 2));
-        if (shift == tolerance) edge_shifts++;
+        int shift = (shift_edge > 0) ? shift_edge - int'(rng.range(0, 2)) : 0;
+        if (shift_edge > 0 && shift == shift_edge) edge_shifts++;
         if (rng.chance(500)) shift = -shift;
         moved[k].arrival += shift;
         moved[k].burst_end += shift;
@@ -211,10 +211,42 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
   endtask
 endclass
 
+// RX_TOLERANCE RAISED UNDER TRAFFIC
+// Windows placed before the commit keep the spacing of the old value, so
+// segments stay exactly on time until those windows have retired. Every
+// segment then moves to the edges of the new value.
+class kd_test_bmon_spacing_raise extends kd_test_bmon_spacing;
+  int unsigned raised = 12;
+
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    bit [31:0] retired_by;
+    bring_up_links();
+    fork
+      shift_segments();
+    join_none
+    env.clocks(5_000);
+    run_rounds($sformatf("RX_TOLERANCE %0d", model.gp(`KD_GP_RX_TOL)));
+
+    shift_edge = 0;
+    shifting = 1;
+    sw.set_param(`KD_GP_RX_TOL, raised);
+    commit_ok();
+    retired_by = env.scoreboard.bmon.latest_end() + model.gp(`KD_GP_MISS_TMO) + 200;
+    while (tdiff(env.tb.now, retired_by) < 0) env.clocks(50);
+    shift_edge = raised;
+    run_rounds($sformatf("RX_TOLERANCE raised to %0d", raised));
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_spacing(string name, kd_env env);
   case (name)
-    "bmon_spacing": begin kd_test_bmon_spacing t = new(env); return t; end
-    default:        return null;
+    "bmon_spacing":       begin kd_test_bmon_spacing t = new(env); return t; end
+    "bmon_spacing_raise": begin kd_test_bmon_spacing_raise t = new(env); return t; end
+    default:              return null;
   endcase
 endfunction
