@@ -645,6 +645,70 @@ one first.
      - miss count saturation
      - passed
 
+Spacing bound
+~~~~~~~~~~~~~
+
+The timeline keeps the burst monitor's spacing rule itself (interface
+specification, Grant timeline, Spacing bound). The model holds the ends of
+the last eight windows and split parts it has checked since reset or a time
+load, and takes ``B`` from the oldest of them with the ``RX_TOLERANCE`` of
+the placement. A leader may then start at SEI, at ``B`` or at ``t + RTT``,
+and a bundle candidate whose tail ends before ``B`` must be placed as a
+leader. In the framed build a later part starts at the frame end or at
+``B``, whichever is later, and moves on to the end of its frame when it
+would carry no data quantum at ``B``. A continued part may therefore start
+up to ``2 * RX_TOLERANCE + 1`` TQ after its frame start.
+
+Two things the ports do not show make the bound uncertain, and the model
+then checks only what must hold:
+
+* The placement clock lies between the request's intake and the GATE, so
+  around a commit that changes ``RX_TOLERANCE`` both values are kept, and a
+  start between the two bounds is accepted.
+* A cancelled window counts in the block's bound but never reaches the
+  model. For the next eight placements the model's bound is only a lower
+  limit, so a start after it that nothing else explains is accepted, and a
+  follower is never required.
+
+The scoreboard also checks every window and part in start order: it must
+start later than the end of the one eight places before it plus
+``2 * RX_TOLERANCE``, with the lowest value that can apply to its placement.
+Only windows seen on ``m_gate`` or in a map are counted, so the check cannot
+report a false violation next to a cancelled window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 18 12
+
+   * - test
+     - what it checks
+     - covers
+     - status
+   * - ``bmon_spacing``, ``frame:bmon_spacing``
+     - Ten idle links on ONU 0 and two on ONU 1 at the reset
+       ``RX_TOLERANCE`` of 8. Laser-on and sync are 2 TQ (sync 1 TQ on
+       ONU 1), report 2 TQ, laser-off and guard 1 TQ, and the RTTs are 400
+       and 409 TQ, so followers are 2 TQ long and the two ONUs' windows lie
+       next to each other. Every segment is moved 6 to 8 TQ early or late at
+       random, and in every other round one follower's segment is lost. After
+       each round ``BURST_OK`` must equal the segments sent, ``BURST_MISS``
+       the segments lost, and ``BURST_EARLY``, ``BURST_LATE``, ``ROGUE``,
+       ``OVERLAP`` and ``MISS_QUAR`` the model. No ONU may be blocked and
+       ``IRQ_STATUS.ROGUE`` must stay clear. The run is repeated with 16
+       links on ONU 0, or with all 254 that ONU 1 leaves free when
+       ``+SPACING_LINKS=254`` is given. The bound must end at least one
+       bundle in each run. The framed build uses frames of 1,024 TQ and a
+       ``MAP_LEAD`` of 900 TQ.
+     - spacing bound, close windows
+     - passed
+   * - ``bmon_spacing_raise``
+     - The first run of ``bmon_spacing``, then a commit raises
+       ``RX_TOLERANCE`` to 12 while segments arrive exactly on time. Once the
+       windows placed before the commit have retired, the rounds are run
+       again with every segment 10 to 12 TQ early or late.
+     - spacing bound after a commit
+     - passed
+
 Statistics
 ~~~~~~~~~~
 

@@ -153,12 +153,15 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
     int unsigned sent_from;
     int unsigned leaders_from = model.spacing_leaders;
     int unsigned starts_from = model.spacing_starts;
+    int unsigned parts_from = model.spacing_parts;
     env.mac.burst_hold = 1;
     env.clocks(30);
     read_counter(`KD_C_BURST_OK, ok_from);
     read_counter(`KD_C_BURST_MISS, miss_from);
     sent_from = env.mac.segments_sent;
     dropped_total = 0;
+    shifted = 0;
+    edge_shifts = 0;
     env.mac.burst_hold = 0;
     shifting = 1;
     for (int round = 0; round < rounds && !test_done; round++) begin
@@ -182,9 +185,9 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
       if (link >= 0) expect_link_state(link, `KD_ST_ACTIVE, $sformatf("%s round %0d", label, round));
     end
     shifting = 0;
-    tb_info($sformatf("%s: %0d segments moved, %0d to the very edge, %0d lost, %0d candidates made leaders and %0d starts set by the bound",
+    tb_info($sformatf("%s: %0d segments moved, %0d to the very edge, %0d lost, %0d candidates made leaders, %0d starts and %0d later parts set by the bound",
                       label, shifted, edge_shifts, dropped_total, model.spacing_leaders - leaders_from,
-                      model.spacing_starts - starts_from));
+                      model.spacing_starts - starts_from, model.spacing_parts - parts_from));
     if (model.spacing_leaders == leaders_from) tb_error($sformatf("%s: the bound never ended a bundle", label));
     if (dropped_total == 0) tb_error($sformatf("%s: no follower's segment was lost", label));
   endtask
