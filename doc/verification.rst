@@ -709,6 +709,42 @@ report a false violation next to a cancelled window.
      - spacing bound after a commit
      - passed
 
+We ran these tests one at a time with the seeds of ``dv/tests.list`` on the
+plain build (no coverage) of this branch, first on the RTL of main and then
+with the timeline change merged, on the shared machine. CPU times are from
+those runs.
+
+On the RTL of main both tests failed at the first bundle of ten, during the
+bring-up, where the ninth window after a leader was placed as a follower:
+
+* ``bmon_spacing 309``: ``window link 0 serial 9 S 5813: follower on a tail
+  that ends at 5813, before the spacing bound 5816``,
+* ``frame:bmon_spacing 310``: ``window link 0 serial 9 S 21022: follower on a
+  tail that ends at 21022, before the spacing bound 21025``.
+
+With the timeline change merged:
+
+==============================  ==========  ========  ============================================================
+test                            result      CPU (s)   notes
+==============================  ==========  ========  ============================================================
+``bmon_spacing``                passed      33        287 and 431 segments moved, 2 lost in each run, bound ended 23 bundles in each
+``bmon_spacing`` (254 links)    passed      279       seed 309, ``+SPACING_LINKS=254``, bound ended 530 bundles in the 254-link run
+``frame:bmon_spacing``          passed      60        154 and 232 segments moved, 2 lost in each run, bound ended 12 bundles in each
+``bmon_spacing_raise``          passed      37        bound ended 23 bundles at ``RX_TOLERANCE`` 8 and 48 at 12
+``frame:bmon_spacing_raise``    passed      55        seed 311, not in ``dv/tests.list``
+``link_add``                    passed      17, 19    seeds 1 and 7
+``steady_16``                   passed      98
+``bmon_close_windows``          passed      55
+``bmon_list_full``              passed      38
+``frame:steady_16``             passed      62
+``frame:split_report``          passed      55
+``frame:map_full``              passed      260
+``frame:long_window``           passed      396
+==============================  ==========  ========  ============================================================
+
+Zero grants never split, so no run moved a later part to the bound. That
+case is left to the kd_frame and kd_tl benches.
+
 Statistics
 ~~~~~~~~~~
 
