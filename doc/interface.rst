@@ -260,8 +260,9 @@ transmit time with that ONU's round-trip time.
      - more: the window continues in the next frame
    * - 121
      -
-     - continued: the window was split at this frame's start, and this part
-       begins with the ONU's laser-on and sync time
+     - continued: the window was split before this part, which begins at
+       the frame start or at the spacing bound after it (Grant timeline) with
+       the ONU's laser-on and sync time
    * - 119:112
      -
      - link index (0 for a discovery window)
@@ -840,11 +841,11 @@ Every part thus ends where its data ends, and its data quanta are
 last data quanta but has no room for the report ends before ``X``, and the
 last part then carries only the report.
 
-A first part that would carry no data quantum (``d`` is zero or
-``X - S <= h``) starts at ``X`` instead, as a leader. A follower moved this way
-starts at SEI when SEI is later. A later part that starts at ``B``, not on a
-frame start, and would carry no data quantum starts at ``X`` instead in the
-same way, with ``h = laser_on + sync``. A part that starts on a frame start
+A first part that does not fit as the last part and would carry no data
+quantum (``d`` is zero or ``X - S <= h``) starts at ``X`` instead, as a
+leader. A follower moved this way starts at SEI when SEI is later. A later
+part that starts at ``B``, not on a frame start, does not fit as the last
+part and would carry no data quantum starts at ``X`` instead in the same way, with ``h = laser_on + sync``. A part that starts on a frame start
 and would still carry no data quantum becomes the last part, however long it
 is, so that placement always ends. Every part passes step 3 for its own
 frame, and a part moved by step 3 starts at the next frame start with
