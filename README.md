@@ -30,7 +30,7 @@ Both builds share every unit except the last stage: `kd_core` holds the shared u
 
 - REPORT intake with the state, LLID, token, window and drift checks (token and window judged together on the state of the decision clock), bytes-to-quanta conversion, drop counters, the per-link re-poll entries, the polling-cycle tracking, and the level-table requests that keep the water level in step with link state and commits.
 - Limited mode `max(min(R, GMAX), MIN_GRANT)`, weighted max-min mode (the reference paper's P2 generalized to per-link weights) and tiered SLA mode (fixed, then assured, then the weighted max-min excess up to each peak, with the minimum grant for every active link). kd_fair keeps the 256-entry level table ordered by demand level with running prefix sums and finds the water level by a pipelined four-way search and a radix-16 divider. kd_alloc adds each link's remainder carry, caps every grant with the per-cycle budget ledger, and bundles grants of one ONU.
-- The grant timeline of the reference paper's Table I with `GATE_LEAD`, per-ONU overheads, the shared guard for bundled links, transmit deadlines, the lookahead limit, the overlap guard, reclaim of a cancelled last window, and time loads that carry SEI's distance ahead of `now`, so no window placed after a load meets one placed before it.
+- The grant timeline of the reference paper's Table I with `GATE_LEAD`, per-ONU overheads, the shared guard for bundled links, transmit deadlines, the lookahead limit, the overlap guard, the spacing bound that keeps every window after the end of the eighth window before it plus `2 * RX_TOLERANCE` so the burst monitor can judge every segment, reclaim of a cancelled last window, and time loads that carry SEI's distance ahead of `now`, so no window placed after a load meets one placed before it.
 - Polling build: the deadline-ordered GATE queue with cancellation at the deadline, CANCEL re-polls, and withholding of the GATEs of a blocked ONU.
 - Framed build: the frame timer with committed frame-length changes, placement of windows in open frames up to the lookahead, with the frame of a start found by power-of-two jumps in at most 100 clocks, splitting of a window at a frame end with the start overhead paid again, 256 windows per map, and kd_map's window store of 512 parts that sends each frame's map `MAP_LEAD` before the frame starts, with late maps counted and REGISTER and DEREGISTER records at the end of a map.
 - The burst monitor: a 512-entry expected-window list merged with the `s_burst` segments, each segment judged against up to eight close windows held in flops ahead of the list, on-time, early, late, missing and rogue outcomes, retirement of every window with a RETIRE re-poll, miss counts and quarantine, and the rogue-ONU alarm with a block that software clears.
@@ -86,6 +86,7 @@ Figures from `make test` name the test that measured them.
 | worst setup slack, slow corner, full framed build before placement (RTL before this round's changes to kd_disc, kd_bmon, kd_tl, kd_rpt, kd_alloc and kd_cfg) | no negative slack at 3.0 ns | +0.554 ns (input `mpcp_load` to kd_stat's utilization end register), +1.083 ns register to register, +0.894 ns input to output, 733,113 cells, 54 macros, 105,717 µm² | `make synth SYN_TOP=kd_top_frame` |
 | framed placement, frame search behind a long window | at most `KD_TL_SEARCH_MAX` (100) clocks | at most 98 clocks; a grant behind a discovery window over 210 frames of 1024 TQ reached kd_map 34 clocks after its request, 50 with a frame-length change on the way; at 256 links, 248 REPORTs taken behind a discovery window of 128 frames, one every 32 clocks, with no `s_rpt` wait | kd_frame bench, `make test` (`frame:long_window`) |
 | REGISTER_REQ matching with open discovery windows, `DISC_PERIOD` shorter than a polling cycle | every valid request taken | every request at the edges of the open windows judged as specified, every ONU's REGISTER_REQ registered and none counted as `DROP_WINDOW`, discovery GATEs at most 54,000 TQ apart after collisions | kd_disc_win bench, `make test` (`disc_overlap_windows`, `disc_overlap_windows_256`) |
+| spacing bound, ten and sixteen idle links of one ONU with a 2 TQ `report` beside another ONU, reset `RX_TOLERANCE` 8, bursts 6 to 8 TQ early or late, one lost follower in every other round | every on-time burst `BURST_OK`, every lost one `BURST_MISS`, no rogue alarm | `BURST_OK` equal to the bursts sent, `BURST_MISS` to those lost, no ROGUE, no ONU blocked, bundles ended by the bound in both builds | kd_tl and kd_frame benches, `make test` (`bmon_spacing`, `frame:bmon_spacing`) |
 | burst monitor, 8-bit miss count and full list | as specified | count held at 255 after 300 misses with the link ACTIVE; list held 512 windows, no window lost or duplicated, traffic resumed | `make test` (`miss_saturation`, `bmon_list_full`), kd_bmon bench |
 | framed build, REPORT to the map that carries its window, 16 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 514 TQ, time scale 2 | reported, no target | header: mean 6,242, max 50,168 clocks; entry: mean 6,253, max 50,171 clocks | `make test` (`frame:steady_16`) |
 | framed build, REPORT to the map that carries its window, 256 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 240 TQ, time scale 32 | reported, no target | header: mean 14,139, max 25,223 clocks; entry: mean 14,199, max 25,255 clocks | `make test` (`frame:steady_256`) |
@@ -133,7 +134,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI misses its time limits. An integrated `make ci NPROC=6` of this design, with a warm compiler cache on a machine loaded by layout runs, passed in 4,263 s wall and 18,776 CPU s: test 2,789 s and 12,217 CPU s (92 passed and one xfail, 9,712 CPU s in the runs themselves), mutants 1,469 s and 6,219 CPU s, lint, elab and formal beside them. With cold instrumented builds that is about 20,000 CPU s, about 170 minutes on 2 cores against the 90-minute limit, so a 2-core run would be stopped at 120 minutes, and about 45 minutes on 8 cores against the 30-minute aim. The larger parts left are the ranging of 256 links one at a time in ten tests (about 2,700 CPU s, which only a testbench load of the link contexts could remove), two cold instrumented builds, the four mutants that change the root header of `kd_tb` and compile it in full, and the fairness tests' 64 cycles (930). With the class files compiled in groups, the instrumented `kd_tb` and four unit benches took 905 CPU s from an empty cache (1,286 before), a full compile of a mutant 322 (about 685 before), and `make mutants NPROC=2` 3,664 CPU s for 26 of its 30 rows.
+- CI misses its time limits. An integrated `make ci NPROC=6` of this design, with a warm compiler cache on a machine loaded by layout runs, passed in 4,263 s wall and 18,776 CPU s: test 2,789 s and 12,217 CPU s (92 passed and one xfail, 9,712 CPU s in the runs themselves), mutants 1,469 s and 6,219 CPU s, lint, elab and formal beside them. With cold instrumented builds that is about 20,000 CPU s, about 170 minutes on 2 cores against the 90-minute limit, so a 2-core run would be stopped at 120 minutes, and about 45 minutes on 8 cores against the 30-minute aim. The larger parts left are the ranging of 256 links one at a time in eight tests (about 2,200 CPU s), because `latency` and `commit_rederive` now range their links with every REPORT lost at the MAC so that the polling cycle stays empty during the bring-up, which halves it, while the other eight either failed with that bring-up (see the item on restarts below) or would lose most of the windows they check, two cold instrumented builds, the four mutants that change the root header of `kd_tb` and compile it in full, and the fairness tests' 64 cycles (930). With the class files compiled in groups, the instrumented `kd_tb` and four unit benches took 905 CPU s from an empty cache (1,286 before), a full compile of a mutant 322 (about 685 before), and `make mutants NPROC=2` 3,664 CPU s for 26 of its 30 rows.
 - The REPORT-to-GATE target of 96 clocks is missed by REPORTs held at a commit that re-derives more than about six links: 124 clocks for 16 links and 919 for 256 (`commit_hold`, `commit_latency`). The intake and kd_fair take about 3.4 clocks per re-derived link. A second attempt sent the re-derivations back to back, so that kd_fair's rate of one table request every 2 clocks set the hold (103 clocks for 16 links, 581 for 256), but on it `ledger_binds_tiered` exceeded the hold bound it stated and `reconfig_weighted` failed a scoreboard order check, both untraced, so it was not taken into the design. The target stays missed; meeting it for large commits would take a level table that kd_fair updates in back-to-back clocks or a second table built before the commit point.
 - One known failure, listed as `xfail` in `dv/tests.list`: `frame:time_load_presented` finds no window starting too early at its loads, but in three attempts it found no moment for its second load with the ranging window still in flight after the `FRAME_LEN` commit had landed and the last map sent holding a frame of the old length, so the shortened-frame case of review finding DR-21 is shown only in the kd_frame bench. Its polling-build twin `time_load_presented` passes.
 - Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and between that record and the ranging unit's read of the ONU word) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
@@ -144,7 +145,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - At their reduced layout sizes kd_bmon (35,473 cells), kd_rpt (34,431) and kd_ctx (82,415) are past what routes in an hour on a shared machine. kd_ctx is larger at 64 links than at full size because its arrays fall to the flop side of the RAM wrappers' 4,096-bit limit (`KD_RAM_FLOP_BITS` can now lower that limit), and kd_fair keeps about 60,000 cells at its smallest table of 16 entries. Detailed routing of a pin-limited core takes 30 to 90 minutes even with pins on M4, M5 and M7.
 - Neither whole build has been synthesized on the present RTL: a full-size `make synth` of `kd_top_poll` needs about 4,300 CPU seconds and was stopped on the loaded machine, so the whole-build figures in the results table are from earlier RTL. Every unit alone has positive setup slack at 3.0 ns, the least being kd_ctx at +0.428 ns.
 - `make gls` has not run through. Its reduced netlist (32 links, 16 ONUs, an 8-entry GATE queue, RAM arrays above 512 bits as macros) synthesizes to 295,248 cells and leaves reset from X with every control output known in Icarus (`gls_reset` passed). The Verilator build of `link_add` on it did not finish in 45 minutes, because Verilator's inlining of a flat gate netlist grows faster than the square of its size; a netlist that keeps each unit as a module is the next step.
-- The burst monitor judges a segment against at most eight windows from its cursor (`KD_BMON_JUDGE`), so it relies on the spacing rule of the specification (Burst monitoring): the window eight places after any window starts more than `2 * RX_TOLERANCE` after that window's end. Neither the commit check nor the timeline enforces the rule, so software must keep it. It can break with short windows, for example with the reset `RX_TOLERANCE` of 8 and an ONU of ten idle links whose `report` is 2 TQ: an on-time burst of the last follower is then ignored and its window retires with a miss, and had it overlapped another ONU's windows it would have raised a rogue alarm.
+- The timeline spaces each window with the `RX_TOLERANCE` active at its placement (specification, Grant timeline, Spacing bound), so after a commit that raises `RX_TOLERANCE` the windows already in the expected-window list keep the older spacing until they retire. In that time a segment of one of them that lies more than the old tolerance from its start can still be judged against too few windows, which can count an on-time burst as a miss or, next to another ONU's windows, raise a rogue alarm. `bmon_spacing_raise` sends exactly on time until those windows have retired, so the transition itself is not tested. A later split part moved to the bound is reached only in the kd_frame bench, because zero grants are never split at the top level.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
 - A second commit that lands between a ranging attempt's REGISTER record and the ranging unit's read of the ONU word would give the attempt the newer overheads. A checker assertion (`a_reread_in_epoch`) fires if it happens, and no test reaches that path.
 - The 48-bit statistics counters reach saturation only in the kd_stat bench (2^24 + 2 updates of the largest grant), because the top-level tests cannot reach 2^48 quanta.
