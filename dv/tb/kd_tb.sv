@@ -176,14 +176,14 @@ module kd_tb;
   end
 
   // FAULT INJECTION
-  // The overlap guard cannot fire under legal stimulus. This forces kd_tl's SEI
-  // (u_tl.sei_reg) back to now for one clock in the start step of a leader whose
-  // round-trip start lies before the clear time of the window before it, so the
-  // window lands on that window and the guard must move it. The first of a pair is
-  // forced only while the next request already waits, so the two come a placement
-  // apart.
+  // The overlap guard cannot fire under legal stimulus. This forces kd_tl's start
+  // floor (u_tl.floor_reg, the later of SEI and the spacing bound) back to now for
+  // one clock in the start step of a leader whose round-trip start lies before the
+  // clear time of the window before it, so the window lands on that window and the
+  // guard must move it. The first of a pair is forced only while the next request
+  // already waits, so the two come a placement apart.
   int tl_taken_link = -1;
-  bit sei_forced = 0;
+  bit floor_forced = 0;
   wire [`KD_TIME_W-1:0] tl_clear_ahead = u_dut.u_core.u_tl.tail_clear_reg - u_dut.u_core.u_tl.reach_reg;
   wire tl_would_meet = u_dut.u_core.u_tl.state_reg == 4'd4 && u_dut.u_core.u_tl.tail_valid_reg &&
       !u_dut.u_core.u_tl.can_follow && !tl_clear_ahead[`KD_TIME_W-1] && tl_clear_ahead != 0;
@@ -196,13 +196,13 @@ module kd_tb;
   end
 
   always @(negedge clk) begin
-    if (sei_forced) begin
-      release u_dut.u_core.u_tl.sei_reg;
-      sei_forced = 0;
+    if (floor_forced) begin
+      release u_dut.u_core.u_tl.floor_reg;
+      floor_forced = 0;
     end else if (fault_sei_left > 0 && tl_would_meet &&
                  (fault_sei_left == 1 || u_dut.u_core.u_tl.s_grant_valid)) begin
-      force u_dut.u_core.u_tl.sei_reg = u_dut.u_core.u_tl.now_reg;
-      sei_forced = 1;
+      force u_dut.u_core.u_tl.floor_reg = u_dut.u_core.u_tl.now_reg;
+      floor_forced = 1;
       fault_sei_left--;
       fault_links.push_back(tl_taken_link);
       fault_clocks.push_back(tb.cycle);

@@ -46,7 +46,7 @@ class kd_test_overlap_twice extends kd_test_base;
       fault_sei_left = 0;
       return;
     end
-    tb_info($sformatf("SEI forced back for links %0d and %0d, %0d clocks apart", fault_links[0],
+    tb_info($sformatf("start floor forced back for links %0d and %0d, %0d clocks apart", fault_links[0],
                       fault_links[1], fault_clocks[1] - fault_clocks[0]));
     if (fault_clocks[1] - fault_clocks[0] > 16) tb_error("the two faults are not a placement apart");
     foreach (fault_links[i]) begin
