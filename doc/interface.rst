@@ -421,7 +421,13 @@ Intake
 
 The intake takes one request at a time, alternating between ``s_rpt`` and
 the pending re-polls whenever both have one. Among pending re-polls it serves
-links round-robin.
+links round-robin. A REPORT whose link is already served in the current
+polling cycle, and which would therefore open a new one, waits in the input
+register while any active link that is not yet served has a pending re-poll.
+A cycle therefore never opens ahead of a waiting re-poll. Without this rule,
+the 256 re-polls released together by the rise of ``CTRL.ENABLE`` after every
+window has retired would take several cycles to serve, because REPORTs of the
+first links served keep opening new ones.
 
 Records on ``s_rpt`` are handled by type. A REGISTER_REQ or REGISTER_ACK goes
 to discovery and ranging. A record of any other type, or a REPORT whose link
@@ -2012,7 +2018,9 @@ landing and no grant held by the lookahead limit, every accepted REPORT yields
 its GATE record on ``m_gate`` within 96 clocks of its ``s_rpt`` transfer
 while REPORTs arrive at one every 32 clocks on average and at most two within
 any 16 clocks. The intake accepts a record at least every 16 clocks, and the
-level table accepts a granting request at least every 24 clocks.
+level table accepts a granting request at least every 24 clocks. A REPORT
+that waits for the re-polls of unserved links (Intake) is outside this
+figure, and so is every REPORT behind it.
 
 At a commit point the held request waits while the intake sends the
 commit's table requests, one for each of the ``n`` links whose key the commit

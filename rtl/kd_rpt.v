@@ -343,6 +343,8 @@ module kd_rpt #(
 
   reg [1:0] last_src_reg;
   reg commit_idle_reg;
+  reg repoll_waiting_reg;  // an active link not yet served has a re-poll pending
+  reg [NLINK-1:0] served_reg;
 
   wire [RQ_CNT_W-1:0] tables_ahead = {{(RQ_CNT_W - 1) {1'b0}}, f1_table} +
       {{(RQ_CNT_W - 1) {1'b0}}, f2_table} + {{(RQ_CNT_W - 1) {1'b0}}, f3_table};
@@ -352,7 +354,9 @@ module kd_rpt #(
       {{DQ_CNT_W{1'b0}}, f3_valid_reg & ~f3_table_reg};
   wire front_room = (front_load < DQ_DEPTH);
   wire issue_ok = front_room & ~out_port_next & ~commit_idle_reg;
-  wire rpt_ready = in_valid_reg & in_to_pipe & issue_ok & ~conflict(slot_valid, slot_link, in_link);
+  wire rpt_opens = served_reg[in_link];
+  wire rpt_ready = in_valid_reg & in_to_pipe & issue_ok & ~(rpt_opens & repoll_waiting_reg) &
+      ~conflict(slot_valid, slot_link, in_link);
   wire rp_ready = rp_cand_valid & ctrl_enable & issue_ok & ~conflict(
       slot_valid, slot_link, rp_cand_link
   );
@@ -725,13 +729,27 @@ module kd_rpt #(
   end
 
   // COMMIT POINT
-  reg [NLINK-1:0] served_reg;
   reg [`KD_CYCLE_W-1:0] cycle_reg;
   reg held_reg;
   reg rechecked_reg;  // held request was released, do not hold it again
   reg evt_valid_reg;
 
   wire hd_served = served_reg[hd_link];
+
+  // A REPORT that would open a new cycle waits until every active link still
+  // unserved in this cycle has had its pending re-poll taken. After a restart
+  // with 256 re-polls, REPORTs of the first links served would otherwise open
+  // cycle after cycle while the rest of the round still waits. The flag is
+  // registered and lags by a clock, which only lets a re-poll set in that
+  // clock fall into the next cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      repoll_waiting_reg <= 1'b0;
+    end else begin
+      repoll_waiting_reg <= |(pending_vec & active_vec & ~served_reg);
+    end
+  end
+
   wire hd_grant = (outcome == OUT_GRANT);
   wire hd_ready = hd_valid & ~hd_refresh & ~reread_busy;
   wire hold_now = hd_ready & hd_grant & hd_served & commit_req & ~commit_release & ~rechecked_reg;
