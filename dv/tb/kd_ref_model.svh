@@ -321,6 +321,7 @@ class kd_ref_model;
   int unsigned     retires_served;
   int unsigned     block_cancels;
   bit              retire_wait;      // REPORTs can be lost, so an awaiting link waits for its retirement
+  int              repoll_last;      // link of the last re-poll the intake took, where its round-robin resumes
   bit [31:0]       last_now;
   int              evt_fill = -1;    // event FIFO occupancy while software reads none, or -1
 
@@ -403,6 +404,7 @@ class kd_ref_model;
       cancel_closed[i] = 0;
     end
     presented_link = -1;
+    repoll_last = `KD_NLINK - 1;
     stat.reset();
   endfunction
 
@@ -1445,6 +1447,7 @@ class kd_ref_model;
     push_event(`KD_EVC_RANGED, measured, link);
     bump(`KD_C_RANGE_OK);
     range_link = -1;
+    repoll_last = link;
     void'(repoll(link, `KD_KIND_START, now));
     range_next(now);
   endfunction
@@ -1474,22 +1477,30 @@ class kd_ref_model;
   function void retire(int link, int window_serial, bit [31:0] now);
     if (!awaiting[link] || serial[link] != window_serial) return;
     if (!enable) retire_pending[link] = window_serial;
-    else serve_retire(link, window_serial, now);
+    else begin
+      repoll_last = link;
+      serve_retire(link, window_serial, now);
+    end
   endfunction
 
   // Window entries go ahead of the STARTs that the rise of CTRL.ENABLE sets.
+  // The intake serves them round-robin from the link after the last re-poll
+  // it took, and a REPORT that would open a cycle waits until they are all
+  // served, so no cycle boundary falls among them. The STARTs then make one
+  // whole round, which leaves the round-robin where it was.
   function void flush_retires(bit [31:0] now);
-    foreach (retire_pending[i])
+    for (int k = 1; k <= `KD_NLINK; k++) begin
+      int i = (repoll_last + k) % `KD_NLINK;
       if (retire_pending[i] >= 0) begin
         serve_retire(i, retire_pending[i], now);
         retire_pending[i] = -1;
       end
-    foreach (cancel_pending[i])
       if (cancel_pending[i] >= 0) begin
         serve_cancel(i, cancel_closed[i], now);
         cancel_pending[i] = -1;
         cancel_closed[i] = 0;
       end
+    end
   endfunction
 
   function void serve_retire(int link, int window_serial, bit [31:0] now);
@@ -1532,6 +1543,7 @@ class kd_ref_model;
       cancel_closed[link] = 0;
       return;
     end
+    repoll_last = link;
     serve_cancel(link, 0, now);
   endfunction
 
