@@ -175,6 +175,16 @@ module kd_tb;
     end
   end
 
+  initial foreach (probe_served_cycle[i]) probe_served_cycle[i] = -1;
+
+  always @(posedge clk) begin
+    if (tb.rst_n && u_dut.u_core.u_rpt.m_req_valid && u_dut.u_core.u_rpt.m_req_ready &&
+        !rpt_request[`KD_RQ_SYNC]) begin
+      probe_cycle = int'(rpt_request[`KD_RQ_CYCLE]);
+      probe_served_cycle[rpt_request[`KD_RQ_LINK]] = probe_cycle;
+    end
+  end
+
   // FAULT INJECTION
   // The overlap guard cannot fire under legal stimulus. This forces kd_tl's SEI
   // (u_tl.sei_reg) back to now for one clock in the start step of a leader whose

@@ -419,6 +419,71 @@ class kd_test_cycle_repoll extends kd_test_intake;
   endtask
 endclass
 
+// RESTART WITH PENDING RETIRE RE-POLLS
+// Every link is ranged with its REPORTs lost, so after the disable each one
+// holds a pending RETIRE. The enable releases all 256 together, and weighted
+// mode takes one granting request every 16 clocks or so, which is slower than
+// the first links come back with their REPORTs. The intake's own cycle
+// numbers must still show every link granted within two polling cycles.
+class kd_test_restart_repolls extends kd_test_base;
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 1, report: 2, laser_on: 1, laser_off: 0, sync: 0};
+    watchdog_cycles = 1_500_000;
+  endfunction
+
+  task automatic body();
+    kd_rand pick = rand_stream(test_seed, 5000);
+    int worst = 0;
+    int worst_link = -1;
+
+    set_timing(30, 110, 100, 64);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    sw.set_param(`KD_GP_BUDGET, 768);
+    sw.set_param(`KD_GP_GMAX, 6);
+    sw.set_param(`KD_GP_QSCALE, 40);
+    setup_links(256, 2, 40, 100, KD_SRC_SILENT);
+    for (int l = 0; l < 256; l++) begin
+      kd_link_entry_t entry = link_entry(l, l / 2);
+      entry.weight = 8'(pick.range(100, 255));
+      sw.write_link(l, entry);
+    end
+    bring_up_quiet(256, 2_500_000);
+
+    // Gaps of the bring-up are not judged, so every link counts from the
+    // cycle in force at the enable.
+    foreach (probe_served_cycle[l]) probe_served_cycle[l] = probe_cycle;
+
+    // Silent links would give a REPORT every 16 clocks, faster than weighted
+    // mode takes them. On-off sources keep the windows at about 3 TQ a link.
+    foreach (env.onus[o])
+      if (env.onus[o] != null)
+        foreach (env.onus[o].sources[l]) begin
+          env.onus[o].sources[l].frame_gap = 24;
+          env.onus[o].sources[l].on_mean = 1500;
+          env.onus[o].sources[l].off_mean = 1500;
+          env.onus[o].sources[l].mode = KD_SRC_ON_OFF;
+        end
+
+    for (int step = 0; step < 200 && !test_done; step++) begin
+      env.clocks(100);
+      foreach (probe_served_cycle[l]) begin
+        int gap = int'(16'(probe_cycle - probe_served_cycle[l]));
+        if (model.link_is_active(l) && gap > worst) begin
+          worst = gap;
+          worst_link = l;
+        end
+      end
+      if (worst > 2) begin
+        tb_error($sformatf("link %0d not granted by the intake since its cycle %0d, now cycle %0d", worst_link,
+                           probe_served_cycle[worst_link], probe_cycle));
+        return;
+      end
+    end
+    tb_info($sformatf("every link granted within %0d intake cycles, cycle %0d at the end", worst, probe_cycle));
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_intake(string name, kd_env env);
   case (name)
@@ -426,6 +491,7 @@ function automatic kd_test_base create_test_intake(string name, kd_env env);
     "repoll_stale": begin kd_test_repoll_stale t = new(env); return t; end
     "two_ends":     begin kd_test_two_ends t = new(env); return t; end
     "cycle_repoll": begin kd_test_cycle_repoll t = new(env); return t; end
+    "restart_repolls": begin kd_test_restart_repolls t = new(env); return t; end
     default:        return null;
   endcase
 endfunction

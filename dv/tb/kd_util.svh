@@ -17,6 +17,10 @@ int unsigned probe_releases = 0;
 // Table requests leaving the intake, per link, by the entry they write
 int unsigned probe_table_live[`KD_NLINK];
 int unsigned probe_table_zero[`KD_NLINK];
+// Polling cycle of the last granting request per link, as the intake numbered
+// it, and the latest cycle number. Both are -1 until the first such request.
+int          probe_served_cycle[`KD_NLINK];
+int          probe_cycle = -1;
 
 // FAULT INJECTION
 // A test sets fault_sei_left, and kd_tb forces kd_tl's SEI back to now in that many
