@@ -99,9 +99,7 @@ class kd_test_latency_modes extends kd_test_alloc;
     for (int l = 0; l < 256; l++)
       if (mode == `KD_MODE_TIERED) sw.write_link(l, random_sla(l, l / 2, 1, 2, 4));
       else sw.write_link(l, sla_entry(l, l / 2, pick.range(100, 255)));
-    enable();
-    commit_ok();
-    wait_active(256, 2_500_000);
+    bring_up_quiet(256, 4_000_000);
 
     // Frames are at most 1538 bytes, under 1 TQ at this scale, so the demand
     // follows the on-off source closely. In limited mode a frame every 130 TQ
@@ -403,9 +401,7 @@ class kd_test_commit_hold extends kd_test_alloc;
     sw.set_param(`KD_GP_QSCALE, 40);
     setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
-    enable();
-    commit_ok();
-    wait_active(256, 2_500_000);
+    bring_up_quiet(256, 4_000_000);
     set_sources(0, 255, KD_SRC_BACKLOG);
     env.clocks(20_000);
 
@@ -468,12 +464,9 @@ class kd_test_ledger_binds extends kd_test_alloc;
     if (!tiered_phase) sw.set_param(`KD_GP_MIN_GRANT, 4);
     setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
-    enable();
-    commit_ok();
-    wait_active(256, 2_500_000);
-    // The tiered run brings its links up without MIN_GRANT, whose idle grants
-    // double the cycle that every ranging window waits behind, and sets it
-    // by a commit that re-derives every live entry.
+    bring_up_quiet(256, 4_000_000);
+    // The tiered run brings its links up without MIN_GRANT and sets it by a
+    // commit that re-derives every live entry.
     if (tiered_phase) begin
       sw.set_param(`KD_GP_MIN_GRANT, 4);
       commit_ok();

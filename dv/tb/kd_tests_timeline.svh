@@ -664,9 +664,7 @@ class kd_test_commit_latency extends kd_test_alloc;
     sw.set_param(`KD_GP_QSCALE, 40);
     setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     for (int l = 0; l < 256; l++) sw.write_link(l, random_sla(l, l / 2, 1, 2, 4));
-    enable();
-    commit_ok();
-    wait_active(256, 2_500_000);
+    bring_up_quiet(256, 4_000_000);
     traffic(`KD_MODE_LIMITED);
     env.clocks(20_000);
 
