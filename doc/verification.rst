@@ -331,6 +331,16 @@ Corner cases of the requirements
        RETIRE to the next.
      - cycle time of a cycle opened by a re-poll
      - passed
+   * - ``restart_repolls``
+     - 256 links on 128 ONUs in weighted mode are ranged with every REPORT
+       lost, the block is disabled, every window retires, and the enable
+       releases 256 RETIRE re-polls together while on-off sources start
+       sending. The intake's own cycle numbers are read at its request port,
+       and every active link must be granted within two of them. Before the
+       rule that a REPORT opening a new cycle waits for the re-polls of
+       unserved links, link 0 went from cycle 5 to cycle 8.
+     - a restart with a pending re-poll on every link
+     - passed
 
 Burst monitoring, discovery and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2636,18 +2646,23 @@ GATEs, latency max 148 clocks, against 33,306 and 202 before, both
 counted from the start of the run). The quiet bring-up would drop those
 checks, and a longer traffic phase would have to replace them.
 
-The other seven stopped soon after the restart and are kept as they were.
-In weighted and tiered mode ``latency_modes_weighted``,
-``latency_modes_tiered``, ``commit_hold``, ``ledger_binds`` and
-``ledger_binds_tiered`` each failed a grant or two-cycle check within about
-8,000 clocks of the enable, and ``commit_latency`` passed its limited phase
-with the figures of before (35, 85, 877 and 30 clocks) and then failed a
-grant check after the commit into weighted mode. ``latency_modes_limited``
-passed every grant check but carried one REPORT every 41.3 clocks, outside
-the 30 to 40 it needs (37.6 with the usual bring-up). We have not traced
-these failures to the block or to the model. The model cannot see the
-intake order of re-polls against ``s_rpt``, and only limited mode has slack
-for it, so the restart with 256 pending re-polls is the first suspect.
+The other seven stopped soon after the restart. In weighted and tiered mode
+``latency_modes_weighted``, ``latency_modes_tiered``, ``commit_hold``,
+``ledger_binds`` and ``ledger_binds_tiered`` each failed a grant or
+two-cycle check within about 8,000 clocks of the enable, ``commit_latency``
+failed a grant check after its commit into weighted mode, and
+``latency_modes_limited`` carried one REPORT every 41.3 clocks against the
+30 to 40 it needs. We traced them to two faults. The block let REPORTs of
+links already served open cycle after cycle while the 256 released re-polls
+were still being served, so link 0 went from cycle 5 to cycle 8 in the
+block's own numbering. The model served every released re-poll in link
+order in the clock of the enable instead of round-robin in turn with
+``s_rpt``, which moved its cycle boundaries and ledger. With the intake rule
+that a REPORT opening a new cycle waits for the re-polls of unserved links
+(specification, Intake), and the model serving them round-robin, all seven
+passed with the quiet bring-up (97 to 122 CPU s each on a plain build, 153
+to 340 with the usual one), and they now use it. ``restart_repolls`` keeps
+the case.
 
 Build and compiler options, in CPU seconds (user plus system), measured on
 this machine at a load of 20 to 30 on eight cores:
