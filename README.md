@@ -28,7 +28,7 @@ The ports, records and registers are specified in `doc/interface.rst`. `doc/arch
 
 Both builds share every unit except the last stage: `kd_core` holds the shared units and their wiring, and each top adds its last stage. The polling build is `kd_top_poll` (file list `rtl/kd_poll.f`) and the framed build `kd_top_frame` (`rtl/kd_frame.f`).
 
-- REPORT intake with the state, LLID, token, window and drift checks (token and window judged together on the state of the decision clock), bytes-to-quanta conversion, drop counters, the per-link re-poll entries, the polling-cycle tracking, and the level-table requests that keep the water level in step with link state and commits.
+- REPORT intake with the state, LLID, token, window and drift checks (token and window judged together on the state of the decision clock), bytes-to-quanta conversion, drop counters, the per-link re-poll entries, the polling-cycle tracking with a REPORT that would open a new cycle held while an unserved active link has a pending re-poll, and the level-table requests that keep the water level in step with link state and commits.
 - Limited mode `max(min(R, GMAX), MIN_GRANT)`, weighted max-min mode (the reference paper's P2 generalized to per-link weights) and tiered SLA mode (fixed, then assured, then the weighted max-min excess up to each peak, with the minimum grant for every active link). kd_fair keeps the 256-entry level table ordered by demand level with running prefix sums and finds the water level by a pipelined four-way search and a radix-16 divider. kd_alloc adds each link's remainder carry, caps every grant with the per-cycle budget ledger, and bundles grants of one ONU.
 - The grant timeline of the reference paper's Table I with `GATE_LEAD`, per-ONU overheads, the shared guard for bundled links, transmit deadlines, the lookahead limit, the overlap guard, the spacing bound that keeps every window after the end of the eighth window before it plus `2 * RX_TOLERANCE` so the burst monitor can judge every segment, reclaim of a cancelled last window, and time loads that carry SEI's distance ahead of `now`, so no window placed after a load meets one placed before it.
 - Polling build: the deadline-ordered GATE queue with cancellation at the deadline, CANCEL re-polls, and withholding of the GATEs of a blocked ONU.
@@ -87,6 +87,7 @@ Figures from `make test` name the test that measured them.
 | framed placement, frame search behind a long window | at most `KD_TL_SEARCH_MAX` (100) clocks | at most 98 clocks; a grant behind a discovery window over 210 frames of 1024 TQ reached kd_map 34 clocks after its request, 50 with a frame-length change on the way; at 256 links, 248 REPORTs taken behind a discovery window of 128 frames, one every 32 clocks, with no `s_rpt` wait | kd_frame bench, `make test` (`frame:long_window`) |
 | REGISTER_REQ matching with open discovery windows, `DISC_PERIOD` shorter than a polling cycle | every valid request taken | every request at the edges of the open windows judged as specified, every ONU's REGISTER_REQ registered and none counted as `DROP_WINDOW`, discovery GATEs at most 54,000 TQ apart after collisions | kd_disc_win bench, `make test` (`disc_overlap_windows`, `disc_overlap_windows_256`) |
 | spacing bound, ten and sixteen idle links of one ONU with a 2 TQ `report` beside another ONU, reset `RX_TOLERANCE` 8, bursts 6 to 8 TQ early or late, one lost follower in every other round | every on-time burst `BURST_OK`, every lost one `BURST_MISS`, no rogue alarm | `BURST_OK` equal to the bursts sent, `BURST_MISS` to those lost, no ROGUE, no ONU blocked, bundles ended by the bound in both builds | kd_tl and kd_frame benches, `make test` (`bmon_spacing`, `frame:bmon_spacing`) |
+| restart with a pending RETIRE re-poll on each of 256 links, weighted mode | every active link granted within two polling cycles | every link granted within one cycle of the intake's own numbering (before the intake rule, link 0 went from cycle 5 to cycle 8) | `make test` (`restart_repolls`) |
 | burst monitor, 8-bit miss count and full list | as specified | count held at 255 after 300 misses with the link ACTIVE; list held 512 windows, no window lost or duplicated, traffic resumed | `make test` (`miss_saturation`, `bmon_list_full`), kd_bmon bench |
 | framed build, REPORT to the map that carries its window, 16 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 514 TQ, time scale 2 | reported, no target | header: mean 6,242, max 50,168 clocks; entry: mean 6,253, max 50,171 clocks | `make test` (`frame:steady_16`) |
 | framed build, REPORT to the map that carries its window, 256 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 240 TQ, time scale 32 | reported, no target | header: mean 14,139, max 25,223 clocks; entry: mean 14,199, max 25,255 clocks | `make test` (`frame:steady_256`) |
@@ -134,10 +135,11 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI misses its time limits. An integrated `make ci NPROC=6` of this design, with a warm compiler cache on a machine loaded by layout runs, passed in 4,263 s wall and 18,776 CPU s: test 2,789 s and 12,217 CPU s (92 passed and one xfail, 9,712 CPU s in the runs themselves), mutants 1,469 s and 6,219 CPU s, lint, elab and formal beside them. With cold instrumented builds that is about 20,000 CPU s, about 170 minutes on 2 cores against the 90-minute limit, so a 2-core run would be stopped at 120 minutes, and about 45 minutes on 8 cores against the 30-minute aim. The larger parts left are the ranging of 256 links one at a time in eight tests (about 2,200 CPU s), because `latency` and `commit_rederive` now range their links with every REPORT lost at the MAC so that the polling cycle stays empty during the bring-up, which halves it, while the other eight either failed with that bring-up (see the item on restarts below) or would lose most of the windows they check, two cold instrumented builds, the four mutants that change the root header of `kd_tb` and compile it in full, and the fairness tests' 64 cycles (930). With the class files compiled in groups, the instrumented `kd_tb` and four unit benches took 905 CPU s from an empty cache (1,286 before), a full compile of a mutant 322 (about 685 before), and `make mutants NPROC=2` 3,664 CPU s for 26 of its 30 rows.
+- CI misses its time limits. An integrated `make ci NPROC=6` of this design, with a warm compiler cache on a machine loaded by layout runs, passed in 4,263 s wall and 18,776 CPU s: test 2,789 s and 12,217 CPU s (92 passed and one xfail, 9,712 CPU s in the runs themselves), mutants 1,469 s and 6,219 CPU s, lint, elab and formal beside them. With cold instrumented builds that is about 20,000 CPU s, about 170 minutes on 2 cores against the 90-minute limit, so a 2-core run would be stopped at 120 minutes, and about 45 minutes on 8 cores against the 30-minute aim. The larger parts left are the ranging of 256 links one at a time in `steady_256` and the three framed 256-link tests, where the framed build ranges one link a frame, two cold instrumented builds, two cold instrumented builds, the four mutants that change the root header of `kd_tb` and compile it in full, and the fairness tests' 64 cycles (930). Nine of the ten polling 256-link tests now range their links with every REPORT lost at the MAC, so that the polling cycle stays empty during the bring-up, which about halves their run. `steady_256` keeps the usual bring-up, because most of the windows it checks come from it. With the class files compiled in groups, the instrumented `kd_tb` and four unit benches took 905 CPU s from an empty cache (1,286 before), a full compile of a mutant 322 (about 685 before), and `make mutants NPROC=2` 3,664 CPU s for 26 of its 30 rows.
 - The REPORT-to-GATE target of 96 clocks is missed by REPORTs held at a commit that re-derives more than about six links: 124 clocks for 16 links and 919 for 256 (`commit_hold`, `commit_latency`). The intake and kd_fair take about 3.4 clocks per re-derived link. A second attempt sent the re-derivations back to back, so that kd_fair's rate of one table request every 2 clocks set the hold (103 clocks for 16 links, 581 for 256), but on it `ledger_binds_tiered` exceeded the hold bound it stated and `reconfig_weighted` failed a scoreboard order check, both untraced, so it was not taken into the design. The target stays missed; meeting it for large commits would take a level table that kd_fair updates in back-to-back clocks or a second table built before the commit point.
 - One known failure, listed as `xfail` in `dv/tests.list`: `frame:time_load_presented` finds no window starting too early at its loads, but in three attempts it found no moment for its second load with the ranging window still in flight after the `FRAME_LEN` commit had landed and the last map sent holding a frame of the old length, so the shortened-frame case of review finding DR-21 is shown only in the kd_frame bench. Its polling-build twin `time_load_presented` passes.
 - Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and between that record and the ranging unit's read of the ONU word) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
+- A REPORT that waits in the intake's input register for the re-polls of unserved links is dropped as disabled if `CTRL.ENABLE` falls meanwhile, while the reference model counts it at its `s_rpt` transfer. The tests hold the MAC for 4 clocks before they disable the block, which keeps them clear of this, and `restart_repolls` switches its sources to on-off traffic after the restart, because with silent sources REPORTs came faster than weighted mode takes them and queued at the MAC. The model also takes all the re-polls released by the enable at once and does not interleave the REPORTs of unserved links with them, which is harmless while those re-polls carry no demand.
 - The reference model can count a RETIRE re-poll that the block leaves pending when it lands next to the write of `CTRL.ENABLE` = 0 at the end of a test, so `REPOLL` would read one below the model. `commit_in_ranging` met this with an earlier stimulus and no test meets it now.
 - `knee_limited` at time scale 8 rests on the fixed delay it measures in every run, because the largest scale whose a-priori delay bound still holds is 4. Its check of the measured delay's shift reads 0.0034 against a limit of 0.004, so a few TQ more pipeline delay or another seed could fail it.
 - The kd_tl proof is bounded at 16 steps, which hold two whole placements. Three runs towards a third placement did not finish (`abc pdr` for 40 minutes, `abc bmc3` to step 17 of 24, `smtbmc bitwuzla` to step 16 of 24), so an overlap against a window restored by a reclaim after a third placement is left to simulation. The kd_gq proof is unbounded.
