@@ -4,8 +4,9 @@ SYN_TOP   ?= kd_top_poll
 SYN_CORES ?= 4
 SYN_WORK  = $(abspath $(or $(BUILD),build))/syn
 
-# SYN_HIER=1 keeps every submodule and lists its own cells and area. SYN_PARAMS sets top
-# parameters (for example NLINK 64).
+# SYN_HIER=1 keeps every submodule above the platform's keep size (1,000 NAND2 equivalents in
+# ASAP7, so wiring-only modules such as kd_core dissolve) and lists its own cells and area.
+# SYN_PARAMS sets top parameters (for example NLINK 64).
 SYN_HIER   ?= 0
 SYN_PARAMS ?=
 
@@ -96,50 +97,59 @@ pnr:
 # The testbench keeps its 256-link model, so the test must stay on links and ONUs below those
 # sizes.
 # The flop limit of the RAM wrappers is cut by the same factor of eight, so every array that is
-# a macro at full size stays a macro. At the default 4,096 bits the link and ONU tables of
-# kd_ctx, kd_stat and kd_bmon fall into flops, and the netlist grows from 295,000 cells and
-# 36,000 flops to 416,000 cells and 58,000 flops.
-# Nothing times this netlist, so it is mapped with the area script of ABC, which takes a
-# fraction of the time of the speed script.
+# a macro at full size stays a macro.
+# Every unit above the platform's keep size stays a module of its own, which names each unit's
+# cells in the netlist. Nothing times this netlist, so it is mapped with the area script of ABC.
 GLS_PARAMS  = NLINK 32 NONU 16 GQ_DEPTH 8
 GLS_DEFINES = -DKD_ASAP7 -DKD_RAM_FLOP_BITS=512
 GLS_TEST    = link_add
 GLS_SEED    = 1
 GLS_WORK    = $(abspath $(or $(BUILD),build))/gls
 GLS_NETLIST = $(SYN_WORK)/results/asap7/kd_top_poll/gls/1_2_yosys.v
+GLS_ASSIGN  = $(GLS_WORK)/kd_top_poll_assign.v
 CELL_DIR    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+GLS_GATES   = $(filter-out $(wildcard $(CELL_DIR)/*SEQ*.v),$(wildcard $(CELL_DIR)/*RVT*.v))
 GLS_MODELS  = dv/gls/kd_gls_macros.v
 
-# Verilator keeps two states only, so its flops use a plain model in place of the vendor UDPs,
-# which add nothing but X handling there and more than double the generated C++. The Icarus
-# check keeps the vendor models.
-GLS_VCELLS = $(filter-out $(wildcard $(CELL_DIR)/*SEQ*.v),$(CELL_MODELS)) dv/gls/kd_gls_cells.v
-
-# Timing checks and specify paths are left out.
-GLS_VFLAGS := --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-              --assert --x-assign unique --x-initial unique -Irtl -Idv/tb +define+KD_GLS
+# Verilator reads the netlist with every gate rewritten as an assignment and every flop as an
+# always block (dv/gls/kd_gls_assign), because its inlining of cell instances grows faster than
+# the netlist. kd_fair_table alone (56,000 cells) took 104 s and 1.2 GB as instances, 43 s and
+# 0.45 GB as assignments. The netlist is then compiled on its own into a library that carries
+# the top's name, so that no Verilator run holds both the netlist (2.8 GB) and the testbench.
+# Icarus reads the same rewritten netlist, because with the vendor cell models it needs more
+# than 3.3 GB. The operators keep the X tables of the and, or and not primitives, and the flops
+# differ from the vendor UDPs only at an unknown clock edge, which the reset bench never drives.
+GLS_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 
 .PHONY: gls
 
 gls:
 	@mkdir -p $(SYN_WORK) $(GLS_WORK)
-	@echo "gls: synthesize kd_top_poll with $(GLS_PARAMS)"
+	@echo "gls: synthesize kd_top_poll with $(GLS_PARAMS), units kept"
 	@$(call syn_flow,kd_top_poll) FLOW_VARIANT=gls clean_synth > $(GLS_WORK)/synth.log 2>&1
 	@$(call syn_flow,kd_top_poll) FLOW_VARIANT=gls "VERILOG_TOP_PARAMS=$(GLS_PARAMS)" \
-	  "VERILOG_DEFINES=$(GLS_DEFINES)" ABC_AREA=1 synth \
+	  "VERILOG_DEFINES=$(GLS_DEFINES)" ABC_AREA=1 SYNTH_HIERARCHICAL=1 synth \
 	  >> $(GLS_WORK)/synth.log 2>&1 || { echo "gls synthesis failed, see $(GLS_WORK)/synth.log"; exit 1; }
+	@dv/gls/kd_gls_assign $(GLS_ASSIGN) $(GLS_NETLIST) $(GLS_GATES) > $(GLS_WORK)/assign.log 2>&1 || { \
+	  cat $(GLS_WORK)/assign.log; exit 1; }
 	@echo "gls: reset from X in Icarus"
 	@iverilog -g2012 -Irtl -o $(GLS_WORK)/reset.vvp dv/gls/kd_gls_reset_tb.v $(GLS_MODELS) \
-	  $(GLS_NETLIST) $(CELL_MODELS) > $(GLS_WORK)/reset_build.log 2>&1 || { \
+	  $(GLS_ASSIGN) > $(GLS_WORK)/reset_build.log 2>&1 || { \
 	  echo "Icarus build failed, see $(GLS_WORK)/reset_build.log"; exit 1; }
 	@vvp -n $(GLS_WORK)/reset.vvp > $(GLS_WORK)/reset.log 2>&1 || true
 	@grep -q "^TEST PASSED gls_reset" $(GLS_WORK)/reset.log || { \
 	  grep -E "clock|FAILED" $(GLS_WORK)/reset.log | head -20; echo "gls reset failed, see $(GLS_WORK)/reset.log"; exit 1; }
 	@echo "TEST PASSED gls_reset"
 	@echo "gls: $(GLS_TEST) $(GLS_SEED) on the netlist in Verilator"
-	@$(VERILATOR) $(GLS_VFLAGS) -Mdir $(GLS_WORK)/tb -o Vkd_tb --top-module kd_tb \
-	  $(GLS_NETLIST) $(GLS_MODELS) $(GLS_VCELLS) $(TB_SRC) > $(GLS_WORK)/tb_build.log 2>&1 || { \
+	@rm -rf $(GLS_WORK)/dut $(GLS_WORK)/tb
+	@$(VERILATOR) --cc $(GLS_VFLAGS) --lib-create kd_top_poll --prefix Vkd_gls_dut -Mdir $(GLS_WORK)/dut \
+	  --top-module kd_top_poll $(GLS_ASSIGN) $(GLS_MODELS) > $(GLS_WORK)/dut_build.log 2>&1 || { \
+	  grep -E "%Error" $(GLS_WORK)/dut_build.log | head -20; echo "gls netlist build failed, see $(GLS_WORK)/dut_build.log"; exit 1; }
+	@$(MAKE) --no-print-directory -j $(NPROC) -C $(GLS_WORK)/dut -f Vkd_gls_dut.mk $(VOPT) libkd_top_poll.a \
+	  >> $(GLS_WORK)/dut_build.log 2>&1 || { echo "gls netlist compile failed, see $(GLS_WORK)/dut_build.log"; exit 1; }
+	@$(VERILATOR) --cc --exe --main --timing --assert $(GLS_VFLAGS) -Irtl -Idv/tb +define+KD_GLS \
+	  -Mdir $(GLS_WORK)/tb -o Vkd_tb --top-module kd_tb $(GLS_WORK)/dut/kd_top_poll.sv \
+	  $(GLS_WORK)/dut/libkd_top_poll.a $(TB_SRC) > $(GLS_WORK)/tb_build.log 2>&1 || { \
 	  grep -E "%Error" $(GLS_WORK)/tb_build.log | head -20; echo "gls testbench build failed, see $(GLS_WORK)/tb_build.log"; exit 1; }
 	@$(MAKE) --no-print-directory -j $(NPROC) -C $(GLS_WORK)/tb -f Vkd_tb.mk $(VOPT) Vkd_tb \
 	  >> $(GLS_WORK)/tb_build.log 2>&1 || { echo "gls testbench compile failed, see $(GLS_WORK)/tb_build.log"; exit 1; }
