@@ -1202,31 +1202,45 @@ unit alone with its default parameters. Cells are standard cells, without
 the RAM macros, and the area is the synthesis area of cells and macros
 together.
 
-The framed build at full size, from ``make synth SYN_TOP=kd_top_frame``:
+Both builds at full size on the RTL of commit ac170b6, from ``make synth``
+and ``make synth SYN_TOP=kd_top_frame``:
 
 .. list-table::
    :header-rows: 1
 
    * - figure
+     - kd_top_poll
      - kd_top_frame
    * - cells
-     - 733,113
+     - 802,943
+     - 748,070
    * - RAM macros
+     - 40
      - 54
-   * - area
-     - 105,717 um2
-   * - worst setup slack
-     - 554.0 ps, ``mpcp_load`` to the utilization end register of kd_stat
-   * - worst setup slack, register to register
-     - 1,082.7 ps, kd_fair slot operation to the table's source select
-   * - worst setup slack, input to output
-     - 894.3 ps, ``mpcp_load`` to ``s_burst_tready``
+   * - area (um2)
+     - 111,183.6 (macros 12,259.1)
+     - 109,599.4 (macros 16,191.6)
+   * - worst setup slack (ps)
+     - 498.0, ``mpcp_load`` to kd_stat's utilization end register (34 levels)
+     - 556.1, ``mpcp_load`` to kd_stat's utilization end register (36 levels)
+   * - register to register (ps)
+     - 1,060.8, kd_stat's use bank (``add_old_reg``) to ``snap_data``
+     - 1,089.9, kd_tl's ``now`` to kd_frame's frame number register
+   * - to an output (ps)
+     - 821.8, ``mpcp_load`` to ``s_burst_tready``
+     - 874.3, ``mpcp_load`` to ``s_burst_tready``
    * - failing endpoints
      - none
+     - none
+   * - CPU time of synthesis
+     - 5,295 s (3.2 GB peak)
+     - 4,784 s (3.1 GB peak)
 
-No endpoint fails at 3.0 ns. The polling build was last synthesized whole
-before kd_stat joined it (763,511 cells, 28 macros, 765 ps of worst slack),
-and a full synthesis of the present polling build has not finished.
+No endpoint fails at 3.0 ns in either build, so no RTL change was needed.
+The worst path of both starts at ``mpcp_load``, which the SDC gives 30% of
+the clock, and ends at kd_stat's utilization end register. The polling
+build was last synthesized whole before kd_stat joined it, at 763,511 cells
+and 765 ps.
 
 Each unit alone at full size, from ``make synth SYN_TOP=<unit>``. The rows
 of kd_rpt, kd_alloc, kd_fair, kd_tl, kd_bmon and kd_cfg are from the RTL of
@@ -1608,56 +1622,110 @@ Gate-level check
 ~~~~~~~~~~~~~~~~
 
 ``make gls`` (outside CI) synthesizes the whole polling build at 32 links,
-16 ONUs and an 8-entry GATE queue, because the full netlist is past 700,000
-cells and too slow to compile and simulate. The netlist then runs twice:
+16 ONUs and an 8-entry GATE queue, because the full netlist is past 800,000
+cells and too slow to compile and simulate. The RAM wrappers keep an array
+in flops only up to ``KD_RAM_FLOP_BITS`` bits, 4,096 by default. The
+gate-level build sets 512, an eighth like its link and ONU counts, so every
+array that is a macro at full size stays a macro. Nothing times the
+netlist, so it is mapped with the area script of ABC.
 
-* In Icarus, with the ASAP7 cell models and behavioural models of the RAM
-  macros (``dv/gls/kd_gls_macros.v``), every flop and RAM starts unknown.
-  ``rst_n`` is held for 8 clocks with the inputs idle, and from the first
-  clock after reset for 200 clocks every valid, ready and interrupt output
-  must be known. In that first clock none of them may be high.
+The synthesis keeps every module above the ASAP7 keep size of 1,000 NAND2
+equivalents (``SYNTH_HIERARCHICAL=1``), so each unit and its larger
+submodules stay modules of their own and every cell is named by its unit.
+kd_core holds only wiring and dissolves into the top. No logic is shared
+across the kept boundaries, so the netlist is larger than the flat one of
+the last round (295,248 cells).
+
+The netlist then runs twice:
+
+* In Icarus, every flop and RAM starts unknown. ``rst_n`` is held for 8
+  clocks with the inputs idle, and from the first clock after reset for 200
+  clocks every valid, ready and interrupt output must be known. In that
+  first clock none of them may be high.
 * In Verilator, the class-based testbench runs ``link_add`` with seed 1 on
-  the netlist. The bound checkers and the commit probe need the RTL
-  hierarchy, so ``KD_GLS`` leaves them out. The testbench keeps its 256-link
-  model, so the test must stay below the reduced sizes. ``link_add`` uses
-  link 5 on ONU 3, and it passes on the RTL at these sizes.
+  the netlist, with every flop and RAM word random at the start
+  (``--x-initial unique``, ``+verilator+rand+reset+2``). The bound checkers
+  and the commit probe need the RTL hierarchy, so ``KD_GLS`` leaves them
+  out. The testbench keeps its 256-link model, so the test must stay below
+  the reduced sizes. ``link_add`` uses link 5 on ONU 3.
 
-Three settings shorten the steps:
+Both runs read the netlist after ``dv/gls/kd_gls_assign`` has rewritten
+it. Every combinational cell becomes one continuous assignment, with the
+expression composed from the and, or, not and buf primitives of its ASAP7
+model, and every flop (DFFHQx4) becomes a register with a rising-edge
+always block. The macros keep their behavioural models
+(``dv/gls/kd_gls_macros.v``) and the kept units stay modules. The operators
+have the X tables of the primitives, and a flop differs from the vendor UDP
+only at an unknown clock edge, which neither bench drives. We proved the
+assignment of each of the 169 combinational cell types equal to its vendor
+model with a Yosys SAT miter, with the specify blocks removed so that Yosys
+can read the models. That proof is not part of ``make gls``.
 
-* The RAM wrappers keep an array in flops only up to ``KD_RAM_FLOP_BITS``
-  bits, 4,096 by default. The gate-level build sets 512, an eighth like its
-  link and ONU counts, so every array that is a macro at full size stays a
-  macro. At 4,096 bits the link and ONU tables of kd_ctx, kd_stat and kd_bmon
-  fell into flops, and the netlist had 415,660 cells with 58,419 flops and 8
-  macros. At 512 it has 295,248 cells with 36,118 flops and 28 macros.
-* The netlist is mapped with the area script of ABC, because nothing times
-  it. With the speed script the synthesis ran for over two hours on a loaded
-  machine without finishing. With the area script it took 26 minutes (778 s
-  of CPU).
-* Verilator keeps two states, so in its run the flops use a plain model
-  (``dv/gls/kd_gls_cells.v``) in place of the vendor UDPs. On kd_disc alone
-  the vendor flop model more than doubled the generated C++ (20 MB against
-  8.5 MB). Icarus keeps the vendor models, because the reset check depends
-  on their X behaviour.
+We rewrote the netlist because of these measurements:
+
+* Verilator inlines every module that has a single instance, so keeping
+  the units as modules does not by itself stop it from flattening the
+  netlist.
+* Its inlining of cell instances grows faster than the netlist. kd_fair's
+  table alone (56,081 cells) took 104 CPU s and 1.2 GB as cell instances,
+  with inlining the longest step at 42 s, and 43 s and 0.45 GB as
+  assignments. With the gates
+  as assignments but the 37,424 flops still instances of a flop model, the
+  whole netlist ran for nine CPU minutes without its memory growing, and we
+  stopped it.
+* The whole netlist as cell instances held 3.5 GB after six minutes in
+  Verilator's front end and was stopped. With ``--hierarchical`` and each
+  unit a hierarchical block it exceeded 3.2 GB, because every child run
+  parses the whole file list again while the parent holds its own memory.
+* iverilog with the vendor cell models exceeded 3.3 GB.
+
+The rewritten netlist needs 2.8 GB in Verilator, and the testbench with it
+needs more than 3.5 GB. The netlist is therefore compiled alone into a
+library that carries the top's name (``--lib-create kd_top_poll``), and the
+testbench links it through the generated wrapper. The library takes
+``+verilator+rand+reset`` from the testbench's command line. We checked this
+on a small library holding one 16-bit register, which started random with
+the value 2 and at zero with 0.
+
+The netlist has no X assignments, so ``--x-assign`` makes no difference to
+it. Its C++ is compiled with ``-O1`` and the slow files with ``-O0``, as
+for the RTL, in the 141 files of Verilator's default output split, which
+``NPROC`` jobs compile in parallel. Other optimization levels were not
+measured.
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - result
-   * - synthesis at 32 links, 16 ONUs, 8 GATE entries
-     - 295,248 cells, 36,118 flops, 28 macros, 48,606 um2
+     - CPU s
+     - peak memory
+   * - synthesis at 32 links, 16 ONUs, 8 GATE entries, units kept
+     - 368,241 cells (37,424 of them flops) and 28 macros, 56,305 um2
+     - 633
+     - 1.2 GB
+   * - rewrite (``kd_gls_assign``)
+     - 330,817 gates as assignments, 37,424 flops as always blocks
+     - 9
+     - 14 MB
    * - reset from X in Icarus (``gls_reset``)
      - passed
+     - 126 to build, 25 to run
+     - 2.5 GB
+   * - Verilator build of the netlist library
+     - 137 MB of C++
+     - 256 to verilate, 1,333 to compile
+     - 2.8 GB
+   * - Verilator build of the testbench
+     - testbench and the library's wrapper
+     - 3 to verilate, 457 to compile
+     - 0.4 GB
    * - ``link_add`` 1 on the netlist in Verilator
-     - not finished
+     - passed, ranging done at clock 8,655, 241 us simulated
+     - 44
+     - 21 MB
 
-The synthesis and the Icarus run are from ``make gls`` on the RTL of commit
-ba27958. The Verilator build was stopped after 45 minutes (25 minutes of
-CPU) in its front end, where nearly all the time went to inlining the cells
-into the flat netlist. That step grows faster than the square of the netlist
-size. Measured with ``--stats`` on single units, it took 2.1 s for the 17,246
-cells of kd_disc and 124 s for the 74,824 cells of kd_rpt, and neither
-``--flatten`` nor ``--inline-mult -1`` shortened it. A netlist that keeps
-each unit as a module would let Verilator inline one unit at a time. It has
-not been tried.
+Each step was run alone on the RTL of commit ac170b6, with a full-size
+synthesis running beside it. A whole ``make gls`` on the same RTL then
+passed both checks in 1,912 s (1,819 CPU s), with the netlist's C++ taken
+from the compiler cache.

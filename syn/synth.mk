@@ -93,7 +93,7 @@ pnr:
 
 # GATE-LEVEL CHECK
 # Outside CI. The whole polling build is synthesized at 32 links, 16 ONUs and an 8-entry GATE
-# queue, because the full netlist is past 750,000 cells and too slow to compile and simulate.
+# queue, because the full netlist is past 800,000 cells and too slow to compile and simulate.
 # The testbench keeps its 256-link model, so the test must stay on links and ONUs below those
 # sizes.
 # The flop limit of the RAM wrappers is cut by the same factor of eight, so every array that is

@@ -79,11 +79,12 @@ Figures from `make test` name the test that measured them.
 | link granted again after its REPORT is lost, `MISS_TIMEOUT` 1000 TQ | within the timeout and a cycle | 1006 to 1007 TQ after the window | `make test` (`drop_report`) |
 | kd_fair latency and operation interval, 256 live links | 40 clocks, a search every 24 clocks | 36 clocks, a search every 16 to 18 clocks | `make test` (kd_fair bench) |
 | worst setup slack, slow corner, kd_fair alone, before placement, submodules kept | no negative slack at 3.0 ns | +1.031 ns (`u_search` to `s_op_ready`), +1.411 ns register to register, 438,686 cells, 2 macros, 50,854 µm² | `make synth SYN_TOP=kd_fair SYN_HIER=1` |
-| worst setup slack, slow corner, full polling build before placement (design as it stood before kd_stat was added) | no negative slack at 3.0 ns | +0.765 ns (input `mpcp_load` to `s_burst_tready`), +1.036 ns register to register, 763,511 cells, 28 macros | `make synth` |
+| worst setup slack, slow corner, full polling build before placement | no negative slack at 3.0 ns | +0.498 ns (input `mpcp_load` to kd_stat's utilization end register), +1.061 ns register to register, +0.822 ns to outputs, 802,943 cells, 40 macros, 111,184 µm² | `make synth` |
+| gate-level check, polling build at 32 links, 16 ONUs and an 8-entry GATE queue, units kept as modules | every control output known after reset from X, `link_add` passes on the netlist | `gls_reset` passed in Icarus, `link_add` 1 passed in Verilator, 368,241 cells and 28 macros | `make gls` |
 | worst setup slack, slow corner, kd_map alone, before placement | no negative slack at 3.0 ns | +0.867 ns, 16,891 cells, 16 register-file macros | `make synth SYN_TOP=kd_map` |
 | layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC at 3.0 ns | 3,123 nets routed, 0 violations, setup +554.9 ps (WC) and +863.1 ps (BC), hold +67.4 ps (WC) and +42.0 ps (BC), 2,936 cells, 370.0 µm² | `make pnr PNR_UNITS=kd_frame` |
 | layout of kd_cfg, 128 links, 64 ONUs | as above | 12,471 nets routed, 0 violations, setup +268.9 ps (WC) and +729.0 ps (BC), hold +24.5 ps (WC) and +32.2 ps (BC), 11,220 cells, 1,406.4 µm² | `make pnr PNR_UNITS=kd_cfg` |
-| worst setup slack, slow corner, full framed build before placement (RTL before this round's changes to kd_disc, kd_bmon, kd_tl, kd_rpt, kd_alloc and kd_cfg) | no negative slack at 3.0 ns | +0.554 ns (input `mpcp_load` to kd_stat's utilization end register), +1.083 ns register to register, +0.894 ns input to output, 733,113 cells, 54 macros, 105,717 µm² | `make synth SYN_TOP=kd_top_frame` |
+| worst setup slack, slow corner, full framed build before placement | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +1.090 ns register to register, +0.874 ns to outputs, 748,070 cells, 54 macros, 109,599 µm² | `make synth SYN_TOP=kd_top_frame` |
 | framed placement, frame search behind a long window | at most `KD_TL_SEARCH_MAX` (100) clocks | at most 98 clocks; a grant behind a discovery window over 210 frames of 1024 TQ reached kd_map 34 clocks after its request, 50 with a frame-length change on the way; at 256 links, 248 REPORTs taken behind a discovery window of 128 frames, one every 32 clocks, with no `s_rpt` wait | kd_frame bench, `make test` (`frame:long_window`) |
 | REGISTER_REQ matching with open discovery windows, `DISC_PERIOD` shorter than a polling cycle | every valid request taken | every request at the edges of the open windows judged as specified, every ONU's REGISTER_REQ registered and none counted as `DROP_WINDOW`, discovery GATEs at most 54,000 TQ apart after collisions | kd_disc_win bench, `make test` (`disc_overlap_windows`, `disc_overlap_windows_256`) |
 | burst monitor, 8-bit miss count and full list | as specified | count held at 255 after 300 misses with the link ACTIVE; list held 512 windows, no window lost or duplicated, traffic resumed | `make test` (`miss_saturation`, `bmon_list_full`), kd_bmon bench |
@@ -142,8 +143,8 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - The kd_tl proof is bounded at 16 steps, which hold two whole placements. Three runs towards a third placement did not finish (`abc pdr` for 40 minutes, `abc bmc3` to step 17 of 24, `smtbmc bitwuzla` to step 16 of 24), so an overlap against a window restored by a reclaim after a third placement is left to simulation. The kd_gq proof is unbounded.
 - `make pnr` has completed two of the thirteen units, kd_frame (default parameters) and kd_cfg (128 links, 64 ONUs). kd_map, kd_disc, kd_tl and kd_gq (16 entries) repaired hold after clock-tree synthesis and finished global routing without overflow, but were stopped before detailed routing because it could not end within the round, so whether the four-track pin spacing lets kd_gq route is still not measured. kd_stat reached 2,257 violations after its first detailed-route iteration and was stopped. kd_bmon, kd_rpt and kd_ctx were only synthesized at their layout sizes, and kd_reg, kd_fair and kd_alloc were not run.
 - At their reduced layout sizes kd_bmon (35,473 cells), kd_rpt (34,431) and kd_ctx (82,415) are past what routes in an hour on a shared machine. kd_ctx is larger at 64 links than at full size because its arrays fall to the flop side of the RAM wrappers' 4,096-bit limit (`KD_RAM_FLOP_BITS` can now lower that limit), and kd_fair keeps about 60,000 cells at its smallest table of 16 entries. Detailed routing of a pin-limited core takes 30 to 90 minutes even with pins on M4, M5 and M7.
-- Neither whole build has been synthesized on the present RTL: a full-size `make synth` of `kd_top_poll` needs about 4,300 CPU seconds and was stopped on the loaded machine, so the whole-build figures in the results table are from earlier RTL. Every unit alone has positive setup slack at 3.0 ns, the least being kd_ctx at +0.428 ns.
-- `make gls` has not run through. Its reduced netlist (32 links, 16 ONUs, an 8-entry GATE queue, RAM arrays above 512 bits as macros) synthesizes to 295,248 cells and leaves reset from X with every control output known in Icarus (`gls_reset` passed). The Verilator build of `link_add` on it did not finish in 45 minutes, because Verilator's inlining of a flat gate netlist grows faster than the square of its size; a netlist that keeps each unit as a module is the next step.
+- Both whole builds meet 3.0 ns at the slow corner before placement only (worst +0.498 ns polling, +0.556 ns framed, both from `mpcp_load` into kd_stat), and neither has been placed. A full-size `make synth` took 5,295 CPU s for `kd_top_poll` and 4,784 CPU s for `kd_top_frame` on one core, with 3.2 GB of peak memory.
+- `make gls` runs one test (`link_add`, seed 1) and the reset check on a netlist of 32 links and 16 ONUs, so the full-size design is not simulated at gate level. Both runs read the netlist after `dv/gls/kd_gls_assign` has rewritten its cells as assignments from the primitives of the ASAP7 models, not the vendor models themselves, because Verilator's build of the cell instances went past 3.2 GB with an inlining step that grows faster than the netlist, and iverilog with the vendor models went past 3.3 GB. The bound checkers and the commit probe are left out at gate level. A whole `make gls` took 1,819 CPU s with the netlist's C++ in the compiler cache, and compiling that C++ takes another 1,333 CPU s without it.
 - The burst monitor judges a segment against at most eight windows from its cursor (`KD_BMON_JUDGE`), so it relies on the spacing rule of the specification (Burst monitoring): the window eight places after any window starts more than `2 * RX_TOLERANCE` after that window's end. Neither the commit check nor the timeline enforces the rule, so software must keep it. It can break with short windows, for example with the reset `RX_TOLERANCE` of 8 and an ONU of ten idle links whose `report` is 2 TQ: an on-time burst of the last follower is then ignored and its window retires with a miss, and had it overlapped another ONU's windows it would have raised a rogue alarm.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
 - A second commit that lands between a ranging attempt's REGISTER record and the ranging unit's read of the ONU word would give the attempt the newer overheads. A checker assertion (`a_reread_in_epoch`) fires if it happens, and no test reaches that path.
