@@ -1677,7 +1677,9 @@ We rewrote the netlist because of these measurements:
   Verilator's front end and was stopped. With ``--hierarchical`` and each
   unit a hierarchical block it exceeded 3.2 GB, because every child run
   parses the whole file list again while the parent holds its own memory.
-* iverilog with the vendor cell models exceeded 3.3 GB.
+* iverilog with the vendor cell models needs 3.9 GB, against 2.5 GB for
+  the rewritten netlist. It had exceeded a 3.3 GB limit while the framed
+  synthesis ran beside it.
 
 The rewritten netlist needs 2.8 GB in Verilator, and the testbench with it
 needs more than 3.5 GB. The netlist is therefore compiled alone into a
@@ -1728,4 +1730,7 @@ measured.
 Each step was run alone on the RTL of commit ac170b6, with a full-size
 synthesis running beside it. A whole ``make gls`` on the same RTL then
 passed both checks in 1,912 s (1,819 CPU s), with the netlist's C++ taken
-from the compiler cache.
+from the compiler cache. Once the synthesis had ended, we also ran the
+reset check on the netlist as synthesized with the vendor cell models and
+their UDP flops, outside ``make gls``. It passed (iverilog 116 CPU s at
+3.9 GB, vvp 70 CPU s at 1.4 GB).

@@ -116,9 +116,10 @@ GLS_MODELS  = dv/gls/kd_gls_macros.v
 # the netlist. kd_fair_table alone (56,000 cells) took 104 s and 1.2 GB as instances, 43 s and
 # 0.45 GB as assignments. The netlist is then compiled on its own into a library that carries
 # the top's name, so that no Verilator run holds both the netlist (2.8 GB) and the testbench.
-# Icarus reads the same rewritten netlist, because with the vendor cell models it needs more
-# than 3.3 GB. The operators keep the X tables of the and, or and not primitives, and the flops
-# differ from the vendor UDPs only at an unknown clock edge, which the reset bench never drives.
+# Icarus reads the same rewritten netlist, which it builds in 2.5 GB against 3.9 GB with the
+# vendor cell models. The operators keep the X tables of the and, or and not primitives, and the
+# flops differ from the vendor UDPs only at an unknown clock edge, which the reset bench never
+# drives.
 GLS_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 
 .PHONY: gls

@@ -144,7 +144,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `make pnr` has completed two of the thirteen units, kd_frame (default parameters) and kd_cfg (128 links, 64 ONUs). kd_map, kd_disc, kd_tl and kd_gq (16 entries) repaired hold after clock-tree synthesis and finished global routing without overflow, but were stopped before detailed routing because it could not end within the round, so whether the four-track pin spacing lets kd_gq route is still not measured. kd_stat reached 2,257 violations after its first detailed-route iteration and was stopped. kd_bmon, kd_rpt and kd_ctx were only synthesized at their layout sizes, and kd_reg, kd_fair and kd_alloc were not run.
 - At their reduced layout sizes kd_bmon (35,473 cells), kd_rpt (34,431) and kd_ctx (82,415) are past what routes in an hour on a shared machine. kd_ctx is larger at 64 links than at full size because its arrays fall to the flop side of the RAM wrappers' 4,096-bit limit (`KD_RAM_FLOP_BITS` can now lower that limit), and kd_fair keeps about 60,000 cells at its smallest table of 16 entries. Detailed routing of a pin-limited core takes 30 to 90 minutes even with pins on M4, M5 and M7.
 - Both whole builds meet 3.0 ns at the slow corner before placement only (worst +0.498 ns polling, +0.556 ns framed, both from `mpcp_load` into kd_stat), and neither has been placed. A full-size `make synth` took 5,295 CPU s for `kd_top_poll` and 4,784 CPU s for `kd_top_frame` on one core, with 3.2 GB of peak memory.
-- `make gls` runs one test (`link_add`, seed 1) and the reset check on a netlist of 32 links and 16 ONUs, so the full-size design is not simulated at gate level. Both runs read the netlist after `dv/gls/kd_gls_assign` has rewritten its cells as assignments from the primitives of the ASAP7 models, not the vendor models themselves, because Verilator's build of the cell instances went past 3.2 GB with an inlining step that grows faster than the netlist, and iverilog with the vendor models went past 3.3 GB. The bound checkers and the commit probe are left out at gate level. A whole `make gls` took 1,819 CPU s with the netlist's C++ in the compiler cache, and compiling that C++ takes another 1,333 CPU s without it.
+- `make gls` runs one test (`link_add`, seed 1) and the reset check on a netlist of 32 links and 16 ONUs, so the full-size design is not simulated at gate level. Both runs read the netlist after `dv/gls/kd_gls_assign` has rewritten its cells as assignments from the primitives of the ASAP7 models, not the vendor models themselves, because Verilator's build of the cell instances went past 3.2 GB with an inlining step that grows faster than the netlist, and iverilog with the vendor models needs 3.9 GB. The reset check with the vendor models, run once outside `make gls`, passed too. The bound checkers and the commit probe are left out at gate level. A whole `make gls` took 1,819 CPU s with the netlist's C++ in the compiler cache, and compiling that C++ takes another 1,333 CPU s without it.
 - The burst monitor judges a segment against at most eight windows from its cursor (`KD_BMON_JUDGE`), so it relies on the spacing rule of the specification (Burst monitoring): the window eight places after any window starts more than `2 * RX_TOLERANCE` after that window's end. Neither the commit check nor the timeline enforces the rule, so software must keep it. It can break with short windows, for example with the reset `RX_TOLERANCE` of 8 and an ONU of ten idle links whose `report` is 2 TQ: an on-time burst of the last follower is then ignored and its window retires with a miss, and had it overlapped another ONU's windows it would have raised a rogue alarm.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
 - A second commit that lands between a ranging attempt's REGISTER record and the ranging unit's read of the ONU word would give the attempt the newer overheads. A checker assertion (`a_reread_in_epoch`) fires if it happens, and no test reaches that path.
