@@ -3029,9 +3029,9 @@ on the stale copy), so the row is active again with that test, at its moved
 line.
 
 ``make model`` passed both Murphi models (47,944 and 1,655,262 states) in
-an earlier landing and was not run again. Not run yet: the gate-level check
-from X in Icarus, and any completed layout. Coverage has run in part, as
-stated under Coverage results.
+an earlier landing and was not run again. The gate-level check
+(``make gls``) and the unit layouts (``make pnr``) ran later and are given
+with the measured results.
 
 The statistics tests ran first as single runs of the binary on the polling
 build with kd_stat merged, and then in the full run above.

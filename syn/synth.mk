@@ -11,7 +11,7 @@ SYN_HIER   ?= 0
 SYN_PARAMS ?=
 
 # LAYOUT SIZES
-# The framed build synthesizes to about 733,000 cells and kd_fair alone to over 400,000, so the
+# The framed build synthesizes to about 748,000 cells and kd_fair alone to over 400,000, so the
 # layout is run unit by unit. kd_fair is laid out with a 16-entry table, kd_gq with 16 entries
 # and kd_map with a 128-window store. kd_reg, kd_ctx, kd_rpt, kd_alloc and kd_bmon run at a
 # quarter of the links and ONUs (kd_bmon with a 128-window list), and kd_disc, kd_cfg and
