@@ -424,6 +424,16 @@ module kd_frame_tb;
     end
   endfunction
 
+  // Grant, overhead and record mix of the random phases, restored after a directed round
+  function automatic void default_mix();
+    grant_max = 2500;
+    ovh_max = 20;
+    onu_count = 2;
+    disc_pct = 10;
+    message_pct = 5;
+    new_onus();
+  endfunction
+
   function automatic request_t make_request(bit from_disc);
     request_t r;
     r.onu = 7'($urandom_range(onu_count - 1, 0));
@@ -1187,12 +1197,7 @@ module kd_frame_tb;
       run_phase("full_behind_window", 400);
       $display("full moves behind the discovery window %0d", n_full - full_before);
       if (n_full == full_before) fail("no part moved on from the full frame behind the discovery window");
-      grant_max = 2500;
-      ovh_max = 20;
-      onu_count = 2;
-      disc_pct = 10;
-      message_pct = 5;
-      new_onus();
+      default_mix();
     end
 
     // Ten idle links of one ONU with a report of 2 TQ and RX_TOLERANCE 8. The leader
@@ -1341,12 +1346,7 @@ module kd_frame_tb;
       if (n_bound_skip == 0) fail("no later part moved on from the spacing bound");
       tolerance = 0;
       set_params();
-      grant_max = 2500;
-      ovh_max = 20;
-      onu_count = 2;
-      disc_pct = 10;
-      message_pct = 5;
-      new_onus();
+      default_mix();
     end
 
     close_rate = 300;
