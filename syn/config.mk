@@ -42,6 +42,11 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(KD_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# REPORTS
+# The flow's own stage reports are skipped, because syn/report.tcl times the routed design at
+# both corners.
+export SKIP_REPORT_METRICS = 1
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55

@@ -5,30 +5,46 @@ SYN_CORES ?= 4
 SYN_WORK  = $(abspath $(or $(BUILD),build))/syn
 
 # SYN_HIER=1 keeps every submodule and lists its own cells and area. SYN_PARAMS sets top
-# parameters (for example NLINK 64).
-SYN_HIER   ?= 0
-SYN_PARAMS ?=
+# parameters (for example NLINK 64) and SYN_DEFINES adds defines (for example
+# -DKD_RAM_FLOP_BITS=1024).
+SYN_HIER    ?= 0
+SYN_PARAMS  ?=
+SYN_DEFINES ?=
 
 # LAYOUT SIZES
 # The framed build synthesizes to about 733,000 cells and kd_fair alone to over 400,000, so the
 # layout is run unit by unit. kd_fair is laid out with a 16-entry table, kd_gq with 16 entries
-# and kd_map with a 128-window store. kd_reg, kd_ctx, kd_rpt, kd_alloc and kd_bmon run at a
-# quarter of the links and ONUs (kd_bmon with a 128-window list), and kd_disc, kd_cfg and
-# kd_stat at half. kd_reg and kd_alloc still come to about 38,000 cells at that size.
+# and kd_map with a 128-window store. kd_ctx runs at a quarter of the links and ONUs, kd_reg,
+# kd_rpt, kd_alloc and kd_bmon at an eighth of the links (kd_bmon with a 64-window list), and
+# kd_disc, kd_cfg and kd_stat at half. kd_reg and kd_alloc keep about 36,000 cells at that size,
+# because their counters, FIFOs and ledger do not follow the link count.
 PNR_UNITS ?= kd_reg kd_ctx kd_rpt kd_fair kd_alloc kd_tl kd_gq kd_map kd_frame kd_disc kd_bmon \
              kd_cfg kd_stat
 
-PNR_PARAMS_kd_reg   = NLINK 64 NONU 32
+PNR_PARAMS_kd_reg   = NLINK 32 NONU 16
 PNR_PARAMS_kd_ctx   = NLINK 64 NONU 32
-PNR_PARAMS_kd_rpt   = NLINK 64
+PNR_PARAMS_kd_rpt   = NLINK 32
 PNR_PARAMS_kd_fair  = NLINK 16
-PNR_PARAMS_kd_alloc = NLINK 64
+PNR_PARAMS_kd_alloc = NLINK 32
 PNR_PARAMS_kd_gq    = DEPTH 16
 PNR_PARAMS_kd_map   = STORE 128
 PNR_PARAMS_kd_disc  = NLINK 128
-PNR_PARAMS_kd_bmon  = NLINK 64 DEPTH 128
+PNR_PARAMS_kd_bmon  = NLINK 32 DEPTH 64
 PNR_PARAMS_kd_cfg   = NLINK 128 NONU 64
 PNR_PARAMS_kd_stat  = NLINK 128
+
+# The RAM flop limit of kd_ctx is cut by its size factor of four, so its link and ONU arrays stay
+# macros as at full size. At the default limit they fall into flops and the unit grows from
+# 24,495 cells to 82,415.
+PNR_DEFINES_kd_ctx = -DKD_RAM_FLOP_BITS=1024
+
+# VERTICAL PIN LAYERS
+# A pin-limited core is mostly empty, yet detailed routing time grows with its area. Such a unit
+# also takes vertical pins on M3, which cuts its core side by a third (kd_tl from 121.8 um to
+# 81.4 um).
+PNR_PINS_VER_kd_disc = M3 M5 M7
+PNR_PINS_VER_kd_tl   = M3 M5 M7
+PNR_PINS_VER_kd_rpt  = M3 M5 M7
 
 # The flow's own make must not see this Makefile's flags or overrides.
 syn_flow = cd $(SYN_WORK) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp \
@@ -49,17 +65,19 @@ empty :=
 space := $(empty) $(empty)
 # A hierarchical or reduced run has its own variant and report, so it never replaces the
 # flat full-size figures.
-syn_variant = $(if $(filter 1,$(SYN_HIER)),hier,full)$(if $(strip $(SYN_PARAMS)),_$(subst $(space),_,$(strip $(SYN_PARAMS))))
+syn_suffix  = $(strip $(SYN_PARAMS) $(patsubst -D%,%,$(subst =,_,$(SYN_DEFINES))))
+syn_variant = $(if $(filter 1,$(SYN_HIER)),hier,full)$(if $(syn_suffix),_$(subst $(space),_,$(syn_suffix)))
 syn_name    = $(SYN_TOP)$(if $(filter full,$(syn_variant)),,_$(syn_variant))
 syn_stat    = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/$(syn_variant)/synth_stat.txt
 
 synth:
 	@mkdir -p $(SYN_WORK)
 	@rm -f $(SYN_WORK)/$(syn_name)_synth.rpt
-	@echo "synth: $(SYN_TOP) $(if $(SYN_PARAMS),with $(SYN_PARAMS),at full size), slow corner$(if $(filter 1,$(SYN_HIER)), hierarchy kept)"
+	@echo "synth: $(SYN_TOP) $(if $(SYN_PARAMS),with $(SYN_PARAMS),at full size)$(if $(SYN_DEFINES), and $(SYN_DEFINES)), slow corner$(if $(filter 1,$(SYN_HIER)), hierarchy kept)"
 	@$(call syn_flow,$(SYN_TOP)) FLOW_VARIANT=$(syn_variant) clean_synth > $(SYN_WORK)/$(syn_name)_synth.log 2>&1
 	@$(call syn_flow,$(SYN_TOP)) FLOW_VARIANT=$(syn_variant) SYNTH_HIERARCHICAL=$(SYN_HIER) \
-	  "VERILOG_TOP_PARAMS=$(SYN_PARAMS)" synth >> $(SYN_WORK)/$(syn_name)_synth.log 2>&1 || { \
+	  "VERILOG_TOP_PARAMS=$(SYN_PARAMS)" "VERILOG_DEFINES=-DKD_ASAP7 $(SYN_DEFINES)" synth \
+	  >> $(SYN_WORK)/$(syn_name)_synth.log 2>&1 || { \
 	  tail -n 30 $(SYN_WORK)/$(syn_name)_synth.log; echo "synth failed, see $(SYN_WORK)/$(syn_name)_synth.log"; exit 1; }
 	@$(call syn_report,$(SYN_TOP)) FLOW_VARIANT=$(syn_variant) KD_STAGE=synth \
 	  KD_REPORT=$(SYN_WORK)/$(syn_name)_synth.rpt >> $(SYN_WORK)/$(syn_name)_synth.log 2>&1 || true
@@ -70,10 +88,12 @@ synth:
 
 # LAYOUT OF ONE UNIT
 define pnr_unit
-{ echo "pnr: $(1) with $(or $(PNR_PARAMS_$(1)),default parameters)"; \
+{ echo "pnr: $(1) with $(or $(PNR_PARAMS_$(1)),default parameters)$(if $(PNR_DEFINES_$(1)), and $(PNR_DEFINES_$(1)))"; \
   rm -f $(SYN_WORK)/$(1)_pnr.rpt; \
   $(call syn_flow,$(1)) FLOW_VARIANT=reduced clean_all > $(SYN_WORK)/$(1)_pnr.log 2>&1; \
-  $(call syn_flow,$(1)) FLOW_VARIANT=reduced "VERILOG_TOP_PARAMS=$(PNR_PARAMS_$(1))" finish \
+  $(call syn_flow,$(1)) FLOW_VARIANT=reduced "VERILOG_TOP_PARAMS=$(PNR_PARAMS_$(1))" \
+    "VERILOG_DEFINES=-DKD_ASAP7 $(PNR_DEFINES_$(1))" \
+    $(if $(PNR_PINS_VER_$(1)),"KD_PIN_LAYERS_VER=$(PNR_PINS_VER_$(1))") finish \
     >> $(SYN_WORK)/$(1)_pnr.log 2>&1 && \
   $(call syn_report,$(1)) FLOW_VARIANT=reduced KD_STAGE=final \
     KD_REPORT=$(SYN_WORK)/$(1)_pnr.rpt >> $(SYN_WORK)/$(1)_pnr.log 2>&1; \
