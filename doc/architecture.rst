@@ -1419,11 +1419,13 @@ Layout
 
 ``make pnr`` lays out each unit on its own, because the whole polling build
 is far past what routes in an hour. The link-sized units run at the reduced
-parameters listed in ``syn/synth.mk``. A unit passes when every net is
-routed, the router reports no DRC violation, and setup and hold slack are
-non-negative at both corners with the SDC's port delays. ``syn/report.tcl``
-writes these figures with the cells and area of each run, and fails when one
-of them cannot be read. ``make pnr`` fails when any unit fails.
+parameters listed in ``syn/synth.mk``, where a unit can also add defines
+(``PNR_DEFINES_<unit>``) and vertical pin layers (``PNR_PINS_VER_<unit>``).
+A unit passes when every net is routed, the router reports no DRC
+violation, and setup and hold slack are non-negative at both corners with
+the SDC's port delays. ``syn/report.tcl`` writes these figures with the
+cells and area of each run, and fails when one of them cannot be read.
+``make pnr`` fails when any unit fails.
 
 Many units are narrow in logic and wide in ports. kd_cfg at 128 links has
 2,805 pins on 1,270 um2 of cells, and kd_frame has 1,744 pins on 356 um2.
@@ -1441,15 +1443,70 @@ utilization, and detailed routing took 84 minutes (36 minutes of CPU) and
 29 minutes (28 minutes of CPU) and 3.0 GB. kd_cfg went from a 166.3 um to a
 120.4 um core.
 
+kd_disc, kd_tl and kd_rpt also take vertical pins on M3, which cuts the core
+side of a pin-limited unit by a third:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - pins
+     - core side, M5 and M7
+     - core side, M3, M5 and M7
+   * - kd_tl
+     - 2,838
+     - 121.8 um (14.1%)
+     - 81.4 um (31.5%)
+   * - kd_disc
+     - 3,068
+     - 131.9 um
+     - 88.2 um (25.2%)
+
+The first detailed-route iteration on the two core sizes is compared below
+with kd_disc standing in for kd_tl on the smaller core, because the M3 run
+of kd_tl had not reached detailed routing by the end of the round. The two
+units are of about the same size (17,837 and 18,993 instances in the
+router):
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - core side
+     - iteration 0
+     - violations after it
+     - peak memory
+   * - kd_tl, M5 and M7
+     - 121.8 um
+     - 57 min (43 min of CPU)
+     - 3,700
+     - 8.25 GB
+   * - kd_disc, M3, M5 and M7
+     - 88.2 um
+     - 52 min (39 min of CPU)
+     - 3,613
+     - 5.79 GB
+
+In both runs most violations after the first iteration were M2 end-of-line
+keep-outs (1,671 and 1,668), and M4 and M5 held fewer than 100 each. The smaller core also needed fewer hold buffers after
+clock tree synthesis (kd_tl 352 against 980, kd_disc 957 against 2,660).
+
+Detailed routing of kd_disc or kd_tl takes 6.3 to 8.3 GB on one thread,
+and kd_gq (28,353 cells) had 3.3 GB on two threads a few minutes into its
+first iteration. Within the 10 GB that our layout runs may hold on
+the shared machine, only one unit can be in detailed routing at a time, so
+the other runs stop when detailed routing begins and keep their global
+route (``5_1_grt.odb``) for a later run.
+
 Runs of this round
 ^^^^^^^^^^^^^^^^^^
 
-Every run was started as ``make pnr PNR_UNITS=<unit> SYN_CORES=1`` (kd_cfg
-with ``SYN_CORES=2``) on a clone of the branch, at most three at a time on
-a shared machine, and with the parameters of ``syn/synth.mk``. A run that
-could not finish within the round was stopped, at the latest when detailed
-routing began, to keep cores and memory for runs that could. Unless marked otherwise, the runs used the
-present configuration with pins on M4, M5 and M7.
+Every run was started as ``make pnr PNR_UNITS=<unit> SYN_CORES=1`` on a
+clone of the branch, at most three at a time on a shared machine whose load
+held one process to about half a core, and with the parameters of
+``syn/synth.mk``. The detailed routing of kd_gq was restarted from its
+global route on two threads. kd_frame and kd_cfg were laid out in the round
+before, with pins on M4, M5 and M7 and the same SDC.
 
 Passing layouts, with slack in ps at the slow (WC) and fast (BC) corners:
 
@@ -1486,16 +1543,6 @@ Passing layouts, with slack in ps at the slow (WC) and fast (BC) corners:
      - 729.0
      - 24.5
      - 32.2
-   * - kd_frame, pins on M4 and M5
-     - default
-     - 2,950
-     - 370.4
-     - 3,137
-     - 0
-     - 473.7
-     - 832.3
-     - 83.7
-     - 40.9
 
 Cells and area count standard cells after routing, without fill and tap
 cells. In both passing units the worst setup path runs from an input to an
@@ -1505,7 +1552,7 @@ output or a register (kd_frame ``now`` to ``close_valid``, kd_cfg
 violations), 90 minutes and 8.1 GB on two threads. kd_frame needed six
 (626 to 0), 29 minutes and 3.0 GB on one thread.
 
-Runs that did not finish:
+Units that have not passed, with the furthest stage each reached:
 
 .. list-table::
    :header-rows: 1
@@ -1513,68 +1560,107 @@ Runs that did not finish:
    * - unit
      - parameters
      - how far it got
-   * - kd_stat, pins on M4 and M5
+   * - kd_disc
      - ``NLINK`` 128
-     - 9,472 cells after synthesis, 548 pins on an 87.2 um core at 40%.
-       Hold repaired after clock tree synthesis (238 endpoints, 641
-       buffers), no global-route overflow, 2,257 violations after the first
-       detailed-route iteration, which took 52 minutes. Stopped, because the
-       next iterations could not end within the round.
-   * - kd_cfg, pins on M4 and M5
-     - ``NLINK`` 128, ``NONU`` 64
-     - 166.3 um core. Hold repaired (326 endpoints, 1,268 buffers). Stopped
-       in global routing and replaced by the run with pins on M7.
+     - 14,566 cells after synthesis, 3,068 pins on an 88.2 um core with
+       pins on M3, M5 and M7. Hold repaired (466 endpoints, 957 buffers),
+       global route without overflow (13.9%). 3,613 violations after the
+       first detailed-route iteration and 2,049 at 60% of the second when
+       the round ended. The run goes on.
+   * - kd_tl
+     - default
+     - 15,812 cells after synthesis, 2,838 pins. With pins on M4, M5 and
+       M7 (121.8 um core), 3,700 violations after the first detailed-route
+       iteration, stopped early in the second because its 8.3 GB left no
+       room for another router. Rerun with pins on M3, M5 and M7 (81.4 um
+       core): hold repaired (280 endpoints, 352 buffers), global route
+       without overflow (13.0%), held at the start of detailed routing
+       until kd_disc ends.
+   * - kd_gq
+     - ``DEPTH`` 16
+     - 28,353 cells after synthesis, 613 pins on a 98.4 um core at 40%.
+       Hold repaired (263 endpoints, 90 buffers), global route without
+       overflow (19.2%). Stopped a few minutes into the first detailed-route
+       iteration to keep within memory, so whether the four-track pin
+       spacing lets it route is still not measured.
    * - kd_map
      - ``STORE`` 128
      - 15,709 cells after synthesis, 1,942 pins on a 90.3 um core at 40%.
-       Hold repaired (962 endpoints, 1,361 buffers), global route without
-       overflow (13.1% of the routing resource). Stopped before detailed
-       routing, which could not end within the round and memory.
-   * - kd_disc
-     - ``NLINK`` 128
-     - 15,058 cells after synthesis, 3,068 pins on a 131.9 um core. Hold
-       repaired (650 endpoints, 2,660 buffers), global route without
-       overflow (8.0%). Stopped before detailed routing, which could not end
-       within the round.
-   * - kd_tl
-     - default
-     - 15,812 cells after synthesis, 2,838 pins on a 121.8 um core. Hold
-       repaired (532 endpoints, 980 buffers), global route without overflow
-       (7.9%). Stopped before detailed routing, which could not end within
-       the round.
-   * - kd_gq
-     - ``DEPTH`` 16
-     - 28,353 cells after synthesis, 613 pins four tracks apart on a 98.4 um
-       core at 40%. Hold repaired (263 endpoints, 90 buffers), global route
-       without overflow (19.2%). Stopped before detailed routing, which
-       could not end within the round.
-   * - kd_bmon
-     - ``NLINK`` 64, ``DEPTH`` 128
-     - 35,473 cells after synthesis, 2 macros, 2,570 pins on a 114.7 um core
-       at 40%. Stopped after the floorplan to measure its size.
-   * - kd_rpt
-     - ``NLINK`` 64
-     - 34,431 cells after synthesis, 3,579 pins on a 154.2 um core. Stopped
-       after the floorplan to measure its size.
+       Hold repaired (962 endpoints,
+       1,361 buffers), global route without overflow (13.1%). Stopped at
+       the start of detailed routing to keep within memory.
    * - kd_ctx
-     - ``NLINK`` 64, ``NONU`` 32
-     - 82,415 cells after synthesis, 2 macros, 3,013 pins on a 194.8 um core
-       at 40%. Stopped after the floorplan to measure its size.
-   * - kd_reg, kd_fair, kd_alloc
+     - ``NLINK`` 64, ``NONU`` 32, ``KD_RAM_FLOP_BITS`` 1024
+     - 24,501 cells and 6 macros after synthesis, 3,013 pins on a 167.9 um
+       core at 40%. Hold repaired (1,786 endpoints, 4,271 buffers). Global
+       routing was still removing overflow when the round ended, with 41
+       congested spots after 10 extra iterations. Most sit beside the RAM
+       macros, and at two read-data pins of ``u_lc0`` and ``u_lc1`` the
+       2 um halo leaves no horizontal capacity. The run stops at the start
+       of detailed routing.
+   * - kd_stat
+     - ``NLINK`` 128
+     - Not run in this round. In the round before, with pins on M4 and M5,
+       it had 9,472 cells on an 87.2 um core at 40% and 2,257 violations
+       after its first detailed-route iteration (52 minutes).
+   * - kd_rpt, kd_bmon, kd_reg, kd_alloc
      - as in ``syn/synth.mk``
-     - Not run in this round. The three runs at a time went to the smaller
-       units first.
+     - Synthesized at their layout sizes only (table below).
+   * - kd_fair
+     - ``NLINK`` 16
+     - Not run (about 60,000 cells), because no detailed-route slot was
+       left for it in the round.
 
-At these sizes kd_bmon, kd_rpt and kd_ctx are past what the machine routes
-in an hour. kd_ctx is larger at 64 links than at full size (79,863 cells),
-because its link arrays shrink to 4,096 bits or fewer, and the RAM wrappers
-then build them from flops (12,288 bits in ``u_lw``, ``u_ld``, ``u_op0`` and
-``u_op1``) instead of macros.
+The units sized in this round, synthesized alone at their layout
+parameters (``make synth SYN_TOP=<unit> SYN_PARAMS=...``, slow corner,
+before placement):
 
-Hold after clock tree synthesis was repaired in every unit that reached it,
-with the endpoints and buffers given above. In kd_map the worst hold
-endpoints before repair were the register-file write data and address, at
--127 ps.
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - cells
+     - macros
+     - area (um2)
+     - worst setup slack (ps)
+   * - kd_ctx
+     - ``NLINK`` 64, ``NONU`` 32, ``-DKD_RAM_FLOP_BITS=1024``
+     - 24,495
+     - 6
+     - 11,272
+     - 543.3
+   * - kd_rpt
+     - ``NLINK`` 32
+     - 27,984
+     - 0
+     - 3,751
+     - 605.1
+   * - kd_bmon
+     - ``NLINK`` 32, ``DEPTH`` 64
+     - 27,116
+     - 2
+     - 4,126
+     - 894.0
+   * - kd_reg
+     - ``NLINK`` 32, ``NONU`` 16
+     - 36,179
+     - 0
+     - 4,817
+     - 688.2
+   * - kd_alloc
+     - ``NLINK`` 32
+     - 35,966
+     - 0
+     - 5,148
+     - 882.4
+
+kd_ctx at a quarter of the links and ONUs runs with the RAM flop limit cut
+by the same factor, so its link and ONU arrays are macros as at full size.
+At the default limit they fell into flops (12,288 bits in ``u_lw``,
+``u_ld``, ``u_op0`` and ``u_op1``) and the unit had 82,415 cells. kd_reg
+and kd_alloc shrink little below 64 links, where they had 37,443 and 39,165
+cells, because most of their logic does not follow the link count.
 
 Earlier runs
 ^^^^^^^^^^^^
@@ -1593,16 +1679,11 @@ tracks, the placer put each pin next to its logic, so the 179 bits of
 ``s_gq_data`` and the 128 bits of ``m_gate_tdata`` gathered at the edge:
 336 of the 615 pins sat within 0.15 um of a neighbour, and the densest
 10 um of edge held 82 pins. With the pins four tracks apart, 4 pins have a
-neighbour that close and the densest 10 um holds 55. With that spacing the
-global route of this round had no overflow, but detailed routing, where the
-earlier run failed, has not been run again.
+neighbour that close and the densest 10 um holds 55.
 
 kd_fair keeps about 60,000 cells at 16 entries, the smallest table the RTL
 accepts because the table is built from groups of 16 positions, so most of
-it does not follow the table size. kd_reg came to 37,443 cells and kd_alloc
-to 39,165 at 64 links. kd_reg barely shrinks with the link count (43,503
-cells at full size), because its counters and event FIFO do not depend on
-it.
+it does not follow the table size.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~

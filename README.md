@@ -140,8 +140,16 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - The reference model can count a RETIRE re-poll that the block leaves pending when it lands next to the write of `CTRL.ENABLE` = 0 at the end of a test, so `REPOLL` would read one below the model. `commit_in_ranging` met this with an earlier stimulus and no test meets it now.
 - `knee_limited` at time scale 8 rests on the fixed delay it measures in every run, because the largest scale whose a-priori delay bound still holds is 4. Its check of the measured delay's shift reads 0.0034 against a limit of 0.004, so a few TQ more pipeline delay or another seed could fail it.
 - The kd_tl proof is bounded at 16 steps, which hold two whole placements. Three runs towards a third placement did not finish (`abc pdr` for 40 minutes, `abc bmc3` to step 17 of 24, `smtbmc bitwuzla` to step 16 of 24), so an overlap against a window restored by a reclaim after a third placement is left to simulation. The kd_gq proof is unbounded.
-- `make pnr` has completed two of the thirteen units, kd_frame (default parameters) and kd_cfg (128 links, 64 ONUs). kd_map, kd_disc, kd_tl and kd_gq (16 entries) repaired hold after clock-tree synthesis and finished global routing without overflow, but were stopped before detailed routing because it could not end within the round, so whether the four-track pin spacing lets kd_gq route is still not measured. kd_stat reached 2,257 violations after its first detailed-route iteration and was stopped. kd_bmon, kd_rpt and kd_ctx were only synthesized at their layout sizes, and kd_reg, kd_fair and kd_alloc were not run.
-- At their reduced layout sizes kd_bmon (35,473 cells), kd_rpt (34,431) and kd_ctx (82,415) are past what routes in an hour on a shared machine. kd_ctx is larger at 64 links than at full size because its arrays fall to the flop side of the RAM wrappers' 4,096-bit limit (`KD_RAM_FLOP_BITS` can now lower that limit), and kd_fair keeps about 60,000 cells at its smallest table of 16 entries. Detailed routing of a pin-limited core takes 30 to 90 minutes even with pins on M4, M5 and M7.
+- `make pnr` has passed two of the thirteen units, kd_frame (default parameters) and kd_cfg (128 links, 64 ONUs), both laid out in the round before with pins on M4, M5 and M7. The other eleven missed, with these best figures:
+  - kd_disc (128 links, pins on M3, M5 and M7): global route without overflow (13.9%), 3,613 violations after the first detailed-route iteration and 2,049 at 60% of the second when the round ended. The run goes on.
+  - kd_tl: 3,700 violations after the first detailed-route iteration on a 121.8 µm core with pins on M4, M5 and M7 (8.25 GB), stopped in the second for memory. The rerun with pins on M3, M5 and M7 (81.4 µm core) has a global route without overflow (13.0%) and waits at the start of detailed routing for kd_disc to end.
+  - kd_gq (16 entries): global route without overflow (19.2%), stopped a few minutes into detailed routing for memory, so whether the four-track pin spacing lets it route is still not measured.
+  - kd_map (128-window store): global route without overflow (13.1%), stopped at the start of detailed routing for memory.
+  - kd_ctx (64 links, 32 ONUs, `KD_RAM_FLOP_BITS` 1024): 24,501 cells and 6 macros on a 167.9 µm core, hold repaired (4,271 buffers), and global routing still removing overflow at the end of the round (41 spots after 10 extra iterations, most beside the RAM macros, where the 2 µm halo leaves two read-data pins without capacity).
+  - kd_stat (128 links): not run again, 2,257 violations after the first detailed-route iteration of the round before.
+  - kd_rpt, kd_bmon, kd_reg and kd_alloc: synthesized at their layout sizes only (27,984, 27,116, 36,179 and 35,966 cells).
+  - kd_fair (16 entries, about 60,000 cells): not run.
+- Detailed routing is the limit. A unit of about 15,000 cells (kd_disc, kd_tl) needs 6.3 to 8.3 GB on one thread and close to an hour for its first iteration on the loaded shared machine, so within the 10 GB allowed to layout runs only one unit can be in detailed routing at a time. kd_reg and kd_alloc stay near 36,000 cells at 32 links and kd_fair near 60,000 at its smallest table, because most of their logic does not follow the link count.
 - Neither whole build has been synthesized on the present RTL: a full-size `make synth` of `kd_top_poll` needs about 4,300 CPU seconds and was stopped on the loaded machine, so the whole-build figures in the results table are from earlier RTL. Every unit alone has positive setup slack at 3.0 ns, the least being kd_ctx at +0.428 ns.
 - `make gls` has not run through. Its reduced netlist (32 links, 16 ONUs, an 8-entry GATE queue, RAM arrays above 512 bits as macros) synthesizes to 295,248 cells and leaves reset from X with every control output known in Icarus (`gls_reset` passed). The Verilator build of `link_add` on it did not finish in 45 minutes, because Verilator's inlining of a flat gate netlist grows faster than the square of its size; a netlist that keeps each unit as a module is the next step.
 - The burst monitor judges a segment against at most eight windows from its cursor (`KD_BMON_JUDGE`), so it relies on the spacing rule of the specification (Burst monitoring): the window eight places after any window starts more than `2 * RX_TOLERANCE` after that window's end. Neither the commit check nor the timeline enforces the rule, so software must keep it. It can break with short windows, for example with the reset `RX_TOLERANCE` of 8 and an ONU of ten idle links whose `report` is 2 TQ: an on-time burst of the last follower is then ignored and its window retires with a miss, and had it overlapped another ONU's windows it would have raised a rogue alarm.
