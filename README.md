@@ -144,8 +144,16 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - The reference model can count a RETIRE re-poll that the block leaves pending when it lands next to the write of `CTRL.ENABLE` = 0 at the end of a test, so `REPOLL` would read one below the model. `commit_in_ranging` met this with an earlier stimulus and no test meets it now.
 - `knee_limited` at time scale 8 rests on the fixed delay it measures in every run, because the largest scale whose a-priori delay bound still holds is 4. Its check of the measured delay's shift reads 0.0034 against a limit of 0.004, so a few TQ more pipeline delay or another seed could fail it.
 - The kd_tl proof is bounded at 16 steps, which hold two whole placements. Three runs towards a third placement did not finish (`abc pdr` for 40 minutes, `abc bmc3` to step 17 of 24, `smtbmc bitwuzla` to step 16 of 24), so an overlap against a window restored by a reclaim after a third placement is left to simulation. The kd_gq proof is unbounded.
-- `make pnr` has completed two of the thirteen units, kd_frame (default parameters) and kd_cfg (128 links, 64 ONUs). kd_map, kd_disc, kd_tl and kd_gq (16 entries) repaired hold after clock-tree synthesis and finished global routing without overflow, but were stopped before detailed routing because it could not end within the round, so whether the four-track pin spacing lets kd_gq route is still not measured. kd_stat reached 2,257 violations after its first detailed-route iteration and was stopped. kd_bmon, kd_rpt and kd_ctx were only synthesized at their layout sizes, and kd_reg, kd_fair and kd_alloc were not run.
-- At their reduced layout sizes kd_bmon (35,473 cells), kd_rpt (34,431) and kd_ctx (82,415) are past what routes in an hour on a shared machine. kd_ctx is larger at 64 links than at full size because its arrays fall to the flop side of the RAM wrappers' 4,096-bit limit (`KD_RAM_FLOP_BITS` can now lower that limit), and kd_fair keeps about 60,000 cells at its smallest table of 16 entries. Detailed routing of a pin-limited core takes 30 to 90 minutes even with pins on M4, M5 and M7.
+- `make pnr` has passed two of the thirteen units, kd_frame (default parameters) and kd_cfg (128 links, 64 ONUs), both laid out in the round before with pins on M4, M5 and M7. The other eleven missed, with these best figures:
+  - kd_disc (128 links, pins on M3, M5 and M7): global route without overflow (13.9%), 3,613 violations after the first detailed-route iteration and 2,049 at 60% of the second, when the round ended and the run was stopped with it.
+  - kd_tl: 3,700 violations after the first detailed-route iteration on a 121.8 µm core with pins on M4, M5 and M7 (8.25 GB), stopped in the second for memory. The rerun with pins on M3, M5 and M7 (81.4 µm core) has a global route without overflow (13.0%) and was stopped at the start of detailed routing when the round ended for kd_disc to end.
+  - kd_gq (16 entries): global route without overflow (19.2%), stopped a few minutes into detailed routing for memory, so whether the four-track pin spacing lets it route is still not measured.
+  - kd_map (128-window store): global route without overflow (13.1%), stopped at the start of detailed routing for memory.
+  - kd_ctx (64 links, 32 ONUs, `KD_RAM_FLOP_BITS` 1024): 24,501 cells and 6 macros on a 167.9 µm core, hold repaired (4,271 buffers), and global routing still removing overflow at the end of the round (41 spots after 10 extra iterations, most beside the RAM macros, where the 2 µm halo leaves two read-data pins without capacity).
+  - kd_stat (128 links): not run again, 2,257 violations after the first detailed-route iteration of the round before.
+  - kd_rpt, kd_bmon, kd_reg and kd_alloc: synthesized at their layout sizes only (27,984, 27,116, 36,179 and 35,966 cells).
+  - kd_fair (16 entries, about 60,000 cells): not run.
+- Detailed routing is the limit. A unit of about 15,000 cells (kd_disc, kd_tl) needs 6.3 to 8.3 GB on one thread and close to an hour for its first iteration on the loaded shared machine, so within the 10 GB allowed to layout runs only one unit can be in detailed routing at a time. kd_reg and kd_alloc stay near 36,000 cells at 32 links and kd_fair near 60,000 at its smallest table, because most of their logic does not follow the link count.
 - Both whole builds meet 3.0 ns at the slow corner before placement only (worst +0.498 ns polling, +0.556 ns framed, both from `mpcp_load` into kd_stat), and neither has been placed. A full-size `make synth` took 5,295 CPU s for `kd_top_poll` and 4,784 CPU s for `kd_top_frame` on one core, with 3.2 GB of peak memory.
 - `make gls` runs one test (`link_add`, seed 1) and the reset check on a netlist of 32 links and 16 ONUs, so the full-size design is not simulated at gate level. Both runs read the netlist after `dv/gls/kd_gls_assign` has rewritten its cells as assignments from the primitives of the ASAP7 models, not the vendor models themselves, because Verilator's build of the cell instances went past 3.2 GB with an inlining step that grows faster than the netlist, and iverilog with the vendor models needs 3.9 GB. The reset check with the vendor models, run once outside `make gls`, passed too. The bound checkers and the commit probe are left out at gate level. A whole `make gls` took 1,819 CPU s with the netlist's C++ in the compiler cache, and compiling that C++ takes another 1,333 CPU s without it.
 - The timeline spaces each window with the `RX_TOLERANCE` active at its placement (specification, Grant timeline, Spacing bound), so after a commit that raises `RX_TOLERANCE` the windows already in the expected-window list keep the older spacing until they retire. In that time a segment of one of them that lies more than the old tolerance from its start can still be judged against too few windows, which can count an on-time burst as a miss or, next to another ONU's windows, raise a rogue alarm. `bmon_spacing_raise` sends exactly on time until those windows have retired, so the transition itself is not tested. A later split part moved to the bound is reached only in the kd_frame bench, because zero grants are never split at the top level.
