@@ -579,8 +579,10 @@ one first.
        two ``DROP_WINDOW``. Discovery is
        switched off before the test waits for the last REGISTER_REQs. The
        256-link run has 86 ONUs, divides every RTT and ``DISC_SPREAD`` by
-       four, and uses a period of 5,000 TQ and ``GMAX`` 10, so its polling
-       cycle is a few periods long. Its links are brought up with their
+       four, and uses a period of 3,500 TQ and ``GMAX`` 10, below its
+       polling cycle of about 4,350 TQ. The period was 5,000 TQ until the
+       cycle read back 4,346 TQ in the last full run, which we have not
+       traced. Its links are brought up with their
        REPORTs lost and ``MISS_TIMEOUT`` at 4,000 TQ, so the ranging windows
        do not wait behind the polling of the links already active.
      - open discovery-window table

@@ -164,7 +164,7 @@ class kd_test_disc_overlap extends kd_test_disc_base;
     model.track_regf = 1;
     sw.commit_polls = 200_000;
     scale = (count > 16) ? 4 : 1;
-    period = (count > 16) ? 5_000 : 13_500;
+    period = (count > 16) ? 3_500 : 13_500;
     windows = 4;
     // covers the bring-up, and is set again from the discovery phase's worst case
     watchdog_cycles = 2_500_000;
