@@ -630,9 +630,8 @@ Burst monitoring
    further slot whose span ``[S - RX_TOLERANCE, E + RX_TOLERANCE]`` holds the
    segment start. The first own window on time wins, else the first own
    window. No loop searches the RAM. Eight slots cover every window a
-   segment can be judged against only while the windows keep the spacing
-   rule of the specification (Burst monitoring), which software must keep
-   because no unit checks it. One read per clock refills the lowest
+   segment can be judged against because kd_tl keeps the spacing bound
+   (specification, Grant timeline). One read per clock refills the lowest
    cache slot that lost its entry, then the head, and when the cursor
    advances the cache shifts down by one slot instead of reading.
 
