@@ -136,7 +136,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI misses its time limits. An integrated `make ci NPROC=6` of this design, with a warm compiler cache on a machine loaded by layout runs, passed in 4,263 s wall and 18,776 CPU s: test 2,789 s and 12,217 CPU s (92 passed and one xfail, 9,712 CPU s in the runs themselves), mutants 1,469 s and 6,219 CPU s, lint, elab and formal beside them. With cold instrumented builds that is about 20,000 CPU s, about 170 minutes on 2 cores against the 90-minute limit, so a 2-core run would be stopped at 120 minutes, and about 45 minutes on 8 cores against the 30-minute aim. The larger parts left are the ranging of 256 links one at a time in `steady_256` and the three framed 256-link tests, where the framed build ranges one link a frame, two cold instrumented builds, two cold instrumented builds, the four mutants that change the root header of `kd_tb` and compile it in full, and the fairness tests' 64 cycles (930). Nine of the ten polling 256-link tests now range their links with every REPORT lost at the MAC, so that the polling cycle stays empty during the bring-up, which about halves their run. `steady_256` keeps the usual bring-up, because most of the windows it checks come from it. With the class files compiled in groups, the instrumented `kd_tb` and four unit benches took 905 CPU s from an empty cache (1,286 before), a full compile of a mutant 322 (about 685 before), and `make mutants NPROC=2` 3,664 CPU s for 26 of its 30 rows.
+- CI misses its time limits. The last `bash .ci/run` on a clean clone with an empty HOME and cold compiler caches, on eight cores loaded by layout and synthesis runs (load 11 to 17, so with `TEST_TIMEOUT=3000` instead of 900), ran `make test` in 3,345 s wall and 13,309 CPU s (95 passed, one failed and since mended, see below, one xfail; 10,750 CPU s in the runs themselves), lint, elab and formal beside it in 223, 288 and 547 s wall (51, 79 and 207 CPU s), and coverage in 5 s. Its `make mutants` was stopped by a process clean-up during the session and was run again alone on the same clone: 785 s wall and about 3,460 CPU s, 29 killed and m029 waived. That is about 17,000 CPU s in all, so a 2-core machine would need about 140 minutes against the 90-minute limit and would be stopped at 120, while an idle 8-core machine should take about 40 minutes against the 30-minute aim. The largest runs are `steady_256` (655 CPU s), `frame:long_window` (624), `fair_tiered` (524), `fair_weighted` (512), `frame:steady_256` (501) and `frame:map_full` (406). The framed 256-link tests range one link a frame, and `steady_256` keeps the usual bring-up because most of the windows it checks come from it, while the other nine polling 256-link tests range their links with every REPORT lost at the MAC, which about halves their run. Sorting Verilator's symbol-table includes and compiling the class files in groups took the instrumented `kd_tb` and four unit benches from 1,286 to 905 CPU s from an empty cache and a full mutant compile from about 685 to 322.
 - The REPORT-to-GATE target of 96 clocks is missed by REPORTs held at a commit that re-derives more than about six links: 124 clocks for 16 links and 919 for 256 (`commit_hold`, `commit_latency`). The intake and kd_fair take about 3.4 clocks per re-derived link. A second attempt sent the re-derivations back to back, so that kd_fair's rate of one table request every 2 clocks set the hold (103 clocks for 16 links, 581 for 256), but on it `ledger_binds_tiered` exceeded the hold bound it stated and `reconfig_weighted` failed a scoreboard order check, both untraced, so it was not taken into the design. The target stays missed; meeting it for large commits would take a level table that kd_fair updates in back-to-back clocks or a second table built before the commit point.
 - One known failure, listed as `xfail` in `dv/tests.list`: `frame:time_load_presented` finds no window starting too early at its loads, but in three attempts it found no moment for its second load with the ranging window still in flight after the `FRAME_LEN` commit had landed and the last map sent holding a frame of the old length, so the shortened-frame case of review finding DR-21 is shown only in the kd_frame bench. Its polling-build twin `time_load_presented` passes.
 - Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and between that record and the ranging unit's read of the ONU word) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
