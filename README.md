@@ -162,4 +162,4 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - A second commit that lands between a ranging attempt's REGISTER record and the ranging unit's read of the ONU word would give the attempt the newer overheads. A checker assertion (`a_reread_in_epoch`) fires if it happens, and no test reaches that path.
 - The 48-bit statistics counters reach saturation only in the kd_stat bench (2^24 + 2 updates of the largest grant), because the top-level tests cannot reach 2^48 quanta.
 - The reference model cannot see a few internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and checks those grants within the two possible outcomes. It keeps cancelled GATEs out of its expected-window list.
-- Row m029 of the mutant table is waived as equivalent, and the other 29 rows were killed in the integrated `make ci` of this design. No row was drawn this round, so the open discovery-window table, the burst monitor's window cache and the frame search carry no mutant row yet.
+- Row m029 of the mutant table is waived as equivalent, and the other 29 rows were killed in the last `make mutants`, with the kd_tl rows at their lines after the spacing bound (m018 on the now-snapshot block, which also takes `RX_TOLERANCE`). No row has been drawn since, so the open discovery-window table, the burst monitor's window cache, the frame search, the spacing ring and the intake's wait for re-polls carry no mutant row yet.
