@@ -4,14 +4,14 @@ Kaltern-DBA architecture
 Kaltern-DBA computes the upstream grants of one 10G-EPON port. Every accepted
 REPORT, and every internal re-poll, travels down one in-order pipeline of four
 stages: intake (kd_rpt), allocation (kd_alloc), timeline (kd_tl) and issue
-(kd_gq). The other units sit beside that pipeline. They hold the per-link
-context, change parameters between polling cycles, range new links, check
-bursts and collect statistics.
+(kd_gq, or kd_map in the framed build). The other units sit beside that
+pipeline. They hold the per-link context, change parameters between polling
+cycles, range new links, check bursts and collect statistics.
 
 The block runs on one clock (``clk``, 333 MHz) with one synchronous
-active-low reset (``rst_n``). There is no second clock domain. What is seen at
-the ports and registers is fixed by the interface specification, and this
-note explains how the units share that work.
+active-low reset (``rst_n``). There is no second clock domain. The interface
+specification fixes what is seen at the ports and registers, and these notes
+describe how the units share that work.
 
 Units
 -----
@@ -40,63 +40,50 @@ Units
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 60
+   :widths: 14 86
 
    * - unit
-     - this build
      - job
    * - kd_reg
-     - yes
      - AXI4-Lite slave, global shadow registers and the two active banks,
        table commands, event and registration FIFOs, counters, interrupts
    * - kd_ctx
-     - yes
      - link state, tokens and serials in flops, link and ONU tables in two
        banks, link dynamic and window words, all RAMs of the main path
    * - kd_rpt
-     - yes
      - intake of REPORTs and re-polls, token and window checks, RTT update,
        bytes to quanta, polling cycle, commit hold, live bits and level-table
        requests
    * - kd_alloc
-     - yes
-     - allocation modes, base amounts, Gmax and peak caps, level
-       operations, weighted shares and carries, the per-cycle ledger, bundle
-       candidates
+     - allocation modes, base amounts, Gmax and peak caps, level operations,
+       weighted shares and carries, the per-cycle ledger, bundle candidates
+   * - kd_fair
+     - ordered demand table with prefix sums and the weighted max-min water
+       level
    * - kd_tl
-     - yes
      - local time, SEI, RTT-compensated placement, shared guard, deadlines,
-       lookahead hold, overlap guard, reclaim, time load
+       lookahead hold, overlap guard, spacing bound, reclaim, time load, and
+       in the framed build the frame search and split
    * - kd_gq
-     - yes
-     - GATE records ordered by transmit deadline, cancellation of late
-       records, the m_gate output register
+     - polling build only: GATE records ordered by transmit deadline,
+       cancellation of late records, the ``m_gate`` output register
+   * - kd_frame, kd_map
+     - framed build only: the frame timer, and the window store, close queue
+       and message queue behind ``m_map``
    * - kd_cfg
-     - yes
      - commit validation and sequencing, epoch, in-flight accounting, drain,
        ONU unblock
    * - kd_disc
-     - yes
      - discovery windows, registration, ranging and reranging, RTT
        measurement, deregistration
-   * - kd_fair
-     - yes
-     - ordered demand table with prefix sums and the weighted max-min water
-       level
    * - kd_bmon
-     - yes
      - expected-window list, burst matching, misses, retirement, rogue
        detection
    * - kd_stat
-     - yes
      - per-link granted, used and wasted quanta, cycle time, utilization
-   * - kd_map
-     - yes
-     - framed build only, replaces kd_gq: window store, part counts per
-       frame, close queue, message queue and the m_map stream
 
 RAMs sit behind ``kd_ram_sp`` (one port) and ``kd_ram_1r1w`` (one read and
-one write port). The framed build comes last.
+one write port).
 
 Build tops
 ----------
@@ -121,7 +108,7 @@ core inputs that their last stage does not drive.
      - kd_frame (``u_frame``), kd_map (``u_map``)
      - ``FRAMED`` 1, ``m_gq_ready`` and ``cx_valid`` low
 
-kd_core passes ``FRAMED`` on to kd_reg, kd_tl and kd_cfg, and uses it for two
+kd_core passes ``FRAMED`` on to kd_reg, kd_tl and kd_cfg and uses it for two
 selects of its own. In the framed build kd_ctx takes the link window of kd_tl
 (``lw``) in place of the accepted placed window, and the reclaim input of
 kd_bmon is tied low because kd_tl never reclaims there.
@@ -165,12 +152,15 @@ kd_bmon is tied low because kd_tl never reclaims there.
      - counter strobes and deadline interrupt of the last stage
 
 Hierarchical paths to a shared unit run through the core instance (for
-example ``u_dut.u_core.u_rpt`` in the testbench). The bound checker of
-kd_core asserts in both builds that no two units strobe the same counter in
-one clock, because the strobes are OR-ed into one vector.
+example ``u_dut.u_core.u_rpt`` in the testbench). The counter strobes of all
+units are ORed into one vector, so the kd_core checker asserts in both builds
+that no two units strobe the same counter in one clock.
 
 Main pipeline
 -------------
+
+Intake
+~~~~~~
 
 kd_rpt takes one request at a time, alternating between ``s_rpt`` and the
 pending re-poll entries. It reads the link configuration, ONU parameters,
@@ -185,15 +175,18 @@ REGISTER_REQ and REGISTER_ACK records pass unchanged to kd_disc.
 The window read in front stage 1 and the serial sampled with it belong
 together. When the head of the decision queue is a REPORT for an awaiting
 link whose serial has moved on since that read, a window was placed in
-between, and the head is not decided. kd_rpt sends a re-read of the link's
-window through the front stages ahead of every other source (it reads only
-the window RAM), and front stage 3 writes the new window margins and serial
-into the head entry. The head is decided in the next clock, four clocks
-later than it would have been, against the window of the decision clock.
+between, and the head is not decided. kd_rpt then sends a re-read of the
+link's window through the front stages ahead of every other source (it
+reads only the window RAM), and front stage 3 writes the new window margins
+and serial into the head entry. The head is decided in the next clock, four
+clocks later than it would have been, against the window of the decision
+clock. Without the re-read the choice between ``DROP_TOKEN`` and
+``DROP_WINDOW`` would depend on pipeline timing.
 
 kd_rpt also keeps the level table in kd_fair in step with the link states.
 It holds a live bit per link, set by every granting request, and sends table
-requests (``KD_RQ_SYNC``) as a third source beside ``s_rpt`` and the re-polls:
+requests (``KD_RQ_SYNC``) as a third source beside ``s_rpt`` and the
+re-polls:
 
 * a zeroing request for every live link that is neither active nor busy,
 * at a commit, one request for every live link whose entry inputs changed.
@@ -204,8 +197,11 @@ so its request-queue slot is promised when it is issued. It takes no token,
 changes no served bit and gives no grant, and kd_alloc ends it with a
 ``sync_end`` pulse instead of passing it to kd_tl. The pick is a round-robin
 priority search over the bit vector of links that want a table request
-(kd_rpt_table), registered once, and the picked link is checked again against
-the current bits in the clock of issue.
+(kd_rpt_table), registered once, and the picked link is checked again
+against the current bits in the clock of issue.
+
+Allocation
+~~~~~~~~~~
 
 kd_alloc computes the grant for the request's mode and caps it with the
 ledger, which holds the sum of the grants given in the current cycle. It
@@ -214,14 +210,14 @@ the same ONU. Its pipeline has three parts:
 
 * Four front stages read the parameters of the request's epoch and derive
   the limited grant, the base amount, the excess demand ``D`` and the
-  reserve ``unserved * MIN_GRANT``. The last of them issues the request: its
+  reserve ``unserved * MIN_GRANT``. The last of them issues the request. Its
   level operation goes into a four-entry queue towards kd_fair, and a
   granting request goes into an eight-entry wait queue. A table request ends
-  there with a ``sync_end`` pulse, because it gives no grant.
+  there with a ``sync_end`` pulse.
 * Level results from kd_fair go into a queue as deep as the wait queue, so
   ``s_lv_ready`` never falls and a stalled kd_tl cannot lose a result. The
-  head of the wait queue leaves when its level is there (weighted and
-  tiered) or at once (limited), in order.
+  head of the wait queue leaves in order when its level is there (weighted
+  and tiered) or at once (limited).
 * A request with a level passes four share stages (kd_alloc_share). The
   8 x 40 product ``w * L`` is formed as three 8 x 16 pieces, added with the
   carry in two steps, and compared with ``D``. The link's 16-bit carry is
@@ -235,21 +231,23 @@ Every stage after the wait queue moves with the output handshake, and the
 front stages move while the two queues have room. The carry store (256 x 16
 bits) is in flops with a per-link written bit, so a carry reads as zero
 until its link's first share. A START or RETIRE has a demand of zero, so its
-share equals ``D`` and it clears the carry, which is how a link that is added
+share equals ``D`` and it clears the carry. This is how a link that is added
 again starts from zero.
+
+Timeline
+~~~~~~~~
 
 kd_tl places one window at a time. It takes ``s_disc`` from kd_disc ahead of
 ``s_grant`` from kd_alloc. The SEI update is a loop-carried chain, so kd_tl
 spreads one placement over several clocks and accepts a new one at least
 every 16 clocks. Each placed window goes to kd_ctx (which sets the link
-awaiting and stores ``[S, E)``), to kd_disc and to kd_bmon on the ``pw`` bus,
-and its GATE record goes to kd_gq. REGISTER and DEREGISTER
-messages take no window and go straight to kd_gq.
+awaiting and stores ``[S, E)``), to kd_disc and to kd_bmon on the ``pw``
+bus, and its GATE record goes to kd_gq. REGISTER and DEREGISTER messages take
+no window and go straight to kd_gq.
 
-kd_tl also keeps the window spacing that kd_bmon relies on, since kd_bmon
-judges a segment against at most ``KD_BMON_JUDGE`` windows from its cursor.
-We hold the ends of the last eight windows in a ring of flops with a live bit
-per entry:
+kd_bmon judges a segment against at most ``KD_BMON_JUDGE`` windows from its
+cursor, so kd_tl keeps the spacing bound that makes this enough. We hold the
+ends of the last eight windows in a ring of flops with a live bit per entry:
 
 * the polling build writes an entry when a window is placed, the framed
   build when kd_map takes a part, both before the ``pw`` handshake,
@@ -259,45 +257,54 @@ per entry:
 * one entry per clock is compared with ``now`` and loses its live bit once
   it is 2^30 TQ behind, long before its difference could wrap.
 
-``B`` is registered every clock from the oldest entry and the
+The bound ``B`` is registered every clock from the oldest entry and the
 ``RX_TOLERANCE`` latched with the snapshot of ``now``. It is folded into SEI
 in the reach step, which also decides whether the tail still reaches ``B``,
 so the start step keeps its one compare against ``t + RTT_i`` and the
 placement path gets no deeper. A window is written to the ring at least two
 clocks before the next reach step, so ``B`` is always settled there.
 
-kd_gq keeps up to 32 records (parameter ``DEPTH``) in a register array sorted
-by deadline, with insertion by parallel compare and shift. The head moves to
-the output register when that register is free. At that moment a late record
-is cancelled instead. Each record entering the output register is reported to
-kd_tl on ``pr``, because the follower rule depends on whether the bundle's
-leader has been presented.
+GATE queue
+~~~~~~~~~~
 
-Backpressure runs from ``m_gate`` through kd_gq, kd_tl, kd_alloc and kd_rpt to
-``s_rpt``. Anything that would close a loop back into kd_rpt (cancellations
-from kd_gq, ranging done from kd_disc, unblock from kd_cfg, retirement from
-kd_bmon) sets a per-link pending re-poll entry instead of entering a
-queue, so it can never block its sender.
+kd_gq keeps up to 32 records (parameter ``DEPTH``) in a register array
+sorted by deadline, with insertion by parallel compare and shift. The head
+moves to the output register when that register is free, and a late record
+is cancelled at that moment instead. A record already in the output register
+always leaves, because cancelling it could not stop the MAC from sending it.
+Each record entering the output register is reported to kd_tl on ``pr``,
+because the follower rule depends on whether the bundle's leader has been
+presented. A GATE of an ONU that ``blocked_vec`` marks is cancelled at the
+same point like a late one, without the deadline interrupt.
+
+Backpressure and loops
+~~~~~~~~~~~~~~~~~~~~~~
+
+Backpressure runs from ``m_gate`` through kd_gq, kd_tl, kd_alloc and kd_rpt
+to ``s_rpt``. Anything that would close a loop back into kd_rpt
+(cancellations from kd_gq, ranging done from kd_disc, unblock from kd_cfg,
+retirement from kd_bmon) sets a per-link pending re-poll entry instead of
+entering a queue, so it can never block its sender.
 
 Level unit
 ----------
 
-kd_fair holds the level table and finds the water level for kd_alloc. It takes
-level operations on ``s_op`` (``KD_FO_``) in order and answers each operation
-that has ``FO_SEARCH`` set with one record on ``m_lv`` (``KD_FL_``). Each
-operation writes one link's entry, then the search reads the table as that
-operation left it. Only one operation touches the table at a time, so a level
-never mixes two tables.
+kd_fair holds the level table and finds the water level for kd_alloc. It
+takes level operations on ``s_op`` (``KD_FO_``) in order and answers each
+operation that has ``FO_SEARCH`` set with one record on ``m_lv``
+(``KD_FL_``). Each operation writes one link's entry, then the search reads
+the table as that operation left it. Only one operation touches the table
+at a time, so a level never mixes two tables.
 
 An operation passes through four parts:
 
-* The key pipeline (4 clocks) computes the entry's key ``floor(D * 2^16 / w)``
-  as ``floor(D * R / 2^32)`` with ``R = ceil(2^48 / w)`` from a 256-entry
-  constant table (``rtl/kd_fair_recip.v``, written by
-  ``scripts/gen_fair_recip``). This is exact for every 24-bit ``D``. The
-  product is split into six 16-bit products, two three-input sums and a
-  final add. Weight 1, whose ``R`` needs 49 bits, takes ``D * 2^16``
-  directly.
+* The key pipeline (4 clocks) computes the entry's key
+  ``floor(D * 2^16 / w)`` as ``floor(D * R / 2^32)`` with
+  ``R = ceil(2^48 / w)`` from a 256-entry constant table
+  (``rtl/kd_fair_recip.v``, written by ``scripts/gen_fair_recip``). This is
+  exact for every 24-bit ``D``. The product is split into six 16-bit
+  products, two three-input sums and a final add. Weight 1, whose ``R``
+  needs 49 bits, takes ``D * 2^16`` directly.
 * The update slot compares for one clock and writes in the next clock in
   which no search still reads the table. The next operation loads in the
   clock of the write, so its compare sees the written table.
@@ -320,17 +327,22 @@ and its link with the operation's link. A log-depth prefix OR of the link
 matches marks the positions at and above the old entry. From these each
 position picks its new entry (its own, the one below, the one above or the
 new one) and one addend per prefix sum (zero, the demand difference, less the
-old demand, or plus the new demand). In the write clock each position does one
-add per field. The new key and link and the addends are broadcast from
+old demand, or plus the new demand). In the write clock each position does
+one add per field. The new key and link and the addends are broadcast from
 registers replicated once per 16 positions.
 
 The base, demand and weight last written for every link are kept in a
-``kd_ram_1r1w`` of 256 x 56 bits, read when the operation loads and written in
-its compare clock. The RAM is not reset, so a live bit per link in flops masks
-the old values of links not written since reset. The served bits, the live
-base total and the unserved base total (the bases of live links whose served
-bit is clear) are updated in the compare clock. The reserve of the operation
-is the unserved total less the link's own base when the link is unserved.
+``kd_ram_1r1w`` of 256 x 56 bits, read when the operation loads and written
+in its compare clock. The RAM is not reset, so a live bit per link in flops
+masks the old values of links not written since reset. The served bits, the
+live base total and the unserved base total (the bases of live links whose
+served bit is clear) are updated in the compare clock. The reserve of the
+operation is the unserved total less the link's own base when the link is
+unserved.
+
+The table entries are kept in per-position registers and the reciprocal
+table is split on the high nibble of the weight, because synthesis would
+otherwise infer memories larger than the flow's memory limit.
 
 Search
 ~~~~~~
@@ -350,71 +362,32 @@ is a floor. The level is set by the largest ``m`` with ``G_m <= X * S``.
   through the steps, so ``m`` is never read back from the table.
 
 The divider computes ``floor((X - PD[m]) * S / (W - PW[m]))`` by radix-16
-restoring division, one quotient digit per clock from the 15 multiples of the
-divisor. ``W - PW[m] = 0`` also gives ``KD_LEVEL_INF``. The result is held on
-``m_lv`` until it is taken.
+restoring division, one quotient digit per clock from the 15 multiples of
+the divisor. ``W - PW[m] = 0`` also gives ``KD_LEVEL_INF``. The result is
+held on ``m_lv`` until it is taken.
 
-Timing
-~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - clocks
-   * - ``s_op`` handshake to ``m_lv_valid``, search operation
-     - 34, at most 36 behind queued operations
-   * - search operations, back to back
-     - one every 16
-   * - operations without search, back to back
-     - at most 4 apart
-
-These were measured in simulation at 256 links, every one live, with
-``m_lv_ready`` high. A new operation waits at ``s_op`` while a search
-operation is queued ahead of it, while the running search has more than seven
-clocks to go, while a search result waits for the divider, or while three
-operations are queued. Queueing inside the unit therefore adds at most two
-clocks to the latency. With 16 links the search is shorter than the divide,
-and the divider sets the rate.
+A new operation waits at ``s_op`` while a search operation is queued ahead
+of it, while the running search has more than seven clocks to go, while a
+search result waits for the divider, or while three operations are queued.
+Queueing inside the unit therefore adds at most two clocks to the latency.
+With 16 links the search is shorter than the divide, and the divider sets
+the rate.
 
 The fullest clocks are the table compare (a 40-bit compare beside the prefix
-OR), the table write (a three-way select and a 32-bit add), the compare clock
-of the update slot (a three-input 32-bit add from the RAM output) and the
-rounded sum of the search (a four-input 34-bit add).
-
-We synthesized kd_fair on its own at 256 links with ``make synth
-SYN_TOP=kd_fair`` and timed it at the slow corner before placement. It has
-407,162 cells (29,112 flops and two register-file tiles) and no failing
-endpoint at 3.0 ns.
-
-.. list-table::
-   :header-rows: 1
-
-   * - path
-     - setup slack (ps)
-   * - search step counter to ``s_op_ready``
-     - 1,210
-   * - store RAM to the unserved total, update slot compare
-     - 1,271
-   * - slot operation to the table's per-position decision, table compare
-     - 1,283
-   * - search block base to the probe read
-     - 1,360
-
-The table entries are kept in per-position registers and the reciprocal table
-is split on the high nibble of the weight, because synthesis would otherwise
-infer memories larger than the flow's memory limit.
+OR), the table write (a three-way select and a 32-bit add), the compare
+clock of the update slot (a three-input 32-bit add from the RAM output) and
+the rounded sum of the search (a four-input 34-bit add).
 
 Framed timeline
 ---------------
 
-In the framed build kd_frame keeps the frame grid and kd_tl places each window
-into it, one part at a time. kd_tl runs its usual placement up to the commit
-step and then hands the window to kd_tl_part, which splits it, talks to
-kd_map on ``m_mq`` and announces every part on ``pw``. kd_tl moves SEI to
-each part's end plus its laser-off and guard as the part is handed to kd_map,
-so that a time load carries the parts already handed over, and it updates the
-tail when the last part has been announced.
+In the framed build kd_frame keeps the frame grid and kd_tl places each
+window into it, one part at a time. kd_tl runs its usual placement up to the
+commit step and then hands the window to kd_tl_part, which splits it, talks
+to kd_map on ``m_mq`` and announces every part on ``pw``. kd_tl moves SEI to
+each part's end plus its laser-off and guard as the part is handed to
+kd_map, so that a time load carries the parts already handed over, and it
+updates the tail when the last part has been announced.
 
 Frame timer
 ~~~~~~~~~~~
@@ -429,11 +402,11 @@ close or a restart blocks the next close for one clock while the close time
 is recomputed, so two closes are at least two clocks apart. A new
 ``FRAME_LEN`` is taken in a clock without a close:
 
-* frames after kd_tl's ``wr_frame`` get it, when no change is pending or when
-  the pending change has not reached a frame holding a window,
+* frames after kd_tl's ``wr_frame`` get it when no change is pending, or
+  when the pending change has not reached a frame holding a window,
 * it waits otherwise, until C has passed ``CHANGE``,
-* every frame from C on gets it at once when ``wr_frame`` is behind C, since
-  no open frame holds a window then.
+* every frame from C on gets it at once when ``wr_frame`` is behind C,
+  since no open frame holds a window then.
 
 Parts
 ~~~~~
@@ -443,25 +416,47 @@ it), which moves up to C when C has passed it. For each part it:
 
 #. checks that the timer runs and that kd_map's store has room, and moves a
    start before ``F_C`` up to ``F_C`` (a follower keeps its tail's end),
-#. checks W and then jumps over the frames between W and the part's frame in
-   power-of-two steps, with the hold low,
-#. raises ``close_hold`` and decides on that frame: the follower test, a full
-   W, the fit, the split and the two no-data rules, and the discovery rule,
+#. checks W and then jumps over the frames between W and the part's frame
+   in power-of-two steps, with the hold low,
+#. raises ``close_hold`` and decides on that frame: the follower test, a
+   full W, the fit, the split and the two no-data rules, and the discovery
+   rule,
 #. hands the part to kd_map and then announces it on ``pw``.
 
 A move (full W, first part without data, discovery window) walks on to the
-next frame and decides again with the hold kept up, so no close falls between
-a move and the placement it leads to. A follower that fails the frame test is
-started again as the leader it would have been, from step 1. A follower moved
-to a SEI past the frame end also starts again from step 1 with the hold
-dropped, because SEI can lie several short frames ahead and a walk there with
-the hold up would exceed ``KD_MAP_CLOSE_LAT``. One decision with one move
-holds closes for 12 clocks.
+next frame and decides again with the hold kept up, so no close falls
+between a move and the placement it leads to. A follower that fails the
+frame test is started again as the leader it would have been, from step 1.
+A follower moved to a SEI past the frame end also starts again from step 1
+with the hold dropped, because SEI can lie several short frames ahead and a
+walk there with the hold up would exceed ``KD_MAP_CLOSE_LAT``. One decision
+with one move holds closes for 12 clocks.
 
 A split part ends at ``X`` or, when its data runs out first, at
 ``P + h + d``. That sum is formed in the fit step beside the fit compare, and
 the decision picks it or ``X`` with the same data compare that sets the
 part's grant, so the end adds no adder to the decision stage.
+
+A later part starts at the registered ``B`` when that lies past the frame end
+``X``. The part before it was written to the ring when kd_map took it, and
+the wait step that picks the start comes two clocks later, so ``B`` includes
+that part. A part placed at ``B`` off a frame start goes through the same
+no-data move as a first part, to the next frame start. Only a first part or
+a full-frame move jumps to SEI.
+
+kd_tl takes up a first part that must wait (timer stopped, store full) again
+from its snapshot, as it does after a lookahead hold, so
+``now + GATE_LEAD`` is taken anew. A later part waits in kd_tl_part and keeps
+its start. A time load drops every part not yet announced as the last one.
+The window is then placed again from scratch, and kd_map discards the parts
+it already holds. A window whose last part was announced is complete, and
+its link restarts through its START re-poll.
+
+The parts go to kd_bmon and kd_disc on ``pw`` as windows of their own, with
+``KD_PW_MORE`` on every part but the last. kd_ctx needs one window per link
+for the REPORT check, so kd_tl drives ``lw`` with the last part, from the
+first part's start to the last part's end. In the polling build ``lw`` is
+the ``pw`` handshake.
 
 Frame search
 ~~~~~~~~~~~~
@@ -472,10 +467,11 @@ is compared with the end. When the start lies past the frame, the search
 jumps instead of stepping one frame at a time. With ``d`` the distance from
 the next frame's start to the part's start and ``L`` that frame's length:
 
-#. the jump step starts at ``L`` (one frame) and doubles while twice the step
-   still fits in ``d`` and, before ``CHANGE``, in the frames left before it,
-#. it then halves down to one frame, and each step that fits is taken:
-   ``d`` falls by the step, and the frame number and start move on by the
+#. the jump step starts at ``L`` (one frame) and doubles while twice the
+   step still fits in ``d`` and, before ``CHANGE``, in the frames left
+   before it,
+#. it then halves down to one frame, and each step that fits is taken, so
+   ``d`` falls by the step and the frame number and start move on by the
    step's frames and length,
 #. the frame reached is tested as above. When the search stopped at
    ``CHANGE`` with the start still further on, it jumps again with
@@ -486,15 +482,12 @@ of the frame number and start, so it meets the clock of the other steps. The
 step is a shifted copy of ``L``, so no multiple of a length is stored.
 
 From the entry step to the decision, a start in W takes 8 clocks and one in
-the frame after W takes 13, two more than a linear walk. A start further on
-takes ``14 + 2g`` clocks, where ``g`` is the number of doublings, and
-``20 + 2(g0 + g1)`` when the search jumps on from ``CHANGE`` (``g0`` and
-``g1`` doublings before and after it). With both lengths at least
-``KD_FRAME_LEN_MIN`` and starts less than ``2^31`` TQ ahead, ``g0 + g1`` is
-at most 39, so a search takes at most 98 clocks, within ``KD_TL_SEARCH_MAX``
-(100). A grant behind a discovery window of 210 frames of 1024 TQ reaches
-kd_map 34 clocks after kd_tl takes it, and 50 clocks when a length change
-lies 100 frames on (kd_frame bench).
+the frame after W takes 13. A start further on takes ``14 + 2g`` clocks,
+where ``g`` is the number of doublings, and ``20 + 2(g0 + g1)`` when the
+search jumps on from ``CHANGE`` (``g0`` and ``g1`` doublings before and
+after it). With both lengths at least ``KD_FRAME_LEN_MIN`` and starts less
+than ``2^31`` TQ ahead, ``g0 + g1`` is at most 39, so a search takes at most
+98 clocks, within ``KD_TL_SEARCH_MAX`` (100).
 
 The search runs with the hold low. ``wr_frame`` reports the furthest frame
 that the window's tests have read, never less than W, so kd_frame cannot
@@ -505,210 +498,6 @@ a test that finds them changed starts the search again from step 1 with
 grid, so the search also starts again from step 1. A committed ``FRAME_LEN``
 reaches the grid at most once per commit and a frame closes at most once per
 ``FRAME_LEN``, so each restart happens at most once in a search.
-
-A later part starts at the registered ``B`` when that lies past the frame end
-``X``. The part before it was written to the ring when kd_map took it, and
-the wait step that picks the start comes two clocks later, so ``B`` includes
-that part. A part placed at ``B`` off a frame start goes through the same
-no-data move as a first part, to the next frame start. Only a first part or
-a full-frame move jumps to SEI.
-
-kd_tl takes up a first part that must wait (timer stopped, store full) again
-from its snapshot, as it does after a lookahead hold, so ``now + GATE_LEAD``
-is taken anew. A later part waits in kd_tl_part and keeps its start. A time
-load drops every part not yet announced as the last one. The window is then
-placed again from scratch, and kd_map discards the parts it already holds. A
-window whose last part was announced is complete, and its link restarts
-through its START re-poll.
-
-The parts go to kd_bmon and kd_disc on ``pw`` as windows of their own, with
-``KD_PW_MORE`` on every part but the last. kd_ctx needs one window per link
-for the REPORT check, so kd_tl drives ``lw`` with the last part, from the
-first part's start to the last part's end. In the polling build ``lw`` is the
-``pw`` handshake.
-
-Side paths
-----------
-
-Ranging
-   A commit moves an enabled FREE link to RANGING in kd_ctx. kd_disc serves
-   RANGING links one at a time, lowest index first. It sends a REGISTER
-   message and then a ranging window on ``s_disc``, watches ``pw`` for the
-   window's placement, and checks the REGISTER_ACK that kd_rpt forwards. A
-   valid answer writes the RTT into the dynamic word, moves the link to
-   ACTIVE and sets a START re-poll. Failed attempts retry after an LFSR
-   backoff. A QUARANTINED link joins the same queue once it holds no token,
-   no busy request and no pending re-poll. kd_disc then writes it to RANGING,
-   naming QUARANTINED as the old state, and ranges it like a new link.
-
-   The ranging request carries the values of its attempt. In the clock in
-   which kd_tl takes the REGISTER record, kd_disc copies ``RTT_MIN``,
-   ``RTT_MAX``, ``RTT_MAX - RTT_MIN``, ``RX_TOLERANCE`` and ``MISS_TIMEOUT``
-   into registers of the attempt. The ranging request is built from these
-   copies and from the ONU word, so kd_tl needs no parameter of its own for
-   the window size, and the ACK check and the time-out use the same copies.
-   We chose this over keeping the request on the old bank, because the old
-   bank would have to stay intact for as long as the ranging GATE waits in
-   kd_tl, which would hold back table writes in kd_ctx.
-
-   The ONU word is read from the active bank before the REGISTER record is
-   sent, and kd_disc notes the epoch of that read. When the epoch at the
-   REGISTER record differs, a commit landed in between, and kd_disc reads
-   the ONU word again before it sends the ranging request. The re-read
-   follows the record by a few clocks, while a second commit needs a whole
-   validation pass after the first one. The checker asserts that the epoch
-   does not move between the record and the re-read data.
-
-Discovery
-   kd_disc_win keeps the discovery schedule. The due time is the last request
-   time plus the period times a factor of 1, or of 2 to 5 after a collision,
-   and it is built in a three-stage pipeline, so every change to its inputs
-   (a request, a collision, a commit, a time load) masks the compare for four
-   clocks. A time load sets the last request time to the new ``now``, so no
-   due time is left on the old timeline. A due request takes the ``dgrant`` port ahead of a DEREGISTER and
-   of ranging, with its fields frozen until kd_tl takes it. kd_tl gives a
-   discovery window the placement ``now`` as its deadline and kd_gq never
-   cancels it.
-
-   kd_disc_win keeps a table of the ``KD_DISC_OPEN`` (8) discovery windows
-   whose REGISTER_REQs can still arrive. A discovery window on ``pw`` is
-   written one clock later into the lowest free entry with ``S``,
-   ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, each sum in its
-   own stage. Every entry compares its expiry with ``now`` and leaves two
-   clocks after ``now`` passes it. A time load clears the table, and a
-   window written in the same clock wins. A request holds an entry from its
-   start until its window is written (``pending_reg``, at most two: one in
-   kd_tl and one offered), and a request starts only while the entries and
-   the pending requests leave one free. A placed window therefore always
-   finds an entry.
-
-   kd_disc_rec sends the receive time of a REGISTER_REQ to the table in the
-   clock after its transfer. Each entry compares it with its two bounds, one
-   subtraction each, and registers the hit. kd_disc_rec ORs the eight hits in
-   the next clock and decides the push or the drop there, with the
-   negative-RTT check of the first clock taking precedence.
-
-Commit
-   kd_cfg validates the shadow set through its own kd_ctx port, then asks
-   kd_rpt for a cycle boundary (``commit_req``). kd_rpt holds the first
-   request that would open a new cycle and raises ``commit_hold``. kd_cfg
-   swaps when no request of the previous epoch is left, then releases the
-   held request, which is checked again against the new state. The scheme is
-   described under Epochs and banks.
-
-Drain
-   A link disabled by a commit enters DRAINING. Its REPORT or re-poll closes
-   the token without a grant. kd_cfg looks for a DRAINING link with no token,
-   no busy request and no pending re-poll, sets it FREE, queues a DRAIN_DONE
-   event and asks kd_disc to send the DEREGISTER record.
-
-Re-polls
-   kd_rpt keeps one pending entry per link (reason and serial). A new set
-   replaces the old entry. CANCEL comes from kd_gq, START from kd_disc (link
-   ranged), kd_cfg (ONU unblock, every link at once), kd_tl (time load) and a
-   0 to 1 change of ``CTRL.ENABLE``. RETIRE comes from kd_bmon. The
-   acceptance rule drops entries that no longer apply, which is why a
-   broadcast START is safe.
-
-Time load
-   ``mpcp_load`` makes kd_tl forget the tail and pulse ``tl_restart``. SEI
-   keeps its distance ahead of ``now``: the distance is taken in the load
-   clock (zero when SEI is behind) and added to the loaded time in the next,
-   so the two adds sit in separate stages. A second load in that next clock
-   keeps the distance already taken. That pulse clears every awaiting token in kd_ctx, flushes
-   kd_gq except the presented record, empties the kd_bmon list and sets a
-   START entry for every link in kd_rpt.
-
-Burst monitoring
-   kd_bmon keeps the expected windows in a FIFO of 512 entries in one
-   ``kd_ram_1r1w``. It holds nine entries in flops: the head, which retires,
-   and a cache of the ``KD_BMON_JUDGE`` (8) windows from the cursor on,
-   against which segments are judged. Segments arrive in receive order, so
-   the cursor only moves forward. It passes every window whose
-   ``E + RX_TOLERANCE`` lies before the segment start, and the segment is
-   then judged in parallel against the first two cache slots and every
-   further slot whose span ``[S - RX_TOLERANCE, E + RX_TOLERANCE]`` holds the
-   segment start. The first own window on time wins, else the first own
-   window. No loop searches the RAM. Eight slots cover every window a
-   segment can be judged against because kd_tl keeps the spacing bound
-   (specification, Grant timeline). One read per clock refills the lowest
-   cache slot that lost its entry, then the head, and when the cursor
-   advances the cache shifts down by one slot instead of reading.
-
-   A judgement takes about eight clocks: a cursor compare and step for each
-   window passed (two more when the top slot must be read after a step), one clock each for the differences against ``S`` and
-   ``E``, the tolerance compares and the outcome, and one for the actions.
-   The head's age ``now - E`` is registered every clock and compared with
-   ``MISS_TIMEOUT`` in the next, and a due head retires between two
-   segments. At 256 links with one REPORT every 32 clocks a segment arrives
-   every 16 clocks at most on average, and the unit handles one every 10
-   clocks or so, including the retirements.
-
-   The matched and cancelled flags live in two 512-bit flop vectors indexed
-   by list slot, and are cleared when the slot is written. A cancellation
-   finds its slot through a 256-entry tag RAM, written at every push with the
-   link's list position, serial and type. Discovery windows are not tagged,
-   because they share link 0 and are never cancelled. When kd_tl reclaims its
-   last window it pulses ``rc``, and kd_bmon drops the tail entry wherever it
-   is held, including a read still in flight.
-
-   The list entry keeps each window's grant and more flag. A matched GATE
-   window sends ``min(U, G)`` used and the rest wasted on ``us`` with the
-   action, both from one subtraction, and an unmatched GATE window that
-   retires sends its whole grant as wasted. A part with the more flag
-   retires without a RETIRE re-poll but still counts a miss when unmatched.
-
-   After a time load, kd_bmon keeps the start of the first window placed
-   since the load. A segment that would be judged rogue and starts before
-   that window, or arrives before any window was placed, is ignored, and the
-   watch ends with the first segment that starts at or after it.
-
-   Misses are counted in 256 8-bit flop counters, held at zero while the link
-   is not ACTIVE. A miss past ``MISS_LIMIT`` writes QUARANTINED through
-   kd_ctx's burst-monitor state port, and the count, event and interrupt
-   follow only when kd_ctx reports that the write was taken. A decoded rogue
-   source is mapped to its ONU through ``onu_vec``, which kd_ctx already keeps
-   in flops for the blocked copies, so the rare path needs no RAM read. Events
-   go through a four-entry queue, and a segment or retirement starts only
-   while the queue has room for every event the operations in flight can
-   raise.
-
-Statistics
-   kd_stat keeps its counters in two banks split by writer, granted amounts
-   from ``pr`` in one and used and wasted amounts from ``us`` in the other.
-   Each clock forms one slot per bank from the update that arrives and the
-   snapshot or CNT_CLEAR that arrives, in that order, so nothing is queued.
-   A slot takes three clocks: the RAM reads, a register stage, then the
-   saturating add and the write. The update and the snapshot read different
-   copies of the bank RAM, which take the same writes. A slot behind takes
-   the sum of the slot ahead straight from the add stage when they share a
-   link, and the RAM wrapper's write bypass covers the slot two behind, so
-   back-to-back updates of one link need no stall. 256 flop valid bits sit
-   beside each bank. A word whose bit is clear reads as zero, so CNT_CLEAR
-   clears every link in one clock and no RAM word is read before it is
-   written.
-
-   An update is in its RAM word three clocks after the event that causes it,
-   and a snapshot is answered in the same slot, so BUSY stays high for four
-   clocks. The price is the second RAM copy in each bank. One copy with the
-   snapshot queued behind the updates would let a run of presentations at
-   one per clock, as kd_gq sends after a MAC stall, push updates past
-   ``KD_STAT_LAT`` whenever software reads snapshots during the run.
-
-   kd_rpt pulses ``cycle_open`` in the clock after it decides a request that
-   opens a cycle, including a held request that its re-check drains or drops,
-   and kd_stat takes the ``now`` of the decision clock from a register. The
-   difference to the previous opening is registered and then compared with
-   the minimum and maximum in the next clock. A time load, CNT_CLEAR or a
-   rise of ``CTRL.ENABLE`` drops the previous opening time. The utilization interval
-   keeps its end time, not its start, and both of its sums are taken from
-   ``us`` (used plus wasted, and used). The record is registered before the
-   sums, so reaching the end is registered, acted on two clocks later and
-   masked meanwhile. The compare, the add of used and wasted and the 32-bit
-   saturating sums then sit in different stages, and an amount still counts
-   in the interval in which it arrived. kd_reg
-   holds ``STAT_CMD``, the snapshot words and ``UTIL_INTERVAL`` in
-   kd_reg_stat, and reads the cycle and utilization figures from kd_stat.
 
 Map builder
 -----------
@@ -743,62 +532,247 @@ closes, and it sends one map per closed frame on ``m_map``.
      - out
      - pulse with link, serial and data quanta of each GATE entry presented
 
-Window store
-   Parts are written in arrival order into one circular store of 512 words
-   (``KD_MAP_STORE``), each holding the finished map entry and the part's
-   data quanta. Parts arrive in frame order, so the windows of the closed
-   maps lie at the head of the store in close order and the parts of the
-   open frames follow them. Writes only append and reads only take the head,
-   so the intake and the map being sent never wait for each other.
+Parts are written in arrival order into one circular store of 512 words
+(``KD_MAP_STORE``), each holding the finished map entry and the part's data
+quanta. Parts arrive in frame order, so the windows of the closed maps lie at
+the head of the store in close order and the parts of the open frames follow
+them. Writes only append and reads only take the head, so the intake and the
+map being sent never wait for each other.
 
-Runs
-   A header carries its map's length, and the parts of a few hundred frames
-   can be in the store at once. We count the parts of each run of one frame
-   number. The run being written is kept in tail registers, a part of a new
-   frame pushes it into a 512-word run RAM, and the oldest run is read ahead
-   into head registers. A close of frame k takes the oldest run when its
-   number is k and no run otherwise, which gives an empty map for a frame
-   without parts. The read-ahead takes two clocks, and ``close_ready`` is low
-   meanwhile. No close can fall into the clock in which a part is taken,
-   because kd_tl holds ``close_hold`` high around every hand-over.
+A header carries its map's length, and the parts of a few hundred frames can
+be in the store at once. We therefore count the parts of each run of one
+frame number. The run being written is kept in tail registers, a part of a
+new frame pushes it into a 512-word run RAM, and the oldest run is read
+ahead into head registers. A close of frame k takes the oldest run when its
+number is k and no run otherwise, which gives an empty map for a frame
+without parts. The read-ahead takes two clocks, and ``close_ready`` is low
+meanwhile. No close can fall into the clock in which a part is taken,
+because kd_tl holds ``close_hold`` high around every hand-over.
 
-Close queue
-   A close pushes the frame's number, start, length, window count and
-   ``RTT_MAX + MAC_MARGIN`` of the bank active in the close clock into a
-   queue of four maps (``KD_MAP_CLOSE_Q``). The late deadline
-   ``F_k - RTT_MAX - MAC_MARGIN`` is formed when the map starts, which keeps
-   one adder in each stage. ``close_ready`` is low while the queue is full.
+A close pushes the frame's number, start, length, window count and
+``RTT_MAX + MAC_MARGIN`` of the bank active in the close clock into a queue
+of four maps (``KD_MAP_CLOSE_Q``). The late deadline
+``F_k - RTT_MAX - MAC_MARGIN`` is formed when the map starts, which keeps one
+adder in each stage. ``close_ready`` is low while the queue is full.
 
-Emission
-   When no map is in progress, the oldest waiting map starts. Its header
-   goes straight into the output register, and the messages taken up to
-   that clock are counted into it. The entries follow, first the windows
-   read from the store and then the messages from the 32-entry flop FIFO.
-   The store read takes one clock, so two skid slots sit
-   behind the output register and a read is issued only while the slots and
-   the read in flight leave room. One record leaves per clock while
-   ``m_map_tready`` is high, and the next map starts in the clock after the
-   previous map's last record has left.
+When no map is in progress, the oldest waiting map starts. Its header goes
+straight into the output register, and the messages taken up to that clock
+are counted into it. The entries follow, first the windows read from the
+store and then the messages from the 32-entry flop FIFO. The store read
+takes one clock, so two skid slots sit behind the output register and a
+read is issued only while the slots and the read in flight leave room. One
+record leaves per clock while ``m_map_tready`` is high, and the next map
+starts in the clock after the previous map's last record has left.
 
-Presentation and counters
-   A record is presented when it enters the output register, and
-   ``pr_valid`` is high in the first clock in which a GATE entry is
-   presented. Lateness is judged with
-   ``now`` in the first clock in which the header is presented, and
-   ``MAP_LATE`` and ``irq_deadline`` pulse in the clock after it.
-   ``GATE_SENT`` and ``MAP_SENT`` pulse in the clock after the transfer.
+A record is presented when it enters the output register, and ``pr_valid``
+is high in the first clock in which a GATE entry is presented. Lateness is
+judged with ``now`` in the first clock in which the header is presented, and
+``MAP_LATE`` and ``irq_deadline`` pulse in the clock after it. ``GATE_SENT``
+and ``MAP_SENT`` pulse in the clock after the transfer.
+
+``flush`` empties the close queue and the runs, and drops every part in the
+store except the unread windows of the map in progress, which lie at the
+head. The write pointer moves to just behind them. The message FIFO is kept.
+A part offered in the flush clock is taken and dropped, a message is kept,
+and a close is taken and dropped.
+
+Side paths
+----------
+
+Ranging
+~~~~~~~
+
+A commit moves an enabled FREE link to RANGING in kd_ctx. kd_disc serves
+RANGING links one at a time, lowest index first. It sends a REGISTER message
+and then a ranging window on ``s_disc``, watches ``pw`` for the window's
+placement, and checks the REGISTER_ACK that kd_rpt forwards. A valid answer
+writes the RTT into the dynamic word, moves the link to ACTIVE and sets a
+START re-poll. Failed attempts retry after an LFSR backoff. A QUARANTINED
+link joins the same queue once it holds no token, no busy request and no
+pending re-poll. kd_disc then writes it to RANGING, naming QUARANTINED as the
+old state, and ranges it like a new link.
+
+The ranging request carries the values of its attempt. In the clock in which
+kd_tl takes the REGISTER record, kd_disc copies ``RTT_MIN``, ``RTT_MAX``,
+``RTT_MAX - RTT_MIN``, ``RX_TOLERANCE`` and ``MISS_TIMEOUT`` into registers
+of the attempt. The ranging request is built from these copies and from the
+ONU word, so kd_tl needs no parameter of its own for the window size, and
+the ACK check and the time-out use the same copies. We chose this over
+keeping the request on the old bank, because the old bank would have to stay
+intact for as long as the ranging GATE waits in kd_tl, which would hold back
+table writes in kd_ctx.
+
+The ONU word is read from the active bank before the REGISTER record is
+sent, and kd_disc notes the epoch of that read. When the epoch at the
+REGISTER record differs, a commit landed in between, and kd_disc reads the
+ONU word again before it sends the ranging request. The re-read follows the
+record by a few clocks, while a second commit needs a whole validation pass
+after the first one. The checker asserts that the epoch does not move
+between the record and the re-read data.
+
+Discovery
+~~~~~~~~~
+
+kd_disc_win keeps the discovery schedule. The due time is the last request
+time plus the period times a factor of 1, or of 2 to 5 after a collision,
+and it is built in a three-stage pipeline, so every change to its inputs (a
+request, a collision, a commit, a time load) masks the compare for four
+clocks. A time load sets the last request time to the new ``now``, so no due
+time is left on the old timeline. A due request takes the ``dgrant`` port
+ahead of a DEREGISTER and of ranging, with its fields frozen until kd_tl
+takes it. kd_tl gives a discovery window the placement ``now`` as its
+deadline, and kd_gq never cancels it.
+
+kd_disc_win also keeps a table of the ``KD_DISC_OPEN`` (8) discovery windows
+whose REGISTER_REQs can still arrive. A discovery window on ``pw`` is
+written one clock later into the lowest free entry with ``S``,
+``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, each sum in its own
+stage. Every entry compares its expiry with ``now`` and leaves two clocks
+after ``now`` passes it. A time load clears the table, and a window written
+in the same clock wins. A request holds an entry from its start until its
+window is written (``pending_reg``, at most two: one in kd_tl and one
+offered), and a request starts only while the entries and the pending
+requests leave one free. A placed window therefore always finds an entry.
+
+kd_disc_rec sends the receive time of a REGISTER_REQ to the table in the
+clock after its transfer. Each entry compares it with its two bounds, one
+subtraction each, and registers the hit. kd_disc_rec ORs the eight hits in
+the next clock and decides the push or the drop there, with the
+negative-RTT check of the first clock taking precedence.
+
+kd_disc and kd_rpt share the ``DROP_WINDOW`` and ``DROP_MALF`` counters.
+kd_disc_rec keeps a small count of owed drops for each and emits one only in
+a clock in which kd_rpt's strobe for that counter is low.
+
+Commit and drain
+~~~~~~~~~~~~~~~~
+
+kd_cfg validates the shadow set through its own kd_ctx port, then asks kd_rpt
+for a cycle boundary (``commit_req``). kd_rpt holds the first request that
+would open a new cycle and raises ``commit_hold``. kd_cfg swaps when no
+request of the previous epoch is left, then releases the held request, which
+is checked again against the new state. The sequence is given under Epochs
+and banks.
+
+A link disabled by a commit enters DRAINING. Its REPORT or re-poll closes the
+token without a grant. kd_cfg looks for a DRAINING link with no token, no
+busy request and no pending re-poll, sets it FREE, queues a DRAIN_DONE event
+and asks kd_disc to send the DEREGISTER record.
+
+Re-polls
+~~~~~~~~
+
+kd_rpt keeps one pending entry per link (reason and serial), and a new set
+replaces the old entry. CANCEL comes from kd_gq, START from kd_disc (link
+ranged), kd_cfg (ONU unblock, every link at once), kd_tl (time load) and a
+0 to 1 change of ``CTRL.ENABLE``. RETIRE comes from kd_bmon. The acceptance
+rule drops entries that no longer apply, which is why a broadcast START is
+safe.
 
 Time load
-   ``flush`` empties the close queue and the runs, and drops every part in
-   the store except the unread windows of the map in progress, which lie at
-   the head. The write pointer moves to just behind them. The message FIFO is
-   kept. A part offered in the flush clock is taken and dropped, a message is
-   kept, and a close is taken and dropped.
+~~~~~~~~~
 
-We synthesized kd_map alone with the ASAP7 flow at 3.0 ns in the slow corner
-(before placement). It came to 16,907 cells and 16 register-file macros, with
-867 ps of worst setup slack, on the path from ``s_mq_data`` to ``s_mq_ready``.
-The worst path between registers has 2,146 ps of slack.
+``mpcp_load`` makes kd_tl forget the tail and pulse ``tl_restart``. SEI keeps
+its distance ahead of ``now``. The distance is taken in the load clock (zero
+when SEI is behind) and added to the loaded time in the next, so the two
+adds sit in separate stages. A second load in that next clock keeps the
+distance already taken. The pulse clears every awaiting token in kd_ctx,
+flushes kd_gq except the presented record, empties the kd_bmon list and sets
+a START entry for every link in kd_rpt.
+
+Burst monitoring
+~~~~~~~~~~~~~~~~
+
+kd_bmon keeps the expected windows in a FIFO of 512 entries in one
+``kd_ram_1r1w``. It holds nine entries in flops: the head, which retires,
+and a cache of the ``KD_BMON_JUDGE`` (8) windows from the cursor on, against
+which segments are judged. Segments arrive in receive order, so the cursor
+only moves forward. It passes every window whose ``E + RX_TOLERANCE`` lies
+before the segment start, and the segment is then judged in parallel against
+the first two cache slots and every further slot whose span
+``[S - RX_TOLERANCE, E + RX_TOLERANCE]`` holds the segment start. The first
+own window on time wins, else the first own window. No loop searches the
+RAM. One read per clock refills the lowest cache slot that lost its entry,
+then the head, and when the cursor advances the cache shifts down by one
+slot instead of reading.
+
+A judgement takes about eight clocks: a cursor compare and step for each
+window passed (two more when the top slot must be read after a step), one
+clock each for the differences against ``S`` and ``E``, the tolerance
+compares and the outcome, and one for the actions. The head's age
+``now - E`` is registered every clock and compared with ``MISS_TIMEOUT`` in
+the next, and a due head retires between two segments. At 256 links with
+one REPORT every 32 clocks a segment arrives every 16 clocks at most on
+average, and the unit handles one every 10 clocks or so, including the
+retirements.
+
+The matched and cancelled flags live in two 512-bit flop vectors indexed by
+list slot, and are cleared when the slot is written. A cancellation finds
+its slot through a 256-entry tag RAM, written at every push with the link's
+list position, serial and type. Discovery windows are not tagged, because
+they share link 0 and are never cancelled. When kd_tl reclaims its last
+window it pulses ``rc``, and kd_bmon drops the tail entry wherever it is
+held, including a read still in flight.
+
+The list entry keeps each window's grant and more flag. A matched GATE
+window sends ``min(U, G)`` used and the rest wasted on ``us`` with the
+action, both from one subtraction, and an unmatched GATE window that retires
+sends its whole grant as wasted. A part with the more flag retires without a
+RETIRE re-poll but still counts a miss when unmatched.
+
+After a time load, kd_bmon keeps the start of the first window placed since
+the load. A segment that would be judged rogue and starts before that
+window, or arrives before any window was placed, is ignored, and the watch
+ends with the first segment that starts at or after it.
+
+Misses are counted in 256 8-bit flop counters, held at zero while the link
+is not ACTIVE. A miss past ``MISS_LIMIT`` writes QUARANTINED through kd_ctx's
+burst-monitor state port, and the count, event and interrupt follow only
+when kd_ctx reports that the write was taken. A decoded rogue source is
+mapped to its ONU through ``onu_vec``, which kd_ctx already keeps in flops
+for the blocked copies, so the rare path needs no RAM read. Events go
+through a four-entry queue, and a segment or retirement starts only while
+the queue has room for every event the operations in flight can raise.
+
+Statistics
+~~~~~~~~~~
+
+kd_stat keeps its counters in two banks split by writer, granted amounts
+from ``pr`` in one and used and wasted amounts from ``us`` in the other.
+Each clock forms one slot per bank from the update that arrives and the
+snapshot or CNT_CLEAR that arrives, in that order, so nothing is queued. A
+slot takes three clocks: the RAM reads, a register stage, then the
+saturating add and the write. The update and the snapshot read different
+copies of the bank RAM, which take the same writes. A slot behind takes the
+sum of the slot ahead straight from the add stage when they share a link,
+and the RAM wrapper's write bypass covers the slot two behind, so
+back-to-back updates of one link need no stall. 256 flop valid bits sit
+beside each bank. A word whose bit is clear reads as zero, so CNT_CLEAR
+clears every link in one clock and no RAM word is read before it is
+written.
+
+An update is in its RAM word three clocks after the event that causes it,
+and a snapshot is answered in the same slot, so BUSY stays high for four
+clocks. The price is the second RAM copy in each bank. With one copy and the
+snapshot queued behind the updates, a run of presentations at one per clock,
+as kd_gq sends after a MAC stall, would push updates past ``KD_STAT_LAT``
+whenever software reads snapshots during the run.
+
+kd_rpt pulses ``cycle_open`` in the clock after it decides a request that
+opens a cycle, including a held request that its re-check drains or drops,
+and kd_stat takes the ``now`` of the decision clock from a register. The
+difference to the previous opening is registered and then compared with the
+minimum and maximum in the next clock. A time load, CNT_CLEAR or a rise of
+``CTRL.ENABLE`` drops the previous opening time.
+
+The utilization interval keeps its end time, not its start, and both of its
+sums are taken from ``us`` (used plus wasted, and used). The record is
+registered before the sums, so reaching the end is registered, acted on two
+clocks later and masked meanwhile. The compare, the add of used and wasted
+and the 32-bit saturating sums then sit in different stages, and an amount
+still counts in the interval in which it arrived. kd_reg holds ``STAT_CMD``,
+the snapshot words and ``UTIL_INTERVAL`` in kd_reg_stat, and reads the cycle
+and utilization figures from kd_stat.
 
 Inter-unit buses
 ----------------
@@ -894,7 +868,7 @@ taken in the clock it is valid.
      - pulse
    * - ``disc_coll``
      - kd_bmon
-     - kd_disc (joined by the next kd_disc)
+     - kd_disc
      - none
      - pulse
    * - ``us``
@@ -948,11 +922,6 @@ taken in the clock it is valid.
      - kd_disc
      - link index
      - valid/ready
-   * - ``disc_coll``
-     - kd_bmon
-     - kd_disc
-     - none
-     - pulse
    * - ``commit_req``, ``commit_hold``, ``commit_release``, ``commit_swap``
      - kd_cfg, kd_rpt
      - kd_rpt, kd_cfg, kd_ctx, kd_reg
@@ -995,24 +964,18 @@ Global parameters reach every unit as three flat vectors (``gp_shadow``,
 ``gp_bank0``, ``gp_bank1``), one 32-bit slot per parameter, read with
 ``KD_GP``. The link vectors from kd_ctx (``st_vec``, ``active_vec``,
 ``await_vec``, ``busy_vec``, ``serial_vec``, ``blocked_vec``, ``onu_vec``
-and the bank bits) are plain levels. kd_gq reads ``blocked_vec`` to cancel
-the GATE of a blocked ONU at its output stage.
-
-The counter strobes of all units are ORed into kd_reg, so two units must
-never strobe one counter in the same clock. kd_disc and kd_rpt share
-``DROP_WINDOW`` and ``DROP_MALF``. kd_disc_rec therefore keeps a small count
-of owed drops for each and emits one only in a clock in which kd_rpt's strobe
-for that counter is low.
+and the bank bits) are plain levels.
 
 Memories
 --------
 
-Every array over 4,096 bits maps to ASAP7 fakeram macros when ``KD_ASAP7`` is
-defined. Those macros have one port and no write mask, so every partial update
-is a read-modify-write in the unit that owns the RAM. We split the RAMs by
-writer so that no two main-path stages share a one-port RAM. The main path
-has fixed priority on every RAM it uses, and the auxiliary clients (software
-table commands, commit validation, ranging) wait a few clocks.
+Every array over ``KD_RAM_FLOP_BITS`` (4,096) bits maps to ASAP7 fakeram
+macros when ``KD_ASAP7`` is defined. Those macros have one port and no write
+mask, so every partial update is a read-modify-write in the unit that owns
+the RAM. We split the RAMs by writer so that no two main-path stages share a
+one-port RAM. The main path has fixed priority on every RAM it uses, and the
+auxiliary clients (software table commands, commit validation, ranging) wait
+a few clocks.
 
 .. list-table::
    :header-rows: 1
@@ -1106,9 +1069,9 @@ table commands, commit validation, ranging) wait a few clocks.
      - one read, one write
      - kd_map, one word per run of parts of one frame
 
-RAM contents are undefined after reset. Software writes a link's entry and its
-ONU's entry before enabling the link, and the hardware writes every dynamic
-and window word before it reads it.
+RAM contents are undefined after reset. Software writes a link's entry and
+its ONU's entry before enabling the link, and the hardware writes every
+dynamic and window word before it reads it.
 
 Epochs and banks
 ----------------
@@ -1131,13 +1094,13 @@ let each stage pick its values by that tag.
 * A request of the previous epoch reads through ``rd_lc_old`` and
   ``rd_op_old``, which select bank ``bank ^ flipped`` for the entry.
 
-Because one bit of epoch selects the bank, at most two epochs may be alive. kd_cfg
-counts requests per epoch between ``rq_start`` (kd_rpt) and ``rq_end``
-(kd_tl placement) and raises ``old_inflight`` while any request of the
-previous epoch remains. A swap waits for ``old_inflight`` to fall, and table
-writes from software wait as well, because the old values share the entry's
-memory. A GATE record already in kd_gq keeps its placement and is sent as
-usual.
+Because one bit of epoch selects the bank, at most two epochs may be alive.
+kd_cfg counts requests per epoch between ``rq_start`` (kd_rpt) and
+``rq_end`` (kd_tl placement) and raises ``old_inflight`` while any request
+of the previous epoch remains. A swap waits for ``old_inflight`` to fall, and
+table writes from software wait as well, because the old values share the
+entry's memory. A GATE record already in kd_gq keeps its placement and is
+sent as usual.
 
 The commit sequence is:
 
@@ -1152,13 +1115,13 @@ The commit sequence is:
    step (FREE and enabled goes to RANGING, not FREE and disabled goes to
    DRAINING).
 #. In the swap clock kd_rpt marks every live link whose bit is set in
-   ``rekey_vec``. kd_cfg_check fills that vector during validation: for every
+   ``rekey_vec``. kd_cfg_check fills that vector during validation. For every
    link that is not FREE it reads the shadow and the active entry, and it
    compares the weight, the enable bit, the effective ``F``, ``A`` and ``P``
    and the part of ``MIN_GRANT`` that can set the base, under the shadow and
    the active globals. kd_rpt sends a table request for each marked link
-   ahead of every other source and holds ``rederive_busy`` until the last one
-   has left front stage 3. kd_cfg waits for ``rederive_busy`` to fall.
+   ahead of every other source and holds ``rederive_busy`` until the last
+   one has left front stage 3. kd_cfg waits for ``rederive_busy`` to fall.
 #. kd_cfg pulses ``commit_release`` and kd_rpt checks the held request again
    against the new state.
 
@@ -1172,6 +1135,9 @@ between the table reads and the dynamic word write.
 
 In normal traffic a commit lands at the first cycle boundary after
 validation, well within the two polling cycles that the requirements allow.
+The price is the hold of the commit-point request while kd_fair takes the
+re-derivations, about 3.4 clocks per changed link, which misses the
+REPORT-to-GATE target for commits that change more than about six links.
 
 Latency budget
 --------------
@@ -1179,7 +1145,8 @@ Latency budget
 At 333 MHz a clock is 3.0 ns. At the slow corner a 32-bit add takes about
 1.1 ns and a 16x16 multiply about 1.5 ns, so each stage holds at most one
 32-bit add and compare, or one half of a 16x16 multiply. Wider multiplies are
-split over two stages, and no loop searches a RAM.
+split over two stages, and no loop searches a RAM. The budget below was set
+for weighted mode and holds the REPORT-to-GATE target of 96 clocks.
 
 =================================  ================  ======================
 unit                               latency (clocks)  new operation at least
@@ -1198,11 +1165,7 @@ factor of 1.3 in hand. kd_fair runs one operation at a time (update, then a
 multiway search of about 16 clocks), and its one divide per operation
 overlaps the next update. Fan-out from kd_fair to its 256 entries is
 registered and replicated. In limited mode the grant does not wait for
-kd_fair, so the path is shorter than the table shows. With 256 active links
-and one REPORT every 23 clocks, the latency test measured 25 clocks from
-REPORT to GATE in limited mode and 54 clocks in weighted and tiered mode.
-
-The sizes, timing and layout of the units are given under Physical design.
+kd_fair, so the path is shorter than the table shows.
 
 Physical design
 ---------------
@@ -1212,29 +1175,25 @@ The block goes through the ASAP7 OpenROAD flow from one configuration
 3.0 ns with 60 ps of setup and 15 ps of hold uncertainty. Every input and
 output has a maximum delay of 30% of the clock and a separate minimum delay
 (150 ps on inputs, -50 ps on outputs). The minimum input delay holds the
-clock-to-output time and the clock insertion delay of the launching flop. Before placement ``rst_n`` reaches
-every flop on one unbuffered net, so reset paths are left out of timing
-until the floorplan step has buffered them, and synthesis figures time data
-pins only. Setup is timed at the slow corner (WC) and hold at the fast
-corner (BC).
+clock-to-output time and the clock insertion delay of the launching flop,
+because with the clock-to-output time alone the hold repair of
+input-to-register paths ran into the resizer's buffer limit. Before
+placement ``rst_n`` reaches every flop on one unbuffered net, so reset paths
+are left out of timing until the floorplan step has buffered them, and
+synthesis figures time data pins only. Setup is timed at the slow corner
+(WC) and hold at the fast corner (BC).
 
 Synthesis
 ~~~~~~~~~
 
 ``make synth`` synthesizes one top at full size (256 links, 128 ONUs) and
-times it at the slow corner before placement. The flow flattens the design,
-so unit sizes come from ``make synth SYN_TOP=<unit>``, which synthesizes one
-unit alone with its default parameters. Cells are standard cells, without
-the RAM macros, and the area is the synthesis area of cells and macros
-together.
-
-Both builds at full size on the RTL of commit ac170b6, from ``make synth``
-and ``make synth SYN_TOP=kd_top_frame``:
+times it at the slow corner before placement. Cells are standard cells
+without the RAM macros, and the area is that of cells and macros together.
 
 .. list-table::
    :header-rows: 1
 
-   * - figure
+   * - figure (``make synth``, ``make synth SYN_TOP=kd_top_frame``)
      - kd_top_poll
      - kd_top_frame
    * - cells
@@ -1247,161 +1206,52 @@ and ``make synth SYN_TOP=kd_top_frame``:
      - 111,183.6 (macros 12,259.1)
      - 109,599.4 (macros 16,191.6)
    * - worst setup slack (ps)
-     - 498.0, ``mpcp_load`` to kd_stat's utilization end register (34 levels)
-     - 556.1, ``mpcp_load`` to kd_stat's utilization end register (36 levels)
+     - 498.0, ``mpcp_load`` to kd_stat's utilization end register
+     - 556.1, ``mpcp_load`` to kd_stat's utilization end register
    * - register to register (ps)
      - 1,060.8, kd_stat's use bank (``add_old_reg``) to ``snap_data``
      - 1,089.9, kd_tl's ``now`` to kd_frame's frame number register
    * - to an output (ps)
      - 821.8, ``mpcp_load`` to ``s_burst_tready``
      - 874.3, ``mpcp_load`` to ``s_burst_tready``
-   * - failing endpoints
-     - none
-     - none
-   * - CPU time of synthesis
-     - 5,295 s (3.2 GB peak)
-     - 4,784 s (3.1 GB peak)
+   * - CPU time and peak memory
+     - 5,295 s, 3.2 GB
+     - 4,784 s, 3.1 GB
 
-No endpoint fails at 3.0 ns in either build, so no RTL change was needed.
-The worst path of both starts at ``mpcp_load``, which the SDC gives 30% of
-the clock, and ends at kd_stat's utilization end register. The polling
-build was last synthesized whole before kd_stat joined it, at 763,511 cells
-and 765 ps.
+The flow flattens the design, so unit sizes come from
+``make synth SYN_TOP=<unit>``, which synthesizes one unit alone at full size
+with its default parameters. The kd_rpt and kd_tl rows are from the present
+RTL, and the other rows from earlier RTL of their units. kd_tl is
+synthesized with ``FRAMED`` at 0, and kd_fair with its submodules kept
+(``SYN_HIER=1``).
 
-Each unit alone at full size, from ``make synth SYN_TOP=<unit>``. The rows
-of kd_rpt, kd_alloc, kd_fair, kd_tl, kd_bmon and kd_cfg are from the RTL of
-commit ba27958, and the kd_disc row from commit d1734cd. The other units
-have not changed since their rows were measured.
+==========  ========  ======  ==========  ========================
+unit        cells     macros  area (um2)  worst setup slack (ns)
+==========  ========  ======  ==========  ========================
+kd_reg        43,503       0       5,523  +0.660
+kd_ctx        79,863      16      16,091  +0.428
+kd_rpt        75,357       0       8,914  +0.561
+kd_fair      438,686       2      50,854  +1.031
+kd_alloc      56,658       0       8,031  +0.868
+kd_tl         18,451       0       2,425  +0.829
+kd_gq         56,021       0       7,555  +0.953
+kd_map        16,891      16       6,658  +0.867
+kd_frame       2,793       0         356  +0.732
+kd_disc       17,235       0       2,243  +0.611
+kd_bmon       54,520      10       9,482  +0.901
+kd_cfg        12,717       0       1,610  +0.514
+kd_stat       12,498      12       4,988  +1.158
+==========  ========  ======  ==========  ========================
 
-.. list-table::
-   :header-rows: 1
+No endpoint fails at 3.0 ns in either build or in any unit. The worst path of
+every unit alone runs from an input, because the SDC gives each port 30% of
+the clock. Inside the block most of these ports meet registers of the
+neighbouring unit, so the unit figures are a lower bound. The epoch field of
+kd_disc's own records comes from a register for this reason, because kd_tl
+takes the bank of ``s_disc`` requests from its own ``epoch`` input.
 
-   * - unit
-     - cells
-     - macros
-     - area (um2)
-     - worst setup slack (ps)
-     - worst path
-     - register to register (ps)
-   * - kd_reg
-     - 43,503
-     - 0
-     - 5,523
-     - 659.7
-     - ``evt_valid`` to ``evt_ready``
-     - 2,279.1
-   * - kd_ctx
-     - 79,863
-     - 16
-     - 16,091
-     - 427.6
-     - ``commit_swap`` to ``bmn_st_taken``
-     - 1,913.8
-   * - kd_rpt
-     - 74,824
-     - 0
-     - 8,882
-     - 478.3
-     - ``epoch`` to the intake product register
-     - 1,263.6
-   * - kd_alloc
-     - 56,658
-     - 0
-     - 8,031
-     - 868.0
-     - ``gp_bank1`` to the stage-2 reserve register
-     - 1,638.5
-   * - kd_fair
-     - 438,686
-     - 2
-     - 50,854
-     - 1,031.2
-     - ``u_search`` to ``s_op_ready`` (hierarchy kept)
-     - 1,410.7
-   * - kd_tl
-     - 18,451
-     - 0
-     - 2,425
-     - 828.6
-     - ``mpcp_load`` to ``rq_end_valid``
-     - 1,897.9
-   * - kd_gq
-     - 56,021
-     - 0
-     - 7,555
-     - 952.9
-     - ``s_gq_data`` to ``s_gq_ready``
-     - 1,780.4
-   * - kd_map
-     - 16,891
-     - 16
-     - 6,658
-     - 867.2
-     - ``s_mq_data`` to ``s_mq_ready``
-     - 2,146.0
-   * - kd_frame
-     - 2,793
-     - 0
-     - 356
-     - 732.3
-     - ``now`` to ``close_valid``
-     - 1,941.8
-   * - kd_disc
-     - 17,235
-     - 0
-     - 2,243
-     - 610.6
-     - ``st_vec`` to ``st_wr_from``
-     - 1,759.5
-   * - kd_bmon
-     - 54,520
-     - 10
-     - 9,482
-     - 900.9
-     - ``rc_data`` to the list's cancelled bits
-     - 1,406.4
-   * - kd_cfg
-     - 12,717
-     - 0
-     - 1,610
-     - 514.3
-     - ``st_vec`` to ``cnt_inc``
-     - 1,943.7
-   * - kd_stat
-     - 12,498
-     - 12
-     - 4,988
-     - 1,157.9
-     - ``util_interval`` to ``util_seq``
-     - 1,936.9
-
-The worst path of every unit alone runs from an input to an output or to a
-register, because the SDC gives each port 30% of the clock. Inside the block
-most of these ports meet registers of the neighbouring unit, so the figures
-are a lower bound. The kd_disc row is from the present RTL, with the table
-of open discovery windows. Its worst paths run from an input to an output in
-the 1.14 ns that the two port budgets and the clock uncertainty leave: the
-link state through the ranging link's state mux to the state write
-(610.6 ps, 14 levels) and ``epoch`` through the discovery request start to
-``drain_ready`` (649.9 ps, 11 levels). The epoch field of kd_disc's own
-records comes from a register, because kd_tl takes the bank of ``s_disc``
-requests from its own ``epoch`` input, and with the field taken straight
-from ``epoch`` that path had 505.3 ps (487.2 ps worst, 17,246 cells).
-kd_tl is synthesized with ``FRAMED`` at 0. Its row includes the spacing
-ring, and the paths it adds keep 1,924.7 ps (``sei_reg`` to ``floor_reg``)
-and 1,929.6 ps (into ``bound_reg``) of register to register slack. The kd_fair row
-is the run with its submodules kept (Level unit size below).
-
-Level unit size
-~~~~~~~~~~~~~~~
-
-We synthesized kd_fair at 256 links with its submodules kept (``make synth
-SYN_TOP=kd_fair SYN_HIER=1``, RTL of commit ba27958). It comes to 438,686
-cells and 50,854 um2, with 1,031 ps of worst setup slack (``u_search`` to
-``s_op_ready``) and 1,411 ps register to register (the store RAM to the
-unserved total). No logic is optimized across the module boundaries, so the
-count is higher than the 407,162 cells of the earlier flat run. Each module's
-own cells:
+kd_fair is the largest unit. With its submodules kept
+(``make synth SYN_TOP=kd_fair SYN_HIER=1``) the cells fall as follows:
 
 .. list-table::
    :header-rows: 1
@@ -1436,121 +1286,49 @@ own cells:
      - 607
 
 The table holds 80% of the cells, 1,376 per position, of which 100 are
-flops. To split a position further, we mapped each of its operators alone
-with the same liberty files and ABC script:
+flops. Mapping each operator of one position alone with the same liberty
+files and ABC script gives these shares of a position:
 
-* the four-way entry select (96 bits): 736 cells
-* the three-way prefix-sum source select (48 bits): 261 cells
-* the 32-bit and the 16-bit prefix-sum adders: 222 and 116 cells
-* the 40-bit key compare and the 8-bit link compare: 159 and 10 cells
+* the four-way entry select (96 bits) and the three-way prefix-sum source
+  select (48 bits), 736 and 261 cells, about two thirds,
+* the 32-bit and the 16-bit prefix-sum adders, 222 and 116 cells, about a
+  fifth,
+* the 40-bit key compare and the 8-bit link compare, 159 and 10 cells,
+  about a tenth.
 
-These add up to 1,504 cells, 18% more than the 1,276 logic cells per position
-of the table, so we read them as shares. About two thirds of the table goes
-to the selects that shift the sorted entries, a fifth to the prefix-sum
-adders and a tenth to the compares.
-
-The same way, the probe multiplexers of kd_fair_search (a 64-way, a 16-way
-and a 4-way select of 89-bit table words per probe) map to 15,533 cells per
-probe, 46,600 for the three probes. Its six 16 x 16 and three 8 x 16
-products take about 1,500 cells per 16 x 16 product, and with them the
-multiplexers account for most of the module. The divider is small at 3,352
-cells, and the reciprocal table of the key pipeline adds 2,472.
+The operators add up to 1,504 cells, 18% more than the 1,276 logic cells per
+position, so we read them as shares. In kd_fair_search the probe
+multiplexers (a 64-way, a 16-way and a 4-way select of 89-bit table words
+per probe) map to 15,533 cells per probe, 46,600 for the three probes. Its
+six 16 x 16 and three 8 x 16 products take about 1,500 cells per 16 x 16
+product, and with the multiplexers they account for most of the module.
 
 Layout
 ~~~~~~
 
-``make pnr`` lays out each unit on its own, because the whole polling build
-is far past what routes in an hour. The link-sized units run at the reduced
-parameters listed in ``syn/synth.mk``, where a unit can also add defines
-(``PNR_DEFINES_<unit>``) and vertical pin layers (``PNR_PINS_VER_<unit>``).
-A unit passes when every net is routed, the router reports no DRC
-violation, and setup and hold slack are non-negative at both corners with
-the SDC's port delays. ``syn/report.tcl`` writes these figures with the
-cells and area of each run, and fails when one of them cannot be read.
-``make pnr`` fails when any unit fails.
+``make pnr`` lays out each unit on its own, because the whole design is far
+past 40,000 cells. The link-sized units run at the reduced parameters of
+``syn/synth.mk``, where a unit can also add defines (``PNR_DEFINES_<unit>``)
+and vertical pin layers (``PNR_PINS_VER_<unit>``). A unit passes when every
+net is routed, the router reports no DRC violation, and setup and hold slack
+are non-negative at both corners with the SDC's port delays.
+``syn/report.tcl`` writes these figures with the cells and area of each run,
+and fails when one of them cannot be read. ``make pnr`` fails when any unit
+fails.
 
-Many units are narrow in logic and wide in ports. kd_cfg at 128 links has
-2,805 pins on 1,270 um2 of cells, and kd_frame has 1,744 pins on 356 um2.
-The pre-floorplan step (``syn/pre_floorplan.tcl``) enlarges the core of such
-a unit until its edges give every pin four tracks and a quarter more to
-spare. Pins go on M4 at the left and right edges and on M5 and M7 at the top
-and bottom. M6 is not used, because its power stripes end in pins at the
-core edge and the pin placer does not avoid them. A unit whose logic sets
-the core keeps 40% utilization.
+Many units are narrow in logic and wide in ports (kd_cfg at 128 links has
+2,805 pins on 1,270 um2 of cells). The pre-floorplan step
+(``syn/pre_floorplan.tcl``) enlarges the core of such a unit until its edges
+give every pin four tracks and a quarter more to spare. At the placer's
+default spacing of two tracks, wide buses gathered at the edge next to their
+logic and did not route. Pins go on M4 at the left and right edges and on M5
+and M7 at the top and bottom. M6 is not used, because its power stripes end
+in pins at the core edge and the pin placer does not avoid them. kd_disc,
+kd_tl and kd_rpt also take vertical pins on M3, which cuts the core side of
+a pin-limited unit by a third. A unit whose logic sets the core keeps 40%
+utilization.
 
-A pin-limited core is mostly empty, and detailed routing still pays for its
-area. With pins on M4 and M5 alone, kd_frame had a 102.6 um core at 3.4%
-utilization, and detailed routing took 84 minutes (36 minutes of CPU) and
-4.2 GB. With M7 added the core side fell to 74.1 um, and the same step took
-29 minutes (28 minutes of CPU) and 3.0 GB. kd_cfg went from a 166.3 um to a
-120.4 um core.
-
-kd_disc, kd_tl and kd_rpt also take vertical pins on M3, which cuts the core
-side of a pin-limited unit by a third:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - pins
-     - core side, M5 and M7
-     - core side, M3, M5 and M7
-   * - kd_tl
-     - 2,838
-     - 121.8 um (14.1%)
-     - 81.4 um (31.5%)
-   * - kd_disc
-     - 3,068
-     - 131.9 um
-     - 88.2 um (25.2%)
-
-The first detailed-route iteration on the two core sizes is compared below
-with kd_disc standing in for kd_tl on the smaller core, because the M3 run
-of kd_tl had not reached detailed routing by the end of the round. The two
-units are of about the same size (17,837 and 18,993 instances in the
-router):
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - core side
-     - iteration 0
-     - violations after it
-     - peak memory
-   * - kd_tl, M5 and M7
-     - 121.8 um
-     - 57 min (43 min of CPU)
-     - 3,700
-     - 8.25 GB
-   * - kd_disc, M3, M5 and M7
-     - 88.2 um
-     - 52 min (39 min of CPU)
-     - 3,613
-     - 5.79 GB
-
-In both runs most violations after the first iteration were M2 end-of-line
-keep-outs (1,671 and 1,668), and M4 and M5 held fewer than 100 each. The smaller core also needed fewer hold buffers after
-clock tree synthesis (kd_tl 352 against 980, kd_disc 957 against 2,660).
-
-Detailed routing of kd_disc or kd_tl takes 6.3 to 8.3 GB on one thread,
-and kd_gq (28,353 cells) had 3.3 GB on two threads a few minutes into its
-first iteration. Within the 10 GB that our layout runs may hold on
-the shared machine, only one unit can be in detailed routing at a time, so
-the other runs stop when detailed routing begins and keep their global
-route (``5_1_grt.odb``) for a later run.
-
-Runs of this round
-^^^^^^^^^^^^^^^^^^
-
-Every run was started as ``make pnr PNR_UNITS=<unit> SYN_CORES=1`` on a
-clone of the branch, at most three at a time on a shared machine whose load
-held one process to about half a core, and with the parameters of
-``syn/synth.mk``. The detailed routing of kd_gq was restarted from its
-global route on two threads. kd_frame and kd_cfg were laid out in the round
-before, with pins on M4, M5 and M7 and the same SDC.
-
-Passing layouts, with slack in ps at the slow (WC) and fast (BC) corners:
+Two units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps:
 
 .. list-table::
    :header-rows: 1
@@ -1560,7 +1338,7 @@ Passing layouts, with slack in ps at the slow (WC) and fast (BC) corners:
      - cells
      - area (um2)
      - routed nets
-     - DRC violations
+     - DRC
      - setup WC
      - setup BC
      - hold WC
@@ -1587,259 +1365,46 @@ Passing layouts, with slack in ps at the slow (WC) and fast (BC) corners:
      - 32.2
 
 Cells and area count standard cells after routing, without fill and tap
-cells. In both passing units the worst setup path runs from an input to an
-output or a register (kd_frame ``now`` to ``close_valid``, kd_cfg
-``await_vec`` to ``cnt_inc``), and register-to-register paths keep more than
-1.7 ns. kd_cfg needed four detailed-route iterations (2,137, 214, 120 and 0
-violations), 90 minutes and 8.1 GB on two threads. kd_frame needed six
-(626 to 0), 29 minutes and 3.0 GB on one thread.
-
-Units that have not passed, with the furthest stage each reached:
+cells. The other units have not passed. The furthest stage each reached is:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - parameters
-     - how far it got
+     - furthest stage
    * - kd_disc
      - ``NLINK`` 128
-     - 14,566 cells after synthesis, 3,068 pins on an 88.2 um core with
-       pins on M3, M5 and M7. Hold repaired (466 endpoints, 957 buffers),
-       global route without overflow (13.9%). 3,613 violations after the
-       first detailed-route iteration and 2,049 at 60% of the second when
-       the round ended. The run goes on.
+     - global route without overflow, 2,049 violations in the second
+       detailed-route iteration when stopped
    * - kd_tl
      - default
-     - 15,812 cells after synthesis, 2,838 pins. With pins on M4, M5 and
-       M7 (121.8 um core), 3,700 violations after the first detailed-route
-       iteration, stopped early in the second because its 8.3 GB left no
-       room for another router. Rerun with pins on M3, M5 and M7 (81.4 um
-       core): hold repaired (280 endpoints, 352 buffers), global route
-       without overflow (13.0%), held at the start of detailed routing
-       until kd_disc ends.
+     - global route without overflow (pins on M3, M5 and M7), 3,700
+       violations after the first detailed-route iteration with pins on M4,
+       M5 and M7
    * - kd_gq
      - ``DEPTH`` 16
-     - 28,353 cells after synthesis, 613 pins on a 98.4 um core at 40%.
-       Hold repaired (263 endpoints, 90 buffers), global route without
-       overflow (19.2%). Stopped a few minutes into the first detailed-route
-       iteration to keep within memory, so whether the four-track pin
-       spacing lets it route is still not measured.
+     - global route without overflow, stopped in the first detailed-route
+       iteration
    * - kd_map
      - ``STORE`` 128
-     - 15,709 cells after synthesis, 1,942 pins on a 90.3 um core at 40%.
-       Hold repaired (962 endpoints,
-       1,361 buffers), global route without overflow (13.1%). Stopped at
-       the start of detailed routing to keep within memory.
+     - global route without overflow
    * - kd_ctx
      - ``NLINK`` 64, ``NONU`` 32, ``KD_RAM_FLOP_BITS`` 1024
-     - 24,501 cells and 6 macros after synthesis, 3,013 pins on a 167.9 um
-       core at 40%. Hold repaired (1,786 endpoints, 4,271 buffers). Global
-       routing was still removing overflow when the round ended, with 41
-       congested spots after 10 extra iterations. Most sit beside the RAM
-       macros, and at two read-data pins of ``u_lc0`` and ``u_lc1`` the
-       2 um halo leaves no horizontal capacity. The run stops at the start
-       of detailed routing.
+     - global route with 41 congested spots, most beside the RAM macros
    * - kd_stat
      - ``NLINK`` 128
-     - Not run in this round. In the round before, with pins on M4 and M5,
-       it had 9,472 cells on an 87.2 um core at 40% and 2,257 violations
-       after its first detailed-route iteration (52 minutes).
+     - 2,257 violations after the first detailed-route iteration, pins on M4
+       and M5
    * - kd_rpt, kd_bmon, kd_reg, kd_alloc
      - as in ``syn/synth.mk``
-     - Synthesized at their layout sizes only (table below).
+     - synthesis at the layout size
    * - kd_fair
      - ``NLINK`` 16
-     - Not run (about 60,000 cells), because no detailed-route slot was
-       left for it in the round.
+     - not run
 
-The units sized in this round, synthesized alone at their layout
-parameters (``make synth SYN_TOP=<unit> SYN_PARAMS=...``, slow corner,
-before placement):
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - parameters
-     - cells
-     - macros
-     - area (um2)
-     - worst setup slack (ps)
-   * - kd_ctx
-     - ``NLINK`` 64, ``NONU`` 32, ``-DKD_RAM_FLOP_BITS=1024``
-     - 24,495
-     - 6
-     - 11,272
-     - 543.3
-   * - kd_rpt
-     - ``NLINK`` 32
-     - 27,984
-     - 0
-     - 3,751
-     - 605.1
-   * - kd_bmon
-     - ``NLINK`` 32, ``DEPTH`` 64
-     - 27,116
-     - 2
-     - 4,126
-     - 894.0
-   * - kd_reg
-     - ``NLINK`` 32, ``NONU`` 16
-     - 36,179
-     - 0
-     - 4,817
-     - 688.2
-   * - kd_alloc
-     - ``NLINK`` 32
-     - 35,966
-     - 0
-     - 5,148
-     - 882.4
-
-kd_ctx at a quarter of the links and ONUs runs with the RAM flop limit cut
-by the same factor, so its link and ONU arrays are macros as at full size.
-At the default limit they fell into flops (12,288 bits in ``u_lw``,
-``u_ld``, ``u_op0`` and ``u_op1``) and the unit had 82,415 cells. kd_reg
-and kd_alloc shrink little below 64 links, where they had 37,443 and 39,165
-cells, because most of their logic does not follow the link count.
-
-Earlier runs
-^^^^^^^^^^^^
-
-The first runs used a minimum input delay of 50 ps, the clock-to-output time
-of the launching flop alone. Input-to-register paths then failed hold by up
-to 361 ps after clock tree synthesis, and in kd_cfg, kd_tl, kd_disc and
-kd_map the hold repair stopped at the resizer's buffer limit. The SDC now
-adds 100 ps of insertion delay of the launching flop to the minimum input
-delay.
-
-kd_gq at 16 entries is not pin-limited (613 pins on a 100 um core at 40%
-utilization), yet an earlier run of it left 7,285 violations after two hours
-of detailed routing. With the pins at the placer's default spacing of two
-tracks, the placer put each pin next to its logic, so the 179 bits of
-``s_gq_data`` and the 128 bits of ``m_gate_tdata`` gathered at the edge:
-336 of the 615 pins sat within 0.15 um of a neighbour, and the densest
-10 um of edge held 82 pins. With the pins four tracks apart, 4 pins have a
-neighbour that close and the densest 10 um holds 55.
-
-kd_fair keeps about 60,000 cells at 16 entries, the smallest table the RTL
-accepts because the table is built from groups of 16 positions, so most of
-it does not follow the table size.
-
-Gate-level check
-~~~~~~~~~~~~~~~~
-
-``make gls`` (outside CI) synthesizes the whole polling build at 32 links,
-16 ONUs and an 8-entry GATE queue, because the full netlist is past 800,000
-cells and too slow to compile and simulate. The RAM wrappers keep an array
-in flops only up to ``KD_RAM_FLOP_BITS`` bits, 4,096 by default. The
-gate-level build sets 512, an eighth like its link and ONU counts, so every
-array that is a macro at full size stays a macro. Nothing times the
-netlist, so it is mapped with the area script of ABC.
-
-The synthesis keeps every module above the ASAP7 keep size of 1,000 NAND2
-equivalents (``SYNTH_HIERARCHICAL=1``), so each unit and its larger
-submodules stay modules of their own and every cell is named by its unit.
-kd_core holds only wiring and dissolves into the top. No logic is shared
-across the kept boundaries, so the netlist is larger than the flat one of
-the last round (295,248 cells).
-
-The netlist then runs twice:
-
-* In Icarus, every flop and RAM starts unknown. ``rst_n`` is held for 8
-  clocks with the inputs idle, and from the first clock after reset for 200
-  clocks every valid, ready and interrupt output must be known. In that
-  first clock none of them may be high.
-* In Verilator, the class-based testbench runs ``link_add`` with seed 1 on
-  the netlist, with every flop and RAM word random at the start
-  (``--x-initial unique``, ``+verilator+rand+reset+2``). The bound checkers
-  and the commit probe need the RTL hierarchy, so ``KD_GLS`` leaves them
-  out. The testbench keeps its 256-link model, so the test must stay below
-  the reduced sizes. ``link_add`` uses link 5 on ONU 3.
-
-Both runs read the netlist after ``dv/gls/kd_gls_assign`` has rewritten
-it. Every combinational cell becomes one continuous assignment, with the
-expression composed from the and, or, not and buf primitives of its ASAP7
-model, and every flop (DFFHQx4) becomes a register with a rising-edge
-always block. The macros keep their behavioural models
-(``dv/gls/kd_gls_macros.v``) and the kept units stay modules. The operators
-have the X tables of the primitives, and a flop differs from the vendor UDP
-only at an unknown clock edge, which neither bench drives. We proved the
-assignment of each of the 169 combinational cell types equal to its vendor
-model with a Yosys SAT miter, with the specify blocks removed so that Yosys
-can read the models. That proof is not part of ``make gls``.
-
-We rewrote the netlist because of these measurements:
-
-* Verilator inlines every module that has a single instance, so keeping
-  the units as modules does not by itself stop it from flattening the
-  netlist.
-* Its inlining of cell instances grows faster than the netlist. kd_fair's
-  table alone (56,081 cells) took 104 CPU s and 1.2 GB as cell instances,
-  with inlining the longest step at 42 s, and 43 s and 0.45 GB as
-  assignments. With the gates
-  as assignments but the 37,424 flops still instances of a flop model, the
-  whole netlist ran for nine CPU minutes without its memory growing, and we
-  stopped it.
-* The whole netlist as cell instances held 3.5 GB after six minutes in
-  Verilator's front end and was stopped. With ``--hierarchical`` and each
-  unit a hierarchical block it exceeded 3.2 GB, because every child run
-  parses the whole file list again while the parent holds its own memory.
-* iverilog with the vendor cell models needs 3.9 GB, against 2.5 GB for
-  the rewritten netlist. It had exceeded a 3.3 GB limit while the framed
-  synthesis ran beside it.
-
-The rewritten netlist needs 2.8 GB in Verilator, and the testbench with it
-needs more than 3.5 GB. The netlist is therefore compiled alone into a
-library that carries the top's name (``--lib-create kd_top_poll``), and the
-testbench links it through the generated wrapper. The library takes
-``+verilator+rand+reset`` from the testbench's command line. We checked this
-on a small library holding one 16-bit register, which started random with
-the value 2 and at zero with 0.
-
-The netlist has no X assignments, so ``--x-assign`` makes no difference to
-it. Its C++ is compiled with ``-O1`` and the slow files with ``-O0``, as
-for the RTL, in the 141 files of Verilator's default output split, which
-``NPROC`` jobs compile in parallel. Other optimization levels were not
-measured.
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - result
-     - CPU s
-     - peak memory
-   * - synthesis at 32 links, 16 ONUs, 8 GATE entries, units kept
-     - 368,241 cells (37,424 of them flops) and 28 macros, 56,305 um2
-     - 633
-     - 1.2 GB
-   * - rewrite (``kd_gls_assign``)
-     - 330,817 gates as assignments, 37,424 flops as always blocks
-     - 9
-     - 14 MB
-   * - reset from X in Icarus (``gls_reset``)
-     - passed
-     - 126 to build, 25 to run
-     - 2.5 GB
-   * - Verilator build of the netlist library
-     - 137 MB of C++
-     - 256 to verilate, 1,333 to compile
-     - 2.8 GB
-   * - Verilator build of the testbench
-     - testbench and the library's wrapper
-     - 3 to verilate, 457 to compile
-     - 0.4 GB
-   * - ``link_add`` 1 on the netlist in Verilator
-     - passed, ranging done at clock 8,655, 241 us simulated
-     - 44
-     - 21 MB
-
-Each step was run alone on the RTL of commit ac170b6, with a full-size
-synthesis running beside it. A whole ``make gls`` on the same RTL then
-passed both checks in 1,912 s (1,819 CPU s), with the netlist's C++ taken
-from the compiler cache. Once the synthesis had ended, we also ran the
-reset check on the netlist as synthesized with the vendor cell models and
-their UDP flops, outside ``make gls``. It passed (iverilog 116 CPU s at
-3.9 GB, vvp 70 CPU s at 1.4 GB).
+Detailed routing of a unit of about 15,000 cells (kd_disc, kd_tl) needs 6.3
+to 8.3 GB on one thread, so only one unit fits in detailed routing at a time
+within the 10 GB allowed to layout runs. kd_reg and kd_alloc stay near 36,000
+cells at 32 links and kd_fair near 60,000 at its smallest table of 16
+entries, because most of their logic does not follow the link count.
