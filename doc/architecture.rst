@@ -659,6 +659,15 @@ token without a grant. kd_cfg looks for a DRAINING link with no token, no
 busy request and no pending re-poll, sets it FREE, queues a DRAIN_DONE event
 and asks kd_disc to send the DEREGISTER record.
 
+Table commands
+~~~~~~~~~~~~~~
+
+kd_reg_tbl runs ``LINK_CMD`` and ``ONU_CMD`` on one engine through kd_reg's
+own kd_ctx port, and takes a waiting link command first. A read command
+loads the staging words and snapshots the link's state, serial, awaiting,
+busy and bank bits from the kd_ctx vectors and its dynamic word from the RAM,
+so the fields of one read come from clocks a few apart.
+
 Re-polls
 ~~~~~~~~
 

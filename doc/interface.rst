@@ -28,9 +28,8 @@ While ``rst_n`` is low, and in the first clock after it rises, no port
 accepts a transfer: ``s_rpt_tready``, ``s_burst_tready``,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and
 ``m_gate_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
-From the second clock after reset every port works. In other words, no
-transfer takes place at the first rising edge of ``clk`` at which ``rst_n`` is
-sampled high, and ``now`` stays 0 until that edge.
+From the second clock after reset every port works, and ``now`` stays 0
+until the first rising edge of ``clk`` at which ``rst_n`` is sampled high.
 
 After reset:
 
@@ -40,9 +39,8 @@ After reset:
 * no ONU is blocked, every counter is 0, both FIFOs are empty,
 * the polling cycle number is 0 and no link is marked served.
 
-RAM contents are never assumed. Software must write a link's configuration
-and its ONU's parameters before it enables the link, and the hardware writes
-every dynamic RAM word before it reads it.
+Software must write a link's configuration and its ONU's parameters before
+it enables the link, because table contents are undefined after reset.
 
 Ports
 -----
@@ -351,9 +349,9 @@ ACTIVE and its ONU is not blocked. Only active links are granted.
      - the link holds no token, no request and no pending re-poll
 
 The commit transitions are applied to every link in the clock of the commit.
-When two units change one link's state in one clock, the commit wins, then
-the intake, then the burst monitor, then ranging, then the drain check. Every other state change
-names the state it expects and is ignored if the link is no longer in it.
+When two units change one link's state in one clock, the order of Requests
+that meet applies. Every other state change names the state it expects and
+is ignored if the link is no longer in it.
 
 Grant token
 -----------
@@ -765,9 +763,7 @@ CANCEL re-poll with the window's serial. REGISTER and DEREGISTER records have
 a deadline of the ``now`` at which the timeline took them and are never
 cancelled. Deadlines of records that have left need not rise, because a
 record placed later with a longer RTT can have an earlier deadline than one
-already sent. A record leaves before an earlier-queued one only if its
-deadline is earlier.
-A full queue stops the timeline. ``GATE_SENT`` counts records that leave.
+already sent. A full queue stops the timeline. ``GATE_SENT`` counts records that leave.
 
 Frames and maps (framed build)
 ------------------------------
@@ -886,17 +882,12 @@ with a RETIRE re-poll. The others retire silently, but an unmatched one still
 counts ``BURST_MISS`` and one miss.
 
 Frame search. The timeline finds the frame of a part's start from the frame
-of the last part handed over (or from C when that frame has closed) by
-checking that frame and then stepping by power-of-two multiples of the frame
-length, first doubling and then halving the step, so the steps taken are
-those of the binary form of the distance in frames. Frames before the one
-from which a committed ``FRAME_LEN`` change applies are stepped with their own
-length, up to that frame, and the frames from it on with the new length. From
-the clock in which a part enters the search to the decision on its frame
-takes at most ``KD_TL_SEARCH_MAX`` (100) clocks, whatever the distance in
-frames. The search starts again, once for each, when the frame under test
-closes or a committed ``FRAME_LEN`` change reaches the frame grid during the
-search. The polling build has no frame search.
+of the last part handed over, or from C when that frame has closed. From the
+clock in which a part enters the search to the decision on its frame takes at
+most ``KD_TL_SEARCH_MAX`` (100) clocks, whatever the distance in frames. The
+search starts again, once for each, when the frame under test closes or a
+committed ``FRAME_LEN`` change reaches the frame grid during the search. The
+polling build has no frame search.
 
 Nothing is cancelled in this build and the timeline never reclaims a window,
 because there is no deadline per window and every window placed is sent in
@@ -1276,9 +1267,8 @@ places it (its placed-window record is taken), with its ``S``,
 ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, both parameters
 being those active in the placement clock. The entry leaves when ``now``
 passes ``E + RX_TOLERANCE + RTT_MAX`` (wrap-safe compare), at most 4 clocks
-after ``now`` has passed it, and a commit that lands meanwhile does not
-change it. A time load empties the table, also a load of the value ``now``
-already holds.
+after ``now`` has passed it. A time load empties the table, also a load of
+the value ``now`` already holds.
 
 A discovery request counts against the table from the clock in which it
 starts until its window is placed. A request that falls due while the
@@ -1293,10 +1283,8 @@ A REGISTER_REQ whose receive time is earlier than its timestamp is dropped as
 comes first. Otherwise the REGISTER_REQ is taken when its receive time lies
 in ``[S, E + RX_TOLERANCE]`` of any window in the table, and while
 ``DISC_PERIOD`` is zero it is always taken. A REGISTER_REQ that is not taken
-is dropped as ``DROP_WINDOW``, also when the table is empty. Every entry of
-the table is checked in parallel, a few clocks after the record's ``s_rpt``
-transfer. A window is therefore seen by every REGISTER_REQ whose ``s_rpt``
-transfer comes while ``now`` is at least 4 TQ before its
+is dropped as ``DROP_WINDOW``, also when the table is empty. A window is
+seen by every REGISTER_REQ whose ``s_rpt`` transfer comes while ``now`` is at least 4 TQ before its
 ``E + RX_TOLERANCE + RTT_MAX``, and by none whose transfer comes 8 clocks or
 more after ``now`` has passed it. Every REGISTER_REQ counts ``REG_REQ``. A
 taken REGISTER_REQ is pushed into the registration FIFO as stated under
@@ -1409,9 +1397,7 @@ saturate at 2^32 - 1. An amount counts in the interval in which it reaches
 the statistics unit, and one that arrives in the first clock in which
 ``now`` has reached the end still counts in the interval that ends. The
 measurement runs on while ``CTRL.ENABLE`` is 0, and ``CNT_CLEAR`` leaves it
-alone. ``UTIL_GRANTED / I`` is the port's granted
-utilization, the figure the tests compare with the granted data time on the
-receive timeline.
+alone. ``UTIL_GRANTED / I`` is the port's granted utilization.
 
 Registers
 ---------
@@ -1423,13 +1409,12 @@ write address or data is accepted only after the previous write response,
 and read data follows the read address by two clocks. A write to ``COMMIT``
 while a table command is still running completes, with its response, only
 after that command, so validation never sees a half-written entry.
-``LINK_CMD`` and ``ONU_CMD`` keep separate BUSY bits and share one engine,
-which serves a waiting link command first. Reads and writes of
+``LINK_CMD`` and ``ONU_CMD`` keep separate BUSY bits, and when both are
+waiting the link command is served first. Reads and writes of
 an address not listed return ``SLVERR``, with read data 0 and the write
 ignored. A write to a read-only register is ignored with ``OKAY``. Write
 strobes are honoured on read-write registers and ignored by command
-registers. A read and a write that arrive in the same clock are both served,
-and the read returns the value from before the write.
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -1699,8 +1684,7 @@ and marks the entry dirty. A read command loads the staging words from the
 shadow copy (the active copy for an entry that is not dirty) or, with bit 8
 set, from the active copy, and snapshots the link's status and dynamic words.
 ``BUSY`` reads 1 from the command write until the staging words are valid or
-the write is done. The status fields of one read are taken within a few clocks
-of each other and the order against hardware updates in those clocks is free.
+the write is done.
 
 Global parameters
 ~~~~~~~~~~~~~~~~~
@@ -2000,9 +1984,9 @@ Requests that meet
    * - shadow write against a commit
      - the write waits until the commit has landed or failed, so it belongs
        to the next commit
-   * - table read against a hardware update
-     - each field is a snapshot from one clock; the order against an update
-       in the same few clocks is free
+   * - table read command against a hardware update
+     - the status fields of one read are taken within a few clocks of each
+       other, and the order against an update in those clocks is free
    * - REPORT against a re-poll for one link
      - the intake takes one first; the other stalls until the token is
        updated and is then checked against it, so at most one is granted
@@ -2010,17 +1994,14 @@ Requests that meet
      - decided once, when the record would move to the output register; a
        presented record is always sent
    * - commit against an open discovery window
-     - the commit lands at the cycle boundary as usual; the placed window
-       keeps its place and its entry in the open-window table
+     - as stated under Discovery
    * - commit against a ranging attempt
      - the attempt keeps the values active when its REGISTER record was
        taken; the commit applies from the next attempt
    * - discovery request against a full open-window table
-     - the request waits until an entry leaves; no placed window is ever
-       missing from the table
+     - as stated under Discovery
    * - REGISTER_REQ against a discovery window leaving the table
-     - as stated under Discovery; a REGISTER_REQ that comes within a few
-       clocks of the window leaving may or may not see it
+     - as stated under Discovery
    * - time load against outstanding windows
      - as stated under Time load; nothing placed before the load is
        retired, missed or reclaimed afterwards
@@ -2028,7 +2009,7 @@ Requests that meet
      - commit, then intake, then burst monitor, then ranging, then drain
        check
    * - AXI4-Lite read and write in the same clock
-     - both served; the read sees the value before the write
+     - both served, and the read returns the value from before the write
    * - interrupt cause and its W1C clear in the same clock
      - the bit stays set
    * - counter increment and ``CNT_CLEAR`` in the same clock
@@ -2036,10 +2017,8 @@ Requests that meet
    * - staging-word write and the result of a table read command in the
        same clock
      - the read result is kept and the software write is lost
-   * - statistics update and ``STAT_CMD`` on one link
-     - ordered by the clock in which each reaches the statistics unit, the
-       update first when they arrive together; nothing is lost or counted
-       twice
+   * - statistics update and ``STAT_CMD`` or ``CNT_CLEAR``
+     - as stated under Statistics
    * - frame close and a window being handed over
      - the close waits until the window is in its map, so no window enters
        a closed frame
