@@ -104,8 +104,8 @@ within the outcomes that remain possible:
   the link's carry becomes a range that each observed grant narrows until it
   is exact again.
 * Placement happens between the REPORT's ``s_rpt`` transfer and the GATE's
-  ``m_gate`` transfer. The model predicts ``S`` exactly when SEI or the
-  bundle tail sets the start. When ``t + RTT`` sets it, the scoreboard checks
+  ``m_gate`` transfer. When SEI or the bundle tail sets the start, the model
+  predicts ``S`` exactly. When ``t + RTT`` sets it, the scoreboard checks
   that ``S - RTT - GATE_LEAD`` lies within the values ``now`` took in that
   interval, and the model continues from the observed ``S``.
 * Around a commit that changes ``RX_TOLERANCE`` both spacing bounds are kept.
@@ -188,8 +188,8 @@ Test plan
 Each line of ``dv/tests.list`` is one run, ``<test> <seed>`` on the polling
 build or ``frame:<test> <seed>`` on the framed build, optionally followed by
 ``xfail <reason>``. A line that carries ``xfail`` is a known issue. Its
-failure is listed and not counted. Every test runs the four invariants and
-ends with the counter and event comparison.
+failure is listed and not counted. Every test with traffic runs the four
+invariants and ends with the counter and event comparison.
 
 Registers, bring-up and steady state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,8 +628,10 @@ Unit benches
 ~~~~~~~~~~~~
 
 Each unit bench (``dv/unit/<bench>``) compares its unit with a model written
-in the bench, runs backpressure and a reset in mid-traffic, and fails when a
-phase it needs was not reached. It prints ``TEST PASSED kd_<bench>_unit``.
+in the bench, or with ``kd_level_model`` for kd_fair, and fails when a phase
+it needs was not reached. The kd_tl, kd_gq, kd_fair and kd_map benches also
+reset the unit in mid-traffic. A bench prints
+``TEST PASSED kd_<bench>_unit``.
 
 .. list-table::
    :header-rows: 1
@@ -724,8 +726,8 @@ least-squares lines cross, for the split with at least three points a side
 and the smallest residual. The slope below must be within 0.15 of 1 and
 above within 0.1 of ``N(r + g) / (Gmax + N(r + g))`` = 0.164. The extra
 delay ``e`` (pipeline delay plus ``GATE_LEAD`` less ``r``) moves the knee by
-``rho_th(RTT + e) - rho_th(RTT)``, which must stay below 0.004. At s = 8 a
-priori bound on ``e`` does not pass (s = 4 is the largest that does), so the
+``rho_th(RTT + e) - rho_th(RTT)``, which must stay below 0.004. At s = 8 the
+a-priori bound on ``e`` does not pass (s = 4 is the largest that does), so the
 test measures ``e`` from the cycles below the knee and fails on its shift.
 ``MAC_MARGIN`` is 2 TQ and ``GATE_LEAD`` 10 TQ, the smallest that passes the
 MARGIN check.
@@ -787,8 +789,8 @@ out of the testbench and the checkers, while the cover properties stay.
 Points of every instance, of both builds and of the unit benches add up to
 one count. The target fails when the lines or the branches of all RTL files
 together are below 90%, a cover property is neither hit nor waived, a run
-fails, a passing run left no data, or a waiver no longer matches its line or
-waives a point that was hit. A unit below 90% is marked but does not fail the
+other than an xfail run fails, a passing run left no data, or a waiver no
+longer matches its line or waives a point that was hit. A unit below 90% is marked but does not fail the
 target on its own.
 
 Exclusions
@@ -1003,10 +1005,10 @@ task (``make formal``)  engine                    depth  result
 ``kd_tl cover``         smtbmc yices              16     7 of 7 reached
 ======================  ========================  =====  ================
 
-Each proof fails on a faulty copy of its unit: kd_gq inserting a new record
-ahead of equal deadlines fails the prove task at step 5, and kd_tl starting a
-leader at ``t + RTT_i`` without looking at SEI fails the no-overlap assertion
-at step 14.
+``make formal`` on a faulty copy of each unit fails as it should. kd_gq
+inserting a new record ahead of equal deadlines fails the prove task at step
+5, and kd_tl starting a leader at ``t + RTT_i`` without looking at SEI fails
+the no-overlap assertion at step 14.
 
 Protocol models
 ---------------
@@ -1138,10 +1140,6 @@ synthesis                         368,241 cells (37,424 flops), 28 macros
 reset from X in Icarus            passed
 ``link_add`` 1 in Verilator       passed
 ================================  ============================================
-
-Each of the 169 combinational cell types was shown equal to its vendor model
-with a Yosys SAT miter, and the reset check also passed once on the netlist
-with the vendor cell models. Neither is part of ``make gls``.
 
 Continuous integration
 ----------------------
