@@ -1256,8 +1256,9 @@ No endpoint fails at 3.0 ns in either build or in any unit. The worst path of
 every unit alone runs from an input, because the SDC gives each port 30% of
 the clock. Inside the block most of these ports meet registers of the
 neighbouring unit, so the unit figures are a lower bound. The epoch field of
-kd_disc's own records comes from a register for this reason, because kd_tl
-takes the bank of ``s_disc`` requests from its own ``epoch`` input.
+kd_disc's own records comes from a register, so that ``epoch`` does not run
+through kd_disc to its outputs. This is safe because kd_tl takes the bank of
+``s_disc`` requests from its own ``epoch`` input.
 
 kd_fair is the largest unit. With its submodules kept
 (``make synth SYN_TOP=kd_fair SYN_HIER=1``) the cells fall as follows:
