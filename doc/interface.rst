@@ -960,11 +960,20 @@ its end, the values of ``RTT_MIN``, ``RTT_MAX``, ``RX_TOLERANCE`` and
 ``MISS_TIMEOUT`` and its ONU's ``laser_on``, ``sync``, ``report``,
 ``laser_off`` and ``guard`` that were active in the clock in which the
 timeline takes the attempt's REGISTER record. These frozen values size and
-place the ranging window, judge its REGISTER_ACK and time the attempt out. A
-commit that lands during an attempt applies from the next attempt. The other
+place the ranging window, judge its REGISTER_ACK and time the attempt out.
+A commit that lands before that clock applies to the attempt. A commit that
+lands in that clock or later applies from the next attempt, because the
+values of a commit become active in the clock after it. The other
 parameters of the placement (``GATE_LEAD``, ``MAC_MARGIN`` and
 ``LOOKAHEAD``) are those of the clock in which the timeline takes the
 ranging window's request, as for a discovery window.
+
+At most one commit lands while a REGISTER record waits for the timeline.
+After such a commit, the next commit is held at its cycle boundary until the
+timeline has taken the REGISTER record and the ranging unit has read the
+ONU entry again, a few clocks after the take. Ranging holds a commit in no
+other case, so a commit that lands before the REGISTER record is offered to
+the timeline, or in the clock in which the timeline takes it, holds none.
 
 A REGISTER_ACK for the link is valid when its LLID matches, its NACK bit is
 clear, its receive time lies in ``[S, E + RX_TOLERANCE]`` of the ranging
@@ -1071,7 +1080,9 @@ in which case it is ignored. The commit proceeds as follows.
    intake holds the next request that would open a new cycle, or it is idle
    while no link is active or while ``CTRL.ENABLE`` is 0. The commit also waits until no request of an
    older epoch than the current one remains between the intake and the
-   timeline, so it lands at the first boundary after both.
+   timeline, and while ranging holds it back after a commit that landed
+   during a REGISTER record's wait (Registration and ranging). It lands at
+   the first boundary after all of these.
 #. In one clock every global shadow value becomes active, every dirty table
    entry becomes active, and the epoch increments. ``COMMITS`` increments and
    ``IRQ_STATUS.COMMIT`` is set.
