@@ -21,6 +21,7 @@ module kd_cfg #(
     input  wire                   commit_sw,
     output wire                   commit_req,
     input  wire                   commit_hold,
+    input  wire                   swap_defer,
     input  wire                   rederive_busy,
     output wire [      NLINK-1:0] rekey_vec,
     output wire                   commit_release,
@@ -193,7 +194,8 @@ module kd_cfg #(
   reg release_reg;
 
   // The swap is decided on next-clock counts so that old_inflight is already low in the swap clock.
-  wire swap_go = (commit_reg == C_PENDING) & commit_hold &
+  // kd_disc defers it while a ranging attempt reads the ONU word of its REGISTER record's epoch.
+  wire swap_go = (commit_reg == C_PENDING) & commit_hold & ~swap_defer &
       (previous_next == {COUNT_W{1'b0}}) & ~commit_swap_reg;
 
   always @(posedge clk) begin

@@ -123,6 +123,7 @@ module kd_core #(
   wire                          cfg_done;
   wire                          cfg_fail;
   wire                          old_inflight;
+  wire                          dsc_swap_defer;
   wire                          rq_start_valid;
   wire [       `KD_EPOCH_W-1:0] rq_start_epoch;
   wire                          rq_end_valid;
@@ -649,6 +650,7 @@ module kd_core #(
       .commit_sw        (commit_sw),
       .commit_req       (commit_req),
       .commit_hold      (commit_hold),
+      .swap_defer       (dsc_swap_defer),
       .rederive_busy    (rederive_busy),
       .rekey_vec        (rekey_vec),
       .commit_release   (commit_release),
@@ -800,6 +802,8 @@ module kd_core #(
       .ctrl_enable   (ctrl_enable),
       .gp_bank0      (gp_bank0),
       .gp_bank1      (gp_bank1),
+      .commit_swap   (commit_swap),
+      .swap_defer    (dsc_swap_defer),
       .st_vec        (st_vec),
       .await_vec     (await_vec),
       .busy_vec      (busy_vec),

@@ -111,13 +111,13 @@ module kd_disc_win (
         settle_reg <= settle_reg - 1'b1;
       end
 
-      // A request that has started cannot be delayed, so a collision reported from
-      // its start to the clock the timeline takes it delays the next one.
       // A time load counts as a request, so no due time is left on the old timeline
       if (sent || time_jump) begin
         last_req_reg <= now;
       end
 
+      // A request that has started cannot be delayed, so a collision reported from
+      // its start to the clock the timeline takes it delays the next one.
       if (sent) begin
         coll_seen_reg    <= disc_coll | coll_sending_reg;
         coll_sending_reg <= 1'b0;

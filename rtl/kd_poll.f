@@ -25,6 +25,7 @@ rtl/kd_cfg_check.v
 rtl/kd_cfg.v
 rtl/kd_disc_rec.v
 rtl/kd_disc_win.v
+rtl/kd_disc_range.v
 rtl/kd_disc.v
 rtl/kd_bmon_list.v
 rtl/kd_bmon.v

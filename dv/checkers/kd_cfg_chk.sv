@@ -9,6 +9,7 @@ module kd_cfg_chk #(
 
     // COMMIT
     input wire                   commit_hold,
+    input wire                   swap_defer,
     input wire                   rederive_busy,
     input wire                   commit_swap,
     input wire                   commit_release,
@@ -51,6 +52,9 @@ module kd_cfg_chk #(
   a_swap_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_swap |-> commit_hold && !old_inflight);
+
+  a_swap_not_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_swap |-> !$past(swap_defer));
 
   a_swap_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) commit_swap |=> !commit_swap);
@@ -185,6 +189,7 @@ bind kd_cfg kd_cfg_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .commit_hold   (commit_hold),
+    .swap_defer    (swap_defer),
     .rederive_busy (rederive_busy),
     .commit_swap   (commit_swap),
     .commit_release(commit_release),

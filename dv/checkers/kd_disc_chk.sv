@@ -11,6 +11,7 @@ module kd_disc_chk #(
 
     input wire [`KD_EPOCH_W-1:0] epoch,
     input wire                   epoch_odd,
+    input wire                   swap_defer,
     input wire                 ctrl_enable,
     input wire [`KD_GP_VW-1:0] gp_bank0,
     input wire [`KD_GP_VW-1:0] gp_bank1,
@@ -48,11 +49,7 @@ module kd_disc_chk #(
 
     input wire        evt_valid,
     input wire        evt_ready,
-    input wire [31:0] evt_data,
-
-    // ATTEMPT STATE
-    input wire                   registered_reg,
-    input wire [`KD_EPOCH_W-1:0] op_epoch_reg
+    input wire [31:0] evt_data
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -81,6 +78,20 @@ module kd_disc_chk #(
   reg [`KD_RTT_W-1:0] take_rtt_max_reg;
 
   wire grant_take = m_grant_valid && m_grant_ready;
+
+  // ONU WORD READS
+  // The word's bank is picked between the grant and the answer, so every epoch seen
+  // from the grant through the answer must be the one of the grant.
+  reg onu_read_open_reg;
+  reg [`KD_EPOCH_W-1:0] onu_read_epoch_reg;
+  reg [`KD_LINK_W-1:0] onu_read_index_reg;
+  reg onu_read_moved_reg;
+  reg onu_word_valid_reg;
+  reg onu_word_mixed_reg;
+  reg [`KD_EPOCH_W-1:0] onu_word_epoch_reg;
+  reg [`KD_LINK_W-1:0] onu_word_index_reg;
+
+  wire onu_read_take = aux_valid && aux_ready && !aux_write && aux_tgt == `KD_TGT_ONU;
 
   // DISCOVERY TRACKERS
   // A discovery request is judged in its first clock against the parameters of the
@@ -161,6 +172,28 @@ module kd_disc_chk #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      onu_read_open_reg  <= 1'b0;
+      onu_word_valid_reg <= 1'b0;
+    end else begin
+      if (onu_read_take) begin
+        onu_read_open_reg  <= 1'b1;
+        onu_read_epoch_reg <= epoch;
+        onu_read_index_reg <= aux_index;
+        onu_read_moved_reg <= 1'b0;
+      end else if (onu_read_open_reg && aux_rvalid) begin
+        onu_read_open_reg  <= 1'b0;
+        onu_word_valid_reg <= 1'b1;
+        onu_word_mixed_reg <= onu_read_moved_reg || epoch != onu_read_epoch_reg;
+        onu_word_epoch_reg <= onu_read_epoch_reg;
+        onu_word_index_reg <= onu_read_index_reg;
+      end else if (onu_read_open_reg && epoch != onu_read_epoch_reg) begin
+        onu_read_moved_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (grant_take && grant_type == `KD_GT_REGISTER) begin
       take_epoch_reg   <= epoch;
       take_rtt_min_reg <= rtt_min;
@@ -215,14 +248,16 @@ module kd_disc_chk #(
       m_grant_data[`KD_GR_GRANT] ==
       {{(`KD_Q_W - `KD_RTT_W) {1'b0}}, take_rtt_max_reg - take_rtt_min_reg} &&
       !m_grant_data[`KD_GR_BUNDLE]);
-  // The ONU entry of a ranging request is read in the epoch of its REGISTER record,
-  // again after the record when a commit landed between the first read and the record
+  // The last ONU word read before a ranging request is its ONU's, read whole in the
+  // epoch of the REGISTER record
   a_range_onu_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_grant_valid && grant_type == `KD_GT_RANGE |-> op_epoch_reg == take_epoch_reg);
-  a_reread_in_epoch :
+      m_grant_valid && grant_type == `KD_GT_RANGE |-> onu_word_valid_reg && !onu_word_mixed_reg &&
+      onu_word_epoch_reg == take_epoch_reg &&
+      onu_word_index_reg == {1'b0, m_grant_data[`KD_GR_ONU]});
+  a_defer_for_register :
   assert property (@(posedge clk) disable iff (!rst_n)
-      registered_reg && aux_rvalid |-> epoch == take_epoch_reg);
+      swap_defer |-> register_sent_reg || m_grant_valid && grant_type == `KD_GT_REGISTER);
   a_no_grant_in_messages :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_grant_valid && grant_type != `KD_GT_RANGE && grant_type != `KD_GT_DISC |->
@@ -297,7 +332,7 @@ module kd_disc_chk #(
   c_commit_before_range :
   cover property (@(posedge clk) disable iff (!rst_n) register_sent_reg && epoch != $past(epoch));
   c_onu_read_again :
-  cover property (@(posedge clk) disable iff (!rst_n) registered_reg && aux_rvalid);
+  cover property (@(posedge clk) disable iff (!rst_n) swap_defer && onu_read_take);
 
 endmodule
 
@@ -310,6 +345,7 @@ bind kd_disc kd_disc_chk #(
     .mpcp_load     (mpcp_load),
     .epoch         (epoch),
     .epoch_odd     (epoch[0]),
+    .swap_defer    (swap_defer),
     .ctrl_enable   (ctrl_enable),
     .gp_bank0      (gp_bank0),
     .gp_bank1      (gp_bank1),
@@ -339,7 +375,5 @@ bind kd_disc kd_disc_chk #(
     .aux_rvalid    (aux_rvalid),
     .evt_valid     (evt_valid),
     .evt_ready     (evt_ready),
-    .evt_data      (evt_data),
-    .registered_reg(registered_reg),
-    .op_epoch_reg  (op_epoch_reg)
+    .evt_data      (evt_data)
 );
