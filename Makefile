@@ -12,7 +12,7 @@ BUILD     ?= build
 
 # SELECTION
 LINT_BUILDS  := poll frame    # one rtl/kd_<build>.f and top kd_top_<build> each
-UNIT_BENCHES := tl gq fair bmon disc_win map frame stat   # dv/unit/<unit>/ with top kd_<unit>_tb
+UNIT_BENCHES := tl gq fair bmon disc_win disc_range map frame stat   # dv/unit/<unit>/ with top kd_<unit>_tb
 MUTANT_UNITS := kd_ctx kd_cfg kd_disc kd_rpt kd_reg kd_tl kd_gq kd_alloc kd_fair kd_bmon kd_stat kd_map  # units whose rows of dv/mutants.tsv run in CI
 
 # COMPILER CACHE
