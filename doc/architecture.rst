@@ -552,12 +552,20 @@ Ranging
    kd_tl, which would hold back table writes in kd_ctx.
 
    The ONU word is read from the active bank before the REGISTER record is
-   sent, and kd_disc notes the epoch of that read. When the epoch at the
-   REGISTER record differs, a commit landed in between, and kd_disc reads
-   the ONU word again before it sends the ranging request. The re-read
-   follows the record by a few clocks, while a second commit needs a whole
-   validation pass after the first one. The checker asserts that the epoch
-   does not move between the record and the re-read data.
+   offered. Any ``commit_swap`` from the grant of that read on marks the word
+   stale. A word found stale when it returns is read again at once, before
+   the record is offered. A word that goes stale while the record waits for
+   kd_tl is read again after kd_tl takes the record. From the first stale
+   clock in that wait until the second read returns, kd_disc raises
+   ``swap_defer`` and kd_cfg lands no commit, so the word always belongs to
+   the epoch of the take. The defer is driven from registers only. We kept
+   the first read ahead of the record so that a commit is held only when
+   one has already landed during the record's wait.
+
+   The attempts run in kd_disc_range. kd_disc keeps the discovery
+   schedule, the record intake, the deregistration of drained links, the
+   LFSR and the sharing of the ``dgrant`` and ``dsc_aux`` ports between
+   them.
 
 Discovery
    kd_disc_win keeps the discovery schedule. The due time is the last request
@@ -592,7 +600,8 @@ Commit
    kd_cfg validates the shadow set through its own kd_ctx port, then asks
    kd_rpt for a cycle boundary (``commit_req``). kd_rpt holds the first
    request that would open a new cycle and raises ``commit_hold``. kd_cfg
-   swaps when no request of the previous epoch is left, then releases the
+   swaps when no request of the previous epoch is left and kd_disc raises no
+   ``swap_defer``, then releases the
    held request, which is checked again against the new state. The scheme is
    described under Epochs and banks.
 
@@ -955,9 +964,14 @@ taken in the clock it is valid.
      - pulse
    * - ``commit_req``, ``commit_hold``, ``commit_release``, ``commit_swap``
      - kd_cfg, kd_rpt
-     - kd_rpt, kd_cfg, kd_ctx, kd_reg
+     - kd_rpt, kd_cfg, kd_ctx, kd_reg, kd_disc
      - none
      - level and pulse, see Epochs and banks
+   * - ``swap_defer``
+     - kd_disc
+     - kd_cfg
+     - none
+     - level, see Ranging
    * - ``rq_start``, ``rq_end``, ``sync_end``
      - kd_rpt, kd_tl, kd_alloc
      - kd_cfg

@@ -3,7 +3,8 @@ Kaltern-DBA verification
 
 We sign off the block with one class-based SystemVerilog testbench around
 ``kd_top_poll``, run in Verilator 5.052, unit benches for the hardest
-units (kd_tl, kd_gq, kd_fair, kd_bmon and the discovery schedule kd_disc_win),
+units (kd_tl, kd_gq, kd_fair, kd_bmon, the discovery schedule kd_disc_win
+and the ranging attempts kd_disc_range),
 bound SVA checkers in every unit, SymbiYosys proofs
 of kd_tl and kd_gq at 4 links, two Murphi models of the protocols, and a set
 of RTL mutants. Expected values come from a transaction-level reference model
@@ -1474,6 +1475,21 @@ the newest, no edge was probed from both sides, or no window cleared by a
 time load was probed. Seeds 1 to 4 pass. Three faults put into kd_disc_win by
 hand were each caught by seed 1: an open start edge, a time load that leaves
 the table alone, and a room check that ignores the requests in flight.
+
+The kd_disc_range bench (``dv/unit/disc_range``) ranges one link over and
+over and lands commits at random, each one giving other RTT bounds and
+another ONU word. It plays kd_cfg, which swaps one clock after a pending
+commit meets its boundary without ``swap_defer``, and kd_ctx, which picks the
+bank of an ONU read one to four clocks after the grant. Long stalls of the
+grant port keep REGISTER records waiting. It checks that every ranging
+request carries the RTT bounds and the ONU word of the epoch in which its
+REGISTER record was taken, that at most one commit lands while a REGISTER
+record waits, and that ``swap_defer`` is high exactly from the clock after
+such a commit until the ONU word read after the take returns. The bench
+fails unless it saw a word read again after the take, a word read again
+before the offer, a commit in a take clock and a held commit. Seed 1 runs
+4,000 attempts and passes. Three faults put in by hand were each caught: no
+defer, no second read before the offer, and no second read after the take.
 
 The kd_frame bench (``dv/unit/frame``) checks kd_frame against a model of
 the timer and kd_tl's framed placement against a model of the placement

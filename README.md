@@ -116,7 +116,7 @@ The limited-mode and P2 sweeps of the reference paper's section IV.C, measured b
 
 The P2 knee measures 0.043 against 0.037 from equation (22). Below it the weighted-mode cycle of the backlogged link is about 19 TQ longer than the paper's, which alone moves the threshold to 0.042, and only two points lie below the knee. `knee_limited` runs at time scale 8 and `knee_p2` measures two cycles a point after its warm-up, because above the knee the budget fixes the cycle. `knee_p2` checks the curve above the knee against equation (23), within 0.5 points.
 
-Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt row (with the intake's wait for the re-polls of unserved links) and the kd_tl row (with the spacing bound) are from the present RTL, the kd_alloc, kd_bmon, kd_cfg and kd_fair rows from the round before, kd_disc from its last change (the register on its records' epoch field), and the other rows from earlier runs of units that have not changed since. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`); its table takes 352,330 cells and its search 65,510, and the architecture document (Synthesis) breaks them down further.
+Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt row (with the intake's wait for the re-polls of unserved links) and the kd_tl row (with the spacing bound) are from the present RTL, the kd_alloc, kd_bmon, kd_cfg and kd_fair rows from the round before, kd_disc from its last change (the ranging attempts moved into kd_disc_range, with the commit defer), and the other rows from earlier runs of units that have not changed since. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`); its table takes 352,330 cells and its search 65,510, and the architecture document (Synthesis) breaks them down further.
 
 | unit | cells | macros | area (µm²) | worst setup slack (ns) |
 | --- | --- | --- | --- | --- |
@@ -129,7 +129,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 | kd_gq | 56,021 | 0 | 7,555 | +0.953 |
 | kd_map | 16,891 | 16 | 6,658 | +0.867 |
 | kd_frame | 2,793 | 0 | 356 | +0.732 |
-| kd_disc | 17,235 | 0 | 2,243 | +0.611 |
+| kd_disc | 17,047 | 0 | 2,223 | +0.555 |
 | kd_bmon | 54,520 | 10 | 9,482 | +0.901 |
 | kd_cfg | 12,717 | 0 | 1,610 | +0.514 |
 | kd_stat | 12,498 | 12 | 4,988 | +1.158 |
@@ -139,7 +139,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - CI misses its time limits. The last `bash .ci/run` on a clean clone with an empty HOME and cold compiler caches, on eight cores loaded by layout and synthesis runs (load 11 to 17, so with `TEST_TIMEOUT=3000` instead of 900), ran `make test` in 3,345 s wall and 13,309 CPU s (95 passed, one failed and since mended, see below, one xfail; 10,750 CPU s in the runs themselves), lint, elab and formal beside it in 223, 288 and 547 s wall (51, 79 and 207 CPU s), and coverage in 5 s. Its `make mutants` was stopped by a process clean-up during the session and was run again alone on the same clone: 785 s wall and about 3,460 CPU s, 29 killed and m029 waived. That is about 17,000 CPU s in all, so a 2-core machine would need about 140 minutes against the 90-minute limit and would be stopped at 120, while an idle 8-core machine should take about 40 minutes against the 30-minute aim. The largest runs are `steady_256` (655 CPU s), `frame:long_window` (624), `fair_tiered` (524), `fair_weighted` (512), `frame:steady_256` (501) and `frame:map_full` (406). The framed 256-link tests range one link a frame, and `steady_256` keeps the usual bring-up because most of the windows it checks come from it, while the other nine polling 256-link tests range their links with every REPORT lost at the MAC, which about halves their run. Sorting Verilator's symbol-table includes and compiling the class files in groups took the instrumented `kd_tb` and four unit benches from 1,286 to 905 CPU s from an empty cache and a full mutant compile from about 685 to 322.
 - The REPORT-to-GATE target of 96 clocks is missed by REPORTs held at a commit that re-derives more than about six links: 124 clocks for 16 links and 919 for 256 (`commit_hold`, `commit_latency`). The intake and kd_fair take about 3.4 clocks per re-derived link. A second attempt sent the re-derivations back to back, so that kd_fair's rate of one table request every 2 clocks set the hold (103 clocks for 16 links, 581 for 256), but on it `ledger_binds_tiered` exceeded the hold bound it stated and `reconfig_weighted` failed a scoreboard order check, both untraced, so it was not taken into the design. The target stays missed; meeting it for large commits would take a level table that kd_fair updates in back-to-back clocks or a second table built before the commit point.
 - One known failure, listed as `xfail` in `dv/tests.list`: `frame:time_load_presented` finds no window starting too early at its loads, but in three attempts it found no moment for its second load with the ranging window still in flight after the `FRAME_LEN` commit had landed and the last map sent holding a frame of the old length, so the shortened-frame case of review finding DR-21 is shown only in the kd_frame bench. Its polling-build twin `time_load_presented` passes.
-- Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and between that record and the ranging unit's read of the ONU word) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
+- Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and one landing while that record waits for the timeline, so that the ONU word is read again after it) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
 - `disc_overlap_windows_256` read back a polling cycle of 4,346 TQ in the last full run, below the 5,000 TQ `DISC_PERIOD` it used, although it had passed its check that the cycle is longer than the period before. The change of this round that shortened the cycle was not traced. The test now uses a period of 3,500 TQ, so that it still places discovery windows more often than once a cycle, and passed with it (cycle 4,345 TQ).
 - A REPORT that waits in the intake's input register for the re-polls of unserved links is dropped as disabled if `CTRL.ENABLE` falls meanwhile, while the reference model counts it at its `s_rpt` transfer. The tests hold the MAC for 4 clocks before they disable the block, which keeps them clear of this, and `restart_repolls` switches its sources to on-off traffic after the restart, because with silent sources REPORTs came faster than weighted mode takes them and queued at the MAC. The model also takes all the re-polls released by the enable at once and does not interleave the REPORTs of unserved links with them, which is harmless while those re-polls carry no demand.
 - The reference model can count a RETIRE re-poll that the block leaves pending when it lands next to the write of `CTRL.ENABLE` = 0 at the end of a test, so `REPOLL` would read one below the model. `commit_in_ranging` met this with an earlier stimulus and no test meets it now.
@@ -159,7 +159,6 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `make gls` runs one test (`link_add`, seed 1) and the reset check on a netlist of 32 links and 16 ONUs, so the full-size design is not simulated at gate level. Both runs read the netlist after `dv/gls/kd_gls_assign` has rewritten its cells as assignments from the primitives of the ASAP7 models, not the vendor models themselves, because Verilator's build of the cell instances went past 3.2 GB with an inlining step that grows faster than the netlist, and iverilog with the vendor models needs 3.9 GB. The reset check with the vendor models, run once outside `make gls`, passed too. The bound checkers and the commit probe are left out at gate level. A whole `make gls` took 1,819 CPU s with the netlist's C++ in the compiler cache, and compiling that C++ takes another 1,333 CPU s without it.
 - The timeline spaces each window with the `RX_TOLERANCE` active at its placement (specification, Grant timeline, Spacing bound), so after a commit that raises `RX_TOLERANCE` the windows already in the expected-window list keep the older spacing until they retire. In that time a segment of one of them that lies more than the old tolerance from its start can still be judged against too few windows, which can count an on-time burst as a miss or, next to another ONU's windows, raise a rogue alarm. `bmon_spacing_raise` sends exactly on time until those windows have retired, so the transition itself is not tested. A later split part moved to the bound is reached only in the kd_frame bench, because zero grants are never split at the top level.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
-- A second commit that lands between a ranging attempt's REGISTER record and the ranging unit's read of the ONU word would give the attempt the newer overheads. A checker assertion (`a_reread_in_epoch`) fires if it happens, and no test reaches that path.
 - The 48-bit statistics counters reach saturation only in the kd_stat bench (2^24 + 2 updates of the largest grant), because the top-level tests cannot reach 2^48 quanta.
 - The reference model cannot see a few internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and checks those grants within the two possible outcomes. It keeps cancelled GATEs out of its expected-window list.
 - Row m029 of the mutant table is waived as equivalent, and the other 29 rows were killed in the last `make mutants`, with the kd_tl rows at their lines after the spacing bound (m018 on the now-snapshot block, which also takes `RX_TOLERANCE`). No row has been drawn since, so the open discovery-window table, the burst monitor's window cache, the frame search, the spacing ring and the intake's wait for re-polls carry no mutant row yet.
