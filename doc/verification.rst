@@ -1487,8 +1487,8 @@ REGISTER record was taken, that at most one commit lands while a REGISTER
 record waits, and that ``swap_defer`` is high exactly from the clock after
 such a commit until the ONU word read after the take returns. The bench
 fails unless it saw a word read again after the take, a word read again
-before the offer, a commit in a take clock and a held commit. Seed 1 runs
-4,000 attempts and passes. Three faults put in by hand were each caught: no
+before the offer, a commit in a take clock and a held commit. Seeds 1 to 4
+run 4,000 attempts each and pass. Three faults put in by hand were each caught: no
 defer, no second read before the offer, and no second read after the take.
 
 The kd_frame bench (``dv/unit/frame``) checks kd_frame against a model of

@@ -359,7 +359,10 @@ module kd_disc_range_tb;
     end
   end
 
+  int seed;
+
   initial begin
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     repeat (4) @(posedge clk);
     rst_n <= 1;
     while (n_ranges < ATTEMPTS && errors < 10) @(posedge clk);
