@@ -665,6 +665,15 @@ reset the unit in mid-traffic. A bench prints
        loads, with the bench placing windows up to 1,500 clocks late
      - no early request, the collision factor, a full table holds requests,
        every REGISTER_REQ hits exactly inside ``[S, E + RX_TOLERANCE]``
+   * - ``disc_range``
+     - one link ranged over and over, random commits with other RTT bounds
+       and ONU words, long grant stalls that keep REGISTER records waiting,
+       bank picks one to four clocks after a read's grant
+     - every ranging request carries the RTT bounds and ONU word of the
+       epoch of its REGISTER take, at most one commit lands while a record
+       waits, ``swap_defer`` exactly from the clock after such a commit to
+       the return of the read after the take; fails unless every case was
+       seen
    * - ``frame``
      - the frame timer and kd_tl's framed placement with grid changes,
        discovery windows over 210 frames and time loads

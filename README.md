@@ -47,7 +47,7 @@ The test command is `make ci`, and `bash .ci/run` installs what CI needs and run
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` with the waivers in `rtl/kd_lint.vlt`, and slang with `-Wextra -Werror`, over both builds |
-| `make test` | builds the top-level testbench (`dv/tb`) once per build and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon, kd_disc_win, kd_map, kd_frame and kd_stat (`dv/unit`) with coverage, runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
+| `make test` | builds the top-level testbench (`dv/tb`) once per build and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon, kd_disc_win, kd_disc_range, kd_map, kd_frame and kd_stat (`dv/unit`) with coverage, runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
 | `make coverage` | judges the coverage data of the passing runs: at least 90% of the RTL's lines and branches, and every cover point of the checkers hit or waived in `dv/coverage_waivers.txt` (`COV_REUSE=1` reuses the last `make test`) |
 | `make elab` | Yosys (`read_slang`) elaborates both tops and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of kd_gq and kd_tl with 4 links (`formal/`) |
@@ -123,7 +123,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 | kd_gq | 56,021 | 0 | 7,555 | +0.953 |
 | kd_map | 16,891 | 16 | 6,658 | +0.867 |
 | kd_frame | 2,793 | 0 | 356 | +0.732 |
-| kd_disc | 17,235 | 0 | 2,243 | +0.611 |
+| kd_disc | 17,047 | 0 | 2,223 | +0.555 |
 | kd_bmon | 54,520 | 10 | 9,482 | +0.901 |
 | kd_cfg | 12,717 | 0 | 1,610 | +0.514 |
 | kd_stat | 12,498 | 12 | 4,988 | +1.158 |
@@ -144,7 +144,6 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `make gls` runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
 - After a commit that raises `RX_TOLERANCE`, windows already in the expected-window list keep the older spacing until they retire, so an on-time burst far from its start can count as a miss or raise a rogue alarm, and `bmon_spacing_raise` does not test that transition.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
-- A second commit between a ranging attempt's REGISTER record and the re-read of the ONU word would give the attempt newer overheads, which `a_reread_in_epoch` asserts against and no test reaches.
 - The 48-bit statistics counters saturate only in the kd_stat bench, because the top-level tests cannot reach 2^48 quanta.
 - The reference model checks a few grants within two outcomes, because it cannot see some internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and it keeps cancelled GATEs out of its expected-window list.
 - The reference model takes every re-poll released by an enable at once without interleaving REPORTs of unserved links, which is harmless only while those re-polls carry no demand.
