@@ -49,7 +49,7 @@ module kd_ctx #(
     input wire [`KD_LINK_W-1:0] tk_accept_link,
     input wire                  tk_accept_drain,
     input wire                  pw_valid,
-    // Only the link, serial and window times of a placed window are read here.
+    // Only the type, link, serial and window times of a placed window are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `KD_PW_W-1:0] pw_data,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -117,12 +117,8 @@ module kd_ctx #(
   localparam NCLIENT = 3;
   localparam CL_W = 2;
 
-  // Bank selection follows the readers' old flags, not the epoch. The ONU and bundle fields of
-  // a placed window are not stored here.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Bank selection follows the readers' old flags, not the epoch.
   wire [    `KD_EPOCH_W-1:0] epoch_unused = epoch;
-  wire [        `KD_ONU_W:0] pw_unused = {pw_data[`KD_PW_BUNDLE], pw_data[`KD_PW_ONU]};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // AUX SLOT
   reg                        run_reg;
@@ -143,7 +139,7 @@ module kd_ctx #(
   wire                       slot_lw = slot_valid_reg && slot_tgt_reg == `KD_TGT_WIN;
   wire                       aux_go;
 
-  // Written ONU's blocked bit, with an unblock in the same clock applied
+  // Written ONU's blocked bit, with a block or unblock in the same clock applied
   wire [      `KD_ONU_W-1:0] slot_wr_onu = slot_wdata_reg[`KD_LC_ONU];
   wire                       slot_wr_onu_blocked;
 
