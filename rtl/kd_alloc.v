@@ -9,19 +9,13 @@ module kd_alloc #(
     input wire clk,
     input wire rst_n,
 
-    // Only the allocation parameters are used out of the two banks.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KD_GP_VW-1:0] gp_bank0,
     input wire [`KD_GP_VW-1:0] gp_bank1,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // REQUESTS IN
     input  wire                s_req_valid,
     output wire                s_req_ready,
-    // The reciprocal and the kind are not used here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`KD_RQ_W-1:0] s_req_data,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // LEVEL OPERATIONS AND RESULTS
     output wire                m_op_valid,
@@ -42,7 +36,7 @@ module kd_alloc #(
 
     // CANCELLED GATES
     input wire                cx_valid,
-    // The serial is not needed for the ledger credit.
+    // The link and serial are not needed for the ledger credit.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KD_CX_W-1:0] cx_data
     /* verilator lint_on UNUSEDSIGNAL */
@@ -203,7 +197,7 @@ module kd_alloc #(
   // Both differences are formed before the base is known, and the base
   // comparison picks one, to keep a single carry chain in the stage.
   reg                   s4_valid_reg;
-  // The demand, tier values and unserved count are spent by now.
+  // Only the fields of the level operation and the ticket are read from the request here.
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [  `KD_RQ_W-1:0] s4_req_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -291,7 +285,7 @@ module kd_alloc #(
     s4_ticket
   };
 
-  // Operations wait here for kd_fair.
+  // Operations wait here for kd_fair. Only the full and empty flags of the queue are used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(OP_DEPTH+1)-1:0] op_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -347,6 +341,7 @@ module kd_alloc #(
   wire level_empty;
   wire share_busy;
 
+  // Only the full and empty flags of the two queues are used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(WAIT_DEPTH+1)-1:0] wait_count;
   wire [$clog2(WAIT_DEPTH+1)-1:0] level_count;
@@ -462,7 +457,6 @@ module kd_alloc #(
   reg [`KD_Q_W-1:0] ledger_budget_reg;
   reg [`KD_Q_W-1:0] left_reg;
   reg [`KD_Q_W:0] credit_reg;  // cancelled quanta not yet returned
-  reg last_valid_reg;
   reg [`KD_ONU_W-1:0] last_onu_reg;
 
   wire ledger_step = advance & s6_valid_reg;
@@ -470,13 +464,10 @@ module kd_alloc #(
   wire s6_opens = s6_ticket_reg[TK_NEWCYC] | ~ledger_valid_reg | (s6_cycle != ledger_cycle_reg);
   wire [`KD_Q_W-1:0] left_now = s6_opens ? s6_budget : left_reg;
 
-  // Only the signs and the low bits of the differences are used.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [RESERVE_W+1:0] after_need = {{(RESERVE_W + 2 - `KD_Q_W) {1'b0}}, left_now} -
       {1'b0, s6_need_reg};
   wire [RESERVE_W:0] after_reserve = {{(RESERVE_W + 1 - `KD_Q_W) {1'b0}}, left_now} -
       {1'b0, s6_reserve};
-  /* verilator lint_on UNUSEDSIGNAL */
   wire fits = ~after_need[RESERVE_W+1];
   wire reserve_fits = ~after_reserve[RESERVE_W];
 
@@ -510,10 +501,8 @@ module kd_alloc #(
     if (!rst_n) begin
       ledger_valid_reg <= 1'b0;
       credit_reg       <= {(`KD_Q_W + 1) {1'b0}};
-      last_valid_reg   <= 1'b0;
     end else if (ledger_step) begin
       ledger_valid_reg <= 1'b1;
-      last_valid_reg   <= 1'b1;
       if (s6_opens) begin
         credit_reg <= {(`KD_Q_W + 1) {1'b0}};
       end else begin
@@ -552,7 +541,7 @@ module kd_alloc #(
   assign grant_word[`KD_GR_CYCLE]  = s6_cycle;
   assign grant_word[`KD_GR_GRANT]  = grant;
   assign grant_word[`KD_GR_RTT]    = s6_ticket_reg[TK_RTT+:`KD_RTT_W];
-  assign grant_word[`KD_GR_BUNDLE] = last_valid_reg & (last_onu_reg == s6_onu);
+  assign grant_word[`KD_GR_BUNDLE] = ledger_valid_reg & (last_onu_reg == s6_onu);
   assign grant_word[`KD_GR_OP]     = s6_ticket_reg[TK_OP+:`KD_OP_W];
 
   always @(posedge clk) begin
