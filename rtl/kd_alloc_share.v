@@ -35,6 +35,8 @@ module kd_alloc_share #(
   localparam QUOT_W = 32;  // floor((w * L + c) / 2^16) stays below 2^32
 
   // CARRY STORAGE
+  // The carry is read on entry and written back three stages later without a bypass. That is
+  // safe only because the intake keeps at most one granting request per link in flight.
   reg [`KD_FRAC_W-1:0] carry_mem[0:NLINK-1];  // contents are never reset
   reg [NLINK-1:0] carry_kept_reg;  // zero carry until first written
 
