@@ -52,87 +52,86 @@ module kd_fair #(
   // KEY PIPELINE
   // The key floor(D * 2^16 / w) is floor(D * R / 2^32) with the reciprocal R = ceil(2^48 / w),
   // exact for 24-bit D. R has 49 bits only for weight 1, which takes D * 2^16 directly.
-  reg ka_valid_reg;
-  reg [`KD_FO_W-1:0] ka_op_reg;
-  reg kb_valid_reg;
-  reg [`KD_FO_W-1:0] kb_op_reg;
-  reg [RW-1:0] kb_recip_reg;
-  reg kc_valid_reg;
-  reg [`KD_FO_W-1:0] kc_op_reg;
-  reg kc_unit_reg;
-  reg [31:0] kc_prod_reg[0:2];  // D[15:0] times the three 16-bit parts of R
-  reg [23:0] kc_prod_high_reg[0:2];  // D[23:16] times the three 16-bit parts of R
-  reg kd_valid_reg;
-  reg [`KD_FO_W-1:0] kd_op_reg;
-  reg kd_unit_reg;
+  reg key_a_valid_reg;
+  reg [`KD_FO_W-1:0] key_a_op_reg;
+  reg key_b_valid_reg;
+  reg [`KD_FO_W-1:0] key_b_op_reg;
+  reg [RW-1:0] key_b_recip_reg;
+  reg key_c_valid_reg;
+  reg [`KD_FO_W-1:0] key_c_op_reg;
+  reg key_c_unit_reg;
+  reg [31:0] key_c_prod_reg[0:2];  // D[15:0] times the three 16-bit parts of R
+  reg [23:0] key_c_prod_high_reg[0:2];  // D[23:16] times the three 16-bit parts of R
+  reg key_d_valid_reg;
+  reg [`KD_FO_W-1:0] key_d_op_reg;
+  reg key_d_unit_reg;
   // The product bits below 2^32 fall out of the key.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [33:0] kd_mid_reg;  // product bits from 2^16 up, without the part of weight 2^32
+  reg [33:0] key_d_mid_reg;  // product bits from 2^16 up, without the part of weight 2^32
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [KW-1:0] kd_upper_reg;  // product bits from 2^32 up, without the carry from below
+  reg [KW-1:0] key_d_upper_reg;  // product bits from 2^32 up, without the carry from below
 
   wire slot_free;
-  wire load = kd_valid_reg & slot_free;
-  wire kd_free = ~kd_valid_reg | load;
-  wire kc_free = ~kc_valid_reg | kd_free;
-  wire kb_free = ~kb_valid_reg | kc_free;
-  wire ka_free = ~ka_valid_reg | kb_free;
-
+  wire load = key_d_valid_reg & slot_free;
+  wire key_d_free = ~key_d_valid_reg | load;
+  wire key_c_free = ~key_c_valid_reg | key_d_free;
+  wire key_b_free = ~key_b_valid_reg | key_c_free;
+  wire key_a_free = ~key_a_valid_reg | key_b_free;
 
   wire [RW-1:0] recip;
 
   kd_fair_recip u_recip (
-      .weight(ka_op_reg[`KD_FO_WEIGHT]),
+      .weight(key_a_op_reg[`KD_FO_WEIGHT]),
       .recip (recip)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ka_valid_reg <= 1'b0;
-      kb_valid_reg <= 1'b0;
-      kc_valid_reg <= 1'b0;
-      kd_valid_reg <= 1'b0;
+      key_a_valid_reg <= 1'b0;
+      key_b_valid_reg <= 1'b0;
+      key_c_valid_reg <= 1'b0;
+      key_d_valid_reg <= 1'b0;
     end else begin
-      if (ka_free) ka_valid_reg <= s_op_valid & s_op_ready;
-      if (kb_free) kb_valid_reg <= ka_valid_reg;
-      if (kc_free) kc_valid_reg <= kb_valid_reg;
-      if (kd_free) kd_valid_reg <= kc_valid_reg;
+      if (key_a_free) key_a_valid_reg <= s_op_valid & s_op_ready;
+      if (key_b_free) key_b_valid_reg <= key_a_valid_reg;
+      if (key_c_free) key_c_valid_reg <= key_b_valid_reg;
+      if (key_d_free) key_d_valid_reg <= key_c_valid_reg;
     end
   end
 
-  wire [QW-1:0] kb_demand = kb_op_reg[`KD_FO_DEMAND];
+  wire [QW-1:0] key_b_demand = key_b_op_reg[`KD_FO_DEMAND];
   integer i;
 
   always @(posedge clk) begin
-    if (ka_free & s_op_valid) ka_op_reg <= clean(s_op_data);
+    if (key_a_free & s_op_valid) key_a_op_reg <= clean(s_op_data);
 
-    if (kb_free & ka_valid_reg) begin
-      kb_op_reg <= ka_op_reg;
-      kb_recip_reg <= recip;
+    if (key_b_free & key_a_valid_reg) begin
+      key_b_op_reg <= key_a_op_reg;
+      key_b_recip_reg <= recip;
     end
 
-    if (kc_free & kb_valid_reg) begin
-      kc_op_reg   <= kb_op_reg;
-      kc_unit_reg <= kb_recip_reg[RW-1];
+    if (key_c_free & key_b_valid_reg) begin
+      key_c_op_reg   <= key_b_op_reg;
+      key_c_unit_reg <= key_b_recip_reg[RW-1];
       for (i = 0; i < 3; i = i + 1) begin
-        kc_prod_reg[i] <= kb_demand[15:0] * kb_recip_reg[16*i+:16];
-        kc_prod_high_reg[i] <= kb_demand[QW-1:16] * kb_recip_reg[16*i+:16];
+        key_c_prod_reg[i] <= key_b_demand[15:0] * key_b_recip_reg[16*i+:16];
+        key_c_prod_high_reg[i] <= key_b_demand[QW-1:16] * key_b_recip_reg[16*i+:16];
       end
     end
 
-    if (kd_free & kc_valid_reg) begin
-      kd_op_reg <= kc_op_reg;
-      kd_unit_reg <= kc_unit_reg;
-      kd_mid_reg <= {2'd0, kc_prod_reg[1]} + {10'd0, kc_prod_high_reg[0]} +
-          {18'd0, kc_prod_reg[0][31:16]};
-      kd_upper_reg <= {8'd0, kc_prod_reg[2]} + {16'd0, kc_prod_high_reg[1]} +
-          {kc_prod_high_reg[2], 16'd0};
+    if (key_d_free & key_c_valid_reg) begin
+      key_d_op_reg <= key_c_op_reg;
+      key_d_unit_reg <= key_c_unit_reg;
+      key_d_mid_reg <= {2'd0, key_c_prod_reg[1]} + {10'd0, key_c_prod_high_reg[0]} +
+          {18'd0, key_c_prod_reg[0][31:16]};
+      key_d_upper_reg <= {8'd0, key_c_prod_reg[2]} + {16'd0, key_c_prod_high_reg[1]} +
+          {key_c_prod_high_reg[2], 16'd0};
     end
   end
 
-  wire [QW-1:0] kd_demand = kd_op_reg[`KD_FO_DEMAND];
-  wire [KW-1:0] kd_sum = kd_upper_reg + {22'd0, kd_mid_reg[33:16]};
-  wire [KW-1:0] kd_key = kd_unit_reg ? {kd_demand, {FW{1'b0}}} : kd_sum;
+  wire [QW-1:0] key_d_demand = key_d_op_reg[`KD_FO_DEMAND];
+  wire [KW-1:0] key_d_sum = key_d_upper_reg + {22'd0, key_d_mid_reg[33:16]};
+  wire [KW-1:0] load_key = key_d_unit_reg ? {key_d_demand, {FW{1'b0}}} : key_d_sum;
 
   // UPDATE SLOT
   // One operation at a time: a compare clock, then a write clock once no search reads the
@@ -175,9 +174,9 @@ module kd_fair #(
 
   always @(posedge clk) begin
     if (load) begin
-      slot_op_reg <= kd_op_reg;
-      slot_live_reg <= live_reg[kd_op_reg[LINK_AW-1:0]];
-      slot_served_reg <= served_reg[kd_op_reg[LINK_AW-1:0]];
+      slot_op_reg <= key_d_op_reg;
+      slot_live_reg <= live_reg[key_d_op_reg[LINK_AW-1:0]];
+      slot_served_reg <= served_reg[key_d_op_reg[LINK_AW-1:0]];
     end
   end
 
@@ -188,14 +187,14 @@ module kd_fair #(
   localparam QUEUE_MAX = 3;
 
   wire search_ending;
-  wire search_ahead = (ka_valid_reg & ka_op_reg[`KD_FO_SEARCH]) |
-      (kb_valid_reg & kb_op_reg[`KD_FO_SEARCH]) | (kc_valid_reg & kc_op_reg[`KD_FO_SEARCH]) |
-      (kd_valid_reg & kd_op_reg[`KD_FO_SEARCH]) | (slot_valid_reg & slot_op_reg[`KD_FO_SEARCH]);
-  wire [2:0] queued = {2'd0, ka_valid_reg} + {2'd0, kb_valid_reg} + {2'd0, kc_valid_reg} +
-      {2'd0, kd_valid_reg} + {2'd0, slot_valid_reg};
+  wire search_ahead = (key_a_valid_reg & key_a_op_reg[`KD_FO_SEARCH]) |
+      (key_b_valid_reg & key_b_op_reg[`KD_FO_SEARCH]) | (key_c_valid_reg & key_c_op_reg[`KD_FO_SEARCH]) |
+      (key_d_valid_reg & key_d_op_reg[`KD_FO_SEARCH]) | (slot_valid_reg & slot_op_reg[`KD_FO_SEARCH]);
+  wire [2:0] queued = {2'd0, key_a_valid_reg} + {2'd0, key_b_valid_reg} + {2'd0, key_c_valid_reg} +
+      {2'd0, key_d_valid_reg} + {2'd0, slot_valid_reg};
   wire queue_room = (queued < QUEUE_MAX) | ((queued == QUEUE_MAX) & slot_write);
 
-  assign s_op_ready = rst_n & run_reg & ka_free & ~search_ahead & search_ending & queue_room;
+  assign s_op_ready = rst_n & run_reg & key_a_free & ~search_ahead & search_ending & queue_room;
 
   // PER-LINK STORE
   // The base, demand and weight of every link are kept in RAM for the removal of its old
@@ -216,7 +215,7 @@ module kd_fair #(
       .waddr(slot_link),
       .wdata({new_base, new_demand, new_weight}),
       .re   (load),
-      .raddr(kd_op_reg[LINK_AW-1:0]),
+      .raddr(key_d_op_reg[LINK_AW-1:0]),
       .rdata(store_rdata)
   );
 
@@ -278,8 +277,8 @@ module kd_fair #(
       .clk           (clk),
       .rst_n         (rst_n),
       .load          (load),
-      .load_key      (kd_key),
-      .load_link     (kd_op_reg[`KD_FO_LINK]),
+      .load_key      (load_key),
+      .load_link     (key_d_op_reg[`KD_FO_LINK]),
       .compare       (slot_compare),
       .new_demand    (new_demand),
       .new_weight    (new_weight),
