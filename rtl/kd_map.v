@@ -15,9 +15,9 @@ module kd_map #(
     // Only the bank bit of the epoch and RTT_MAX and MAC_MARGIN are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KD_EPOCH_W-1:0] epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [  `KD_GP_VW-1:0] gp_bank0,
     input wire [  `KD_GP_VW-1:0] gp_bank1,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // FRAME CLOSE
     // Only the number, start and length of the closing frame are read.
@@ -164,6 +164,8 @@ module kd_map #(
   // CLOSE
   // The closing frame's windows are the oldest run when its number matches, and none
   // otherwise. The tail is the oldest run only when nothing older waits in the RAM.
+  // No part arrives in a close clock, because kd_tl holds the close (close_hold) while it
+  // hands parts over, so the count taken by a close is final.
   wire front_ready = head_valid_reg | (run_empty & ~run_pending_reg);
   wire front_valid = head_valid_reg | tail_valid_reg;
   wire [TW-1:0] front_frame = head_valid_reg ? head_frame_reg : tail_frame_reg;
