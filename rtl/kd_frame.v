@@ -11,9 +11,9 @@ module kd_frame (
     // Only the bank bit of the epoch and two parameters are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KD_EPOCH_W-1:0] epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [  `KD_GP_VW-1:0] gp_bank0,
     input wire [  `KD_GP_VW-1:0] gp_bank1,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire                   close_hold,
     input wire                   close_ready,
     input wire [ `KD_TIME_W-1:0] wr_frame,
@@ -55,7 +55,6 @@ module kd_frame (
   wire [TW-1:0] close_gap = now - close_at_reg;
   assign close_valid = run_reg & ~settle_reg & ~init & ~close_hold & ~close_gap[TW-1];
   wire close = close_valid & close_ready;
-
 
   // LENGTH CHANGE
   // A new FRAME_LEN takes the frames after the write frame. While frames of an earlier
