@@ -189,7 +189,8 @@ module kd_stat #(
     use_used_reg <= us_data[`KD_US_USED];
   end
 
-  // The end stays reached for a clock after it is seen, so the first sighting is masked then.
+  // Only the close moves the end, two clocks after the end is seen, so the reached and close
+  // clocks mask a second sighting of the same end.
   always @(posedge clk) begin
     if (!rst_n) begin
       util_run_reg     <= 1'b0;
