@@ -161,10 +161,10 @@ module kd_stat_bank #(
     for (l = 0; l < NLINK; l = l + 1) begin : g_entry
       localparam [LINK_AW-1:0] LINK_ID = l;
       wire set = add_upd_reg & (add_upd_link_reg[LINK_AW-1:0] == LINK_ID);
-      wire reset = add_snap_reg & add_snap_clear_reg & (add_snap_link_reg[LINK_AW-1:0] == LINK_ID);
+      wire clear = add_snap_reg & add_snap_clear_reg & (add_snap_link_reg[LINK_AW-1:0] == LINK_ID);
       always @(posedge clk) begin
         if (!rst_n || add_clear_all_reg) entry_valid_reg[l] <= 1'b0;
-        else if (reset) entry_valid_reg[l] <= 1'b0;
+        else if (clear) entry_valid_reg[l] <= 1'b0;
         else if (set) entry_valid_reg[l] <= 1'b1;
       end
     end
