@@ -70,7 +70,7 @@ module kd_top_poll #(
   wire                   irq_deadline;
 
   // FRAMED-BUILD OUTPUTS
-  // The core drives them in the framed build only.
+  // The core drives these in both builds, and only the framed build reads them.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_EPOCH_W-1:0] epoch;
   wire                   ctrl_enable;
