@@ -81,8 +81,8 @@ module kd_top_frame #(
   wire [ `KD_TIME_W-1:0] wr_frame;
 
   // POLLING-BUILD OUTPUTS
-  // Nothing is queued for a GATE queue in this build, and the checker of this top asserts
-  // that the queue output stays idle.
+  // This build has no GATE queue, so the outputs that feed one go unread. The checker of this
+  // top asserts that the queue output stays idle.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       NONU-1:0] blocked_vec;
   wire                   qg_valid;
