@@ -65,6 +65,7 @@ module kd_map #(
   reg run_reg;
 
   // LATE MARGIN
+  // Only RTT_MAX and MAC_MARGIN are read from the bank.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GP_VW-1:0] params = epoch[0] ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
