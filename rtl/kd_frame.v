@@ -27,6 +27,7 @@ module kd_frame (
   localparam TW = `KD_TIME_W;
 
   // PARAMETERS
+  // Only FRAME_LEN and MAP_LEAD are read from the bank.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GP_VW-1:0] params = epoch[0] ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
