@@ -36,6 +36,8 @@ module kd_frame (
 
   reg [TW-1:0] first_offset_reg;  // MAP_LEAD + FRAME_LEN
 
+  // The sum is registered, so it lags a commit by a clock. A start or time load in the first
+  // clock of a new epoch takes the previous sum with the new FRAME_LEN.
   always @(posedge clk) first_offset_reg <= map_lead + frame_len;
 
   // TIMER STATE
