@@ -589,7 +589,6 @@ module kd_ctx #(
   // Round robin, starting after the last client served
   always @(*) begin
     pick = rr_last_reg;
-    pick_any = 1'b0;
     case (rr_last_reg)
       2'd0: begin
         if (cl_eligible[1]) pick = 2'd1;
