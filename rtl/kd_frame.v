@@ -11,9 +11,9 @@ module kd_frame (
     // Only the bank bit of the epoch and two parameters are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KD_EPOCH_W-1:0] epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [  `KD_GP_VW-1:0] gp_bank0,
     input wire [  `KD_GP_VW-1:0] gp_bank1,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire                   close_hold,
     input wire                   close_ready,
     input wire [ `KD_TIME_W-1:0] wr_frame,
@@ -27,6 +27,7 @@ module kd_frame (
   localparam TW = `KD_TIME_W;
 
   // PARAMETERS
+  // Only FRAME_LEN and MAP_LEAD are read from the bank.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GP_VW-1:0] params = epoch[0] ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +36,8 @@ module kd_frame (
 
   reg [TW-1:0] first_offset_reg;  // MAP_LEAD + FRAME_LEN
 
+  // The sum is registered, so it lags a commit by a clock. A start or time load in the first
+  // clock of a new epoch takes the previous sum with the new FRAME_LEN.
   always @(posedge clk) first_offset_reg <= map_lead + frame_len;
 
   // TIMER STATE
@@ -55,7 +58,6 @@ module kd_frame (
   wire [TW-1:0] close_gap = now - close_at_reg;
   assign close_valid = run_reg & ~settle_reg & ~init & ~close_hold & ~close_gap[TW-1];
   wire close = close_valid & close_ready;
-
 
   // LENGTH CHANGE
   // A new FRAME_LEN takes the frames after the write frame. While frames of an earlier
