@@ -468,6 +468,14 @@ intake reads the window again before it decides, which delays that REPORT by
 window's GATE record (or map entry) was first presented is therefore judged
 against that window.
 
+The window check uses the ``RX_TOLERANCE`` active in the clock in which the
+intake decides the REPORT, not the window's own tolerance ``T`` (Burst
+monitoring). It does not depend on the window spacing. After a commit that
+lowers ``RX_TOLERANCE``, a REPORT that arrives near the edge of a window
+placed before the commit can thus be dropped as ``DROP_WINDOW`` while the
+burst monitor judges its burst on time with the old ``T``. The link then
+continues through the RETIRE re-poll of that window.
+
 A re-poll is checked the same way with the table of the previous section.
 A RETIRE or CANCEL for a link that is not ACTIVE, DRAINING or QUARANTINED is
 dropped as ``DROP_STATE``, and one whose token rule fails as ``DROP_STALE``.
@@ -632,36 +640,45 @@ request, or the clock in which it takes it up again after a lookahead wait or
 a time load. A leader counts as presented if its GATE entered the output
 register in or before that clock.
 
-Spacing bound. The timeline holds the ends ``E`` of the last eight windows
-it has entered into the burst monitor's expected-window list since the last
-reset or time load. Every placed window of every type counts, and in the
-framed build every part of a split window counts as a window of its own,
-because each part is its own list entry. A window that is later cancelled
-stays counted, and a reclaim does not remove the reclaimed window's end, so
-the bound after a reclaim can only be stricter than the list needs. With
-``E_old`` the oldest of the eight ends,
+Spacing bound. Every window is judged by the burst monitor with the
+``RX_TOLERANCE`` active in its placement clock, its own tolerance ``T``, which
+its expected-window list entry carries (Burst monitoring). In the framed
+build every part of a split window takes the ``T`` of the window. The latest
+receive time for which a window can be judged is its end plus its own
+tolerance, ``E + T``.
 
-* ``B = E_old + 2 * RX_TOLERANCE + 1``, compared wrap-safe,
+The timeline holds a reach ``R`` for each of the last eight windows it has
+entered into the list since the last reset or time load. The reach of a
+window is the later of its own ``E + T`` and the reach of the window entered
+just before it, compared wrap-safe, so ``R`` is the latest ``E + T`` of that
+window and of every window entered before it. The first window entered after
+a reset or time load, and a window entered while the reach before it is no
+longer held, takes its own ``E + T``. Every placed window of every type
+counts, and in the framed build every part of a split window counts as a
+window of its own, because each part is its own list entry. A window that is
+later cancelled stays counted, and a reclaim does not remove the reclaimed
+window's reach, so the bound after a reclaim can only be stricter than the
+list needs. With ``R_old`` the reach of the oldest of the eight,
+
+* ``B = R_old + RX_TOLERANCE + 1``, compared wrap-safe,
 
 where ``RX_TOLERANCE`` is the value active in the placement clock, for every
-part of a split window too. While
-fewer than eight ends are held there is no bound, and the rules below read
-as if ``B`` were absent. Every window (leader, follower, ranging, discovery)
-and every part of a split window starts at or after ``B``. Because every
-window placed after window ``n`` starts at or after ``E_n``, the window eight
-places after window ``n`` of the list then starts later than
-``E_n + 2 * RX_TOLERANCE``, which is what the burst monitor needs (Burst
-monitoring).
+part of a split window too. While fewer than eight reaches are held there is
+no bound, and the rules below read as if ``B`` were absent. Every window
+(leader, follower, ranging, discovery) and every part of a split window
+starts at or after ``B``.
 
-An end that falls 2^30 TQ behind ``now`` gives no bound any more. This
-changes no start, because such a bound lies before ``now``.
+With ``T_m`` the own tolerance of window ``m``, the window eight or more
+places after window ``n`` of the list therefore has ``S_m - T_m`` later than
+``E_n + T_n``: no receive time lies both within reach of window ``n`` and in
+the span ``[S_m - T_m, E_m + T_m]`` of window ``m``. This is what the burst
+monitor needs (Burst monitoring), and it holds for every mix of values, so
+windows placed before and after a commit that raises or lowers
+``RX_TOLERANCE`` keep it without waiting for any window to retire. With one
+value throughout, ``B`` is ``E_old + 2 * RX_TOLERANCE + 1``.
 
-Each window is spaced with the ``RX_TOLERANCE`` of its own placement clock. A
-commit that raises ``RX_TOLERANCE`` therefore leaves the windows already in
-the list with the spacing of the older value until they retire. A window
-placed after the commit keeps the new spacing to every window eight or more
-places before it. A
-commit that lowers ``RX_TOLERANCE`` needs no such care.
+A reach that falls 2^30 TQ behind ``now`` is no longer held and gives no
+bound. This changes no start, because such a bound lies before ``now``.
 
 A placed window keeps its start while it waits for room in the burst
 monitor's expected-window list (Burst monitoring), and its GATE record enters
@@ -727,7 +744,7 @@ Time load. A clock with ``mpcp_load`` high sets ``now`` to
 ``mpcp_load_time`` and restarts polling. SEI keeps its distance ahead of
 ``now``: it becomes ``mpcp_load_time + max(0, SEI - now)``, where SEI and
 ``now`` are the values from before the load and the difference is taken as a
-signed number. The tail, the saved state and the ends held for the spacing
+signed number. The tail, the saved state and the reaches held for the spacing
 bound are forgotten, every GATE record not yet presented is
 discarded without a cancellation, every link's awaiting token is cleared, the
 burst monitor forgets its expected windows without counting misses, and every
@@ -962,14 +979,20 @@ its end, the values of ``RTT_MIN``, ``RTT_MAX``, ``RX_TOLERANCE`` and
 timeline takes the attempt's REGISTER record. These frozen values size and
 place the ranging window, judge its REGISTER_ACK and time the attempt out. A
 commit that lands during an attempt applies from the next attempt. The other
-parameters of the placement (``GATE_LEAD``, ``MAC_MARGIN`` and
-``LOOKAHEAD``) are those of the clock in which the timeline takes the
-ranging window's request, as for a discovery window.
+parameters of the placement (``GATE_LEAD``, ``MAC_MARGIN``,
+``LOOKAHEAD``, and the ``RX_TOLERANCE`` of the spacing bound, which becomes
+the window's own tolerance ``T``) are those of the clock in which the
+timeline takes the ranging window's request, as for a discovery window.
 
 A REGISTER_ACK for the link is valid when its LLID matches, its NACK bit is
 clear, its receive time lies in ``[S, E + RX_TOLERANCE]`` of the ranging
 window and ``m = receive time - timestamp`` lies in
-``[RTT_MIN, RTT_MAX]``. The link's RTT becomes ``m``, its last demand zero,
+``[RTT_MIN, RTT_MAX]``. This check uses the frozen ``RX_TOLERANCE`` of the
+attempt. The burst monitor judges the ranging window's segment with the
+window's own ``T`` (Burst monitoring), which differs from the frozen value
+when a commit lands between the REGISTER record and the placement of the
+ranging window. A ranging link is not ACTIVE, so that judgement changes no
+miss count. The link's RTT becomes ``m``, its last demand zero,
 it becomes ACTIVE, a RANGED event is queued (info: ``m``), ``RANGE_OK``
 increments, and the link gets a START re-poll.
 
@@ -1108,7 +1131,11 @@ timeline placed, retires every window, counts misses and detects rogue ONUs.
 
 Expected windows. Every window the timeline places (GATE, ranging and
 discovery) enters the expected-window list in placement order, which is start
-order, with its type, link, ONU, serial, bundle flag, ``S`` and ``E``. The
+order, with its type, link, ONU, serial, bundle flag, ``S``, ``E`` and own
+tolerance ``T``, the ``RX_TOLERANCE`` active in its placement clock (Grant
+timeline, Spacing bound). Every rule of this section that judges a window
+against ``RX_TOLERANCE`` uses that window's ``T``, whatever value is active
+when the segment is judged. The
 list holds ``KD_BMON_DEPTH`` (512) windows. When it is full the timeline waits.
 When the timeline reclaims its last window, that window's entry is removed
 from the tail of the list before any later window is added. When the GATE
@@ -1120,9 +1147,9 @@ order. A record whose type is not BURST is dropped and counted as
 ``BURST_DROP``. While ``CTRL.ENABLE`` is 0 every record is accepted and
 dropped the same way. Otherwise a segment ``[bs, be)`` from link ``l`` is
 judged against a few windows of the list, starting from the cursor window. The
-cursor window is the first window of the list whose ``E + RX_TOLERANCE`` is not
+cursor window is the first window of the list whose ``E + T`` is not
 before ``bs``. The windows judged are the cursor window, the window after it,
-and every later window whose span ``[S - RX_TOLERANCE, E + RX_TOLERANCE]``
+and every later window whose span ``[S - T, E + T]``
 holds ``bs``, up to ``KD_BMON_JUDGE`` (8) windows from the cursor window on.
 Among the windows judged, the own windows of the segment are those of link
 ``l`` that are not discovery windows, not cancelled and not yet matched. The
@@ -1140,14 +1167,14 @@ window:
      - discovery
      - a segment with status collision or errored counts ``DISC_COLL`` and
        delays the next discovery window; nothing else
-   * - the segment has an own window, and ``|bs - S| <= RX_TOLERANCE`` for
+   * - the segment has an own window, and ``|bs - S| <= T`` for
        the window it is judged against
      - on time
      - ``BURST_OK``, the link's miss count clears
-   * - as above with ``bs < S - RX_TOLERANCE``
+   * - as above with ``bs < S - T``
      - early
      - ``BURST_EARLY``, one miss
-   * - as above with ``bs > S + RX_TOLERANCE``
+   * - as above with ``bs > S + T``
      - late
      - ``BURST_LATE``, one miss
    * - the source is undecoded (``unknown`` set) and the segment is in no
@@ -1175,11 +1202,10 @@ Some cases need a closer rule:
 
 * A ranging window expects its segment anywhere in the window, because the
   ONU's RTT is not known yet. A segment from its link is on time when ``bs``
-  lies in ``[S - RX_TOLERANCE, E + RX_TOLERANCE]``, early before that and
-  late after it.
+  lies in ``[S - T, E + T]``, early before that and late after it.
 * A matched or cancelled window that ends at or before ``bs`` is passed over
   when the cursor window is chosen. Without this rule a bundle follower
-  shorter than ``RX_TOLERANCE`` would fall behind its leader and the window
+  shorter than its ``T`` would fall behind its leader and the window
   before it, and its own segment would be judged rogue.
 * A segment overlaps a window when ``bs < E`` and ``be > S``. Only the
   windows judged count, and a cancelled window counts as no window, because
@@ -1188,17 +1214,16 @@ Some cases need a closer rule:
   ``KD_BMON_JUDGE - 1`` windows after the cursor window is not judged, and
   the segment is judged as if it were not there. The cursor window and the
   window after it are judged whatever their spans, so a segment more than
-  ``RX_TOLERANCE`` early or late for one of them is still counted early or
+  ``T`` early or late for one of them is still counted early or
   late.
-* The cursor window and the window eight places after it are never both
-  within reach of one segment, because the timeline keeps the spacing rule
-  (Grant timeline, Spacing bound): for every window ``n`` of the list, the
-  window eight places after it starts later than ``E_n + 2 * RX_TOLERANCE``.
-  A window whose span holds ``bs`` is thus always among the windows judged.
-  The rule holds for the ``RX_TOLERANCE`` with which each window was placed,
-  so after a commit that raises ``RX_TOLERANCE`` it can fail until the
-  windows placed before the commit have retired.
-* Within that bound, windows closer together than ``RX_TOLERANCE`` do not
+* A window whose span holds ``bs`` is always among the windows judged,
+  because the timeline keeps the spacing rule (Grant timeline, Spacing
+  bound): for every window ``n`` of the list, every window ``m`` eight or
+  more places after it has ``S_m - T_m`` later than ``E_n + T_n``, so no
+  segment within reach of the cursor window lies in the span of a window
+  eight or more places after it. This holds across commits that raise or
+  lower ``RX_TOLERANCE``, with windows of both values in the list.
+* Within that bound, windows closer together than their ``T`` do not
   disturb each other. When one of them is missing, a segment that is on time for another is
   judged against that window (``BURST_OK``, the miss count clears), and the
   missing window retires with ``BURST_MISS`` and one miss. Neither raises a
@@ -1274,7 +1299,8 @@ REGISTER_REQs can still arrive in a table of ``KD_DISC_OPEN`` (8) entries. A
 window enters the table within 2 clocks of the clock in which the timeline
 places it (its placed-window record is taken), with its ``S``,
 ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, both parameters
-being those active in the placement clock. The entry leaves when ``now``
+being those active in the placement clock, so ``RX_TOLERANCE`` here is the
+window's own tolerance ``T`` (Grant timeline, Spacing bound). The entry leaves when ``now``
 passes ``E + RX_TOLERANCE + RTT_MAX`` (wrap-safe compare), at most 4 clocks
 after ``now`` has passed it, and a commit that lands meanwhile does not
 change it. A time load empties the table, also a load of the value ``now``
