@@ -12,7 +12,7 @@ module kd_bmon #(
     input wire ctrl_enable,
 
     // PARAMETERS
-    // Only the bank bit of the epoch and three parameters are read here.
+    // Only the bank bit of the epoch and two parameters are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KD_EPOCH_W-1:0] epoch,
     input wire [  `KD_GP_VW-1:0] gp_bank0,
@@ -97,14 +97,12 @@ module kd_bmon #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GP_VW-1:0] params = epoch[0] ? gp_bank1 : gp_bank0;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [15:0] tolerance_reg;
   reg [15:0] timeout_reg;
   reg [7:0] limit_reg;
 
   always @(posedge clk) begin
-    tolerance_reg <= `KD_GP(params, `KD_GP_RX_TOL, 16);
     timeout_reg <= `KD_GP(params, `KD_GP_MISS_TMO, 16);
-    limit_reg <= `KD_GP(params, `KD_GP_MISS_LIMIT, 8);
+    limit_reg   <= `KD_GP(params, `KD_GP_MISS_LIMIT, 8);
   end
 
   // EXPECTED-WINDOW LIST
@@ -123,7 +121,7 @@ module kd_bmon #(
   wire c0_exists;
   wire c0_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`KD_PW_W-1:0] c0_data;  // end only
+  wire [`KD_PW_W-1:0] c0_data;  // end and tolerance only
   /* verilator lint_on UNUSEDSIGNAL */
   wire c0_cancelled;
   wire c0_matched;
@@ -258,13 +256,15 @@ module kd_bmon #(
   end
 
   // CURSOR SEEK
-  // The cursor passes every window whose E + RX_TOLERANCE lies before the segment start, and
-  // every matched or cancelled window that has ended by then. The second rule keeps a short
-  // bundle follower within the two windows judged.
+  // The cursor passes every window whose E + T lies before the segment start, and every
+  // matched or cancelled window that has ended by then. The second rule keeps a short
+  // bundle follower within the two windows judged. T is the window's own tolerance, taken
+  // in its placement clock, because the timeline spaced the window with that value.
   wire [TW-1:0] c0_end = c0_data[`KD_PW_END];
+  wire [15:0] c0_tolerance = c0_data[`KD_PW_TOL];
   wire [TW-1:0] past_end = seg_start_reg - c0_end;
   wire c0_done = (c0_matched | c0_cancelled) & ~past_end[TW-1];
-  wire c0_behind = ($signed(past_end) > $signed({16'd0, tolerance_reg})) | c0_done;
+  wire c0_behind = ($signed(past_end) > $signed({16'd0, c0_tolerance})) | c0_done;
   reg seek_pass_reg;
   reg seek_done_reg;
 
@@ -278,11 +278,9 @@ module kd_bmon #(
 
   // WINDOW TESTS
   // Each window is first described by the segment start against S and E and the segment end
-  // against S, and the differences are compared with the tolerance in the next clock. The
-  // cursor window and the one after it are judged whatever their spans, every later window
-  // only when its span [S - RX_TOLERANCE, E + RX_TOLERANCE] holds the segment start.
-  wire signed [TW:0] tol_pos = {17'd0, tolerance_reg};
-  wire signed [TW:0] tol_neg = -tol_pos;
+  // against S, and the differences are compared with the window's own tolerance T in the
+  // next clock. The cursor window and the one after it are judged whatever their spans,
+  // every later window only when its span [S - T, E + T] holds the segment start.
   reg [JUDGE-1:0] t_disc_reg;
   reg [JUDGE-1:0] t_own_reg;
   reg [JUDGE-1:0] t_early_reg;
@@ -315,6 +313,8 @@ module kd_bmon #(
       reg [TW-1:0] start_diff_reg;
       reg [TW-1:0] end_diff_reg;
       reg [TW-1:0] after_end_reg;
+      reg signed [TW:0] tol_pos_reg;
+      reg signed [TW:0] tol_neg_reg;
       reg [AW-1:0] addr_reg;
 
       always @(posedge clk) begin
@@ -328,6 +328,8 @@ module kd_bmon #(
           start_diff_reg <= seg_start_reg - data[`KD_PW_START];
           end_diff_reg <= seg_end_reg - data[`KD_PW_START];
           after_end_reg <= seg_start_reg - data[`KD_PW_END];
+          tol_pos_reg <= {17'd0, data[`KD_PW_TOL]};
+          tol_neg_reg <= -{17'd0, data[`KD_PW_TOL]};
           addr_reg <= cur_addr + OFFSET;
         end
       end
@@ -337,8 +339,8 @@ module kd_bmon #(
       wire signed [TW:0] end_reach = {end_diff_reg[TW-1], end_diff_reg};
       wire is_disc = type_reg == `KD_GT_DISC;
       wire is_range = type_reg == `KD_GT_RANGE;
-      wire early = from_start < tol_neg;
-      wire in_span = ~early & (from_end <= tol_pos);
+      wire early = from_start < tol_neg_reg;
+      wire in_span = ~early & (from_end <= tol_pos_reg);
       wire judged = exists_reg & (ALWAYS_JUDGED | in_span);
 
       // A ranging window expects its segment anywhere up to its end.
@@ -347,7 +349,7 @@ module kd_bmon #(
           t_disc_reg[w] <= judged & is_disc & (from_start >= 0) & (from_end < 0);
           t_own_reg[w] <= judged & ~is_disc & own_reg;
           t_early_reg[w] <= early;
-          t_late_reg[w] <= is_range ? (from_end > tol_pos) : (from_start > tol_pos);
+          t_late_reg[w] <= is_range ? (from_end > tol_pos_reg) : (from_start > tol_pos_reg);
           t_overlap_reg[w] <= judged & ~cancelled_reg & (from_end < 0) & (end_reach > 0);
           t_same_onu_reg[w] <= same_onu_reg;
         end

@@ -244,7 +244,8 @@
 `define KD_PW_END         91:60   // E
 `define KD_PW_GRANT       115:92  // data quanta of the window or part
 `define KD_PW_MORE        116     // framed build: a later part of the same window follows
-`define KD_PW_W           117
+`define KD_PW_TOL         132:117 // RX_TOLERANCE of the placement clock
+`define KD_PW_W           133
 
 // CANCELLED GATE, kd_gq to kd_tl, kd_alloc, kd_rpt and kd_bmon
 `define KD_CX_TYPE        3:0

@@ -119,7 +119,8 @@ module kd_tl #(
   reg [TW-1:0] load_gap_reg;  // SEI ahead of now at the last time load
 
   // SPACING BOUND
-  reg [TW-1:0] ring_end_reg[0:7];  // ends of the last eight windows entered
+  reg [TW-1:0] ring_reach_reg[0:7];  // latest E + T up to each of the last eight windows
+  reg [TW-1:0] newest_reach_reg;  // copy of the entry written last
   reg [7:0] ring_live_reg;
   reg [2:0] ring_next_reg;  // next entry written, the oldest once all eight are live
   reg [2:0] ring_sweep_reg;
@@ -183,6 +184,7 @@ module kd_tl #(
   reg follower_reg;
   reg timeline_set_reg;
   reg [TW-1:0] end_reg;
+  reg [TW-1:0] end_tol_reg;  // E + T
   reg [TW-1:0] xmit_reg;
   reg hold_reg;
   reg overlap_reg;
@@ -295,6 +297,7 @@ module kd_tl #(
   wire part_follower;
   wire placed_follower = (FRAMED != 0) ? part_follower : follower_reg;
   wire [TW-1:0] part_last_end;
+  wire [TW-1:0] part_last_reach;
   wire [TW-1:0] place_end = (FRAMED != 0) ? part_last_end : end_reg;
   wire [TW-1:0] sei_new = place_end + {15'd0, clear_ovh_reg};
   wire [TW-1:0] own_deadline = xmit_reg - {16'd0, mac_margin_reg};
@@ -421,6 +424,7 @@ module kd_tl #(
 
     if (state_reg == ST_END) begin
       end_reg <= start_reg + {{(TW - LEN_W) {1'b0}}, window_len};
+      end_tol_reg <= start_reg + {{(TW - LEN_W) {1'b0}}, window_len} + {16'd0, tolerance_reg};
       xmit_reg <= start_reg - {16'd0, bundle_rtt};
       hold_reg <= timeline_set_reg & too_far;
       overlap_reg <= tail_valid_reg & gap_short;
@@ -533,10 +537,16 @@ module kd_tl #(
   // SPACING RING
   // Framed parts are entered as kd_map takes them, a placed window in the polling build
   // as it is placed. A load clears the ring in either case before the list sees them.
+  // Each entry keeps the later of its own E + T and the entry before it, because a
+  // lowered tolerance can leave a younger window reaching less far than an older one.
   wire ring_push = (FRAMED != 0) ? hand : commit_go;
-  wire [TW-1:0] ring_in = (FRAMED != 0) ? part_last_end : end_reg;
+  wire [TW-1:0] own_reach = (FRAMED != 0) ? part_last_reach : end_tol_reg;
+  wire [TW-1:0] newest_over_own = newest_reach_reg - own_reach;
+  wire newest_later = ring_live_reg[ring_next_reg-3'd1] & ~newest_over_own[TW-1] &
+      (newest_over_own != {TW{1'b0}});
+  wire [TW-1:0] ring_in = newest_later ? newest_reach_reg : own_reach;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TW-1:0] sweep_behind = ring_end_reg[ring_sweep_reg] - now_reg;
+  wire [TW-1:0] sweep_behind = ring_reach_reg[ring_sweep_reg] - now_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // An end 2^30 TQ behind now can no longer bind, and is dropped before it wraps. One
@@ -557,9 +567,12 @@ module kd_tl #(
       if (ring_push) ring_next_reg <= ring_next_reg + 1'b1;
     end
 
-    if (ring_push) ring_end_reg[ring_next_reg] <= ring_in;
+    if (ring_push) begin
+      ring_reach_reg[ring_next_reg] <= ring_in;
+      newest_reach_reg <= ring_in;
+    end
 
-    bound_reg <= ring_end_reg[ring_next_reg] + {15'd0, tolerance_reg, 1'b1};
+    bound_reg <= ring_reach_reg[ring_next_reg] + {16'd0, tolerance_reg} + {{(TW - 1) {1'b0}}, 1'b1};
     bound_valid_reg <= rst_n & ~mpcp_load & ring_live_reg[ring_next_reg];
   end
 
@@ -607,6 +620,7 @@ module kd_tl #(
       pw_reg[`KD_PW_END] <= end_reg;
       pw_reg[`KD_PW_GRANT] <= req_grant_reg;
       pw_reg[`KD_PW_MORE] <= 1'b0;
+      pw_reg[`KD_PW_TOL] <= tolerance_reg;
     end
   end
 
@@ -652,6 +666,7 @@ module kd_tl #(
       .go_len_lead    (len_lead_reg),
       .go_len_follow  (data_len_reg),
       .go_report      (report_reg),
+      .go_tolerance   (tolerance_reg),
       .m_mq_valid     (part_mq_valid),
       .m_mq_ready     (m_mq_ready),
       .m_mq_data      (part_mq_data),
@@ -665,6 +680,7 @@ module kd_tl #(
       .done           (part_done),
       .placed_follower(part_follower),
       .last_end       (part_last_end),
+      .last_reach     (part_last_reach),
       .cnt_map_full   (part_map_full),
       .cnt_frame_split(part_frame_split)
   );

@@ -37,6 +37,7 @@ module kd_tl_part #(
     input wire [     `KD_Q_W+1:0] go_len_lead,    // laser-on, sync, grant and report
     input wire [     `KD_Q_W+1:0] go_len_follow,  // grant and report
     input wire [    `KD_OH_W-1:0] go_report,
+    input wire [            15:0] go_tolerance,   // RX_TOLERANCE of the placement clock
 
     // OUTPUTS
     output wire                  m_mq_valid,
@@ -52,6 +53,7 @@ module kd_tl_part #(
     output wire                  done,
     output wire                  placed_follower,
     output wire [`KD_TIME_W-1:0] last_end,
+    output wire [`KD_TIME_W-1:0] last_reach,       // last_end plus the tolerance
     output wire                  cnt_map_full,
     output wire                  cnt_frame_split
 );
@@ -97,6 +99,7 @@ module kd_tl_part #(
   reg [`KD_RTT_W-1:0] lead_rtt_reg;
   reg [`KD_OH_W:0] start_ovh_reg;
   reg [`KD_OH_W-1:0] report_reg;
+  reg [15:0] tolerance_reg;
   reg [TW-1:0] lead_start_reg;
   reg [TW-1:0] sei_reg;
   reg first_reg;
@@ -153,6 +156,7 @@ module kd_tl_part #(
   // RECORDS
   reg [`KD_MQ_W-1:0] mq_reg;
   reg [`KD_PW_W-1:0] pw_reg;
+  reg [TW-1:0] reach_reg;
   reg last_reg;
   reg moved_count_reg;
   reg full_count_reg;
@@ -354,6 +358,7 @@ module kd_tl_part #(
       lead_rtt_reg <= go_lead_rtt;
       start_ovh_reg <= go_start_ovh;
       report_reg <= go_report;
+      tolerance_reg <= go_tolerance;
       lead_start_reg <= go_lead_start;
       sei_reg <= go_sei;
     end
@@ -572,6 +577,8 @@ module kd_tl_part #(
       pw_reg[`KD_PW_END] <= part_stop;
       pw_reg[`KD_PW_GRANT] <= part_grant;
       pw_reg[`KD_PW_MORE] <= place_split;
+      pw_reg[`KD_PW_TOL] <= tolerance_reg;
+      reach_reg <= part_stop + {16'd0, tolerance_reg};
 
       last_reg <= place_last;
       if (first_reg) first_start_reg <= part_start_reg;
@@ -613,6 +620,7 @@ module kd_tl_part #(
       ((state_reg == PS_MESSAGE) & mq_fire);
   assign placed_follower = window_follower_reg;
   assign last_end = pw_reg[`KD_PW_END];
+  assign last_reach = reach_reg;
   assign cnt_map_full = full_count_reg;
   assign cnt_frame_split = split_count_reg;
 

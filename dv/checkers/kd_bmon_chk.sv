@@ -156,6 +156,44 @@ module kd_bmon_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pw_fire && last_valid && count != 0 |-> !start_step[TW-1]);
 
+  // SPACING
+  // Judging reads no window more than seven places after the cursor, which is enough only
+  // while every window m eight or more places after window n has S_m - T_m after E_n + T_n.
+  // A reclaimed window stays counted, as in the timeline, which only makes the check stricter.
+  logic [TW-1:0] reach[8];
+  logic [TW-1:0] reach_newest;
+  logic [2:0] reach_next;
+  logic [3:0] reach_count;
+  wire [TW-1:0] push_reach = pw_data[`KD_PW_END] + TW'(pw_data[`KD_PW_TOL]);
+  wire [TW-1:0] push_early = pw_data[`KD_PW_START] - TW'(pw_data[`KD_PW_TOL]);
+  wire [TW-1:0] newest_ahead = reach_newest - push_reach;
+  wire keep_newest = reach_count != '0 && !newest_ahead[TW-1];
+  wire [TW-1:0] spacing_gap = push_early - reach[reach_next];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tl_restart) begin
+      reach_next  <= '0;
+      reach_count <= '0;
+    end else if (pw_fire) begin
+      reach[reach_next] <= keep_newest ? reach_newest : push_reach;
+      reach_newest <= keep_newest ? reach_newest : push_reach;
+      reach_next <= reach_next + 1'b1;
+      if (reach_count != 4'd8) reach_count <= reach_count + 1'b1;
+    end
+  end
+
+  a_spacing_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire && reach_count == 4'd8 |-> !spacing_gap[TW-1] && spacing_gap != '0);
+
+  wire [`KD_PW_W-1:0] cursor_window = win_data[0+:`KD_PW_W];
+  wire [`KD_PW_W-1:0] second_window = win_data[`KD_PW_W+:`KD_PW_W];
+
+  c_judged_mixed_tolerance :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      judging && win_valid[0] && win_valid[1] &&
+      cursor_window[`KD_PW_TOL] != second_window[`KD_PW_TOL]);
+
   // The timeline reclaims only the window it announced last, once.
   a_reclaim_tail :
   assert property (@(posedge clk) disable iff (!rst_n) rc_valid && !tl_restart |-> rc_names_last);

@@ -231,22 +231,28 @@ module kd_tl_chk #(
   end
 
   // SPACING BOUND
-  // The ends of the last eight windows announced, and the tolerance of the clock in
-  // which the timeline last took or took up again its request.
-  logic [TW-1:0] spacing_end[8];
+  // For each of the last eight windows announced, the latest E + T of it and of every
+  // window before it since the last load, and the tolerance of the clock in which the
+  // timeline last took or took up again its request.
+  logic [TW-1:0] spacing_reach[8];
+  logic [TW-1:0] spacing_newest;
   logic [2:0] spacing_next;
   logic [3:0] spacing_count;
   logic [15:0] spacing_tolerance;
   wire spacing_full = spacing_count == 4'd8;
-  wire [TW-1:0] spacing_bound = spacing_end[spacing_next] + {15'd0, spacing_tolerance, 1'b1};
+  wire [TW-1:0] spacing_bound = spacing_reach[spacing_next] + TW'(spacing_tolerance) + 1;
   wire [TW-1:0] bound_gap = new_start - spacing_bound;
+  wire [TW-1:0] new_reach = new_end + TW'(spacing_tolerance);
+  wire [TW-1:0] newest_ahead = spacing_newest - new_reach;
+  wire keep_newest = spacing_count != '0 && !newest_ahead[TW-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || tl_restart || mpcp_load) begin
       spacing_next  <= '0;
       spacing_count <= '0;
     end else if (pw_fire) begin
-      spacing_end[spacing_next] <= new_end;
+      spacing_reach[spacing_next] <= keep_newest ? spacing_newest : new_reach;
+      spacing_newest <= keep_newest ? spacing_newest : new_reach;
       spacing_next <= spacing_next + 1'b1;
       if (!spacing_full) spacing_count <= spacing_count + 1'b1;
     end
@@ -256,6 +262,10 @@ module kd_tl_chk #(
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       pw_fire && spacing_full |-> !bound_gap[TW-1]);
+
+  a_window_tolerance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pw_fire |-> pw_data[`KD_PW_TOL] == spacing_tolerance);
 
   // A later part of a split window starts where the part before it ends.
   logic prev_more;

@@ -29,6 +29,7 @@ class kd_bmon_window;
   bit [7:0] serial;
   tq_t s;
   tq_t e;
+  int tol;  // RX_TOLERANCE of its placement clock
   int grant;
   bit more;  // a later part of the same window follows
   bit matched;
@@ -47,7 +48,6 @@ endclass
 // The model judges every segment by the table of the specification, against the windows the
 // stimulus placed, and retires windows in list order.
 class kd_bmon_model;
-  int tolerance;
   int timeout;
   int limit;
   kd_bmon_window list[$];
@@ -148,7 +148,7 @@ class kd_bmon_model;
     for (int i = 0; i < list.size(); i++) begin
       if (list[i].retired) continue;
       if ((list[i].matched || list[i].cancelled) && $signed(bs - list[i].e) >= 0) continue;
-      if ($signed(bs - (list[i].e + tq_t'(tolerance))) <= 0) begin
+      if ($signed(bs - (list[i].e + tq_t'(list[i].tol))) <= 0) begin
         first = i;
         break;
       end
@@ -157,8 +157,8 @@ class kd_bmon_model;
     // only when their spans hold bs.
     if (first >= 0) for (int i = first; i < list.size() && i < first + `KD_BMON_JUDGE; i++) begin
       kd_bmon_window w = list[i];
-      if (i < first + 2 || ($signed(bs - (w.s - tq_t'(tolerance))) >= 0 &&
-                            $signed(bs - (w.e + tq_t'(tolerance))) <= 0))
+      if (i < first + 2 || ($signed(bs - (w.s - tq_t'(w.tol))) >= 0 &&
+                            $signed(bs - (w.e + tq_t'(w.tol))) <= 0))
         idx.push_back(i);
     end
     foreach (idx[k]) begin
@@ -175,10 +175,10 @@ class kd_bmon_model;
       if (!unknown && w.kind != `KD_GT_DISC && w.link == link && !w.cancelled && !w.matched) begin
         bit on_time;
         if (w.kind == `KD_GT_RANGE)
-          on_time = $signed(bs - (w.s - tq_t'(tolerance))) >= 0 &&
-              $signed(bs - (w.e + tq_t'(tolerance))) <= 0;
-        else on_time = $signed(bs - (w.s - tq_t'(tolerance))) >= 0 &&
-            $signed(bs - (w.s + tq_t'(tolerance))) <= 0;
+          on_time = $signed(bs - (w.s - tq_t'(w.tol))) >= 0 &&
+              $signed(bs - (w.e + tq_t'(w.tol))) <= 0;
+        else on_time = $signed(bs - (w.s - tq_t'(w.tol))) >= 0 &&
+            $signed(bs - (w.s + tq_t'(w.tol))) <= 0;
         if (pick < 0) pick = idx[k];
         if (on_time && ontime < 0) ontime = idx[k];
       end
@@ -191,10 +191,10 @@ class kd_bmon_model;
       int u = int'(r[`KD_B_USED]);
       w.matched = 1;
       if (w.kind == `KD_GT_GATE) use_one(link, u < w.grant ? u : w.grant, u < w.grant ? w.grant - u : 0);
-      if (d < -tolerance) begin
+      if (d < -w.tol) begin
         count[`KD_C_BURST_EARLY]++;
         miss_one(link);
-      end else if (w.kind == `KD_GT_RANGE ? $signed(bs - w.e) > tolerance : d > tolerance) begin
+      end else if (w.kind == `KD_GT_RANGE ? $signed(bs - w.e) > w.tol : d > w.tol) begin
         count[`KD_C_BURST_LATE]++;
         miss_one(link);
       end else begin
@@ -508,6 +508,7 @@ module kd_bmon_tb;
       w.serial = serial[w.link];
       w.s = t;
       w.e = t + tq_t'($urandom_range(len_hi, len_lo));
+      w.tol = TOL;
       w.grant = $urandom_range(1000, 0);
       w.more = $urandom_range(99, 0) < more_pct;
       if (mix == 3) w.plan = SEG_EXACT;
@@ -558,6 +559,7 @@ module kd_bmon_tb;
         w.serial = serial[w.link];
         w.s = t;
         w.e = t + tq_t'($urandom_range(len_hi, len_lo));
+        w.tol = TOL;
         w.grant = $urandom_range(1000, 0);
         w.plan = SEG_NONE;
         group.push_back(w);
@@ -584,6 +586,71 @@ module kd_bmon_tb;
       group.sort() with (item.s);
       foreach (group[i]) placed.push_back(group[i]);
       t = t + tq_t'(3 * TOL + $urandom_range(20, 1));
+    end
+  endfunction
+
+  // Builds n groups of short windows placed as the timeline places them when RX_TOLERANCE
+  // changes under it: window i of a group carries tols[i], and every window starts after
+  // the latest E + T of the windows eight or more places before it plus its own T. The
+  // windows of a group belong to distinct ONUs of links 128 to 191, and every window but
+  // one missing per group gets a segment on time at S - T, S + T or in between.
+  tq_t spaced_reach[$];  // latest E + T up to each window built, newest last
+
+  function automatic void build_spaced(int n, tq_t from, int tols[$]);
+    tq_t t = from;
+    for (int g = 0; g < n; g++) begin
+      kd_bmon_window group[$];
+      kd_bmon_segment segs[$];
+      int used_onu[int];
+      int missing = $urandom_range(tols.size() - 1, 0);
+      tq_t last_due = t;
+      foreach (tols[i]) begin
+        kd_bmon_window w = new;
+        tq_t reach;
+        do w.link = $urandom_range(191, 128);
+        while (used_onu.exists(w.link >> 1));
+        used_onu[w.link>>1] = 1;
+        w.kind = `KD_GT_GATE;
+        w.onu = w.link >> 1;
+        w.tol = tols[i];
+        serial[w.link]++;
+        w.serial = serial[w.link];
+        if (spaced_reach.size() >= 8 &&
+            $signed(spaced_reach[spaced_reach.size()-8] + tq_t'(w.tol) + 1 - t) > 0)
+          t = spaced_reach[spaced_reach.size()-8] + tq_t'(w.tol) + 1;
+        w.s = t;
+        w.e = t + tq_t'($urandom_range(6, 2));
+        w.grant = $urandom_range(1000, 0);
+        reach = w.e + tq_t'(w.tol);
+        if (spaced_reach.size() > 0 && $signed(spaced_reach[$] - reach) > 0) reach = spaced_reach[$];
+        spaced_reach.push_back(reach);
+        if (spaced_reach.size() > 8) void'(spaced_reach.pop_front());
+        if (i == missing) begin
+          w.plan = SEG_NONE;
+          close_missing++;
+        end else begin
+          kd_bmon_segment seg = new;
+          int roll = $urandom_range(2, 0);
+          tq_t bs = roll == 0 ? w.s - tq_t'(w.tol) : roll == 1 ? w.s + tq_t'(w.tol) :
+              w.s + tq_t'($urandom_range(2 * w.tol, 0) - w.tol);
+          w.plan = SEG_ONTIME;
+          seg.owner = w;
+          seg.record = segment(w.link, bs, bs + (w.e - w.s), 0, `KD_BS_OK);
+          segs.push_back(seg);
+          close_present++;
+        end
+        planned[w.plan]++;
+        group.push_back(w);
+        if ($signed(w.e + tq_t'(w.tol) - last_due) > 0) last_due = w.e + tq_t'(w.tol);
+        t = w.e + tq_t'($urandom_range(2, 0));
+      end
+      segs.sort() with (item.record[`KD_B_START]);
+      foreach (segs[i]) begin
+        segs[i].due = last_due + 8;
+        due.push_back(segs[i]);
+      end
+      foreach (group[i]) placed.push_back(group[i]);
+      t = last_due + tq_t'($urandom_range(200, 100));
     end
   endfunction
 
@@ -640,6 +707,10 @@ module kd_bmon_tb;
         pw_data[`KD_PW_END] <= w.e;
         pw_data[`KD_PW_GRANT] <= 24'(w.grant);
         pw_data[`KD_PW_MORE] <= w.more;
+        pw_data[`KD_PW_TOL] <= 16'(w.tol);
+        // The active value follows the window placed last, as after a commit. The monitor
+        // must judge each window with the value it carries.
+        gp[32*`KD_GP_RX_TOL+:32] <= w.tol;
         model.placed(w);
         next_push++;
         can_reclaim = 1;
@@ -766,6 +837,37 @@ module kd_bmon_tb;
              beyond_two - beyond_before);
   endtask
 
+  // Groups of windows spaced and judged with two tolerances, checked against the model and
+  // against the counts the stimulus planned: every present burst on time, one miss per
+  // group, and no rogue alarm.
+  task automatic tolerance_case(string name, int n, int tols[$]);
+    int ok_before = seen[`KD_C_BURST_OK];
+    int miss_before = seen[`KD_C_BURST_MISS];
+    int rogue_before = seen[`KD_C_ROGUE];
+    int late_before = seen[`KD_C_BURST_LATE] + seen[`KD_C_BURST_EARLY];
+    int present_before = close_present;
+    int missing_before = close_missing;
+    int blocks_before = blocks;
+    close_built = 1;
+    spaced_reach.delete();
+    build_spaced(n, now + 500, tols);
+    run_phase(name, 0, 0, 0, 0, 0, 0);
+    close_built = 0;
+    compare(name);
+    if (seen[`KD_C_BURST_OK] - ok_before != close_present - present_before)
+      fail($sformatf("%s: %0d BURST_OK for %0d present bursts", name,
+                     seen[`KD_C_BURST_OK] - ok_before, close_present - present_before));
+    if (seen[`KD_C_BURST_MISS] - miss_before != close_missing - missing_before)
+      fail($sformatf("%s: %0d BURST_MISS for %0d missing bursts", name,
+                     seen[`KD_C_BURST_MISS] - miss_before, close_missing - missing_before));
+    if (seen[`KD_C_ROGUE] != rogue_before || blocks != blocks_before)
+      fail($sformatf("%s: rogue alarm under a changed tolerance", name));
+    if (seen[`KD_C_BURST_LATE] + seen[`KD_C_BURST_EARLY] != late_before)
+      fail($sformatf("%s: early or late burst under a changed tolerance", name));
+    $display("%s: %0d present, %0d missing", name, close_present - present_before,
+             close_missing - missing_before);
+  endtask
+
   task automatic compare(string name);
     int checked[] = '{`KD_C_BURST_OK, `KD_C_BURST_EARLY, `KD_C_BURST_LATE, `KD_C_BURST_MISS,
                    `KD_C_ROGUE, `KD_C_MISS_QUAR, `KD_C_DISC_COLL, `KD_C_BURST_DROP};
@@ -817,7 +919,6 @@ module kd_bmon_tb;
     gp[32*`KD_GP_RX_TOL+:32] = TOL;
     gp[32*`KD_GP_MISS_TMO+:32] = TMO;
     gp[32*`KD_GP_MISS_LIMIT+:32] = LIMIT;
-    model.tolerance = TOL;
     model.timeout = TMO;
     model.limit = LIMIT;
     repeat (4) @(negedge clk);
@@ -885,6 +986,22 @@ module kd_bmon_tb;
       close_case("crowd", 300, 3, 8, 2, 4, 0, 2, 2, 1, 1);
       close_case("crowd_links", 300, 2, 6, 2, 6, 0, 4, 1, 0, 0);
       gp[32*`KD_GP_MISS_LIMIT+:32] = LIMIT;
+      model.limit = LIMIT;
+    end
+
+    // A commit raises or lowers RX_TOLERANCE between the windows of a group, so windows
+    // placed under both values lie in the list next to each other's ONUs. The last pattern
+    // lowers the value to 0 and raises it again, so the later windows are spaced from a
+    // reach carried over the windows of the lower value.
+    if (only == "" || only == "tolerance_change") begin
+      gp[32*`KD_GP_MISS_LIMIT+:32] = 255;
+      model.limit = 255;
+      tolerance_case("tolerance_raise", 150, '{8, 8, 8, 8, 8, 8, 8, 8, 40, 40, 40, 40, 40, 40, 40, 40});
+      tolerance_case("tolerance_lower", 150, '{40, 40, 40, 40, 40, 40, 40, 40, 8, 8, 8, 8, 8, 8, 8, 8});
+      tolerance_case("tolerance_lower_raise", 150,
+                     '{40, 0, 0, 0, 0, 0, 0, 0, 0, 40, 40, 40, 40, 40, 40, 40});
+      gp[32*`KD_GP_MISS_LIMIT+:32] = LIMIT;
+      gp[32*`KD_GP_RX_TOL+:32] = TOL;
       model.limit = LIMIT;
     end
 

@@ -34,6 +34,7 @@ typedef struct {
   bit  timeline_set;
   bit  bound_start;
   bit  bound_leader;
+  bit [15:0] tol;  // RX_TOLERANCE of the snapshot clock
 } place_t;
 
 function automatic bit later(tq_t a, tq_t b);  // a strictly after b
@@ -48,7 +49,7 @@ class kd_tl_model;
   tq_t saved_sei;
   tail_t saved;
   bit last_valid;
-  tq_t ends[$];  // ends of the windows announced since reset or load, a reclaim included
+  tq_t reaches[$];  // latest E + T up to each window announced since reset or load, a reclaim included
   bit [3:0] last_type;
   bit [7:0] last_link;
   bit [7:0] last_serial;
@@ -97,14 +98,22 @@ class kd_tl_model;
     last_valid = 0;
     flight = 0;
     announced = 0;
-    ends.delete();
+    reaches.delete();
   endfunction
 
-  // Spacing bound of the next window, from the oldest of the last eight ends.
+  // Spacing bound of the next window, from the reach of the window eight places back.
   function bit bound_of(bit [15:0] tol, output tq_t bound);
-    if (ends.size() < 8) return 0;
-    bound = ends[ends.size()-8] + 2 * tq_t'(tol) + 1;
+    if (reaches.size() < 8) return 0;
+    bound = reaches[reaches.size()-8] + tq_t'(tol) + 1;
     return 1;
+  endfunction
+
+  function void enter_reach(tq_t end_time, bit [15:0] tol);
+    tq_t reach = end_time + tq_t'(tol);
+    if (reaches.size() > 0 && !later(reach, reaches[reaches.size()-1]))
+      reach = reaches[reaches.size()-1];
+    reaches.push_back(reach);
+    if (reaches.size() > 9) void'(reaches.pop_front());
   endfunction
 
   function place_t compute(tq_t snap_now, bit pres, bit [15:0] tol);
@@ -118,6 +127,7 @@ class kd_tl_model;
     bit lead_ok = pres || $signed(tail.lead_deadline - snap_now) >= `KD_TL_OUT_LAT_TQ;
     tq_t data_len = tq_t'(req[`KD_GR_GRANT]) + tq_t'(op[`KD_OP_RPT]);
     tq_t ahead;
+    p.tol = tol;
     p.follower = req[`KD_GR_BUNDLE] && req[`KD_GR_TYPE] == `KD_GT_GATE && tail.valid &&
         tail.gate && tail.onu == req[`KD_GR_ONU] && $signed(tail.end_time - reach) >= 0 && lead_ok &&
         (!bounded || $signed(tail.end_time - bound) >= 0);
@@ -195,8 +205,7 @@ class kd_tl_model;
       tail.lead_rtt = req[`KD_GR_RTT];
       tail.lead_pres = 0;
     end
-    ends.push_back(p.end_time);
-    if (ends.size() > 8) void'(ends.pop_front());
+    enter_reach(p.end_time, p.tol);
     n_windows++;
     if (p.bound_start && !p.overlap) n_bound_starts++;
     if (p.bound_leader) n_bound_leaders++;
@@ -482,7 +491,7 @@ module kd_tl_tb;
       if (!now_hist.exists(s)) continue;
       p = model.compute(now_hist[s], pres, tol_hist[s]);
       if (!p.hold && p.start == seen[`KD_PW_START] && p.end_time == seen[`KD_PW_END] &&
-          p.follower == seen[`KD_PW_BUNDLE]) begin
+          p.follower == seen[`KD_PW_BUNDLE] && p.tol == seen[`KD_PW_TOL]) begin
         if (!hit) found = p;
         else if (p.deadline != found.deadline) begin
           alt_deadline_ok = 1;
@@ -616,20 +625,22 @@ module kd_tl_tb;
             alt_deadline_ok = 0;
             p = model.expect_place;
             ok = (pw_data[`KD_PW_START] == p.start) && (pw_data[`KD_PW_END] == p.end_time) &&
-                (pw_data[`KD_PW_BUNDLE] == p.follower);
+                (pw_data[`KD_PW_BUNDLE] == p.follower) && (pw_data[`KD_PW_TOL] == p.tol);
           end else begin
             ok = search(pw_data, p);
           end
           if (!ok)
             fail($sformatf(
-                 "link %0d window [%h,%h) b%0d not the rule's [%h,%h) b%0d",
+                 "link %0d window [%h,%h) b%0d t%0d not the rule's [%h,%h) b%0d t%0d",
                  pw_data[`KD_PW_LINK],
                  pw_data[`KD_PW_START],
                  pw_data[`KD_PW_END],
                  pw_data[`KD_PW_BUNDLE],
+                 pw_data[`KD_PW_TOL],
                  p.start,
                  p.end_time,
-                 p.follower
+                 p.follower,
+                 p.tol
                  ));
           if (pw_data[`KD_PW_TYPE] != model.req[`KD_GR_TYPE] ||
               pw_data[`KD_PW_LINK] != model.req[`KD_GR_LINK] ||
@@ -695,7 +706,7 @@ module kd_tl_tb;
         model.tail.valid = 0;
         model.saved.valid = 0;
         model.last_valid = 0;
-        model.ends.delete();
+        model.reaches.delete();
         if (model.flight && !model.message && !model.announced) begin
           model.exact = 0;
           model.first_snap = cycle + 1;
@@ -917,6 +928,51 @@ module kd_tl_tb;
     @(negedge clk);
   endtask
 
+  // One window per step, each under its own tolerance, so that a commit can fall between
+  // any two. Window k goes to ONU onu_of[k], and follows the window before it when that
+  // one has the same ONU. The window check_k must start check_offset after the first end.
+  bit [`KD_PW_W-1:0] announced[$];
+  always @(posedge clk) if (rst_n && pw_valid && pw_ready) announced.push_back(pw_data);
+
+  task automatic tolerance_case(string name, int tol_of[$], int onu_of[$], int check_k,
+                                int check_offset);
+    bit [`KD_OP_W-1:0] op = '0;
+    bit [`KD_GR_W-1:0] g;
+    tq_t first_end;
+    reset_dut();
+    announced.delete();
+    op[`KD_OP_RPT] = 2;
+    op[`KD_OP_LON] = 4;
+    op[`KD_OP_SYNC] = 4;
+    foreach (tol_of[k]) begin
+      g = '0;
+      g[`KD_GR_TYPE] = `KD_GT_GATE;
+      g[`KD_GR_LINK] = 8'(16 + k);
+      g[`KD_GR_ONU] = 7'(onu_of[k]);
+      g[`KD_GR_LLID] = 15'(200 + k);
+      g[`KD_GR_SERIAL] = 8'(k + 1);
+      g[`KD_GR_RTT] = 16'd12;
+      g[`KD_GR_BUNDLE] = k != 0 && onu_of[k] == onu_of[k-1];
+      g[`KD_GR_OP] = op;
+      stim.script.push_back(g);
+      set_tolerance(tol_of[k], tol_of[k]);
+      run_phase($sformatf("spacing_%s_%0d", name, k), 1);
+    end
+    if (announced.size() != tol_of.size()) begin
+      fail($sformatf("%s: %0d windows announced for %0d requests", name, announced.size(), tol_of.size()));
+      return;
+    end
+    first_end = announced[0][`KD_PW_END];
+    foreach (announced[k])
+      if (announced[k][`KD_PW_TOL] != 16'(tol_of[k]))
+        fail($sformatf("%s: window %0d carries tolerance %0d, placed under %0d", name, k,
+                       announced[k][`KD_PW_TOL], tol_of[k]));
+    if (announced[check_k][`KD_PW_BUNDLE] || announced[check_k][`KD_PW_START] != first_end + tq_t'(check_offset))
+      fail($sformatf("%s: window %0d starts %0d TQ after the first end, expected %0d", name, check_k,
+                     announced[check_k][`KD_PW_START] - first_end, check_offset));
+    else $display("%s: window %0d starts %0d TQ after the first end", name, check_k, check_offset);
+  endtask
+
   initial begin
     string only;
     if (!$value$plusargs("test=%s", only)) only = "";
@@ -1032,6 +1088,34 @@ module kd_tl_tb;
       stim.shuffle();
       stim.pr_pct = 60;
       stim.cx_pct = 20;
+      set_tolerance(0, 0);
+    end
+
+    // Windows of ONU 9 (a 10 TQ leader, then 2 TQ followers) are placed under one
+    // tolerance and a window of another ONU after a commit that changes it. Every window
+    // carries the tolerance it was placed with, and the bound takes the reach E + T of the
+    // window eight places back, carried forward past a lower value. Starts are given
+    // from the first window's end.
+    if (only == "" || only == "spacing_tolerance_change") begin
+      stim.disc_pct = 0;
+      stim.gap_max = 0;
+      stim.cx_pct = 0;
+      stim.tick_num = 0;
+      // raise: 8 + 40 + 1 after the first end, where the current value alone gives 81
+      tolerance_case("raise", '{8, 8, 8, 8, 8, 8, 8, 8, 40}, '{9, 9, 9, 9, 9, 9, 9, 9, 10}, 8, 49);
+      // lower: 40 + 8 + 1, where the current value alone gives 17
+      tolerance_case("lower", '{40, 40, 40, 40, 40, 40, 40, 40, 8}, '{9, 9, 9, 9, 9, 9, 9, 9, 10}, 8,
+                     49);
+      // lower then raise: the ninth window is bound by 40 + 0 + 1, and the tenth by the
+      // first window's reach carried over the second, 40 + 40 + 1 rather than 2 + 0 + 41
+      tolerance_case("lower_raise", '{40, 0, 0, 0, 0, 0, 0, 0, 0, 40},
+                     '{9, 9, 9, 9, 9, 9, 9, 9, 10, 11}, 8, 41);
+      tolerance_case("lower_raise_tenth", '{40, 0, 0, 0, 0, 0, 0, 0, 0, 40},
+                     '{9, 9, 9, 9, 9, 9, 9, 9, 10, 11}, 9, 81);
+      stim.disc_pct = 10;
+      stim.gap_max = 8;
+      stim.cx_pct = 20;
+      stim.tick_num = 3;
       set_tolerance(0, 0);
     end
 
