@@ -248,8 +248,15 @@ messages take no window and go straight to kd_gq.
 
 kd_tl also keeps the window spacing that kd_bmon relies on, since kd_bmon
 judges a segment against at most ``KD_BMON_JUDGE`` windows from its cursor.
-We hold the ends of the last eight windows in a ring of flops with a live bit
-per entry:
+Every window carries the ``RX_TOLERANCE`` latched with its snapshot of
+``now`` on the ``pw`` bus (``KD_PW_TOL``), and kd_bmon judges it with that
+value. We hold the reach of the last eight windows in a ring of flops with a
+live bit per entry. An entry is the later of the window's own ``E + T`` and
+the entry written before it, so a window placed after a lowered tolerance
+never pulls the reach back below an older window's. ``E + T`` is summed in
+the end step next to ``E`` (in kd_tl_part with the part record), which
+leaves one compare and a mux in the write clock. The ring is kept as
+follows:
 
 * the polling build writes an entry when a window is placed, the framed
   build when kd_map takes a part, both before the ``pw`` handshake,
@@ -259,8 +266,8 @@ per entry:
 * one entry per clock is compared with ``now`` and loses its live bit once
   it is 2^30 TQ behind, long before its difference could wrap.
 
-``B`` is registered every clock from the oldest entry and the
-``RX_TOLERANCE`` latched with the snapshot of ``now``. It is folded into SEI
+``B`` is registered every clock as the oldest entry plus the
+``RX_TOLERANCE`` latched with the snapshot of ``now`` plus one. It is folded into SEI
 in the reach step, which also decides whether the tail still reaches ``B``,
 so the start step keeps its one compare against ``t + RTT_i`` and the
 placement path gets no deeper. A window is written to the ring at least two
@@ -624,11 +631,13 @@ Burst monitoring
    ``kd_ram_1r1w``. It holds nine entries in flops: the head, which retires,
    and a cache of the ``KD_BMON_JUDGE`` (8) windows from the cursor on,
    against which segments are judged. Segments arrive in receive order, so
-   the cursor only moves forward. It passes every window whose
-   ``E + RX_TOLERANCE`` lies before the segment start, and the segment is
-   then judged in parallel against the first two cache slots and every
-   further slot whose span ``[S - RX_TOLERANCE, E + RX_TOLERANCE]`` holds the
-   segment start. The first own window on time wins, else the first own
+   the cursor only moves forward. It passes every window whose ``E + T``
+   lies before the segment start, and the segment is then judged in
+   parallel against the first two cache slots and every further slot whose
+   span ``[S - T, E + T]`` holds the segment start. ``T`` is the tolerance
+   each entry carries from its placement, so a commit that changes
+   ``RX_TOLERANCE`` does not change how the windows already in the list
+   are judged. The entry is 133 bits wide. The first own window on time wins, else the first own
    window. No loop searches the RAM. Eight slots cover every window a
    segment can be judged against because kd_tl keeps the spacing bound
    (specification, Grant timeline). One read per clock refills the lowest
@@ -1077,7 +1086,7 @@ table commands, commit validation, ranging) wait a few clocks.
      - kd_fair
    * - expected windows
      - kd_bmon
-     - 512 x 117
+     - 512 x 133
      - one read, one write
      - kd_tl placements (``pw``)
    * - window tags
@@ -1271,7 +1280,11 @@ and 765 ps.
 Each unit alone at full size, from ``make synth SYN_TOP=<unit>``. The rows
 of kd_rpt, kd_alloc, kd_fair, kd_tl, kd_bmon and kd_cfg are from the RTL of
 commit ba27958, and the kd_disc row from commit d1734cd. The other units
-have not changed since their rows were measured.
+have not changed since their rows were measured. kd_tl and kd_bmon have
+changed since: each list entry now carries its tolerance, so the
+expected-window list is 133 bits wide and takes 12 ``fakeregfile_128x64``
+tiles instead of 8 (14 macros in kd_bmon instead of 10), and kd_tl gained
+the reach adders and compare. Neither row has been measured again.
 
 .. list-table::
    :header-rows: 1
