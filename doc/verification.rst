@@ -670,30 +670,36 @@ Spacing bound
 ~~~~~~~~~~~~~
 
 The timeline keeps the burst monitor's spacing rule itself (interface
-specification, Grant timeline, Spacing bound). The model holds the ends of
+specification, Grant timeline, Spacing bound). The model holds the reach of
 the last eight windows and split parts it has checked since reset or a time
-load, and takes ``B`` from the oldest of them with the ``RX_TOLERANCE`` of
-the placement. A leader may then start at SEI, at ``B`` or at ``t + RTT``,
-and a bundle candidate whose tail ends before ``B`` must be placed as a
-leader. In the framed build a later part starts at the frame end or at
-``B``, whichever is later, and moves on to the end of its frame when it
-would carry no data quantum at ``B``. A continued part may therefore start
-up to ``2 * RX_TOLERANCE + 1`` TQ after its frame start.
+load, each the latest ``E + T`` up to that window with ``T`` the
+``RX_TOLERANCE`` of its placement, and takes ``B`` from the oldest reach
+plus the ``RX_TOLERANCE`` of the placement plus one. A leader may then start
+at SEI, at ``B`` or at ``t + RTT``, and a bundle candidate whose tail ends
+before ``B`` must be placed as a leader. In the framed build a later part
+starts at the frame end or at ``B``, whichever is later, and moves on to the
+end of its frame when it would carry no data quantum at ``B``. A continued
+part may therefore start up to ``2 * RX_TOLERANCE + 1`` TQ after its frame
+start while one value applies throughout. The frame model takes the largest
+value active, in shadow or active before the last commit for that check.
 
 Two things the ports do not show make the bound uncertain, and the model
 then checks only what must hold:
 
 * The placement clock lies between the request's intake and the GATE, so
-  around a commit that changes ``RX_TOLERANCE`` both values are kept, and a
-  start between the two bounds is accepted.
+  around a commit that changes ``RX_TOLERANCE`` both values are kept, in
+  the reaches as well, and a start between the two bounds is accepted.
 * A cancelled window counts in the block's bound but never reaches the
   model. For the next eight placements the model's bound is only a lower
   limit, so a start after it that nothing else explains is accepted, and a
   follower is never required.
 
-The scoreboard also checks every window and part in start order: it must
-start later than the end of the one eight places before it plus
-``2 * RX_TOLERANCE``, with the lowest value that can apply to its placement.
+The scoreboard also checks every window and part in start order: its
+``S - T`` must be later than the reach eight places before it, each ``T``
+taken at the lowest value that can apply to its placement. The burst monitor
+model judges every window with its own ``T``. When a commit around the
+placement leaves two values, it takes the value active when the window is
+seen and counts the window in ``tolerance_unsure``.
 Only windows seen on ``m_gate`` or in a map are counted, so the check cannot
 report a false violation next to a cancelled window.
 
@@ -1427,7 +1433,14 @@ deadlines, the lookahead hold, reclaim and time load (DR-3, DR-4, DR-11). Its
 time loads carry SEI as the model predicts, also with a window placed and
 withdrawn by the load, and a directed phase loads time backwards, forwards and
 anywhere with SEI at least 1000 TQ ahead and checks that the next window
-starts after the clear time of the last one before (DR-21). Another phase
+starts after the clear time of the last one before (DR-21). The phase
+``spacing_tolerance_change`` places windows of one ONU under one tolerance
+and a window of another ONU after the value changes, and checks the
+tolerance every window carries and the start set by the bound, given from
+the first window's end: 49 TQ after a raise from 8 to 40 and after a lower
+from 40 to 8, and after a lower from 40 to 0 and a raise back to 40, 41 TQ
+for the ninth window and 81 TQ for the tenth, whose bound is the first
+window's reach carried over the second. Another phase
 forces SEI back in two placements in a row, once with the OVERLAP event taken
 at once (the guard fires 9 clocks apart) and once held, so the second move
 waits for the first event. The
@@ -1556,6 +1569,19 @@ miss count depends on the order of the two.
        counts as ``close``.
      - DR-35
      - pass
+   * - ``tolerance_raise``, ``tolerance_lower``, ``tolerance_lower_raise``
+     - 150 groups each of 16 windows of 2 to 6 TQ on distinct ONUs, 0 to 2 TQ
+       apart and spaced by the timeline's rule. ``RX_TOLERANCE`` is raised
+       from 8 to 40 or lowered from 40 to 8 after the eighth window, or
+       lowered from 40 to 0 after the first and raised back to 40 after the
+       ninth.
+       Every window carries its own value and the active value follows the
+       window placed last. Every burst but one per group is on time at
+       ``S - T``, ``S + T`` or between. Every present burst counts
+       ``BURST_OK``, every missing window one ``BURST_MISS``, and there is no
+       ROGUE, no block and no early or late burst.
+     - judging with the own tolerance
+     - pass
    * - ``saturate``
      - ``MISS_LIMIT`` 255. Link 80 misses 300 windows in a row. Its miss
        count stays at 255, it is not quarantined and no MISS_QUAR is counted.
@@ -1572,7 +1598,8 @@ miss count depends on the order of the two.
 
 The kd_bmon checker compares the head and every held cache slot with a
 shadow of the list, checks that the slots keep start order and follow the
-tail, that the own window chosen is the first on time or else the first, and
+tail, that every window pushed has ``S - T`` after the reach of the window
+eight pushes before (``a_spacing_kept``), that the own window chosen is the first on time or else the first, and
 that the miss count steps, saturates at 255 and clears as specified.
 
 The earlier phases (``rate``, ``mixed``, ``short``, ``load`` and
