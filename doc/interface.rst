@@ -469,7 +469,7 @@ window's GATE record (or map entry) was first presented is therefore judged
 against that window.
 
 The window check uses the ``RX_TOLERANCE`` active in the clock in which the
-intake decides the REPORT, not the window's own tolerance ``T`` (Burst
+intake decides the REPORT, not the window's tolerance ``T`` (Burst
 monitoring). It does not depend on the window spacing. After a commit that
 lowers ``RX_TOLERANCE``, a REPORT that arrives near the edge of a window
 placed before the commit can thus be dropped as ``DROP_WINDOW`` while the
@@ -641,7 +641,7 @@ a time load. A leader counts as presented if its GATE entered the output
 register in or before that clock.
 
 Spacing bound. Every window is judged by the burst monitor with the
-``RX_TOLERANCE`` active in its placement clock, its own tolerance ``T``, which
+``RX_TOLERANCE`` active in its placement clock, its tolerance ``T``, which
 its expected-window list entry carries (Burst monitoring). In the framed
 build every part of a split window takes the ``T`` of the window. The latest
 receive time for which a window can be judged is its end plus its own
@@ -649,11 +649,11 @@ tolerance, ``E + T``.
 
 The timeline holds a reach ``R`` for each of the last eight windows it has
 entered into the list since the last reset or time load. The reach of a
-window is the later of its own ``E + T`` and the reach of the window entered
+window is the later of its ``E + T`` and the reach of the window entered
 just before it, compared wrap-safe, so ``R`` is the latest ``E + T`` of that
 window and of every window entered before it. The first window entered after
 a reset or time load, and a window entered while the reach before it is no
-longer held, takes its own ``E + T``. Every placed window of every type
+longer held, takes its ``E + T``. Every placed window of every type
 counts, and in the framed build every part of a split window counts as a
 window of its own, because each part is its own list entry. A window that is
 later cancelled stays counted, and a reclaim does not remove the reclaimed
@@ -668,7 +668,7 @@ no bound, and the rules below read as if ``B`` were absent. Every window
 (leader, follower, ranging, discovery) and every part of a split window
 starts at or after ``B``.
 
-With ``T_m`` the own tolerance of window ``m``, the window eight or more
+With ``T_m`` the tolerance of window ``m``, the window eight or more
 places after window ``n`` of the list therefore has ``S_m - T_m`` later than
 ``E_n + T_n``: no receive time lies both within reach of window ``n`` and in
 the span ``[S_m - T_m, E_m + T_m]`` of window ``m``. This is what the burst
@@ -981,7 +981,7 @@ place the ranging window, judge its REGISTER_ACK and time the attempt out. A
 commit that lands during an attempt applies from the next attempt. The other
 parameters of the placement (``GATE_LEAD``, ``MAC_MARGIN``,
 ``LOOKAHEAD``, and the ``RX_TOLERANCE`` of the spacing bound, which becomes
-the window's own tolerance ``T``) are those of the clock in which the
+the window's tolerance ``T``) are those of the clock in which the
 timeline takes the ranging window's request, as for a discovery window.
 
 A REGISTER_ACK for the link is valid when its LLID matches, its NACK bit is
@@ -989,7 +989,7 @@ clear, its receive time lies in ``[S, E + RX_TOLERANCE]`` of the ranging
 window and ``m = receive time - timestamp`` lies in
 ``[RTT_MIN, RTT_MAX]``. This check uses the frozen ``RX_TOLERANCE`` of the
 attempt. The burst monitor judges the ranging window's segment with the
-window's own ``T`` (Burst monitoring), which differs from the frozen value
+window's ``T`` (Burst monitoring), which differs from the frozen value
 when a commit lands between the REGISTER record and the placement of the
 ranging window. A ranging link is not ACTIVE, so that judgement changes no
 miss count. The link's RTT becomes ``m``, its last demand zero,
@@ -1131,7 +1131,7 @@ timeline placed, retires every window, counts misses and detects rogue ONUs.
 
 Expected windows. Every window the timeline places (GATE, ranging and
 discovery) enters the expected-window list in placement order, which is start
-order, with its type, link, ONU, serial, bundle flag, ``S``, ``E`` and own
+order, with its type, link, ONU, serial, bundle flag, ``S``, ``E`` and
 tolerance ``T``, the ``RX_TOLERANCE`` active in its placement clock (Grant
 timeline, Spacing bound). Every rule of this section that judges a window
 against ``RX_TOLERANCE`` uses that window's ``T``, whatever value is active
@@ -1300,10 +1300,10 @@ window enters the table within 2 clocks of the clock in which the timeline
 places it (its placed-window record is taken), with its ``S``,
 ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, both parameters
 being those active in the placement clock, so ``RX_TOLERANCE`` here is the
-window's own tolerance ``T`` (Grant timeline, Spacing bound). The entry leaves when ``now``
-passes ``E + RX_TOLERANCE + RTT_MAX`` (wrap-safe compare), at most 4 clocks
-after ``now`` has passed it, and a commit that lands meanwhile does not
-change it. A time load empties the table, also a load of the value ``now``
+window's tolerance ``T`` (Grant timeline, Spacing bound). The entry leaves
+when ``now`` passes ``E + RX_TOLERANCE + RTT_MAX`` (wrap-safe compare), at
+most 4 clocks after ``now`` has passed it, and a commit that lands meanwhile
+does not change it. A time load empties the table, also a load of the value ``now``
 already holds.
 
 A discovery request counts against the table from the clock in which it
