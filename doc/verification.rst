@@ -1580,7 +1580,8 @@ miss count depends on the order of the two.
        ``S - T``, ``S + T`` or between. Every present burst counts
        ``BURST_OK``, every missing window one ``BURST_MISS``, and there is no
        ROGUE, no block and no early or late burst.
-     - judging with the own tolerance
+     - judging with the window's tolerance, cover
+       ``c_judged_mixed_tolerance`` (1,204 times in these phases alone)
      - pass
    * - ``saturate``
      - ``MISS_LIMIT`` 255. Link 80 misses 300 windows in a row. Its miss
