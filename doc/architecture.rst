@@ -254,8 +254,9 @@ value. We hold the reach of the last eight windows in a ring of flops with a
 live bit per entry. An entry is the later of the window's own ``E + T`` and
 the entry written before it, so a window placed after a lowered tolerance
 never pulls the reach back below an older window's. ``E + T`` is summed in
-the end step next to ``E`` (in kd_tl_part with the part record), which
-leaves one compare and a mux in the write clock. The ring is kept as
+the end step next to ``E``. kd_tl_part sums it in the fit step for each end
+a part can take and picks one with the part's end, so its decision gets no
+adder. Either way the write clock holds one compare and a mux. The ring is kept as
 follows:
 
 * the polling build writes an entry when a window is placed, the framed

@@ -258,8 +258,8 @@ module kd_bmon #(
   // CURSOR SEEK
   // The cursor passes every window whose E + T lies before the segment start, and every
   // matched or cancelled window that has ended by then. The second rule keeps a short
-  // bundle follower within the two windows judged. T is the window's own tolerance, taken
-  // in its placement clock, because the timeline spaced the window with that value.
+  // bundle follower within the two windows judged. T is the tolerance the window carries
+  // from its placement clock, the value the timeline spaced it with.
   wire [TW-1:0] c0_end = c0_data[`KD_PW_END];
   wire [15:0] c0_tolerance = c0_data[`KD_PW_TOL];
   wire [TW-1:0] past_end = seg_start_reg - c0_end;
@@ -278,7 +278,7 @@ module kd_bmon #(
 
   // WINDOW TESTS
   // Each window is first described by the segment start against S and E and the segment end
-  // against S, and the differences are compared with the window's own tolerance T in the
+  // against S, and the differences are compared with the window's tolerance T in the
   // next clock. The cursor window and the one after it are judged whatever their spans,
   // every later window only when its span [S - T, E + T] holds the segment start.
   reg [JUDGE-1:0] t_disc_reg;

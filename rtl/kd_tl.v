@@ -537,7 +537,7 @@ module kd_tl #(
   // SPACING RING
   // Framed parts are entered as kd_map takes them, a placed window in the polling build
   // as it is placed. A load clears the ring in either case before the list sees them.
-  // Each entry keeps the later of its own E + T and the entry before it, because a
+  // Each entry keeps the later of the window's E + T and the entry before it, because a
   // lowered tolerance can leave a younger window reaching less far than an older one.
   wire ring_push = (FRAMED != 0) ? hand : commit_go;
   wire [TW-1:0] own_reach = (FRAMED != 0) ? part_last_reach : end_tol_reg;

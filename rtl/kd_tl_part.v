@@ -151,6 +151,9 @@ module kd_tl_part #(
   reg fits_reg;
   reg [TW-1:0] room_reg;
   reg [TW-1:0] data_end_reg;  // end of the part had it carried all data left
+  reg [TW-1:0] q_end_tol_reg;  // each candidate end plus the tolerance
+  reg [TW-1:0] part_end_tol_reg;
+  reg [TW-1:0] data_end_tol_reg;
   reg sei_after_reg;
 
   // RECORDS
@@ -464,6 +467,10 @@ module kd_tl_part #(
       fits_reg <= ~fit_gap[TW-1];
       room_reg <= room;
       data_end_reg <= part_head_end_reg + {{(TW - QW) {1'b0}}, data_left_reg};
+      q_end_tol_reg <= q_end_reg + {16'd0, tolerance_reg};
+      part_end_tol_reg <= part_end_reg + {16'd0, tolerance_reg};
+      data_end_tol_reg <= part_head_end_reg + {{(TW - QW) {1'b0}}, data_left_reg} +
+          {16'd0, tolerance_reg};
       sei_after_reg <= sei_gap[TW-1];
     end
 
@@ -538,6 +545,10 @@ module kd_tl_part #(
   // A split part ends where its data ends, so its data quanta follow from S and E.
   wire [TW-1:0] split_stop = data_exceeds ? q_end_reg : data_end_reg;
   wire [TW-1:0] part_stop = place_split ? split_stop : part_end_reg;
+
+  // The reach is picked from sums taken in the fit step, so the decision adds no adder.
+  wire [TW-1:0] split_reach = data_exceeds ? q_end_tol_reg : data_end_tol_reg;
+  wire [TW-1:0] part_reach = place_split ? split_reach : part_end_tol_reg;
   wire [QW-1:0] part_grant = place_split ? part_data : data_left_reg;
   wire part_bundle = first_reg & follower_reg;
   wire window_bundle = first_reg ? follower_reg : window_follower_reg;
@@ -578,7 +589,7 @@ module kd_tl_part #(
       pw_reg[`KD_PW_GRANT] <= part_grant;
       pw_reg[`KD_PW_MORE] <= place_split;
       pw_reg[`KD_PW_TOL] <= tolerance_reg;
-      reach_reg <= part_stop + {16'd0, tolerance_reg};
+      reach_reg <= part_reach;
 
       last_reg <= place_last;
       if (first_reg) first_start_reg <= part_start_reg;
