@@ -644,7 +644,7 @@ Spacing bound. Every window is judged by the burst monitor with the
 ``RX_TOLERANCE`` active in its placement clock, its tolerance ``T``, which
 its expected-window list entry carries (Burst monitoring). In the framed
 build every part of a split window takes the ``T`` of the window. The latest
-receive time for which a window can be judged is its end plus its own
+receive time for which a window can be judged is its end plus its
 tolerance, ``E + T``.
 
 The timeline holds a reach ``R`` for each of the last eight windows it has
@@ -670,8 +670,8 @@ starts at or after ``B``.
 
 With ``T_m`` the tolerance of window ``m``, the window eight or more
 places after window ``n`` of the list therefore has ``S_m - T_m`` later than
-``E_n + T_n``: no receive time lies both within reach of window ``n`` and in
-the span ``[S_m - T_m, E_m + T_m]`` of window ``m``. This is what the burst
+``E_n + T_n``: no receive time up to ``E_n + T_n`` lies in the span
+``[S_m - T_m, E_m + T_m]`` of window ``m``. This is what the burst
 monitor needs (Burst monitoring), and it holds for every mix of values, so
 windows placed before and after a commit that raises or lowers
 ``RX_TOLERANCE`` keep it without waiting for any window to retire. With one
