@@ -246,8 +246,15 @@ bus, and its GATE record goes to kd_gq. REGISTER and DEREGISTER messages take
 no window and go straight to kd_gq.
 
 kd_bmon judges a segment against at most ``KD_BMON_JUDGE`` windows from its
-cursor, so kd_tl keeps the spacing bound that makes this enough. We hold the
-ends of the last eight windows in a ring of flops with a live bit per entry:
+cursor, so kd_tl keeps the spacing bound that makes this enough. Every
+window carries the ``RX_TOLERANCE`` latched with its snapshot of ``now`` on
+the ``pw`` bus (``KD_PW_TOL``), and kd_bmon judges it with that value ``T``.
+We hold the reach of the last eight windows in a ring of flops with a live
+bit per entry. An entry is the later of the window's own ``E + T`` and the
+entry written before it, so a window placed after a lowered tolerance never
+pulls the reach back below an older window's. ``E + T`` is summed in the end
+step next to ``E``, and kd_tl_part sums it in the fit step for each end a part
+can take, so neither decision gets an adder. The ring is kept as follows:
 
 * the polling build writes an entry when a window is placed, the framed
   build when kd_map takes a part, both before the ``pw`` handshake,
@@ -257,8 +264,8 @@ ends of the last eight windows in a ring of flops with a live bit per entry:
 * one entry per clock is compared with ``now`` and loses its live bit once
   it is 2^30 TQ behind, long before its difference could wrap.
 
-The bound ``B`` is registered every clock from the oldest entry and the
-``RX_TOLERANCE`` latched with the snapshot of ``now``. It is folded into SEI
+The bound ``B`` is registered every clock as the oldest entry plus the
+``RX_TOLERANCE`` latched with the snapshot of ``now`` plus one. It is folded into SEI
 in the reach step, which also decides whether the tail still reaches ``B``,
 so the start step keeps its one compare against ``t + RTT_i`` and the
 placement path gets no deeper. A window is written to the ring at least two
@@ -704,10 +711,12 @@ kd_bmon keeps the expected windows in a FIFO of 512 entries in one
 ``kd_ram_1r1w``. It holds nine entries in flops: the head, which retires,
 and a cache of the ``KD_BMON_JUDGE`` (8) windows from the cursor on, against
 which segments are judged. Segments arrive in receive order, so the cursor
-only moves forward. It passes every window whose ``E + RX_TOLERANCE`` lies
-before the segment start, and the segment is then judged in parallel against
-the first two cache slots and every further slot whose span
-``[S - RX_TOLERANCE, E + RX_TOLERANCE]`` holds the segment start. The first
+only moves forward. It passes every window whose ``E + T`` lies before the
+segment start, and the segment is then judged in parallel against the first
+two cache slots and every further slot whose span ``[S - T, E + T]`` holds
+the segment start. ``T`` is the tolerance each entry carries from its
+placement, so a commit that changes ``RX_TOLERANCE`` does not change how the
+windows already in the list are judged. The first
 own window on time wins, else the first own window. No loop searches the
 RAM. One read per clock refills the lowest cache slot that lost its entry,
 then the head, and when the cursor advances the cache shifts down by one
@@ -1062,7 +1071,7 @@ a few clocks.
      - kd_fair
    * - expected windows
      - kd_bmon
-     - 512 x 117
+     - 512 x 133
      - one read, one write
      - kd_tl placements (``pw``)
    * - window tags

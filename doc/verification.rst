@@ -166,8 +166,9 @@ polling build and on map entries in the framed build:
 #. No link outside the active state is ever granted.
 
 The scoreboard also checks the spacing bound on every window and part in
-start order (it starts later than the end of the one eight places before it
-plus ``2 * RX_TOLERANCE``), and that the windows on both sides of a time load
+start order (its ``S - T`` is later than the reach eight places before it,
+each ``T`` the ``RX_TOLERANCE`` of its placement, taken at the lowest value
+that can apply around a commit), and that the windows on both sides of a time load
 keep their order in physical time.
 
 Checkers
@@ -520,7 +521,8 @@ Spacing bound
    * - ``bmon_spacing_raise``
      - as ``bmon_spacing``, then ``RX_TOLERANCE`` raised to 12 with on-time
        bursts until the old windows retire, then 10 to 12 TQ off
-     - the same counts at the new tolerance
+     - the same counts at the new tolerance, every window judged with its own
+       tolerance in the burst monitor model
 
 ``bmon_spacing`` also runs with all 254 free links on ONU 0 when
 ``+SPACING_LINKS=254`` is given.
@@ -644,7 +646,9 @@ reset the unit in mid-traffic. A bench prints
      - grants, followers, cancels, presentations and time loads, with SEI
        forced back in two placements in a row
      - every window against a scalar model, SEI carried through each load
-       (DR-21), reclaim, lookahead hold, wrap, the overlap guard twice
+       (DR-21), reclaim, lookahead hold, wrap, the overlap guard twice, the
+       tolerance each window carries and the bound after a raise, a lower and
+       a lower to 0 and back (``spacing_tolerance_change``)
    * - ``gq``
      - records with random deadlines, stalls across the head's deadline,
        flushes
@@ -659,7 +663,9 @@ reset the unit in mid-traffic. A bench prints
      - close windows, crowds of three to eight short windows, 300 misses,
        a full list of 2,000 windows, time loads and quarantine
      - every outcome and the matched cache slot, counters, RETIREs by serial,
-       used and wasted quanta, miss counts (DR-33 to DR-35)
+       used and wasted quanta, miss counts (DR-33 to DR-35), every window
+       judged with its own tolerance across a raise, a lower and a lower to 0
+       and back (``tolerance_*`` phases, cover ``c_judged_mixed_tolerance``)
    * - ``disc_win``
      - discovery requests against periods, collisions, commits and time
        loads, with the bench placing windows up to 1,500 clocks late

@@ -37,6 +37,7 @@ module kd_tl_part #(
     input wire [     `KD_Q_W+1:0] go_len_lead,    // laser-on, sync, grant and report
     input wire [     `KD_Q_W+1:0] go_len_follow,  // grant and report
     input wire [    `KD_OH_W-1:0] go_report,
+    input wire [            15:0] go_tolerance,   // RX_TOLERANCE of the placement clock
 
     // OUTPUTS
     output wire                  m_mq_valid,
@@ -52,6 +53,7 @@ module kd_tl_part #(
     output wire                  done,
     output wire                  placed_follower,
     output wire [`KD_TIME_W-1:0] last_end,
+    output wire [`KD_TIME_W-1:0] last_reach,       // last_end plus the tolerance
     output wire                  cnt_map_full,
     output wire                  cnt_frame_split
 );
@@ -97,6 +99,7 @@ module kd_tl_part #(
   reg [`KD_RTT_W-1:0] lead_rtt_reg;
   reg [`KD_OH_W:0] start_ovh_reg;
   reg [`KD_OH_W-1:0] report_reg;
+  reg [15:0] tolerance_reg;
   reg [TW-1:0] lead_start_reg;
   reg [TW-1:0] sei_reg;
   reg first_reg;
@@ -148,11 +151,15 @@ module kd_tl_part #(
   reg fits_reg;
   reg [TW-1:0] room_reg;
   reg [TW-1:0] data_end_reg;  // end of the part had it carried all data left
+  reg [TW-1:0] q_end_tol_reg;  // each candidate end plus the tolerance
+  reg [TW-1:0] part_end_tol_reg;
+  reg [TW-1:0] data_end_tol_reg;
   reg sei_after_reg;
 
   // RECORDS
   reg [`KD_MQ_W-1:0] mq_reg;
   reg [`KD_PW_W-1:0] pw_reg;
+  reg [TW-1:0] reach_reg;
   reg last_reg;
   reg moved_count_reg;
   reg full_count_reg;
@@ -354,6 +361,7 @@ module kd_tl_part #(
       lead_rtt_reg <= go_lead_rtt;
       start_ovh_reg <= go_start_ovh;
       report_reg <= go_report;
+      tolerance_reg <= go_tolerance;
       lead_start_reg <= go_lead_start;
       sei_reg <= go_sei;
     end
@@ -459,6 +467,10 @@ module kd_tl_part #(
       fits_reg <= ~fit_gap[TW-1];
       room_reg <= room;
       data_end_reg <= part_head_end_reg + {{(TW - QW) {1'b0}}, data_left_reg};
+      q_end_tol_reg <= q_end_reg + {16'd0, tolerance_reg};
+      part_end_tol_reg <= part_end_reg + {16'd0, tolerance_reg};
+      data_end_tol_reg <= part_head_end_reg + {{(TW - QW) {1'b0}}, data_left_reg} +
+          {16'd0, tolerance_reg};
       sei_after_reg <= sei_gap[TW-1];
     end
 
@@ -533,6 +545,10 @@ module kd_tl_part #(
   // A split part ends where its data ends, so its data quanta follow from S and E.
   wire [TW-1:0] split_stop = data_exceeds ? q_end_reg : data_end_reg;
   wire [TW-1:0] part_stop = place_split ? split_stop : part_end_reg;
+
+  // The reach is picked from sums taken in the fit step, so the decision adds no adder.
+  wire [TW-1:0] split_reach = data_exceeds ? q_end_tol_reg : data_end_tol_reg;
+  wire [TW-1:0] part_reach = place_split ? split_reach : part_end_tol_reg;
   wire [QW-1:0] part_grant = place_split ? part_data : data_left_reg;
   wire part_bundle = first_reg & follower_reg;
   wire window_bundle = first_reg ? follower_reg : window_follower_reg;
@@ -572,6 +588,8 @@ module kd_tl_part #(
       pw_reg[`KD_PW_END] <= part_stop;
       pw_reg[`KD_PW_GRANT] <= part_grant;
       pw_reg[`KD_PW_MORE] <= place_split;
+      pw_reg[`KD_PW_TOL] <= tolerance_reg;
+      reach_reg <= part_reach;
 
       last_reg <= place_last;
       if (first_reg) first_start_reg <= part_start_reg;
@@ -613,6 +631,7 @@ module kd_tl_part #(
       ((state_reg == PS_MESSAGE) & mq_fire);
   assign placed_follower = window_follower_reg;
   assign last_end = pw_reg[`KD_PW_END];
+  assign last_reach = reach_reg;
   assign cnt_map_full = full_count_reg;
   assign cnt_frame_split = split_count_reg;
 
