@@ -413,6 +413,24 @@ the window entry is served first. A dropped START is not counted. A re-poll
 never changes the stored RTT. A RETIRE or START that goes to allocation sets
 the stored demand to zero, and a CANCEL leaves it.
 
+The intake issues pending re-polls only while ``CTRL.ENABLE`` is 1. A
+re-poll issued before ``CTRL.ENABLE`` falls is decided as usual, and one left
+pending is served after the next rise, its window entry ahead of the START
+that the rise sets. A write of ``CTRL`` governs the intake from the first
+clock in which its ``s_axil_bvalid`` is high, called the write's response
+clock below. For a RETIRE or CANCEL entry set in clock ``s`` (the clock in
+which the burst monitor retires the window or the GATE queue cancels the
+grant) and a write of ``CTRL.ENABLE = 0`` with response clock ``b``:
+
+* if ``b <= s + 2``, the entry is left pending,
+* if ``b >= s + 3`` and the intake has no other request to issue in clocks
+  ``s + 1`` to ``s + 2`` (no REPORT in its input register, no other pending
+  re-poll, no table request and no commit in progress), the entry is issued
+  in clock ``s + 2`` and decided, so an accepted RETIRE or CANCEL moves
+  ``REPOLL``,
+* if ``b >= s + 3`` and the intake is busy, the entry is issued in turn
+  (Intake) and can still be left pending.
+
 The window serial must not wrap within the life of one window, so a link
 must not be given 128 windows within ``MISS_TIMEOUT`` plus its longest
 window.
@@ -424,17 +442,27 @@ The intake takes one request at a time, alternating between ``s_rpt`` and
 the pending re-polls whenever both have one. Among pending re-polls it serves
 links round-robin. A REPORT whose link is already served in the current
 polling cycle, and which would therefore open a new one, waits in the input
-register while any active link that is not yet served has a pending re-poll.
-A cycle therefore never opens ahead of a waiting re-poll. Without this rule,
-the 256 re-polls released together by the rise of ``CTRL.ENABLE`` after every
-window has retired would take several cycles to serve, because REPORTs of the
-first links served keep opening new ones.
+register while ``CTRL.ENABLE`` is 1 and any active link that is not yet
+served has a pending re-poll. A cycle therefore never opens ahead of a
+re-poll that can be served. Without this rule, the 256 re-polls released
+together by the rise of ``CTRL.ENABLE`` after every window has retired would
+take several cycles to serve, because REPORTs of the first links served keep
+opening new ones. The wait ends when ``CTRL.ENABLE`` falls, because pending
+re-polls are not served then.
 
 Records on ``s_rpt`` are handled by type. A REGISTER_REQ or REGISTER_ACK goes
 to discovery and ranging. A record of any other type, or a REPORT whose link
-index is not below the number of links, is dropped as malformed. While
-``CTRL.ENABLE`` is 0, every REPORT is dropped (counted as disabled) and
-pending re-polls wait.
+index is not below the number of links, is dropped as malformed.
+
+``CTRL.ENABLE`` is judged for a REPORT at its ``s_rpt`` transfer. A REPORT
+transferred while it is 0 is dropped and counted as disabled. A REPORT
+transferred while it is 1 is checked and decided as below, also when
+``CTRL.ENABLE`` falls while the REPORT waits in the input register or in the
+stages behind it. A transfer in the response clock of a write of ``CTRL``
+(Re-polls) or later is judged with the written value, and a transfer before
+that clock with the previous value. The B handshake cannot come before the
+response clock, so every transfer from the handshake on sees the written
+value.
 
 A REPORT is checked in this order, and the first failing check drops it and
 increments the named counter:
@@ -1069,16 +1097,26 @@ in which case it is ignored. The commit proceeds as follows.
 
 #. The commit is pending until the intake reaches a cycle boundary. The
    intake holds the next request that would open a new cycle, or it is idle
-   while no link is active or while ``CTRL.ENABLE`` is 0. The commit also waits until no request of an
-   older epoch than the current one remains between the intake and the
-   timeline, so it lands at the first boundary after both.
+   while no link is active, or while ``CTRL.ENABLE`` is 0 and no REPORT
+   transferred while it was 1 remains to be issued. The commit also waits
+   until no request of an older epoch than the current one remains between
+   the intake and the timeline, so it lands at the first boundary after
+   both.
 #. In one clock every global shadow value becomes active, every dirty table
    entry becomes active, and the epoch increments. ``COMMITS`` increments and
    ``IRQ_STATUS.COMMIT`` is set.
 #. The state transitions of the commit are applied: an enabled FREE link
    enters RANGING and a disabled link that is not FREE enters DRAINING.
 #. The held request is released and is checked again against the new state,
-   so a link disabled by this commit is drained, not granted.
+   so a link disabled by this commit is drained, not granted. In weighted and
+   tiered mode (the mode of the new values) the release waits until the
+   commit's table requests have been sent. In limited mode a request reads no
+   level, so the release comes in the clock after the commit lands and the
+   table requests take turns with REPORTs and re-polls at the intake. A table
+   request and a request for the same link then pass the intake and reach
+   allocation in the order in which they were issued, so the level table is
+   right for a later change into weighted or tiered mode. An idle intake
+   resumes issuing at the same point.
 
 Every request is computed entirely from the values of the epoch in which it
 was accepted: requests still in flight from before the commit use the old
@@ -2047,23 +2085,40 @@ Requests that meet
 Latency and throughput
 ----------------------
 
-With 256 active links, in every mode, with ``m_gate_tready`` high, no commit
-landing and no grant held by the lookahead limit, every accepted REPORT yields
-its GATE record on ``m_gate`` within 96 clocks of its ``s_rpt`` transfer
-while REPORTs arrive at one every 32 clocks on average and at most two within
-any 16 clocks. The intake accepts a record at least every 16 clocks, and the
-level table accepts a granting request at least every 24 clocks. A REPORT
-that waits for the re-polls of unserved links (Intake) is outside this
-figure, and so is every REPORT behind it.
+The target is the one of the requirements: with 256 active links, each
+REPORT yields its GATE record within 96 clocks, and the design sustains one
+REPORT every 32 clocks. The latency runs from the REPORT's ``s_rpt``
+transfer to the first clock in which its GATE record is presented on
+``m_gate``, in every mode, with REPORTs arriving at one every 32 clocks on
+average and at most two within any 16 clocks. The intake accepts a record at
+least every 16 clocks, and the level table accepts a granting request at
+least every 24 clocks.
 
-At a commit point the held request waits while the intake sends the
-commit's table requests, one for each of the ``n`` links whose key the commit
-changes (see Allocation). From the clock in which the commit lands to the
-release of the held request takes at most ``8 + 4n`` clocks, while
-allocation takes each table request in the clock it is offered, and 3 clocks
-when ``n`` is 0. The intake sends one table request every 3.4 clocks on
-average. When allocation takes table requests more slowly than that, its rate
-sets the hold.
+Three things hold a request by design, and a GATE delayed by them is outside
+the figure:
+
+* backpressure on ``m_gate`` (``m_gate_tready`` low),
+* a grant held by the lookahead limit,
+* the wait of a REPORT for the re-polls of unserved links (Intake), which
+  also delays every REPORT behind it.
+
+In limited mode the target also holds for REPORTs that arrive during a
+commit, whatever the number of keys the commit changes. In weighted and
+tiered mode it is missed by a commit that changes more than a few keys,
+because the held request and the REPORTs behind it wait for the table
+requests as follows.
+
+At a commit point in weighted or tiered mode, the held request waits while
+the intake sends the commit's table requests, one for each of the ``n``
+links whose key the commit changes (see Allocation). From the clock in which
+the commit lands to the release of the held request takes at most
+``8 + 4n`` clocks, while allocation takes each table request in the clock it
+is offered, and 3 clocks when ``n`` is 0. The intake sends one table request
+every 3.4 clocks on average. When allocation takes table requests more
+slowly than that, its rate sets the hold. The held request is then released
+into a pipeline that is otherwise idle, so its GATE follows its ``s_rpt``
+transfer by the normal latency plus the wait for the cycle boundary and the
+hold, which exceeds 96 clocks for ``n`` above about 6.
 
 The table requests can only follow the commit. Requests of the old epoch
 ahead of the held request may still be in the level table, and the new values
@@ -2072,23 +2127,17 @@ cycle boundary is the choice of the ``n`` links, which is made during
 validation, so the first table request leaves in the second clock after the
 commit lands.
 
-The held request is released into a pipeline that is otherwise idle, so its
-GATE follows its ``s_rpt`` transfer by the normal latency plus the wait for
-the cycle boundary and the hold. For ``n`` above about 6 this exceeds the
-96-clock target, which therefore holds only for commits that re-derive at
-most a few links.
-
-``s_rpt`` backpressure during the hold is as follows. The intake goes on
+``s_rpt`` backpressure during a hold is as follows. The intake goes on
 taking REPORTs and re-polls behind the held request, in the usual order,
 until four requests (the held one included) wait between its table reads and
 its decision. The next REPORT then stays in the input register and
 ``s_rpt_tready`` is low until the held request has been released and the
 request behind it decided. Records that the intake drops at once (malformed
-records, and REPORTs while ``CTRL.ENABLE`` is 0) and REGISTER_REQ or
+records, and REPORTs transferred while ``CTRL.ENABLE`` is 0) and REGISTER_REQ or
 REGISTER_ACK records are taken as usual while the input register is free.
-When the commit lands on an idle intake (no active link, or ``CTRL.ENABLE``
-0), no request is issued from the hold until the release, so a REPORT that
-arrives then waits in the input register with ``s_rpt_tready`` low.
+When the commit lands on an idle intake (Configuration and commit), no
+request is issued from the hold until the release, so a REPORT that arrives
+then waits in the input register with ``s_rpt_tready`` low.
 
 These figures are for the polling build. In the framed build a window leaves
 with its frame's map, so the time from a REPORT to its map entry depends on
