@@ -137,11 +137,13 @@ module kd_rpt #(
   wire [    TOL_W-1:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, TOL_W);
   wire [    TOL_W-1:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, TOL_W);
   wire [  SCALE_W-1:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, SCALE_W);
+  wire                 limited = (`KD_GP(gp_current, `KD_GP_MODE, `KD_MODE_W) == `KD_MODE_LIMITED);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // INPUT REGISTER
   reg                  ready_en_reg;
   reg                  in_valid_reg;
+  reg                  in_enable_reg;  // CTRL.ENABLE at the transfer
   reg  [`KD_REC_W-1:0] in_data_reg;
   wire                 in_take;
 
@@ -161,7 +163,8 @@ module kd_rpt #(
 
   always @(posedge clk) begin
     if (s_rpt_tvalid & s_rpt_tready) begin
-      in_data_reg <= s_rpt_tdata;
+      in_data_reg   <= s_rpt_tdata;
+      in_enable_reg <= ctrl_enable;
     end
   end
 
@@ -176,8 +179,8 @@ module kd_rpt #(
   wire                  in_is_reg = (in_type == `KD_RT_REG_REQ) | (in_type == `KD_RT_REG_ACK);
   wire                  in_link_ok = ({1'b0, in_link} < NLINK);
   wire                  in_malformed = ~in_is_reg & ~(in_is_report & in_link_ok);
-  wire                  in_disabled = in_is_report & in_link_ok & ~ctrl_enable;
-  wire                  in_to_pipe = in_is_report & in_link_ok & ctrl_enable;
+  wire                  in_disabled = in_is_report & in_link_ok & ~in_enable_reg;
+  wire                  in_to_pipe = in_is_report & in_link_ok & in_enable_reg;
 
   // REGISTRATION PASS-THROUGH
   reg                   drec_valid_reg;
@@ -335,8 +338,9 @@ module kd_rpt #(
   );
 
   // ISSUE
-  // Reports, re-polls and table requests take turns in that order. A commit
-  // re-derivation goes first, so the held request is released soon.
+  // Reports, re-polls and table requests take turns in that order. Outside
+  // limited mode a commit re-derivation goes first, so the held request is
+  // released soon.
   localparam SRC_REPORT = 2'd0;
   localparam SRC_REPOLL = 2'd1;
   localparam SRC_TABLE = 2'd2;
@@ -355,16 +359,23 @@ module kd_rpt #(
   wire front_room = (front_load < DQ_DEPTH);
   wire issue_ok = front_room & ~out_port_next & ~commit_idle_reg;
   wire rpt_opens = served_reg[in_link];
-  wire rpt_ready = in_valid_reg & in_to_pipe & issue_ok & ~(rpt_opens & repoll_waiting_reg) &
-      ~conflict(slot_valid, slot_link, in_link);
+
+  // The wait for re-polls is dropped while disabled, because none is issued
+  // then and the REPORT would block s_rpt until the next rise.
+  wire rpt_ready = in_valid_reg & in_to_pipe & issue_ok &
+      ~(rpt_opens & repoll_waiting_reg & ctrl_enable) &
+      ~conflict(
+      slot_valid, slot_link, in_link
+  );
   wire rp_ready = rp_cand_valid & ctrl_enable & issue_ok & ~conflict(
       slot_valid, slot_link, rp_cand_link
   );
 
   // A table request skips the decision queue and is pushed from stage 3, so
   // its queue slot is promised at issue with one left for the queue head.
+  wire tb_first = tb_cand_rederive & ~limited;
   wire tb_ready = tb_cand_valid & out_credit_spare & ~out_port_next & ~conflict(
-      tb_cand_rederive ? slot_fixed : slot_valid, slot_link, tb_cand_link
+      tb_first ? slot_fixed : slot_valid, slot_link, tb_cand_link
   );
 
   reg issue_report;
@@ -381,7 +392,7 @@ module kd_rpt #(
     issue_table  = 1'b0;
     if (issue_reread) begin
       issue_table = 1'b0;
-    end else if (tb_ready & tb_cand_rederive) begin
+    end else if (tb_ready & tb_first) begin
       issue_table = 1'b1;
     end else begin
       case (last_src_reg)
@@ -759,7 +770,12 @@ module kd_rpt #(
   assign granted = decide & hd_grant;
   wire pipe_empty = ~f1_valid_reg & ~f2_valid_reg & ~f3_valid_reg & ~hd_valid & out_empty;
   wire table_push = f3_table;
-  wire intake_idle = ~(|active_vec) | ~ctrl_enable;
+  wire intake_idle = ~(|active_vec) | (~ctrl_enable & ~(in_valid_reg & in_to_pipe));
+
+  // A limited-mode request reads no level, so the commit point is released
+  // as soon as the new epoch is in force and the table requests take turns
+  // with the traffic. commit_req falls in the clock after the swap.
+  wire release_now = commit_release | (limited & ~commit_req & (held_reg | commit_idle_reg));
 
   assign dq_pop = decide;
 
@@ -769,9 +785,9 @@ module kd_rpt #(
       rechecked_reg   <= 1'b0;
       commit_idle_reg <= 1'b0;
     end else begin
-      // The hold lasts until the release, because commit_req falls at the swap
-      // while the parameters may still be re-derived.
-      if (commit_release) begin
+      // Outside limited mode the hold lasts until the release, because
+      // commit_req falls at the swap while the parameters may still be re-derived.
+      if (release_now) begin
         held_reg <= 1'b0;
       end else if (hold_now) begin
         held_reg <= 1'b1;
@@ -779,13 +795,13 @@ module kd_rpt #(
 
       if (decide) begin
         rechecked_reg <= 1'b0;
-      end else if (held_reg & commit_release) begin
+      end else if (held_reg & release_now) begin
         rechecked_reg <= 1'b1;
       end
 
       // The idle hold is taken only for a pending commit. Nothing else ends it,
       // so a link ranged while the intake sat idle would wait for a commit.
-      if (commit_release) begin
+      if (release_now) begin
         commit_idle_reg <= 1'b0;
       end else if (commit_req & intake_idle & pipe_empty & ~issue) begin
         commit_idle_reg <= 1'b1;
