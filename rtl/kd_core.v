@@ -474,7 +474,6 @@ module kd_core #(
   ) u_rpt (
       .clk             (clk),
       .rst_n           (rst_n),
-      .now             (now),
       .epoch           (epoch),
       .ctrl_enable     (ctrl_enable),
       .gp_bank0        (gp_bank0),

@@ -10,6 +10,7 @@ rtl/kd_rr_pick.v
 rtl/kd_rpt_pend.v
 rtl/kd_rpt_table.v
 rtl/kd_rpt_out.v
+rtl/kd_rpt_dec.v
 rtl/kd_rpt.v
 rtl/kd_fair_recip.v
 rtl/kd_fair_table.v

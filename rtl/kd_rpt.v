@@ -7,17 +7,10 @@ module kd_rpt #(
     input wire clk,
     input wire rst_n,
 
-    // The intake judges receive times against stored windows only.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ `KD_TIME_W-1:0] now,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`KD_EPOCH_W-1:0] epoch,
     input wire                   ctrl_enable,
-    // Only the intake and level-table parameters are used out of the two banks.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `KD_GP_VW-1:0] gp_bank0,
     input wire [  `KD_GP_VW-1:0] gp_bank1,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // RECORDS IN
     input  wire                 s_rpt_tvalid,
@@ -67,10 +60,7 @@ module kd_rpt #(
     input  wire [  `KD_OP_W-1:0] rd_op_data,
     output wire                  rd_ld_valid,
     output wire [`KD_LINK_W-1:0] rd_ld_link,
-    // The demand field above bit 40 is spare.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  `KD_LD_W-1:0] rd_ld_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                  wr_ld_valid,
     output wire [`KD_LINK_W-1:0] wr_ld_link,
     output wire [  `KD_LD_W-1:0] wr_ld_data,
@@ -107,38 +97,23 @@ module kd_rpt #(
 );
 
   localparam DQ_DEPTH = 4;  // power of two
-  localparam DQ_PTR_W = $clog2(DQ_DEPTH);
   localparam DQ_CNT_W = $clog2(DQ_DEPTH + 1);
   localparam RQ_DEPTH = 4;  // request queue in the back half
   localparam RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam NSLOT = 3 + DQ_DEPTH + 4;
 
-  // Window and drift arithmetic
   localparam TOL_W = 16;
   localparam SCALE_W = 17;
-  localparam DIFF_W = `KD_TIME_W + 1;  // RTT change, signed
-  localparam MARGIN_W = `KD_TIME_W + 2;  // time difference plus tolerance, signed
-
-  // Decision outcomes
-  localparam OUT_W = 4;
-  localparam OUT_GRANT = 4'd0;
-  localparam OUT_CLOSE = 4'd1;
-  localparam OUT_QUARANTINE = 4'd2;
-  localparam OUT_DROP_STATE = 4'd3;
-  localparam OUT_DROP_LLID = 4'd4;
-  localparam OUT_DROP_TOKEN = 4'd5;
-  localparam OUT_DROP_WINDOW = 4'd6;
-  localparam OUT_DROP_STALE = 4'd7;
-  localparam OUT_IGNORE = 4'd8;  // dropped without a count
 
   // PARAMETERS OF THE CURRENT EPOCH
+  // Only the intake and level-table parameters are used out of the bank.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_GP_VW-1:0] gp_current = epoch[0] ? gp_bank1 : gp_bank0;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [    TOL_W-1:0] rx_tolerance = `KD_GP(gp_current, `KD_GP_RX_TOL, TOL_W);
   wire [    TOL_W-1:0] drift_limit = `KD_GP(gp_current, `KD_GP_DRIFT_LIMIT, TOL_W);
   wire [  SCALE_W-1:0] quanta_scale = `KD_GP(gp_current, `KD_GP_QSCALE, SCALE_W);
   wire                 limited = (`KD_GP(gp_current, `KD_GP_MODE, `KD_MODE_W) == `KD_MODE_LIMITED);
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // INPUT REGISTER
   reg                  ready_en_reg;
@@ -251,48 +226,30 @@ module kd_rpt #(
   // A request may enter only when no request for its link is between the
   // table reads and the dynamic word write, so it reads the updated token,
   // RTT and demand.
-  wire [              NSLOT-1:0] slot_valid;
-  wire [              NSLOT-1:0] slot_fixed;
-  wire [   NSLOT*`KD_LINK_W-1:0] slot_link;
+  wire [                    2:0] stage_valid;
+  wire [                    2:0] stage_table;
+  wire [       3*`KD_LINK_W-1:0] stage_link;
+  wire [           DQ_DEPTH-1:0] dq_occupied;
+  wire [DQ_DEPTH*`KD_LINK_W-1:0] dq_links;
+  wire [           DQ_CNT_W-1:0] dq_count;
   wire [                    3:0] out_stage_valid;
   wire [       4*`KD_LINK_W-1:0] out_stage_link;
   wire                           out_port_next;
   wire                           out_empty;
   wire                           out_credit;
   wire                           out_credit_spare;
+  wire [              NSLOT-1:0] slot_valid;
+  wire [              NSLOT-1:0] slot_fixed;
+  wire [   NSLOT*`KD_LINK_W-1:0] slot_link;
+  wire [                    2:0] stage_tables = stage_valid & stage_table;
 
-  reg                            f1_valid_reg;
-  reg                            f2_valid_reg;
-  reg                            f3_valid_reg;
-  reg                            f1_table_reg;
-  reg                            f2_table_reg;
-  reg                            f3_table_reg;
-  reg  [         `KD_LINK_W-1:0] f1_link_reg;
-  reg  [         `KD_LINK_W-1:0] f2_link_reg;
-  reg  [         `KD_LINK_W-1:0] f3_link_reg;
-  wire [           DQ_DEPTH-1:0] dq_occupied;
-  wire [DQ_DEPTH*`KD_LINK_W-1:0] dq_links;
-  wire [           DQ_CNT_W-1:0] dq_count;
-
-  reg                            f1_reread_reg;
-  reg                            f2_reread_reg;
-  reg                            f3_reread_reg;
-  wire                           reread_busy = f1_reread_reg | f2_reread_reg | f3_reread_reg;
-  wire                           hd_refresh;
-  wire [         `KD_LINK_W-1:0] hd_link;
-  wire [                   31:0] hd_rxtime;
-
-  wire                           f1_table = f1_valid_reg & f1_table_reg;
-  wire                           f2_table = f2_valid_reg & f2_table_reg;
-  wire                           f3_table = f3_valid_reg & f3_table_reg;
-
-  assign slot_valid = {out_stage_valid, dq_occupied, f3_valid_reg, f2_valid_reg, f1_valid_reg};
-  assign slot_link  = {out_stage_link, dq_links, f3_link_reg, f2_link_reg, f1_link_reg};
+  assign slot_valid = {out_stage_valid, dq_occupied, stage_valid};
+  assign slot_link  = {out_stage_link, dq_links, stage_link};
 
   // Slots whose request has been decided or is a table request. A commit
-  // re-derivation checks only these, because every other request stands
-  // behind the held one until the re-derivation has ended.
-  assign slot_fixed = {out_stage_valid, {DQ_DEPTH{1'b0}}, f3_table, f2_table, f1_table};
+  // re-derivation outside limited mode checks only these, because every other
+  // request stands behind the held one until the re-derivation has ended.
+  assign slot_fixed = {out_stage_valid, {DQ_DEPTH{1'b0}}, stage_tables};
 
   function conflict;
     input [NSLOT-1:0] valid;
@@ -316,6 +273,7 @@ module kd_rpt #(
   wire                  tb_cand_rederive;
   wire                  tb_cand_live;
   wire                  granted;
+  wire [`KD_LINK_W-1:0] hd_link;
 
   kd_rpt_table #(
       .NLINK(NLINK)
@@ -330,7 +288,7 @@ module kd_rpt #(
       .grant_valid  (granted),
       .grant_link   (hd_link),
       .take         (tb_take),
-      .take_inflight(f1_table | f2_table | f3_table),
+      .take_inflight(|stage_tables),
       .cand_valid   (tb_cand_valid),
       .cand_link    (tb_cand_link),
       .cand_rederive(tb_cand_rederive),
@@ -350,12 +308,15 @@ module kd_rpt #(
   reg repoll_waiting_reg;  // an active link not yet served has a re-poll pending
   reg [NLINK-1:0] served_reg;
 
-  wire [RQ_CNT_W-1:0] tables_ahead = {{(RQ_CNT_W - 1) {1'b0}}, f1_table} +
-      {{(RQ_CNT_W - 1) {1'b0}}, f2_table} + {{(RQ_CNT_W - 1) {1'b0}}, f3_table};
+  wire hd_ready;
+  wire hd_refresh;
+  wire reread_busy;
+  wire [2:0] stage_requests = stage_valid & ~stage_table;
+  wire [RQ_CNT_W-1:0] tables_ahead = {{(RQ_CNT_W - 1) {1'b0}}, stage_tables[0]} +
+      {{(RQ_CNT_W - 1) {1'b0}}, stage_tables[1]} + {{(RQ_CNT_W - 1) {1'b0}}, stage_tables[2]};
   wire [DQ_CNT_W:0] front_load = {1'b0, dq_count} +
-      {{DQ_CNT_W{1'b0}}, f1_valid_reg & ~f1_table_reg} +
-      {{DQ_CNT_W{1'b0}}, f2_valid_reg & ~f2_table_reg} +
-      {{DQ_CNT_W{1'b0}}, f3_valid_reg & ~f3_table_reg};
+      {{DQ_CNT_W{1'b0}}, stage_requests[0]} + {{DQ_CNT_W{1'b0}}, stage_requests[1]} +
+      {{DQ_CNT_W{1'b0}}, stage_requests[2]};
   wire front_room = (front_load < DQ_DEPTH);
   wire issue_ok = front_room & ~out_port_next & ~commit_idle_reg;
   wire rpt_opens = served_reg[in_link];
@@ -390,28 +351,28 @@ module kd_rpt #(
     issue_report = 1'b0;
     issue_repoll = 1'b0;
     issue_table  = 1'b0;
-    if (issue_reread) begin
-      issue_table = 1'b0;
-    end else if (tb_ready & tb_first) begin
-      issue_table = 1'b1;
-    end else begin
-      case (last_src_reg)
-        SRC_REPORT: begin
-          issue_repoll = rp_ready;
-          issue_table  = tb_ready & ~rp_ready;
-          issue_report = rpt_ready & ~rp_ready & ~tb_ready;
-        end
-        SRC_REPOLL: begin
-          issue_table  = tb_ready;
-          issue_report = rpt_ready & ~tb_ready;
-          issue_repoll = rp_ready & ~tb_ready & ~rpt_ready;
-        end
-        default: begin
-          issue_report = rpt_ready;
-          issue_repoll = rp_ready & ~rpt_ready;
-          issue_table  = tb_ready & ~rpt_ready & ~rp_ready;
-        end
-      endcase
+    if (!issue_reread) begin
+      if (tb_ready & tb_first) begin
+        issue_table = 1'b1;
+      end else begin
+        case (last_src_reg)
+          SRC_REPORT: begin
+            issue_repoll = rp_ready;
+            issue_table  = tb_ready & ~rp_ready;
+            issue_report = rpt_ready & ~rp_ready & ~tb_ready;
+          end
+          SRC_REPOLL: begin
+            issue_table  = tb_ready;
+            issue_report = rpt_ready & ~tb_ready;
+            issue_repoll = rp_ready & ~tb_ready & ~rpt_ready;
+          end
+          default: begin
+            issue_report = rpt_ready;
+            issue_repoll = rp_ready & ~rpt_ready;
+            issue_table  = tb_ready & ~rpt_ready & ~rp_ready;
+          end
+        endcase
+      end
     end
   end
 
@@ -433,317 +394,124 @@ module kd_rpt #(
     end
   end
 
-  // FRONT STAGES
-  // The stages carry the request without stalling, because the table data
-  // arrives a fixed two clocks after the read.
-  reg                    f1_repoll_reg;
-  reg                    f1_live_reg;
-  reg [  `KD_KIND_W-1:0] f1_kind_reg;
-  reg [  `KD_LLID_W-1:0] f1_llid_reg;
-  reg [`KD_SERIAL_W-1:0] f1_rp_serial_reg;
-  reg [            31:0] f1_qbytes_reg;
-  reg [            31:0] f1_rxtime_reg;
-  reg [            31:0] f1_measured_reg;
+  // TABLE READS AND DECISION
+  wire                    hd_grant;
+  wire                    hd_quarantine;
+  wire                    hd_repoll;
+  wire [  `KD_KIND_W-1:0] hd_kind;
+  wire [   `KD_ONU_W-1:0] hd_onu;
+  wire [  `KD_LLID_W-1:0] hd_lc_llid;
+  wire [`KD_SERIAL_W-1:0] hd_serial;
+  wire [            31:0] hd_qbytes;
+  wire [   `KD_RTT_W-1:0] hd_measured;
+  wire [     `KD_Q_W-1:0] hd_ld_demand;
+  wire                    hd_rtt_valid;
+  wire [   `KD_RTT_W-1:0] hd_ld_rtt;
+  wire                    front_lc_valid;
+  wire [  `KD_LINK_W-1:0] front_lc_link;
+  wire                    table_push;
+  wire [  `KD_LINK_W-1:0] table_link;
+  wire                    table_live;
+  wire [`KD_SERIAL_W-1:0] table_serial;
+  wire [     `KD_Q_W-1:0] table_demand;
+  wire [   `KD_RTT_W-1:0] table_rtt;
+  wire                    table_rtt_valid;
+  wire                    decide;
+  wire [    `KD_NCNT-1:0] dec_inc;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      f1_valid_reg  <= 1'b0;
-      f1_reread_reg <= 1'b0;
-    end else begin
-      f1_valid_reg  <= issue;
-      f1_reread_reg <= issue_reread;
-    end
-  end
+  kd_rpt_dec #(
+      .NLINK   (NLINK),
+      .DQ_DEPTH(DQ_DEPTH),
+      .TOL_W   (TOL_W)
+  ) u_dec (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rx_tolerance   (rx_tolerance),
+      .drift_limit    (drift_limit),
+      .issue_valid    (issue),
+      .issue_reread   (issue_reread),
+      .issue_repoll   (issue_repoll),
+      .issue_table    (issue_table),
+      .issue_live     (tb_cand_live),
+      .issue_kind     (issue_repoll ? rp_cand_kind : `KD_KIND_REPORT),
+      .issue_link     (issue_table ? tb_cand_link : issue_repoll ? rp_cand_link : in_link),
+      .issue_llid     (in_data_reg[`KD_R_LLID]),
+      .issue_rp_serial(rp_cand_serial),
+      .issue_qbytes   (in_data_reg[`KD_R_QBYTES]),
+      .issue_rxtime   (in_data_reg[`KD_R_RXTIME]),
+      .issue_measured (in_data_reg[`KD_R_RXTIME] - in_data_reg[`KD_R_TSTAMP]),
+      .front_lc_valid (front_lc_valid),
+      .front_lc_link  (front_lc_link),
+      .lc_llid        (rd_lc_data[`KD_LC_LLID]),
+      .lc_onu         (rd_lc_data[`KD_LC_ONU]),
+      .rd_ld_valid    (rd_ld_valid),
+      .rd_ld_link     (rd_ld_link),
+      .rd_ld_data     (rd_ld_data),
+      .rd_lw_valid    (rd_lw_valid),
+      .rd_lw_link     (rd_lw_link),
+      .rd_lw_data     (rd_lw_data),
+      .st_vec         (st_vec),
+      .active_vec     (active_vec),
+      .await_vec      (await_vec),
+      .busy_vec       (busy_vec),
+      .serial_vec     (serial_vec),
+      .stage_valid    (stage_valid),
+      .stage_table    (stage_table),
+      .stage_link     (stage_link),
+      .dq_occupied    (dq_occupied),
+      .dq_links       (dq_links),
+      .dq_count       (dq_count),
+      .reread_busy    (reread_busy),
+      .table_push     (table_push),
+      .table_link     (table_link),
+      .table_live     (table_live),
+      .table_serial   (table_serial),
+      .table_demand   (table_demand),
+      .table_rtt      (table_rtt),
+      .table_rtt_valid(table_rtt_valid),
+      .decide         (decide),
+      .hd_ready       (hd_ready),
+      .hd_refresh     (hd_refresh),
+      .hd_grant       (hd_grant),
+      .hd_quarantine  (hd_quarantine),
+      .hd_repoll      (hd_repoll),
+      .hd_kind        (hd_kind),
+      .hd_link        (hd_link),
+      .hd_onu         (hd_onu),
+      .hd_lc_llid     (hd_lc_llid),
+      .hd_serial      (hd_serial),
+      .hd_qbytes      (hd_qbytes),
+      .hd_measured    (hd_measured),
+      .hd_ld_demand   (hd_ld_demand),
+      .hd_rtt_valid   (hd_rtt_valid),
+      .hd_ld_rtt      (hd_ld_rtt),
+      .tk_accept_valid(tk_accept_valid),
+      .tk_accept_link (tk_accept_link),
+      .tk_accept_drain(tk_accept_drain),
+      .st_wr_valid    (st_wr_valid),
+      .st_wr_link     (st_wr_link),
+      .st_wr_from     (st_wr_from),
+      .st_wr_to       (st_wr_to),
+      .evt_valid      (evt_valid),
+      .evt_ready      (evt_ready),
+      .evt_data       (evt_data),
+      .irq_quarantine (irq_quarantine),
+      .cnt_inc        (dec_inc)
+  );
 
-  always @(posedge clk) begin
-    if (issue_reread) begin
-      f1_link_reg   <= hd_link;
-      f1_rxtime_reg <= hd_rxtime;
-    end else if (issue) begin
-      f1_repoll_reg    <= issue_repoll;
-      f1_table_reg     <= issue_table;
-      f1_live_reg      <= tb_cand_live;
-      f1_kind_reg      <= issue_repoll ? rp_cand_kind : `KD_KIND_REPORT;
-      f1_link_reg      <= issue_table ? tb_cand_link : issue_repoll ? rp_cand_link : in_link;
-      f1_llid_reg      <= in_data_reg[`KD_R_LLID];
-      f1_rp_serial_reg <= rp_cand_serial;
-      f1_qbytes_reg    <= in_data_reg[`KD_R_QBYTES];
-      f1_rxtime_reg    <= in_data_reg[`KD_R_RXTIME];
-      f1_measured_reg  <= in_data_reg[`KD_R_RXTIME] - in_data_reg[`KD_R_TSTAMP];
-    end
-  end
-
-  // Table reads leave from stage 1 and the serial is sampled in the same
-  // clock. A window placed after that clock changes the serial, and the head
-  // of the decision queue then reads its window again.
+  // LINK CONTEXT PORT
   wire                  back_lc_valid;
   wire [`KD_LINK_W-1:0] back_lc_link;
   wire                  back_lc_old;
 
-  assign rd_lc_valid = f1_valid_reg | back_lc_valid;
-  assign rd_lc_link  = back_lc_valid ? back_lc_link : f1_link_reg;
+  assign rd_lc_valid = front_lc_valid | back_lc_valid;
+  assign rd_lc_link  = back_lc_valid ? back_lc_link : front_lc_link;
   assign rd_lc_old   = back_lc_valid & back_lc_old;
-  assign rd_ld_valid = f1_valid_reg;
-  assign rd_ld_link  = f1_link_reg;
-  assign rd_lw_valid = f1_valid_reg | f1_reread_reg;
-  assign rd_lw_link  = f1_link_reg;
-
-  reg                    f2_repoll_reg;
-  reg                    f2_live_reg;
-  reg [  `KD_KIND_W-1:0] f2_kind_reg;
-  reg [  `KD_LLID_W-1:0] f2_llid_reg;
-  reg [`KD_SERIAL_W-1:0] f2_rp_serial_reg;
-  reg [`KD_SERIAL_W-1:0] f2_snap_serial_reg;
-  reg [            31:0] f2_qbytes_reg;
-  reg [            31:0] f2_rxtime_reg;
-  reg [            31:0] f2_measured_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      f2_valid_reg  <= 1'b0;
-      f2_reread_reg <= 1'b0;
-    end else begin
-      f2_valid_reg  <= f1_valid_reg;
-      f2_reread_reg <= f1_reread_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (f1_valid_reg | f1_reread_reg) begin
-      f2_repoll_reg      <= f1_repoll_reg;
-      f2_table_reg       <= f1_table_reg;
-      f2_live_reg        <= f1_live_reg;
-      f2_kind_reg        <= f1_kind_reg;
-      f2_link_reg        <= f1_link_reg;
-      f2_llid_reg        <= f1_llid_reg;
-      f2_rp_serial_reg   <= f1_rp_serial_reg;
-      f2_snap_serial_reg <= serial_vec[f1_link_reg*`KD_SERIAL_W+:`KD_SERIAL_W];
-      f2_qbytes_reg      <= f1_qbytes_reg;
-      f2_rxtime_reg      <= f1_rxtime_reg;
-      f2_measured_reg    <= f1_measured_reg;
-    end
-  end
-
-  reg                    f3_repoll_reg;
-  reg                    f3_live_reg;
-  reg [  `KD_KIND_W-1:0] f3_kind_reg;
-  reg [  `KD_LLID_W-1:0] f3_llid_reg;
-  reg [`KD_SERIAL_W-1:0] f3_rp_serial_reg;
-  reg [`KD_SERIAL_W-1:0] f3_snap_serial_reg;
-  reg [            31:0] f3_qbytes_reg;
-  reg [            31:0] f3_rxtime_reg;
-  reg [            31:0] f3_measured_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      f3_valid_reg  <= 1'b0;
-      f3_reread_reg <= 1'b0;
-    end else begin
-      f3_valid_reg  <= f2_valid_reg;
-      f3_reread_reg <= f2_reread_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (f2_valid_reg | f2_reread_reg) begin
-      f3_repoll_reg      <= f2_repoll_reg;
-      f3_table_reg       <= f2_table_reg;
-      f3_live_reg        <= f2_live_reg;
-      f3_kind_reg        <= f2_kind_reg;
-      f3_link_reg        <= f2_link_reg;
-      f3_llid_reg        <= f2_llid_reg;
-      f3_rp_serial_reg   <= f2_rp_serial_reg;
-      f3_snap_serial_reg <= f2_snap_serial_reg;
-      f3_qbytes_reg      <= f2_qbytes_reg;
-      f3_rxtime_reg      <= f2_rxtime_reg;
-      f3_measured_reg    <= f2_measured_reg;
-    end
-  end
-
-  // Differences that do not depend on the epoch are taken here, so that a
-  // request held across a commit is judged with the new parameters.
-  wire [`KD_RTT_W-1:0] ld_rtt = rd_ld_data[`KD_LD_RTT];
-  wire [31:0] after_start = f3_rxtime_reg - rd_lw_data[`KD_LW_START];
-  wire [31:0] before_end = rd_lw_data[`KD_LW_END] - f3_rxtime_reg;
-  wire [DIFF_W-1:0] rtt_change = {1'b0, f3_measured_reg} - {{(DIFF_W - `KD_RTT_W) {1'b0}}, ld_rtt};
-  wire [  `KD_RTT_W-1:0] measured_sat = (|f3_measured_reg[31:`KD_RTT_W]) ?
-      {`KD_RTT_W{1'b1}} : f3_measured_reg[`KD_RTT_W-1:0];
-
-  // DECISION QUEUE
-  localparam DQ_W = 1 + `KD_KIND_W + `KD_LINK_W + `KD_LLID_W + `KD_LLID_W + `KD_ONU_W +
-      `KD_SERIAL_W + 32 + 32 + `KD_RTT_W + `KD_RTT_W + `KD_Q_W + 1 + `KD_RTT_W + DIFF_W;
-  localparam DQ_WIN_W = `KD_SERIAL_W + 32 + 32;  // window fields, written again by a re-read
-
-  reg  [    DQ_W-1:0] dq_mem        [0:DQ_DEPTH-1];
-  reg  [DQ_WIN_W-1:0] dq_win_mem    [0:DQ_DEPTH-1];
-  reg  [DQ_PTR_W-1:0] dq_wr_ptr_reg;
-  reg  [DQ_PTR_W-1:0] dq_rd_ptr_reg;
-  reg  [DQ_CNT_W-1:0] dq_count_reg;
-  wire                dq_pop;
-  wire                dq_push;
-
-  // Table requests leave from stage 3 and never enter the queue.
-  assign dq_push = f3_valid_reg & ~f3_table_reg;
-
-  always @(posedge clk) begin
-    if (dq_push) begin
-      dq_mem[dq_wr_ptr_reg] <= {
-        f3_repoll_reg,
-        f3_kind_reg,
-        f3_link_reg,
-        f3_llid_reg,
-        rd_lc_data[`KD_LC_LLID],
-        rd_lc_data[`KD_LC_ONU],
-        f3_rp_serial_reg,
-        f3_qbytes_reg,
-        f3_rxtime_reg,
-        measured_sat,
-        f3_measured_reg[`KD_RTT_W-1:0],
-        rd_ld_data[`KD_LD_DEMAND],
-        rd_ld_data[`KD_LD_RTTVALID],
-        ld_rtt,
-        rtt_change
-      };
-    end
-  end
-
-  // The head cannot leave while its re-read is in the stages, so the re-read
-  // result always lands on the entry that asked for it.
-  always @(posedge clk) begin
-    if (dq_push) begin
-      dq_win_mem[dq_wr_ptr_reg] <= {f3_snap_serial_reg, after_start, before_end};
-    end else if (f3_reread_reg) begin
-      dq_win_mem[dq_rd_ptr_reg] <= {f3_snap_serial_reg, after_start, before_end};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dq_wr_ptr_reg <= {DQ_PTR_W{1'b0}};
-      dq_rd_ptr_reg <= {DQ_PTR_W{1'b0}};
-      dq_count_reg  <= {DQ_CNT_W{1'b0}};
-    end else begin
-      if (dq_push) begin
-        dq_wr_ptr_reg <= dq_wr_ptr_reg + 1'b1;
-      end
-      if (dq_pop) begin
-        dq_rd_ptr_reg <= dq_rd_ptr_reg + 1'b1;
-      end
-      dq_count_reg <= dq_count_reg + {{(DQ_CNT_W - 1) {1'b0}}, dq_push} -
-          {{(DQ_CNT_W - 1) {1'b0}}, dq_pop};
-    end
-  end
-
-  assign dq_count = dq_count_reg;
-
-  genvar q;
-  generate
-    for (q = 0; q < DQ_DEPTH; q = q + 1) begin : g_dq_slot
-      wire [DQ_PTR_W-1:0] offset = q[DQ_PTR_W-1:0] - dq_rd_ptr_reg;
-      assign dq_occupied[q] = ({1'b0, offset} < dq_count_reg);
-      assign dq_links[q*`KD_LINK_W+:`KD_LINK_W] = dq_mem[q][DQ_W-2-`KD_KIND_W-:`KD_LINK_W];
-    end
-  endgenerate
-
-  // Head of the queue
-  wire                    hd_valid = (dq_count_reg != {DQ_CNT_W{1'b0}});
-  wire                    hd_repoll;
-  wire [  `KD_KIND_W-1:0] hd_kind;
-  wire [  `KD_LLID_W-1:0] hd_llid;
-  wire [  `KD_LLID_W-1:0] hd_lc_llid;
-  wire [   `KD_ONU_W-1:0] hd_onu;
-  wire [`KD_SERIAL_W-1:0] hd_rp_serial;
-  wire [`KD_SERIAL_W-1:0] hd_snap_serial;
-  wire [            31:0] hd_qbytes;
-  wire [   `KD_RTT_W-1:0] hd_measured;
-  wire [   `KD_RTT_W-1:0] hd_measured_low;
-  wire [     `KD_Q_W-1:0] hd_ld_demand;
-  wire                    hd_rtt_valid;
-  wire [   `KD_RTT_W-1:0] hd_ld_rtt;
-  wire [            31:0] hd_after_start;
-  wire [            31:0] hd_before_end;
-  wire [      DIFF_W-1:0] hd_rtt_change;
-
-  assign {hd_repoll, hd_kind, hd_link, hd_llid, hd_lc_llid, hd_onu, hd_rp_serial, hd_qbytes,
-          hd_rxtime, hd_measured, hd_measured_low, hd_ld_demand, hd_rtt_valid, hd_ld_rtt,
-          hd_rtt_change} = dq_mem[dq_rd_ptr_reg];
-  assign {hd_snap_serial, hd_after_start, hd_before_end} = dq_win_mem[dq_rd_ptr_reg];
-
-  // CHECKS
-  wire [`KD_ST_W-1:0] hd_state = st_vec[hd_link*`KD_ST_W+:`KD_ST_W];
-  wire hd_active = active_vec[hd_link];
-  wire hd_await = await_vec[hd_link];
-  wire hd_busy = busy_vec[hd_link];
-  wire [`KD_SERIAL_W-1:0] hd_serial = serial_vec[hd_link*`KD_SERIAL_W+:`KD_SERIAL_W];
-  wire hd_draining = (hd_state == `KD_ST_DRAINING);
-  wire hd_is_active = (hd_state == `KD_ST_ACTIVE);
-  wire hd_quarantined = (hd_state == `KD_ST_QUARANTINED);
-
-  // Only the sign of each margin is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MARGIN_W-1:0] tolerance_wide = {{(MARGIN_W - TOL_W) {1'b0}}, rx_tolerance};
-  wire [MARGIN_W-1:0] drift_wide = {{(MARGIN_W - TOL_W) {1'b0}}, drift_limit};
-  wire [MARGIN_W-1:0] early_margin = {{2{hd_after_start[31]}}, hd_after_start} + tolerance_wide;
-  wire [MARGIN_W-1:0] late_margin = {{2{hd_before_end[31]}}, hd_before_end} + tolerance_wide;
-  wire in_window = ~early_margin[MARGIN_W-1] & ~late_margin[MARGIN_W-1];
-  wire [MARGIN_W-1:0] drift_up = {hd_rtt_change[DIFF_W-1], hd_rtt_change} - drift_wide;
-  wire [MARGIN_W-1:0] drift_down = {hd_rtt_change[DIFF_W-1], hd_rtt_change} + drift_wide;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire drift_over = hd_rtt_valid & ((~drift_up[MARGIN_W-1] & (|drift_up)) | drift_down[MARGIN_W-1]);
-
-  // A window placed after the head's table read leaves the head with the
-  // previous window, so the head reads the window again before it is decided.
-  assign hd_refresh = hd_valid & ~hd_repoll & (hd_active | hd_draining) & (hd_llid == hd_lc_llid) &
-      hd_await & (hd_serial != hd_snap_serial);
-
-  reg [OUT_W-1:0] outcome;
-
-  always @(*) begin
-    if (!hd_repoll) begin
-      if (!(hd_active | hd_draining)) begin
-        outcome = OUT_DROP_STATE;
-      end else if (hd_llid != hd_lc_llid) begin
-        outcome = OUT_DROP_LLID;
-      end else if (!hd_await) begin
-        outcome = OUT_DROP_TOKEN;
-      end else if (!in_window) begin
-        outcome = OUT_DROP_WINDOW;
-      end else if (hd_draining) begin
-        outcome = OUT_CLOSE;
-      end else if (drift_over) begin
-        outcome = OUT_QUARANTINE;
-      end else begin
-        outcome = OUT_GRANT;
-      end
-    end else if (hd_kind == `KD_KIND_START) begin
-      // Unblock, time load and enable set START on every link, so most of
-      // them are dropped here and must not move the drop counters.
-      if (!hd_active || hd_busy || hd_await) begin
-        outcome = OUT_IGNORE;
-      end else begin
-        outcome = OUT_GRANT;
-      end
-    end else begin
-      if (!(hd_is_active | hd_draining | hd_quarantined)) begin
-        outcome = OUT_DROP_STATE;
-      end else if (!hd_await || hd_serial != hd_rp_serial) begin
-        outcome = OUT_DROP_STALE;
-      end else if (!hd_active) begin
-        // A blocked ONU's or a quarantined link's window closes without a
-        // grant, so the START after the unblock or the reranging finds the
-        // link idle.
-        outcome = OUT_CLOSE;
-      end else begin
-        outcome = OUT_GRANT;
-      end
-    end
-  end
 
   // COMMIT POINT
   reg [`KD_CYCLE_W-1:0] cycle_reg;
   reg held_reg;
   reg rechecked_reg;  // held request was released, do not hold it again
-  reg evt_valid_reg;
 
   wire hd_served = served_reg[hd_link];
 
@@ -761,23 +529,18 @@ module kd_rpt #(
     end
   end
 
-  wire hd_grant = (outcome == OUT_GRANT);
-  wire hd_ready = hd_valid & ~hd_refresh & ~reread_busy;
   wire hold_now = hd_ready & hd_grant & hd_served & commit_req & ~commit_release & ~rechecked_reg;
   // A table request in stage 3 owns the push and the decision outputs.
-  wire                   decide = hd_ready & ~held_reg & ~hold_now & ~f3_table &
-      (~hd_grant | out_credit) & ((outcome != OUT_QUARANTINE) | ~evt_valid_reg);
+  assign decide = hd_ready & ~held_reg & ~hold_now & ~table_push & (~hd_grant | out_credit) &
+      (~hd_quarantine | ~evt_valid);
   assign granted = decide & hd_grant;
-  wire pipe_empty = ~f1_valid_reg & ~f2_valid_reg & ~f3_valid_reg & ~hd_valid & out_empty;
-  wire table_push = f3_table;
+  wire pipe_empty = ~(|stage_valid) & (dq_count == {DQ_CNT_W{1'b0}}) & out_empty;
   wire intake_idle = ~(|active_vec) | (~ctrl_enable & ~(in_valid_reg & in_to_pipe));
 
   // A limited-mode request reads no level, so the commit point is released
   // as soon as the new epoch is in force and the table requests take turns
   // with the traffic. commit_req falls in the clock after the swap.
   wire release_now = commit_release | (limited & ~commit_req & (held_reg | commit_idle_reg));
-
-  assign dq_pop = decide;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -815,7 +578,7 @@ module kd_rpt #(
   // The unserved vector is taken in the decision clock and counted in the back
   // half, so the count is exact for the state the request was decided against.
   // A table request in stage 3 is counted as a request that opens no cycle.
-  wire [`KD_LINK_W-1:0] push_link = table_push ? f3_link_reg : hd_link;
+  wire [`KD_LINK_W-1:0] push_link = table_push ? table_link : hd_link;
   wire push_served = ~table_push & hd_served;
   wire [NLINK-1:0] hd_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << hd_link;
   wire [NLINK-1:0] push_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << push_link;
@@ -850,13 +613,12 @@ module kd_rpt #(
   end
 
   // BACK HALF
-  // A table request carries the stored demand and RTT it read in stage 3.
   wire hd_report = ~hd_repoll;
   wire [`KD_Q_W-1:0] repoll_demand = (hd_kind == `KD_KIND_CANCEL) ? hd_ld_demand : {`KD_Q_W{1'b0}};
-  wire [`KD_Q_W-1:0] push_demand = table_push ? rd_ld_data[`KD_LD_DEMAND] : repoll_demand;
-  wire [`KD_RTT_W-1:0] push_rtt = table_push ? ld_rtt : hd_report ? hd_measured : hd_ld_rtt;
-  wire push_rtt_valid = table_push ? rd_ld_data[`KD_LD_RTTVALID] : (hd_report | hd_rtt_valid);
-  wire [`KD_SERIAL_W-1:0] push_serial = (table_push ? f3_snap_serial_reg : hd_serial) + 1'b1;
+  wire [`KD_Q_W-1:0] push_demand = table_push ? table_demand : repoll_demand;
+  wire [`KD_RTT_W-1:0] push_rtt = table_push ? table_rtt : hd_report ? hd_measured : hd_ld_rtt;
+  wire push_rtt_valid = table_push ? table_rtt_valid : (hd_report | hd_rtt_valid);
+  wire [`KD_SERIAL_W-1:0] push_serial = (table_push ? table_serial : hd_serial) + 1'b1;
   wire queue_sat;
   wire [`KD_NCNT-1:0] sat_inc = {{(`KD_NCNT - 1) {1'b0}}, queue_sat} << `KD_C_QUEUE_SAT;
 
@@ -870,7 +632,7 @@ module kd_rpt #(
       .push          (granted | table_push),
       .push_report   (~table_push & hd_report),
       .push_sync     (table_push),
-      .push_live     (~table_push | f3_live_reg),
+      .push_live     (~table_push | table_live),
       .push_link     (push_link),
       .push_onu      (table_push ? rd_lc_data[`KD_LC_ONU] : hd_onu),
       .push_llid     (table_push ? rd_lc_data[`KD_LC_LLID] : hd_lc_llid),
@@ -909,75 +671,32 @@ module kd_rpt #(
       .m_req_data    (m_req_data)
   );
 
-  // DECISION OUTPUTS
-  reg                    tk_valid_reg;
-  reg                    tk_drain_reg;
-  reg                    st_valid_reg;
-  reg  [ `KD_LINK_W-1:0] out_link_reg;
-  reg  [           31:0] evt_data_reg;
-  reg                    rq_valid_reg;
-  reg  [`KD_EPOCH_W-1:0] rq_epoch_reg;
-  reg  [   `KD_NCNT-1:0] cnt_reg;
-
-  wire                   closes = (outcome == OUT_CLOSE) | (outcome == OUT_QUARANTINE);
+  // REQUEST START AND INTAKE COUNTERS
+  reg                   rq_valid_reg;
+  reg [`KD_EPOCH_W-1:0] rq_epoch_reg;
+  reg [   `KD_NCNT-1:0] intake_inc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tk_valid_reg  <= 1'b0;
-      tk_drain_reg  <= 1'b0;
-      st_valid_reg  <= 1'b0;
-      evt_valid_reg <= 1'b0;
-      rq_valid_reg  <= 1'b0;
-      cnt_reg       <= {`KD_NCNT{1'b0}};
+      rq_valid_reg   <= 1'b0;
+      intake_inc_reg <= {`KD_NCNT{1'b0}};
     end else begin
-      tk_valid_reg <= decide & (hd_grant | closes);
-      tk_drain_reg <= closes;
-      st_valid_reg <= decide & (outcome == OUT_QUARANTINE);
-      if (decide & (outcome == OUT_QUARANTINE)) begin
-        evt_valid_reg <= 1'b1;
-      end else if (evt_ready) begin
-        evt_valid_reg <= 1'b0;
-      end
       rq_valid_reg <= granted | table_push;
 
-      cnt_reg <= {`KD_NCNT{1'b0}};
-      cnt_reg[`KD_C_DROP_MALF] <= in_valid_reg & in_malformed;
-      cnt_reg[`KD_C_DROP_DISABLE] <= in_valid_reg & in_disabled;
-      cnt_reg[`KD_C_RPT_ACCEPT] <= decide & hd_report & (hd_grant | (outcome == OUT_CLOSE));
-      cnt_reg[`KD_C_REPOLL] <= decide & hd_repoll & (hd_grant | (outcome == OUT_CLOSE));
-      cnt_reg[`KD_C_DROP_STATE] <= decide & (outcome == OUT_DROP_STATE);
-      cnt_reg[`KD_C_DROP_LLID] <= decide & (outcome == OUT_DROP_LLID);
-      cnt_reg[`KD_C_DROP_TOKEN] <= decide & (outcome == OUT_DROP_TOKEN);
-      cnt_reg[`KD_C_DROP_WINDOW] <= decide & (outcome == OUT_DROP_WINDOW);
-      cnt_reg[`KD_C_DROP_STALE] <= decide & (outcome == OUT_DROP_STALE);
-      cnt_reg[`KD_C_DROP_DRIFT] <= decide & (outcome == OUT_QUARANTINE);
+      intake_inc_reg <= {`KD_NCNT{1'b0}};
+      intake_inc_reg[`KD_C_DROP_MALF] <= in_valid_reg & in_malformed;
+      intake_inc_reg[`KD_C_DROP_DISABLE] <= in_valid_reg & in_disabled;
     end
   end
 
   always @(posedge clk) begin
-    if (decide) begin
-      out_link_reg <= hd_link;
-    end
     if (granted | table_push) begin
       rq_epoch_reg <= epoch;
     end
-    if (decide & (outcome == OUT_QUARANTINE)) begin
-      evt_data_reg <= {`KD_EVC_QUARANTINE, 4'd0, hd_measured_low, hd_link};
-    end
   end
 
-  assign tk_accept_valid = tk_valid_reg;
-  assign tk_accept_link  = out_link_reg;
-  assign tk_accept_drain = tk_drain_reg;
-  assign st_wr_valid     = st_valid_reg;
-  assign st_wr_link      = out_link_reg;
-  assign st_wr_from      = `KD_ST_ACTIVE;
-  assign st_wr_to        = `KD_ST_QUARANTINED;
-  assign rq_start_valid  = rq_valid_reg;
-  assign rq_start_epoch  = rq_epoch_reg;
-  assign evt_valid       = evt_valid_reg;
-  assign evt_data        = evt_data_reg;
-  assign irq_quarantine  = st_valid_reg;
-  assign cnt_inc         = cnt_reg | sat_inc;
+  assign rq_start_valid = rq_valid_reg;
+  assign rq_start_epoch = rq_epoch_reg;
+  assign cnt_inc        = intake_inc_reg | dec_inc | sat_inc;
 
 endmodule
