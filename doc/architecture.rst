@@ -182,6 +182,20 @@ bitmap and the 16-bit cycle number, and stamps each request with its cycle,
 the new-cycle flag, its epoch and the number of active links not yet served.
 REGISTER_REQ and REGISTER_ACK records pass unchanged to kd_disc.
 
+kd_rpt has four submodules. kd_rpt_pend holds the
+pending re-poll entries, kd_rpt_table the live bits and the table request
+pick, kd_rpt_dec the three front stages, the decision queue, the checks and
+the outcome strobes, and kd_rpt_out the back half with the request queue.
+kd_rpt itself keeps the input register, the issue arbitration with the
+interlock, the commit point and the polling cycle.
+
+The input register stores ``CTRL.ENABLE`` with the record, so a REPORT is
+judged on the enable of its ``s_rpt`` transfer. A REPORT taken while enabled
+is issued after a fall as well. The wait of a cycle-opening REPORT for
+pending re-polls applies only while the enable is 1, because re-polls are
+not issued otherwise and the REPORT would block the input register until
+the next rise.
+
 The window read in front stage 1 and the serial sampled with it belong
 together. When the head of the decision queue is a REPORT for an awaiting
 link whose serial has moved on since that read, a window was placed in
@@ -1157,13 +1171,23 @@ The commit sequence is:
    compares the weight, the enable bit, the effective ``F``, ``A`` and ``P``
    and the part of ``MIN_GRANT`` that can set the base, under the shadow and
    the active globals. kd_rpt sends a table request for each marked link
-   ahead of every other source and holds ``rederive_busy`` until the last one
-   has left front stage 3. kd_cfg waits for ``rederive_busy`` to fall.
+   and holds ``rederive_busy`` until the last one has left front stage 3.
+   kd_cfg waits for ``rederive_busy`` to fall.
 #. kd_cfg pulses ``commit_release`` and kd_rpt checks the held request again
    against the new state.
 
-A re-derivation request may pass a request of its own link that waits behind
-the held request. That request has not been decided, has not touched the
+In weighted and tiered mode (of the new epoch) the table requests go ahead
+of every other source, and the held request waits for ``commit_release``.
+In limited mode no request reads a level, so kd_rpt releases the held
+request, or ends an idle hold, in the clock after the swap, when
+``commit_req`` has fallen and the epoch has moved on. The table requests
+then take their turn with REPORTs and re-polls and check their link against
+every slot like any other request, so a table request and a REPORT for one
+link reach kd_alloc in issue order and the level table stays right for a
+later change of mode.
+
+Outside limited mode a re-derivation request may pass a request of its own
+link that waits behind the held request. That request has not been decided, has not touched the
 token or the dynamic word, and is decided only after the release, so it still
 reaches kd_alloc after the table request. The re-derivation therefore checks
 its link only against the back-half stages and the other table requests in

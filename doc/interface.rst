@@ -423,11 +423,11 @@ which the burst monitor retires the window or the GATE queue cancels the
 grant) and a write of ``CTRL.ENABLE = 0`` with response clock ``b``:
 
 * if ``b <= s + 2``, the entry is left pending,
-* if ``b >= s + 3`` and the intake has no other request to issue in clocks
-  ``s + 1`` to ``s + 2`` (no REPORT in its input register, no other pending
-  re-poll, no table request and no commit in progress), the entry is issued
-  in clock ``s + 2`` and decided, so an accepted RETIRE or CANCEL moves
-  ``REPOLL``,
+* if ``b >= s + 3`` and the intake holds no other request in clocks ``s``
+  to ``s + 2`` (no REPORT in its input register or on its way to allocation,
+  no other pending re-poll, no table request and no commit in progress), the
+  entry is issued in clock ``s + 2`` and decided, so an accepted RETIRE or
+  CANCEL moves ``REPOLL``,
 * if ``b >= s + 3`` and the intake is busy, the entry is issued in turn
   (Intake) and can still be left pending.
 
