@@ -75,7 +75,7 @@ Figures from `make test` name the test that measured them.
 | weighted share over 64 cycles, mixed weights, bursty on-off sources | within 1% of the model's weighted max-min allocation | worst 0.07% (weighted), 0.24% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
 | commit landing during traffic | within two polling cycles | within one (limited, weighted), within two (tiered) | `make test` (`commit_traffic`, `reconfig_weighted`, `reconfig_tiered`) |
 | first REPORT behind a commit, 256 active links | reported, no target | 74, 124 and 919 clocks for 1, 16 and 256 re-derived links, 69 for a mode change that alters no level-table key | `make test` (`commit_hold`) |
-| REPORT to GATE latency of REPORTs that arrive during a commit, 256 active links | 96 clocks | 1 changed link: 35 (limited), 74 (weighted), 74 (tiered); 16 links: 85, 124, 124; 256 links: 877, 916, 919; no key changed: 30, 70, 69; change into tiered mode with 239 keys changed: 866 clocks at most | `make test` (`commit_latency`) |
+| REPORT to GATE latency of REPORTs that arrive during a commit, 256 active links | 96 clocks | 1 changed link: 29 (limited), 74 (weighted), 74 (tiered); 16 links: 29, 124, 124; 256 links: 29, 916, 919; no key changed: 29, 70, 69; change into tiered mode with 239 keys changed: 866 clocks at most | `make test` (`commit_latency`) |
 | link granted again after its REPORT is lost, `MISS_TIMEOUT` 1000 TQ | within the timeout and a cycle | 1006 to 1007 TQ after the window | `make test` (`drop_report`) |
 | kd_fair latency and operation interval, 256 live links | 40 clocks, a search every 24 clocks | 36 clocks, a search every 16 to 18 clocks | `make test` (kd_fair bench) |
 | worst setup slack, slow corner, kd_fair alone, before placement, submodules kept | no negative slack at 3.0 ns | +1.031 ns (`u_search` to `s_op_ready`), +1.411 ns register to register, 438,686 cells, 2 macros, 50,854 µm² | `make synth SYN_TOP=kd_fair SYN_HIER=1` |
