@@ -71,7 +71,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | weighted share over 64 cycles, mixed weights, bursty on-off sources | within 1% of the model's weighted max-min allocation | worst 0.07% (weighted), 0.24% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
 | commit landing during traffic | within two polling cycles | within one (limited, weighted), within two (tiered) | `make test` (`commit_traffic`, `reconfig_weighted`, `reconfig_tiered`) |
 | first REPORT behind a commit, 256 active links | reported, no target | 74, 124 and 919 clocks for 1, 16 and 256 re-derived links, 69 for a mode change that alters no key | `make test` (`commit_hold`) |
-| REPORT to GATE latency during a commit, 256 active links | 96 clocks | limited, weighted and tiered at most 35, 74 and 74 clocks for one changed link, 85, 124 and 124 for 16, 877, 916 and 919 for 256, 30, 70 and 69 with no key changed, and 866 for a change into tiered mode with 239 keys changed | `make test` (`commit_latency`) |
+| REPORT to GATE latency during a commit, 256 active links | 96 clocks | limited 29 clocks at most for 1, 16 and 256 changed links and with no key changed; weighted and tiered 74 and 74 for one changed link, 124 and 124 for 16, 916 and 919 for 256, 70 and 69 with no key changed, and 866 for a change into tiered mode with 239 keys changed | `make test` (`commit_latency`) |
 | link granted again after its REPORT is lost, `MISS_TIMEOUT` 1000 TQ | within the timeout and a cycle | 1006 to 1007 TQ after the window | `make test` (`drop_report`) |
 | kd_fair latency and operation interval, 256 live links | 40 clocks, a search every 24 clocks | 36 clocks, a search every 16 to 18 clocks | `make test` (kd_fair bench) |
 | framed placement, frame search behind a long window | at most `KD_TL_SEARCH_MAX` (100) clocks | at most 98 clocks. A grant behind a discovery window over 210 frames of 1024 TQ reached kd_map 34 clocks after its request, 50 with a frame-length change on the way. At 256 links, 248 REPORTs were taken behind a window of 128 frames, one every 32 clocks, with no `s_rpt` wait | `make test` (kd_frame bench, `frame:long_window`) |
