@@ -149,11 +149,14 @@ class kd_test_latency_modes extends kd_test_alloc;
 endclass
 
 // FAIRNESS OVER 64 CYCLES
-// Time is scaled by 32: B is 125000 / 32 = 3906 TQ and RTTs reach
-// 12500 / 32 = 390 TQ. Link 0 has weight 1 among backlogged links of weight
-// 255. The other links carry on-off sources of random load and weight, so
+// Time is scaled by 64: B is 125000 / 64 = 1953 TQ and RTTs reach
+// 12500 / 64 = 195 TQ. Link 0 has weight 1 among backlogged links of weight
+// 128. The other links carry on-off sources of random load and weight, so
 // some are held by the level and some by their own demand. The weighted run
 // keeps fewer heavy links and lighter weights, so the level stays near 2.
+// Weights are half those of the port's usual mix, because the budget of a
+// cycle is halved with the time and the level must stay near 2 TQ for the
+// weight-1 link's carry to show.
 class kd_test_fair extends kd_test_alloc;
   int links = 32;
   int cycles = 64;
@@ -161,7 +164,7 @@ class kd_test_fair extends kd_test_alloc;
   function new(kd_env env, int mode);
     super.new(env);
     this.mode = mode;
-    onu_params = '{guard: 8, report: 4, laser_on: 2, laser_off: 2, sync: 2};
+    onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
     watchdog_cycles = 5_000_000;
   endfunction
 
@@ -170,23 +173,23 @@ class kd_test_fair extends kd_test_alloc;
     real worst = 0;
     real floor_error;
     int heavy = (mode == `KD_MODE_WEIGHTED) ? 5 : 8;
-    int light_weight = (mode == `KD_MODE_WEIGHTED) ? 64 : 255;
+    int light_weight = (mode == `KD_MODE_WEIGHTED) ? 32 : 128;
 
-    set_timing(40, 400, 128, 64);
+    set_timing(20, 200, 128, 64);
     sw.set_param(`KD_GP_MODE, mode);
-    sw.set_param(`KD_GP_BUDGET, 3906);
-    sw.set_param(`KD_GP_GMAX, 120);
-    sw.set_param(`KD_GP_MIN_GRANT, (mode == `KD_MODE_TIERED) ? 4 : 0);
-    setup_links(links, 1, 50, 390, KD_SRC_SILENT);
+    sw.set_param(`KD_GP_BUDGET, 1953);
+    sw.set_param(`KD_GP_GMAX, 60);
+    sw.set_param(`KD_GP_MIN_GRANT, (mode == `KD_MODE_TIERED) ? 2 : 0);
+    setup_links(links, 1, 25, 195, KD_SRC_SILENT);
     for (int l = 0; l < links; l++) begin
       kd_link_entry_t entry;
       if (l == 0) entry = sla_entry(0, 0, 1);
-      else if (l < heavy) entry = sla_entry(l, l, 255);
+      else if (l < heavy) entry = sla_entry(l, l, 128);
       else entry = sla_entry(l, l, pick.range(1, light_weight));
       if (mode == `KD_MODE_TIERED && l > 0) begin
-        entry.f = 24'(pick.range(0, 30));
-        entry.a = 24'(pick.range(0, 60));
-        entry.p = pick.chance(500) ? 24'd0 : 24'(entry.f + entry.a + pick.range(0, 300));
+        entry.f = 24'(pick.range(0, 15));
+        entry.a = 24'(pick.range(0, 30));
+        entry.p = pick.chance(500) ? 24'd0 : 24'(entry.f + entry.a + pick.range(0, 150));
       end
       sw.write_link(l, entry);
     end
