@@ -112,16 +112,20 @@ Bring-up and steady state
    * - ``steady_16``
      - 16 links with bursty traffic in limited mode, RTTs of 144 to 200 us,
        with RTTs, ``GMAX``, ``CYCLE_BUDGET`` and the overheads divided by a
-       time scale of 4. Every GATE is compared with the model and the ledger
-       never binds after the first cycle.
+       time scale of 8. Every GATE is compared with the model, the ledger
+       never binds after the first cycle, and at least 32 windows are
+       checked after the bring-up.
      - grant timeline, limited mode, DR-13
      - built
    * - ``steady_256``
      - 256 links on 128 ONUs with two adjacent links per ONU, so bundles form
        every cycle. No miss or overlap may appear. The overheads are 1 and
        2 TQ and the guard 4 TQ, which still covers two ONUs drifting apart
-       by two steps each, because every ranging window waits behind one
-       polling cycle of the links already active.
+       by two steps each. The links are brought up as in
+       ``commit_rederive``, and ``GMAX`` and ``B`` are divided by 8, so the
+       300,000 clocks of bursty traffic hold about five polling cycles. At
+       least 1,000 windows and one bundle follower must be checked after the
+       bring-up.
      - shared guard, DR-3
      - built
    * - ``regmap``
@@ -165,9 +169,9 @@ Bring-up and steady state
        of a whole polling cycle. The block is then disabled,
        ``MISS_TIMEOUT`` is committed back, every window retires, and the
        enable serves the pending RETIRE re-polls in link order. The few
-       windows still in flight at the disable retire as misses. ``latency``
-       brings its links up the same way, and the other tests of 256 links do
-       not, for the reasons given under Run times.
+       windows still in flight at the disable retire as misses. Every
+       polling test of 256 links brings its links up the same way, with RTTs
+       of 40 to 100 TQ and ``GATE_LEAD`` 100 where the test allows.
      - level table, commit point, key-change rule
      - built
    * - ``table_zero``
@@ -209,8 +213,8 @@ gives as its base alone.
      - latency in every mode, DR-7
      - built
    * - ``fair_weighted``, ``fair_tiered``
-     - 32 links with weights 1 to 255, bursty on-off sources and RTTs up to
-       390 TQ at a time scale of 32. Each link's share over 64 cycles is
+     - 32 links with weights 1 to 128, bursty on-off sources and RTTs up to
+       195 TQ at a time scale of 64. Each link's share over 64 cycles is
        compared with its weighted max-min allocation, see Fairness.
      - weighted max-min, carry, DR-9
      - built
@@ -1940,7 +1944,7 @@ window. With ``GMAX`` 3 TQ, every link backlogged, r = 2, g = 1 and laser and
 sync at 0, each link takes 3 + 2 + 1 = 6 TQ of the timeline, which is
 exactly 32 clocks at three ticks every 16 clocks. Link l sits on ONU
 l mod 128, so consecutive grants never share an ONU and no window is
-bundled. A cycle is 256 x 6 = 1536 TQ, and RTTs from 100 to 1000 TQ keep
+bundled. A cycle is 256 x 6 = 1536 TQ, and RTTs from 40 to 100 TQ keep
 RTT + ``GATE_LEAD`` + 18 TQ below it, so SEI sets every start and the
 lookahead limit never holds a grant. No time scaling enters, since the
 figure is in clocks.
@@ -1977,17 +1981,21 @@ window is read again.
 Fairness
 ~~~~~~~~
 
-``fair_weighted`` and ``fair_tiered`` scale time by 32: ``B`` is
-125000 / 32 = 3906 TQ and RTTs are drawn up to 12500 / 32 = 390 TQ. The
-overheads (laser 2 and 2, sync 2, ``r`` 4, ``g`` 8) do not enter the
-shares, and neither do the pipeline delay, ``GATE_LEAD`` or ``MAC_MARGIN``,
-because each share is computed from the table a request sees and not from
-time. Link 0 has weight 1 and links 1 to 7 (1 to 4 in the weighted run)
-weight 255, all backlogged, which puts the level near 2 TQ as in DR-9. The
-other links have random weights (1 to 64 in the weighted run) and on-off
-sources of random load, so some are held by the level and some by their own
-demand. In tiered mode links 1 to 31 get random F, A
-and P and ``MIN_GRANT`` is 4. A cycle is about 4500 TQ (24000 clocks).
+``fair_weighted`` and ``fair_tiered`` scale time by 64: ``B`` is
+125000 / 64 = 1953 TQ, ``GMAX`` 60 TQ and RTTs are drawn up to
+12500 / 64 = 195 TQ. The overheads (laser 1 and 1, sync 1, ``r`` 2, ``g`` 4)
+do not enter the shares, and neither do the pipeline delay, ``GATE_LEAD`` or
+``MAC_MARGIN``, because each share is computed from the table a request
+sees and not from time. Link 0 has weight 1 and links 1 to 7 (1 to 4 in the
+weighted run) weight 128, all backlogged, which puts the level near 2 TQ as
+in DR-9. The weights are half those of the run at s = 32, because the level
+is in TQ per unit of weight and halving ``B`` with the weights left alone
+would halve it, and the weight-1 link would then get too little for its
+carry to show. The other links have random weights (1 to 32 in the weighted
+run, 1 to 128 in the tiered run) and on-off sources of random load, so some
+are held by the level and some by their own demand. In tiered mode links 1
+to 31 get random F (0 to 15), A (0 to 30) and P and ``MIN_GRANT`` is 2. A
+cycle is about 2240 TQ (12000 clocks).
 
 The measurement covers the 64 polling cycles after three cycles of
 warm-up. A link's share is the sum of its grants in those cycles. Its

@@ -46,17 +46,21 @@ endclass
 // STEADY LIMITED-MODE TRAFFIC
 // RTTs of 144 to 200 us, GMAX, the budget and the overheads of the port are
 // divided by a common scale, so a polling cycle and each ranging window take
-// a quarter of the clocks while their proportions stay those of the port.
+// an eighth of the clocks while their proportions stay those of the port.
 class kd_test_steady extends kd_test_base;
   int              links = 16;
   int              per_onu = 1;
-  int unsigned     scale = 4;
+  int unsigned     scale = 8;
   int unsigned     rtt_low;
   int unsigned     rtt_high;
   int unsigned     rtt_margin;
   int unsigned     gmax;
   int unsigned     budget;
   longint unsigned duration;
+  int unsigned     min_windows = 32;    // checked after bring-up
+  bit              quiet;
+  int unsigned     windows_from;
+  int unsigned     followers_from;
 
   function new(kd_env env);
     super.new(env);
@@ -64,7 +68,7 @@ class kd_test_steady extends kd_test_base;
     rtt_low = 9000 / scale;
     rtt_high = 12500 / scale;
     rtt_margin = 100 / scale;
-    gmax = (7812 + scale / 2) / scale;
+    gmax = 7812 / scale;
     budget = 125000 / scale;
     duration = 400_000 / scale;
     onu_params = '{guard: 16'(32 / scale), report: 16'(32 / scale), laser_on: 16'(16 / scale),
@@ -81,43 +85,63 @@ class kd_test_steady extends kd_test_base;
     setup_links(links, per_onu, rtt_low, rtt_high, KD_SRC_SILENT);
     foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].drift_permille = 100;
     env.sink.stall_permille = 4;
-    enable();
-    commit_ok();
 
     // Traffic starts once every link is ranged. Earlier traffic only fills
     // the timeline ahead of each ranging window and slows ranging down.
-    wait_active(links, 4_000_000);
+    if (quiet) begin
+      bring_up_quiet(links, 4_000_000);
+    end else begin
+      enable();
+      commit_ok();
+      wait_active(links, 4_000_000);
+    end
+    windows_from = env.scoreboard.windows_checked;
+    followers_from = env.scoreboard.followers;
     foreach (env.onus[o])
       if (env.onus[o] != null) foreach (env.onus[o].sources[l]) env.onus[o].sources[l].mode = KD_SRC_ON_OFF;
     env.clocks(duration);
     tb_info($sformatf("%0d windows checked, %0d followers, %0d SEI starts, longest stall %0d clocks",
                       env.scoreboard.windows_checked, env.scoreboard.followers,
                       env.scoreboard.sei_starts, env.sink.longest_stall));
+    tb_info($sformatf("traffic phase: %0d windows checked, %0d followers",
+                      env.scoreboard.windows_checked - windows_from, env.scoreboard.followers - followers_from));
     report_latency("steady");
+    if (env.scoreboard.windows_checked - windows_from < min_windows)
+      tb_error($sformatf("%0d windows checked in the traffic phase, expected at least %0d",
+                         env.scoreboard.windows_checked - windows_from, min_windows));
+    if (per_onu > 1 && env.scoreboard.followers == followers_from)
+      tb_error("no bundle follower in the traffic phase");
   endtask
 endclass
 
+// The links are ranged with every REPORT lost, and GMAX and the budget are
+// divided by 8, so the traffic phase holds several polling cycles of on-off
+// grants in place of the idle cycles that a busy bring-up would check.
 class kd_test_steady_256 extends kd_test_steady;
   function new(kd_env env);
     super.new(env);
+    scale = 8;
     links = 256;
     per_onu = 2;
     rtt_low = 100;
     rtt_high = 300;
     rtt_margin = 20;
-    gmax = 125000 / 256;
-    budget = 125000;
+    gmax = (125000 / 256 + scale / 2) / scale;
+    budget = 125000 / scale;
     duration = 300_000;
-    // Short overheads keep the 256 zero grants of a cycle short, which is
-    // what each ranging window waits behind. The guard of 4 TQ still covers
-    // two ONUs drifting apart by two steps each.
+    min_windows = 1000;
+    quiet = 1;
+    // Short overheads keep the 256 zero grants of a cycle short. The guard
+    // of 4 TQ still covers two ONUs drifting apart by two steps each.
     onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
   endfunction
 endclass
 
 // LATENCY AT ONE REPORT EVERY 32 CLOCKS
 // Every window is 3 TQ long with 3 TQ of guard, so back-to-back windows bring
-// one REPORT every 6 TQ, which is 32 clocks at 3 ticks per 16 clocks.
+// one REPORT every 6 TQ, which is 32 clocks at 3 ticks per 16 clocks. RTTs of
+// 40 to 100 TQ and GATE_LEAD 100 keep each ranging attempt near 1,000 clocks,
+// and the cycle of 256 links stays far longer than any of them.
 class kd_test_latency extends kd_test_base;
   function new(kd_env env);
     super.new(env);
@@ -127,11 +151,11 @@ class kd_test_latency extends kd_test_base;
   task automatic body();
     longint unsigned clock_from;
     int unsigned reports_from;
-    sw.set_param(`KD_GP_RTT_MIN, 80);
-    sw.set_param(`KD_GP_RTT_MAX, 320);
-    sw.set_param(`KD_GP_GATE_LEAD, 128);
+    sw.set_param(`KD_GP_RTT_MIN, 30);
+    sw.set_param(`KD_GP_RTT_MAX, 110);
+    sw.set_param(`KD_GP_GATE_LEAD, 100);
     sw.set_param(`KD_GP_GMAX, 125000 / 256);
-    setup_links(256, 2, 100, 300, KD_SRC_SILENT);
+    setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     bring_up_quiet(256, 4_000_000);
     env.clocks(20_000);
     env.scoreboard.latency_max = 0;
@@ -1500,7 +1524,11 @@ class kd_test_commit_traffic extends kd_test_base;
 endclass
 
 // LIMITED MODE, 16 BACKLOGGED LINKS
+// GMAX and the budget are those of the port divided by 8, and B is exactly
+// 16 x GMAX.
 class kd_test_limited_starve extends kd_test_base;
+  int unsigned gmax = 7812 / 8;
+
   function new(kd_env env);
     super.new(env);
     watchdog_cycles = 4_000_000;
@@ -1511,11 +1539,12 @@ class kd_test_limited_starve extends kd_test_base;
     int unsigned from[16];
     int cycle_from;
     set_timing(100, 500, 128, 64);
-    sw.set_param(`KD_GP_BUDGET, 31248);
+    sw.set_param(`KD_GP_GMAX, gmax);
+    sw.set_param(`KD_GP_BUDGET, 4 * gmax);
     setup_links(16, 1, 200, 400, KD_SRC_SILENT);
     sw.commit(cause);
-    if (cause != `KD_CE_LIMITED_SUM) tb_error($sformatf("B 31248: cause %0d, expected LIMITED_SUM", cause));
-    sw.set_param(`KD_GP_BUDGET, 124992);
+    if (cause != `KD_CE_LIMITED_SUM) tb_error($sformatf("B %0d: cause %0d, expected LIMITED_SUM", 4 * gmax, cause));
+    sw.set_param(`KD_GP_BUDGET, 16 * gmax);
     enable();
     commit_ok();
     wait_active(16, 3_000_000);
@@ -1526,10 +1555,10 @@ class kd_test_limited_starve extends kd_test_base;
     while (model.cycle < cycle_from + 1 && !test_done) env.clocks(5000);
     for (int i = 0; i < 16; i++) begin
       if (env.scoreboard.gates_per_link[i] - from[i] < 1) tb_error($sformatf("link %0d starved", i));
-      if (model.demand[i] >= 7812 && model.inflight[i] != null && model.inflight[i].grant != 7812)
+      if (model.demand[i] >= gmax && model.inflight[i] != null && model.inflight[i].grant != gmax)
         tb_error($sformatf("link %0d granted %0d", i, model.inflight[i].grant));
     end
-    if (model.ledger_bind_cycle >= cycle_from) tb_error("the ledger binds with B 124992");
+    if (model.ledger_bind_cycle >= cycle_from) tb_error($sformatf("the ledger binds with B %0d", 16 * gmax));
   endtask
 endclass
 
@@ -1875,13 +1904,14 @@ class kd_test_commit_rederive extends kd_test_base;
 
   task automatic body();
     kd_link_entry_t entry;
-    sw.set_param(`KD_GP_RTT_MIN, 80);
-    sw.set_param(`KD_GP_RTT_MAX, 320);
-    sw.set_param(`KD_GP_GATE_LEAD, 128);
+    sw.set_param(`KD_GP_RTT_MIN, 30);
+    sw.set_param(`KD_GP_RTT_MAX, 110);
+    sw.set_param(`KD_GP_GATE_LEAD, 100);
     sw.set_param(`KD_GP_GMAX, 125000 / 256);
-    setup_links(256, 2, 100, 300, KD_SRC_SILENT);
+    setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     // Silent sources keep every window at 3 TQ, so a polling cycle, which a
-    // commit waits for, stays short.
+    // commit waits for, stays short. The short RTTs keep each ranging
+    // attempt near 1,000 clocks.
     bring_up_quiet(256, 4_000_000);
     env.clocks(20_000);
     if (model.active_links() != 256) tb_error($sformatf("%0d links active", model.active_links()));
