@@ -2911,6 +2911,67 @@ The larger parts that are left:
 * ``fair_weighted`` and ``fair_tiered`` (930 together), which need their 64
   cycles at s = 32.
 
+Shorter runs
+~~~~~~~~~~~~
+
+We ran every line of ``dv/tests.list`` once on the plain benches of this
+branch's starting point, two at a time with ``TEST_TIMEOUT=3000``, while
+the load of the machine stood at 12 to 18 on eight cores. We then shortened
+the runs below and ran each again alone on the plain bench under the same
+load. The CPU seconds are user time from bash's ``time``.
+
+===========================  ==========  ==========  ====================================================
+run                          before (s)  after (s)   change
+===========================  ==========  ==========  ====================================================
+``steady_256`` 12            396         153         bring-up with every REPORT lost, ``GMAX`` and ``B``
+                                                     divided by 8
+``fair_tiered`` 106          306         163         time scale 64 instead of 32, weights halved
+``fair_weighted`` 105        271         164         as ``fair_tiered``
+``limited_starve`` 55        137         44          ``GMAX`` and ``B`` divided by 8
+``latency`` 21               119         85          RTTs of 40 to 100 TQ, ``GATE_LEAD`` 100
+``commit_rederive`` 59       118         81          as ``latency``
+``steady_16`` 11             78          43          time scale 8 instead of 4
+===========================  ==========  ==========  ====================================================
+
+The seven runs went from 1,425 to 733 CPU seconds. Every check of these
+tests is kept, and ``steady_16`` and ``steady_256`` gained two. They must now
+check at least 32 and 1,000 windows after the bring-up, and ``steady_256``
+at least one bundle follower.
+
+* ``steady_256`` ranged its links in 547,855 clocks instead of 1,319,451 and
+  then checked 1,277 windows with 638 followers in its 300,000 clocks of
+  traffic (3,236 windows in all, against 33,563 before, most of which came
+  from the idle cycles of the old bring-up). ``GMAX`` is 61 TQ and ``B``
+  15,625 TQ, so the traffic phase holds about five polling cycles where it
+  held less than one. The largest ``s_rpt`` to ``m_gate`` latency under this
+  bursty traffic was 145 clocks (202 before). It is printed and has no
+  target here, because ``latency`` measures the target.
+* ``fair_weighted`` and ``fair_tiered`` still measure 64 polling cycles
+  after three cycles of warm-up, now of about 12,000 clocks each. The worst
+  share error was 0.32 % (weighted) and 0.16 % (tiered), against 0.07 % and
+  0.24 % at s = 32. The weight-1 link was granted 138 TQ of an allocation of
+  138.4 (weighted) and 169 TQ of 169.1 (tiered), where rounding down without
+  the carry gives 128 and 129, so the carry is still seen.
+* ``limited_starve`` checks LIMITED_SUM with ``B`` = 4 x ``GMAX`` (3,904 TQ)
+  and then runs 16 backlogged links at ``B`` = 16 x ``GMAX`` (15,616 TQ),
+  which is the same boundary as before at an eighth of the cycle.
+* ``latency`` brought its links up in 262,937 clocks (546,517 before) and
+  measured 25 clocks at most over 6,466 GATEs with a REPORT every 24 clocks.
+  ``commit_rederive`` measured holds of 7, 57, 857, 2, 2, 2 and 17 clocks as
+  before.
+* ``steady_16`` ranged its 16 links in 136,109 clocks (245,499 before) and
+  checked 177 windows (179 before).
+
+The framed tests of 256 links were not shortened. The ranging unit serves
+one link at a time (specification, Registration and ranging), and in the
+framed build each attempt's REGISTER record and ranging window wait for the
+next map, so a link takes one frame of at least ``KD_FRAME_LEN_MIN``
+(1,024 TQ, about 5,460 clocks) and 256 links take about 1.4 million clocks.
+The specification does not let software write a link's RTT or state
+(Configuration and commit), so the contexts cannot be loaded through the
+registers either. ``frame:steady_256`` spent 1,484,827 of its 1,594,910
+clocks in its bring-up (282 CPU seconds).
+
 Integrated run
 ~~~~~~~~~~~~~~
 

@@ -154,9 +154,9 @@ endclass
 // 128. The other links carry on-off sources of random load and weight, so
 // some are held by the level and some by their own demand. The weighted run
 // keeps fewer heavy links and lighter weights, so the level stays near 2.
-// Weights are half those of the port's usual mix, because the budget of a
-// cycle is halved with the time and the level must stay near 2 TQ for the
-// weight-1 link's carry to show.
+// The weights are half those of the run at scale 32. The level is in TQ per
+// unit of weight, so the halved budget would otherwise halve it and leave
+// the weight-1 link too little for its carry to show.
 class kd_test_fair extends kd_test_alloc;
   int links = 32;
   int cycles = 64;

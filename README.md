@@ -72,7 +72,7 @@ Figures from `make test` name the test that measured them.
 | limited-mode utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, time scale 8 | 58.68% ± 0.5 (from the rounded values) | 58.68% granted, 56.27% used | `make test` (`util_limited`) |
 | P2 utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, one backlogged link, time scale 16 | 95.69% ± 0.5 (from the rounded values) | 95.69% granted, 92.97% used | `make test` (`util_p2`) |
 | limited-mode utilization knee, RTT 100 us, g 1 us, N = 16, time scale 8 | 0.3365 ± 0.02 (equation 18 from the rounded values) | 0.3414 | `make test` (`knee_limited`) |
-| weighted share over 64 cycles, mixed weights, bursty on-off sources | within 1% of the model's weighted max-min allocation | worst 0.07% (weighted), 0.24% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
+| weighted share over 64 cycles, mixed weights, bursty on-off sources, time scale 64 | within 1% of the model's weighted max-min allocation | worst 0.32% (weighted), 0.16% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
 | commit landing during traffic | within two polling cycles | within one (limited, weighted), within two (tiered) | `make test` (`commit_traffic`, `reconfig_weighted`, `reconfig_tiered`) |
 | first REPORT behind a commit, 256 active links | reported, no target | 74, 124 and 919 clocks for 1, 16 and 256 re-derived links, 69 for a mode change that alters no level-table key | `make test` (`commit_hold`) |
 | REPORT to GATE latency of REPORTs that arrive during a commit, 256 active links | 96 clocks | 1 changed link: 35 (limited), 74 (weighted), 74 (tiered); 16 links: 85, 124, 124; 256 links: 877, 916, 919; no key changed: 30, 70, 69; change into tiered mode with 239 keys changed: 866 clocks at most | `make test` (`commit_latency`) |
