@@ -169,9 +169,11 @@ Bring-up and steady state
        of a whole polling cycle. The block is then disabled,
        ``MISS_TIMEOUT`` is committed back, every window retires, and the
        enable serves the pending RETIRE re-polls in link order. The few
-       windows still in flight at the disable retire as misses. Every
-       polling test of 256 links brings its links up the same way, with RTTs
-       of 40 to 100 TQ and ``GATE_LEAD`` 100 where the test allows.
+       windows still in flight at the disable retire as misses.
+       ``latency``, ``steady_256``, ``latency_modes_<mode>``,
+       ``commit_hold``, ``commit_latency``, ``ledger_binds``,
+       ``ledger_binds_tiered`` and ``restart_repolls`` bring their links up
+       the same way.
      - level table, commit point, key-change rule
      - built
    * - ``table_zero``
