@@ -2964,6 +2964,13 @@ at least one bundle follower.
 * ``steady_16`` ranged its 16 links in 136,109 clocks (245,499 before) and
   checked 177 windows (179 before).
 
+We also ran ``knee_p2`` at s = 64 (76 CPU seconds against 122). It passed,
+but over two cycles of about 2,000 TQ the carried loads came out uneven
+(0.061 carried at 0.12 offered, 0.042 at both 0.03 and 0.06), only three
+points lay above the threshold plus 0.02 that the test needs, and the
+measured points above the knee fell to 98.19 % to 98.33 % against 98.39 %.
+It stays at s = 32.
+
 The framed tests of 256 links were not shortened. The ranging unit serves
 one link at a time (specification, Registration and ranging), and in the
 framed build each attempt's REGISTER record and ranging window wait for the
