@@ -2964,6 +2964,30 @@ at least one bundle follower.
 * ``steady_16`` ranged its 16 links in 136,109 clocks (245,499 before) and
   checked 177 windows (179 before).
 
+Over the whole list the plain runs took 6,540 CPU seconds before, and
+5,850 with the seven runs above measured again. The longest runs are now
+``frame:long_window`` (421), ``frame:map_full`` (292), ``frame:steady_256``
+(282), ``fair_weighted`` (164), ``fair_tiered`` (163) and ``steady_256``
+(153). In the last CI run the instrumented runs took about 1.65 times the
+CPU seconds of these plain runs (10,750 against 6,540), so the seven
+changes save about 1,100 CPU seconds of ``make test``. With the builds,
+lint, elab, formal and ``make mutants`` of that run, ``make ci`` would take
+about 15,900 CPU seconds, or about 130 minutes on two cores, so the limit is
+still missed.
+
+The mutant figure is set by its builds. Every row of ``kd_tb`` verilates the
+whole bench and links it, the four rows that change the root header (m008,
+m010, m011 and m028) compile all of it, and no row's own run is long. m011's
+``ledger_binds_tiered`` 111 now fails on the mutant 291,000 clocks into the
+run, just after its bring-up, in 54 CPU seconds (link 1 granted 517 against
+5 from the model), so a faster killer would save little. Test and coverage
+share the instrumented build, and the mutants share the plain build of
+their base through ccache, which is as far as the build flags allow. We
+built a plain ``kd_tb`` at ``-O0`` without ccache to see whether mutant
+compiles could be cheaper. It took 237 CPU seconds, against about 320 at
+the present options, but ``link_add`` 1 then ran in 134 CPU seconds against
+12, so the options stay.
+
 We also ran ``knee_p2`` at s = 64 (76 CPU seconds against 122). It passed,
 but over two cycles of about 2,000 TQ the carried loads came out uneven
 (0.061 carried at 0.12 offered, 0.042 at both 0.03 and 0.06), only three
