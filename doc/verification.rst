@@ -219,11 +219,15 @@ Registers, bring-up and steady state
      - neither accepted before the second clock, every register, token and
        counter at reset value
    * - ``steady_16``
-     - 16 links, bursty traffic, limited mode, time scale 4
-     - every GATE against the model, ledger never binds after the first cycle
+     - 16 links, bursty traffic, limited mode, time scale 8
+     - every GATE against the model, ledger never binds after the first
+       cycle, at least 32 windows checked after the bring-up
    * - ``steady_256``
-     - 256 links on 128 ONUs, two links an ONU, overheads of 1 and 2 TQ
-     - bundles every cycle, shared guard, no miss or overlap
+     - 256 links on 128 ONUs, two links an ONU, overheads of 1 and 2 TQ,
+       brought up with every REPORT lost, ``GMAX`` and ``B`` divided by 8 so
+       the traffic phase holds about five polling cycles
+     - bundles every cycle, shared guard, no miss or overlap, at least 1,000
+       windows and one bundle follower checked after the bring-up
    * - ``bundle``
      - 8 links two per ONU, backlogged and on-off
      - at least 15 followers
@@ -246,7 +250,8 @@ Allocation
      - 56 backlogged and 200 idle links, ``MIN_GRANT`` 4, ``B`` 125000
      - the ledger does not bind after the first cycle
    * - ``limited_starve``
-     - 16 backlogged links, a budget one TQ short of LIMITED_SUM, then at it
+     - 16 backlogged links, ``GMAX`` and ``B`` divided by 8, a budget one TQ
+       short of LIMITED_SUM, then at it
      - cause LIMITED_SUM, then no link starved and every full grant ``GMAX``
    * - ``ledger_binds``
      - 256 links, ``B`` 3906, 56 backlogged and 200 idle with ``MIN_GRANT``
@@ -259,7 +264,7 @@ Allocation
      - the ledger binds at least three times with an assured part in the
        reserve (cover ``c_ledger_binds_tiered_assured``)
    * - ``fair_weighted``, ``fair_tiered``
-     - 32 links with weights 1 to 255, on-off sources, time scale 32
+     - 32 links with weights 1 to 128, on-off sources, time scale 64
      - each share over 64 cycles against the weighted max-min allocation,
        see Fairness
    * - ``latency_modes_limited``, ``latency_modes_weighted``,
@@ -756,19 +761,26 @@ below it.
 
 ``latency`` sets ``GMAX`` 3 TQ, ``r`` 2, ``g`` 1 and no laser or sync time,
 so each backlogged link takes 6 TQ of timeline, one REPORT every 32 clocks.
-Link l sits on ONU l mod 128, so no window is bundled, and RTTs of 100 to
-1000 TQ keep SEI in front. ``latency_modes_<mode>`` pairs two links an ONU
+Link l sits on ONU l mod 128, so no window is bundled. Its links are brought
+up with every REPORT lost, and RTTs of 40 to 100 TQ with ``GATE_LEAD`` 100
+keep SEI in front. ``commit_rederive`` brings its links up the same way. ``latency_modes_<mode>`` pairs two links an ONU
 with ``QUANTA_SCALE`` 40, so demands follow the sources, and fails unless
 the REPORTs came one every 30 to 40 clocks and never three within 3 TQ.
 
 Fairness
 ~~~~~~~~
 
-``fair_weighted`` and ``fair_tiered`` scale time by 32 (``B`` 3906 TQ, RTTs
-up to 390 TQ). Link 0 has weight 1 and links 1 to 7 (1 to 4 in the weighted
-run) weight 255, all backlogged, which puts the level near 2 TQ as in DR-9.
-The other links have random weights and on-off sources. In tiered mode links
-1 to 31 get random F, A and P and ``MIN_GRANT`` is 4.
+``fair_weighted`` and ``fair_tiered`` scale time by 64 (``B`` 1953 TQ,
+``GMAX`` 60 TQ, RTTs up to 195 TQ). The overheads, the pipeline delay,
+``GATE_LEAD`` and ``MAC_MARGIN`` do not enter the shares, because each share
+is computed from the table a request sees. Link 0 has weight 1 and links 1 to
+7 (1 to 4 in the weighted run) weight 128, all backlogged, which puts the
+level near 2 TQ as in DR-9. The weights are half those of a run at scale 32,
+because halving ``B`` alone would halve the level and the weight-1 link
+would get too little for its carry to show. The other links have random
+weights (1 to 32 weighted, 1 to 128 tiered) and on-off sources. In tiered
+mode links 1 to 31 get random F (0 to 15), A (0 to 30) and P, and
+``MIN_GRANT`` is 2.
 
 A link's share is the sum of its grants over the 64 polling cycles after
 three of warm-up. Its allocation is the sum over the same requests of
