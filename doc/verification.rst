@@ -579,10 +579,17 @@ one first.
        two ``DROP_WINDOW``. Discovery is
        switched off before the test waits for the last REGISTER_REQs. The
        256-link run has 86 ONUs, divides every RTT and ``DISC_SPREAD`` by
-       four, and uses a period of 3,500 TQ and ``GMAX`` 10, below its
-       polling cycle of about 4,350 TQ. The period was 5,000 TQ until the
-       cycle read back 4,346 TQ in the last full run, which we have not
-       traced. Its links are brought up with their
+       four, and uses ``GMAX`` 10 and a period of 3,500 TQ, below the
+       shortest polling cycle its links can have. The bring-up leaves the
+       windows in ranging order around the cycle, so only the links that
+       happen to follow another link of their ONU are bundled, and the
+       cycle lies between 3,674 TQ (every link bundled) and 4,864 TQ (none).
+       With seed 302 it is 4,346 TQ (74 followers), which the reference
+       model's cycle openings give as well. A cycle that holds a discovery
+       window is 3,239 TQ longer, but the test reads ``CYCLE_LAST`` before
+       that cycle closes, so the period of 5,000 TQ used before could only
+       pass when an earlier discovery window fell in the cycle read. Its
+       links are brought up with their
        REPORTs lost and ``MISS_TIMEOUT`` at 4,000 TQ, so the ranging windows
        do not wait behind the polling of the links already active.
      - open discovery-window table

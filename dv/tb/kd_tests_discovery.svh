@@ -144,8 +144,7 @@ endclass
 // request they get through must reach the registration FIFO. REGISTER_REQs
 // at the window edges, after a window has left the table and with a negative
 // RTT are judged one at a time against the counters. The 256-link run
-// divides every RTT and the spread by four and uses a period of 5,000 TQ and
-// grants of 10 TQ, which keep its polling cycle a few periods long.
+// divides every RTT and the spread by four and uses grants of 10 TQ.
 class kd_test_disc_overlap extends kd_test_disc_base;
   localparam bit [47:0] SEEKER_MAC = 48'h0200_d15c_0000;
   localparam bit [47:0] PROBE_MAC = 48'h0200_ed9e_0000;
@@ -164,6 +163,17 @@ class kd_test_disc_overlap extends kd_test_disc_base;
     model.track_regf = 1;
     sw.commit_polls = 200_000;
     scale = (count > 16) ? 4 : 1;
+    // With 256 links a leader takes 14 TQ and 5 TQ of laser-off and guard,
+    // and a follower 12 TQ. The bring-up polls each link only at its
+    // retirement, so the windows go round the cycle in ranging order, and
+    // that order outlives the bring-up because every window is placed at
+    // SEI in REPORT order. Only links that happen to sit next to another
+    // of their ONU are bundled (74 of 256 with seed 302, a cycle of
+    // 4,346 TQ). A cycle without a discovery window thus lies between
+    // 3,674 TQ (all bundled) and 4,864 TQ (none). A discovery window lands
+    // behind a whole cycle of grants, so the cycle that holds it has not
+    // closed when CYCLE_LAST is read after the last window, and the period
+    // is kept below 3,674 TQ. It stays above the 3,239 TQ discovery window.
     period = (count > 16) ? 3_500 : 13_500;
     windows = 4;
     // covers the bring-up, and is set again from the discovery phase's worst case

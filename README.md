@@ -140,7 +140,6 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - The REPORT-to-GATE target of 96 clocks is missed by REPORTs held at a commit that re-derives more than about six links: 124 clocks for 16 links and 919 for 256 (`commit_hold`, `commit_latency`). The intake and kd_fair take about 3.4 clocks per re-derived link. A second attempt sent the re-derivations back to back, so that kd_fair's rate of one table request every 2 clocks set the hold (103 clocks for 16 links, 581 for 256), but on it `ledger_binds_tiered` exceeded the hold bound it stated and `reconfig_weighted` failed a scoreboard order check, both untraced, so it was not taken into the design. The target stays missed; meeting it for large commits would take a level table that kd_fair updates in back-to-back clocks or a second table built before the commit point.
 - One known failure, listed as `xfail` in `dv/tests.list`: `frame:time_load_presented` finds no window starting too early at its loads, but in three attempts it found no moment for its second load with the ranging window still in flight after the `FRAME_LEN` commit had landed and the last map sent holding a frame of the old length, so the shortened-frame case of review finding DR-21 is shown only in the kd_frame bench. Its polling-build twin `time_load_presented` passes.
 - Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and between that record and the ranging unit's read of the ONU word) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
-- `disc_overlap_windows_256` read back a polling cycle of 4,346 TQ in the last full run, below the 5,000 TQ `DISC_PERIOD` it used, although it had passed its check that the cycle is longer than the period before. The change of this round that shortened the cycle was not traced. The test now uses a period of 3,500 TQ, so that it still places discovery windows more often than once a cycle, and passed with it (cycle 4,345 TQ).
 - A REPORT that waits in the intake's input register for the re-polls of unserved links is dropped as disabled if `CTRL.ENABLE` falls meanwhile, while the reference model counts it at its `s_rpt` transfer. The tests hold the MAC for 4 clocks before they disable the block, which keeps them clear of this, and `restart_repolls` switches its sources to on-off traffic after the restart, because with silent sources REPORTs came faster than weighted mode takes them and queued at the MAC. The model also takes all the re-polls released by the enable at once and does not interleave the REPORTs of unserved links with them, which is harmless while those re-polls carry no demand.
 - The reference model can count a RETIRE re-poll that the block leaves pending when it lands next to the write of `CTRL.ENABLE` = 0 at the end of a test, so `REPOLL` would read one below the model. `commit_in_ranging` met this with an earlier stimulus and no test meets it now.
 - `knee_limited` at time scale 8 rests on the fixed delay it measures in every run, because the largest scale whose a-priori delay bound still holds is 4. Its check of the measured delay's shift reads 0.0034 against a limit of 0.004, so a few TQ more pipeline delay or another seed could fail it.
