@@ -341,6 +341,25 @@ Corner cases of the requirements
        unserved links, link 0 went from cycle 5 to cycle 8.
      - a restart with a pending re-poll on every link
      - passed
+   * - ``enable_fall``
+     - No REPORT is held at the MAC around the disabling writes. Link 0
+       alone is polled by its retirements, and 16 writes of
+       ``CTRL.ENABLE = 0`` are placed so that their response clock ``b``
+       falls from 3 clocks before to 12 clocks after the clock ``s`` in which
+       the RETIRE entry reaches the intake (read at kd_rpt's retire input).
+       Each RETIRE must be left pending for ``b <= s + 2`` and granted for
+       ``b >= s + 3``, both sides must be met, and ``REPOLL`` must follow.
+       Then 64 links in weighted mode are ranged with their REPORTs lost,
+       and in three rounds the enable releases one RETIRE per link and falls
+       once 1, 5 or 9 REPORTs have been taken while at least 16 released
+       re-polls have shown no GATE. Every REPORT taken before the response
+       clock must be granted, the later ones count ``DROP_DISABLE``, some
+       re-polls must be left pending, and ``RPT_ACCEPT``, ``DROP_DISABLE``
+       and ``REPOLL`` must match the model.
+     - ``CTRL.ENABLE`` at the ``s_rpt`` transfer, re-polls next to a
+       disabling write
+     - xfail on the present RTL, passed with the intake that judges the
+       enable at the transfer
 
 Burst monitoring, discovery and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -11,6 +11,7 @@ class kd_axil_sw;
   bit                in_service;
   int unsigned       irq_seen[`KD_IRQ_W];
   bit [31:0]         events_popped[$];
+  longint unsigned   response_clock;     // of the last CTRL write
 
   function new(virtual kd_axil_if bus, virtual kd_time_if tb, kd_ref_model model, kd_rand rng);
     this.bus = bus;
@@ -37,7 +38,10 @@ class kd_axil_sw;
   // BUS CYCLES
   // Signals change at the falling edge and a handshake is judged just after
   // it, when every combinational ready has settled for the next rising edge.
-  task automatic raw_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit [1:0] resp);
+  // A CTRL write given through write() reaches the model in its response
+  // clock, which is sampled ahead of the stream monitors of that clock.
+  task automatic raw_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit [1:0] resp,
+                           input bit track_ctrl = 0);
     bit address_done = 0;
     bit data_done = 0;
     int unsigned waited = 0;
@@ -64,7 +68,7 @@ class kd_axil_sw;
     end
     waited = 0;
     forever begin
-      #0.2;
+      #0.1;
       if (bus.bvalid) break;
       @(negedge bus.clk);
       if (++waited > 100_000) begin
@@ -73,6 +77,7 @@ class kd_axil_sw;
       end
     end
     resp = bus.bresp;
+    if (track_ctrl && addr == `KD_A_CTRL && resp == 0) ctrl_written(data);
     @(negedge bus.clk);
     bus.bready = 0;
     lock.put();
@@ -116,7 +121,7 @@ class kd_axil_sw;
 
   task automatic write(bit [11:0] addr, bit [31:0] data);
     bit [1:0] resp;
-    raw_write(addr, data, 4'hf, resp);
+    raw_write(addr, data, 4'hf, resp, 1);
     if (resp != 0) tb_error($sformatf("write 0x%03x: response %0d", addr, resp));
     if (addr >= `KD_A_SHADOW && addr < `KD_A_SHADOW + 4 * `KD_NGP)
       model.gp_shadow[(addr - `KD_A_SHADOW) / 4] = data & gp_mask((addr - `KD_A_SHADOW) / 4);
@@ -124,17 +129,24 @@ class kd_axil_sw;
       model.stat.clear();
       foreach (model.count[i]) model.count[i] = 0;
     end
-    if (addr == `KD_A_CTRL) begin
-      if (data[`KD_CTRL_ENABLE] && !model.enable) begin
-        model.enable = 1;
-        model.stat.restart();
-        model.flush_retires(tb.now);
-        for (int i = 0; i < `KD_NLINK; i++) void'(model.repoll(i, `KD_KIND_START, tb.now));
-      end else if (!data[`KD_CTRL_ENABLE]) begin
-        model.enable = 0;
-      end
-    end
   endtask
+
+  // CTRL
+  // The write governs the intake from its response clock. A re-poll that the
+  // model took shortly before a fall may still have been pending in the
+  // block, so it stays open until its GATE shows or the model gives it up.
+  function void ctrl_written(bit [31:0] data);
+    response_clock = tb.cycle;
+    if (data[`KD_CTRL_ENABLE] && !model.enable) begin
+      model.settle_repolls(tb.now, 1);
+      model.enable = 1;
+      model.stat.restart();
+      model.release_repolls(tb.now);
+    end else if (!data[`KD_CTRL_ENABLE] && model.enable) begin
+      model.enable = 0;
+      model.fall(tb.now);
+    end
+  endfunction
 
   // STATISTICS
   // Takes one link's snapshot and returns the three 48-bit counters.

@@ -99,6 +99,12 @@ class kd_request;
   kd_table_state     saved;        // table as it was, for a commit point
   int                pending_old;   // earlier requests whose GATE had not left
   bit                served_at[`KD_NLINK];
+
+  // RE-POLL NEXT TO A FALL OF CTRL.ENABLE
+  bit [31:0]         issue_by;      // latest now at which the intake can have issued it
+  bit                uncertain;     // may have been left pending by the fall
+  bit                served_prior[`KD_NLINK];  // served bits before the cycle it opened
+  int                cycle_prior;
 endclass
 
 // Level table, live bits, carries and stored demands at one request
@@ -336,6 +342,19 @@ class kd_ref_model;
   bit [31:0]       last_now;
   int              evt_fill = -1;    // event FIFO occupancy while software reads none, or -1
 
+  // ENABLE EDGES
+  // The intake issues one record every 16 clocks at worst, alternating with
+  // s_rpt, so the k-th re-poll of a release is issued within about 6k TQ.
+  int unsigned     repoll_slack_tq = 16;
+  int unsigned     release_step_tq = 6;
+  int unsigned     release_slack;
+  int unsigned     settle_tq = 1000;   // a re-poll issued before the fall shows its GATE by then
+  bit [31:0]       fall_now;
+  int unsigned     uncertain_repolls;
+  int unsigned     repolls_left;       // given up as left pending by a fall
+  int unsigned     repolls_kept;       // shown issued by their GATE after a fall
+  kd_request       last_accepted;
+
   // STATISTICS
   kd_stat_model    stat;
 
@@ -418,6 +437,8 @@ class kd_ref_model;
     end
     presented_link = -1;
     repoll_last = `KD_NLINK - 1;
+    uncertain_repolls = 0;
+    last_accepted = null;
     stat.reset();
   endfunction
 
@@ -636,6 +657,11 @@ class kd_ref_model;
     kd_request r = inflight[link];
     kd_request next;
     if (r == null) return null;
+    if (r.uncertain) begin
+      r.uncertain = 0;
+      uncertain_repolls--;
+      repolls_kept++;
+    end
     serial[link] = r.serial;
     busy[link] = 0;
     inflight[link] = null;
@@ -829,7 +855,9 @@ class kd_ref_model;
     int unserved = 0;
 
     request.new_cycle = served[link];
+    request.cycle_prior = cycle;
     if (served[link]) begin
+      request.served_prior = served;
       cycle++;
       foreach (served[i]) served[i] = 0;
       check_two_cycles();
@@ -848,6 +876,8 @@ class kd_ref_model;
     request.intake_clock = clock;
     request.unserved = unserved;
     request.onu = onu_active[link_active[link].onu];
+    if (clock == 0) request.issue_by = now + repoll_slack_tq + release_slack;
+    last_accepted = request;
     stat.request(now, clock != 0, request.new_cycle);
     if (commit_open && request.new_cycle) commit_point(request);
     allocate(request, ledger, request.new_cycle);
@@ -1242,6 +1272,11 @@ class kd_ref_model;
   // Called when a GATE record leaves. Opens the token that the next REPORT closes.
   function void gate_sent(kd_window window);
     int link = window.link;
+    if (inflight[link] != null && inflight[link].uncertain) begin
+      inflight[link].uncertain = 0;
+      uncertain_repolls--;
+      repolls_kept++;
+    end
     busy[link] = 0;
     awaiting[link] = 1;
     serial[link] = window.serial;
@@ -1537,6 +1572,7 @@ class kd_ref_model;
   // Time-driven rules: ranging timeout.
   function void advance(bit [31:0] now);
     last_now = now;
+    if (uncertain_repolls > 0 && tdiff(now, fall_now + settle_tq) > 0) settle_repolls(now, 0);
     if (range_link >= 0 && range_window_valid && tdiff(now, range_e + range_values().timeout) > 0) begin
       range_timeouts++;
       range_failed(now);
@@ -1565,14 +1601,18 @@ class kd_ref_model;
     end
   endfunction
 
-  // Window entries go ahead of the STARTs that the rise of CTRL.ENABLE sets.
-  // The intake serves them round-robin from the link after the last re-poll
-  // it took, and a REPORT that would open a cycle waits until they are all
-  // served, so no cycle boundary falls among them. The STARTs then make one
-  // whole round, which leaves the round-robin where it was.
-  function void flush_retires(bit [31:0] now);
+  // ENABLE EDGES
+  // The rise releases every pending window entry and sets every START. The
+  // intake visits the links round-robin from the one after the last re-poll
+  // it took, and takes a link's window entry ahead of its START, which the
+  // link's new token then drops. The model takes them at once in that order,
+  // and the k-th link's request may be issued up to k records later, each
+  // taking 32 clocks at worst when REPORTs alternate with them.
+  function void release_repolls(bit [31:0] now);
+    int first = repoll_last;
     for (int k = 1; k <= `KD_NLINK; k++) begin
-      int i = (repoll_last + k) % `KD_NLINK;
+      int i = (first + k) % `KD_NLINK;
+      release_slack = release_step_tq * k;
       if (retire_pending[i] >= 0) begin
         serve_retire(i, retire_pending[i], now);
         retire_pending[i] = -1;
@@ -1582,6 +1622,63 @@ class kd_ref_model;
         cancel_pending[i] = -1;
         cancel_closed[i] = 0;
       end
+      void'(repoll(i, `KD_KIND_START, now));
+    end
+    repoll_last = first;
+    release_slack = 0;
+  endfunction
+
+  // A RETIRE or START that the model took and that the intake may not have
+  // issued by the fall is left open. Its GATE shows it was issued, and one
+  // without a GATE by settle_tq after the fall, or by the next rise, was left
+  // pending.
+  function void fall(bit [31:0] now);
+    fall_now = now;
+    foreach (inflight[i]) begin
+      kd_request r = inflight[i];
+      if (r == null || r.uncertain || r.intake_clock != 0) continue;
+      if (r.kind != `KD_KIND_RETIRE && r.kind != `KD_KIND_START) continue;
+      if (tdiff(r.issue_by, now) < 0) continue;
+      r.uncertain = 1;
+      uncertain_repolls++;
+    end
+  endfunction
+
+  function void settle_repolls(bit [31:0] now, bit all);
+    if (uncertain_repolls == 0) return;
+    if (!all && tdiff(now, fall_now + settle_tq) <= 0) return;
+    foreach (inflight[i])
+      if (inflight[i] != null && inflight[i].uncertain) repoll_left(inflight[i]);
+    uncertain_repolls = 0;
+  endfunction
+
+  // Takes back a re-poll that the intake left pending. A RETIRE goes back to
+  // its window entry, and a START needs nothing, because the next rise sets
+  // every START again.
+  function void repoll_left(kd_request r);
+    int link = r.link;
+    tb_info($sformatf("%s re-poll of link %0d left pending by the fall of CTRL.ENABLE", kind_name(r.kind), link));
+    repolls_left++;
+    r.uncertain = 0;
+    inflight[link] = null;
+    busy[link] = 0;
+    if (count[`KD_C_REPOLL] > 0) count[`KD_C_REPOLL]--;
+    cycle_sum[r.cycle] -= r.grant;
+    if (r.cycle == cycle) ledger = (ledger > r.grant) ? ledger - r.grant : 0;
+    if (r.cycle == cycle) begin
+      if (r.new_cycle && last_accepted == r) begin
+        cycle = r.cycle_prior;
+        served = r.served_prior;
+        if (stat.openings > 0) stat.openings--;
+        if (stat.repoll_openings > 0) stat.repoll_openings--;
+      end else if (!r.new_cycle) begin
+        served[link] = 0;
+      end
+    end
+    if (last_accepted == r) last_accepted = null;
+    if (r.kind == `KD_KIND_RETIRE) begin
+      awaiting[link] = 1;
+      retire_pending[link] = serial[link];
     end
   endfunction
 

@@ -185,6 +185,14 @@ module kd_tb;
     end
   end
 
+  // RETIRE PROBE
+  always @(posedge clk)
+    if (tb.rst_n && u_dut.u_core.u_rpt.rp_retire_valid) begin
+      probe_retire_clock = tb.cycle;
+      probe_retire_link = int'(u_dut.u_core.u_rpt.rp_retire_link);
+      probe_retires = probe_retires + 1;
+    end
+
   // FAULT INJECTION
   // The overlap guard cannot fire under legal stimulus. This forces kd_tl's start
   // floor (u_tl.floor_reg, the later of SEI and the spacing bound) back to now for

@@ -190,8 +190,8 @@ class kd_test_base;
     tb_info($sformatf("polling restarted at clock %0d", env.tb.cycle));
   endtask
 
-  // The model learns of a CTRL write a few clocks after the block, so no
-  // retirement may land within 16 TQ of it.
+  // A RETIRE entry within a few clocks of a disabling write may be issued or
+  // left pending, so no retirement may land within 16 TQ of it.
   function bit retire_clear(bit [31:0] timeout);
     kd_bmon_model bmon = env.scoreboard.bmon;
     if (bmon.retire_now.size() > 0 && tdiff(env.tb.now, bmon.retire_now[$]) < 16) return 0;
@@ -206,10 +206,9 @@ class kd_test_base;
   // from the end of the latest window known, or from now when none is.
   task automatic quiesce();
     bit [31:0] settle_by;
-    // No REPORT may meet the disabling write, because the model learns of the
-    // write only at its response, a few clocks after the block.
-    // Segments wait as well, so that the model and the block judge the same
-    // ones before the disable.
+    // REPORTs and segments wait at the disabling write, so the counters read
+    // at the end do not rest on the clock at which the enable falls, which
+    // enable_fall covers for REPORTs and nothing specifies for segments.
     env.mac.hold = 1;
     env.mac.burst_hold = 1;
     env.clocks(4);

@@ -46,7 +46,8 @@ class kd_test_intake extends kd_test_base;
     wait_arrived(links);
   endtask
 
-  // No segment may meet the write, because the model learns of it only at its response.
+  // No segment may meet the write, because the burst monitor's clock for the
+  // enable is not specified.
   task automatic disable_intake();
     env.mac.burst_hold = 1;
     env.clocks(4);
@@ -484,6 +485,212 @@ class kd_test_restart_repolls extends kd_test_base;
   endtask
 endclass
 
+// CTRL.ENABLE FALLING NEXT TO INTAKE WORK
+// No REPORT is held back at the disabling writes. One link is polled only by
+// its retirements while the write of CTRL.ENABLE = 0 moves clock by clock
+// across the clock in which its RETIRE entry is set. Then 64 links are ranged
+// with their REPORTs lost, so the enable releases one RETIRE for each, and
+// the enable falls while REPORTs of links served since the release wait in
+// the intake for the re-polls still to come.
+class kd_test_enable_fall extends kd_test_intake;
+  int          links = 64;
+  int unsigned seen_pending;
+  int unsigned seen_issued;
+  int          nearest_pending = -1000;  // largest b - s seen pending
+  int          nearest_issued = 1000;    // smallest b - s seen issued
+
+  function new(kd_env env);
+    super.new(env);
+    model.retire_wait = 1;
+    watchdog_cycles = 1_500_000;
+  endfunction
+
+  task automatic body();
+    set_timing(10, 60, 16, 8);
+    sw.set_param(`KD_GP_GMAX, 100);
+    sw.set_param(`KD_GP_MISS_TMO, 200);
+    setup_links(1, 1, 30, 30, KD_SRC_SILENT);
+    enable();
+    commit_ok();
+    wait_active(1, 400_000);
+    retire_sweep();
+
+    // weighted mode takes a granting request every 16 clocks or so, slower
+    // than the first links come back with their REPORTs
+    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    add_links();
+    bring_up_quiet(links, 1_000_000);
+    fall_behind_reports(0, 1);
+    for (int round = 1; round < 3 && !test_done; round++) begin
+      release_retires();
+      fall_behind_reports(round, 1 + 4 * round);
+    end
+  endtask
+
+  // RETIRE AROUND THE WRITE
+  // The bench ticks now in the clocks whose count is 0, 5 or 10 modulo 16,
+  // so the clock in which now passes E + MISS_TIMEOUT is known ahead. The
+  // first write lands on it and measures the delays from the call to the
+  // response and from that clock to the RETIRE entry, and the later ones aim
+  // at the response clocks around the entry.
+  function longint unsigned next_tick(longint unsigned clock);
+    while (clock % 16 != 0 && clock % 16 != 5 && clock % 16 != 10) clock++;
+    return clock;
+  endfunction
+
+  task automatic retire_sweep();
+    int targets[$] = '{0, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 2, 3, 2, 3, 12};
+    bit [31:0] timeout = model.gp(`KD_GP_MISS_TMO);
+    int response_delay = 0;
+    int entry_delay = 0;
+    env.mac.drop_permille = 1000;
+    model.settle_tq = 150;
+    env.clocks(16 * `KD_NLINK);
+    foreach (targets[k]) begin
+      longint unsigned waited = 0;
+      longint unsigned crossing;
+      longint unsigned call;
+      int unsigned retires;
+      int unsigned gates;
+      longint unsigned b;
+      longint unsigned s;
+      int delta;
+      bit issued;
+      string label;
+      if (test_done) return;
+
+      while (!model.awaiting[0] && waited < 100_000) begin
+        env.clocks(1);
+        waited++;
+      end
+      if (!model.awaiting[0]) begin
+        tb_error($sformatf("sweep %0d: link 0 awaits no window", k));
+        return;
+      end
+      while (tdiff(env.tb.now, model.window_e[0] + timeout - 1) < 0) env.clocks(1);
+      crossing = next_tick(next_tick(env.tb.cycle) + 1) + 1;
+      call = crossing + entry_delay + targets[k] - response_delay;
+      if (k == 0) call = crossing;
+      if (call < env.tb.cycle) call = env.tb.cycle;
+
+      retires = probe_retires;
+      gates = env.scoreboard.gates_per_link[0];
+      env.clocks(call - env.tb.cycle);
+      sw.write(`KD_A_CTRL, 0);
+      b = sw.response_clock;
+      while (probe_retires == retires && waited < 120_000) begin
+        env.clocks(1);
+        waited++;
+      end
+      if (probe_retires == retires || probe_retire_link != 0) begin
+        tb_error($sformatf("sweep %0d: no RETIRE entry of link 0 after the write", k));
+        return;
+      end
+      s = probe_retire_clock;
+      delta = int'(b) - int'(s);
+      response_delay = int'(b - call);
+      entry_delay = int'(s) - int'(crossing);
+
+      // an issued RETIRE shows its GATE well within the model's settle time
+      while (tdiff(env.tb.now, model.fall_now + model.settle_tq + 20) <= 0) env.clocks(10);
+      issued = env.scoreboard.gates_per_link[0] != gates;
+      label = $sformatf("RETIRE entry in clock s, write response in s%s%0d", delta < 0 ? "" : "+", delta);
+      if (trace) tb_info($sformatf("%s: %s", label, issued ? "issued" : "pending"));
+      if (issued && delta <= 2) tb_error($sformatf("%s: issued and granted, expected pending", label));
+      if (!issued && delta >= 3) tb_error($sformatf("%s: left pending, expected issued", label));
+      if (issued) begin
+        seen_issued++;
+        if (delta < nearest_issued) nearest_issued = delta;
+      end else begin
+        seen_pending++;
+        if (delta > nearest_pending) nearest_pending = delta;
+      end
+      check_counter(`KD_C_REPOLL, label);
+
+      // The rise sets the START bit of all 256 links, and the intake drops
+      // them one at a time, so it is idle again only some thousand clocks later.
+      enable();
+      env.clocks(16 * `KD_NLINK);
+    end
+    tb_info($sformatf("RETIRE sweep: %0d left pending (b - s up to %0d), %0d issued (b - s from %0d), response %0d clocks after the call, entry %0d clocks after now passes E + MISS_TIMEOUT",
+                      seen_pending, nearest_pending, seen_issued, nearest_issued, response_delay, entry_delay));
+    if (nearest_pending != 2 || nearest_issued != 3)
+      tb_error($sformatf("the sweep did not meet both sides of the boundary (pending up to %0d, issued from %0d)",
+                         nearest_pending, nearest_issued));
+    env.mac.drop_permille = 0;
+    model.settle_tq = 1000;
+  endtask
+
+  // REPORTS WAITING AT THE FALL
+  // Links 1 to 63 sit two to an ONU behind link 0.
+  task automatic add_links();
+    for (int o = 1; o <= (links - 1 + 1) / 2; o++) begin
+      kd_onu onu = env.onu(o, env.rng.range(20, 40), onu_params);
+      sw.write_onu(o, onu_params);
+    end
+    for (int i = 1; i < links; i++) begin
+      kd_source source = new(rand_stream(test_seed, 1000 + i), KD_SRC_SILENT);
+      env.onus[(i + 1) / 2].add_link(i, 15'h100 + i, source);
+      sw.write_link(i, link_entry(i, (i + 1) / 2));
+    end
+  endtask
+
+  // Every window retires while the block is disabled, so the enable releases
+  // one RETIRE for each link.
+  task automatic release_retires();
+    env.mac.drop_permille = 1000;
+    while (env.scoreboard.bmon.list.size() > 0 || !retire_clear(model.gp(`KD_GP_MISS_TMO))) env.clocks(20);
+    env.clocks(200);
+    env.mac.drop_permille = 0;
+    enable();
+  endtask
+
+  // Waits for the given number of REPORTs taken since the release while at
+  // least 16 released re-polls have shown no GATE, and disables the block.
+  task automatic fall_behind_reports(int round, int reports);
+    int unsigned accepted = model.count[`KD_C_RPT_ACCEPT];
+    int unsigned disabled = model.count[`KD_C_DROP_DISABLE];
+    int unsigned left = model.repolls_left;
+    longint unsigned waited = 0;
+    int open;
+    string label = $sformatf("round %0d", round);
+
+    forever begin
+      env.clocks(1);
+      open = 0;
+      foreach (model.inflight[i])
+        if (model.inflight[i] != null && model.inflight[i].intake_clock == 0) open++;
+      if (model.count[`KD_C_RPT_ACCEPT] - accepted >= reports) break;
+      if (open < 16 || ++waited > 20_000) begin
+        tb_error($sformatf("%s: %0d re-polls without a GATE after %0d REPORTs", label, open,
+                           model.count[`KD_C_RPT_ACCEPT] - accepted));
+        return;
+      end
+    end
+
+    // segments stay off the port, because the burst monitor has no rule for this clock
+    env.mac.burst_hold = 1;
+    sw.write(`KD_A_CTRL, 0);
+    env.clocks(4);
+    env.mac.burst_hold = 0;
+    tb_info($sformatf("%s: disabled after %0d REPORTs with %0d released re-polls without a GATE, last REPORT taken %0d clocks before the write response",
+                      label, model.count[`KD_C_RPT_ACCEPT] - accepted, open, sw.response_clock - model.last_accepted.intake_clock));
+
+    while (tdiff(env.tb.now, model.fall_now + model.settle_tq + 50) <= 0) env.clocks(50);
+    tb_info($sformatf("%s: %0d REPORTs taken, %0d dropped as disabled, %0d re-polls left pending", label,
+                      model.count[`KD_C_RPT_ACCEPT] - accepted, model.count[`KD_C_DROP_DISABLE] - disabled,
+                      model.repolls_left - left));
+    check_counter(`KD_C_RPT_ACCEPT, label);
+    check_counter(`KD_C_DROP_DISABLE, label);
+    check_counter(`KD_C_REPOLL, label);
+    foreach (model.inflight[i])
+      if (model.inflight[i] != null)
+        tb_error($sformatf("%s: %s of link %0d taken before the fall has no GATE", label,
+                           model.kind_name(model.inflight[i].kind), i));
+    if (model.repolls_left == left) tb_error($sformatf("%s: no re-poll was left pending by the fall", label));
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_intake(string name, kd_env env);
   case (name)
@@ -492,6 +699,7 @@ function automatic kd_test_base create_test_intake(string name, kd_env env);
     "two_ends":     begin kd_test_two_ends t = new(env); return t; end
     "cycle_repoll": begin kd_test_cycle_repoll t = new(env); return t; end
     "restart_repolls": begin kd_test_restart_repolls t = new(env); return t; end
+    "enable_fall":  begin kd_test_enable_fall t = new(env); return t; end
     default:        return null;
   endcase
 endfunction

@@ -21,6 +21,11 @@ int unsigned probe_table_zero[`KD_NLINK];
 // it, and the latest cycle number. Both are -1 until the first such request.
 int          probe_served_cycle[`KD_NLINK];
 int          probe_cycle = -1;
+// Clock, counted as tb.cycle, of the last RETIRE entry handed to the intake,
+// and its link
+longint unsigned probe_retire_clock = 0;
+int          probe_retire_link = -1;
+int unsigned probe_retires = 0;
 
 // FAULT INJECTION
 // A test sets fault_sei_left, and kd_tb forces kd_tl's SEI back to now in that many

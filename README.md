@@ -140,8 +140,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - The REPORT-to-GATE target of 96 clocks is missed by REPORTs held at a commit that re-derives more than about six links: 124 clocks for 16 links and 919 for 256 (`commit_hold`, `commit_latency`). The intake and kd_fair take about 3.4 clocks per re-derived link. A second attempt sent the re-derivations back to back, so that kd_fair's rate of one table request every 2 clocks set the hold (103 clocks for 16 links, 581 for 256), but on it `ledger_binds_tiered` exceeded the hold bound it stated and `reconfig_weighted` failed a scoreboard order check, both untraced, so it was not taken into the design. The target stays missed; meeting it for large commits would take a level table that kd_fair updates in back-to-back clocks or a second table built before the commit point.
 - One known failure, listed as `xfail` in `dv/tests.list`: `frame:time_load_presented` finds no window starting too early at its loads, but in three attempts it found no moment for its second load with the ranging window still in flight after the `FRAME_LEN` commit had landed and the last map sent holding a frame of the old length, so the shortened-frame case of review finding DR-21 is shown only in the kd_frame bench. Its polling-build twin `time_load_presented` passes.
 - Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and between that record and the ranging unit's read of the ONU word) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
-- A REPORT that waits in the intake's input register for the re-polls of unserved links is dropped as disabled if `CTRL.ENABLE` falls meanwhile, while the reference model counts it at its `s_rpt` transfer. The tests hold the MAC for 4 clocks before they disable the block, which keeps them clear of this, and `restart_repolls` switches its sources to on-off traffic after the restart, because with silent sources REPORTs came faster than weighted mode takes them and queued at the MAC. The model also takes all the re-polls released by the enable at once and does not interleave the REPORTs of unserved links with them, which is harmless while those re-polls carry no demand.
-- The reference model can count a RETIRE re-poll that the block leaves pending when it lands next to the write of `CTRL.ENABLE` = 0 at the end of a test, so `REPOLL` would read one below the model. `commit_in_ranging` met this with an earlier stimulus and no test meets it now.
+- `enable_fall` is listed as `xfail`: on the present RTL a REPORT whose `s_rpt` transfer comes a few clocks before the response of the write of `CTRL.ENABLE` = 0, and which is decided after it, is dropped as disabled instead of granted. The end-of-test disable and `disable_intake` still hold REPORTs and segments at the write. The model now judges the enable at the write's response clock, takes the re-polls released by a rise in the intake's round-robin order, and gives back a RETIRE or START that a fall left pending once no GATE shows for it, but it still takes the REPORTs of unserved links after all released re-polls rather than between them.
 - `knee_limited` at time scale 8 rests on the fixed delay it measures in every run, because the largest scale whose a-priori delay bound still holds is 4. Its check of the measured delay's shift reads 0.0034 against a limit of 0.004, so a few TQ more pipeline delay or another seed could fail it.
 - The kd_tl proof is bounded at 16 steps, which hold two whole placements. Three runs towards a third placement did not finish (`abc pdr` for 40 minutes, `abc bmc3` to step 17 of 24, `smtbmc bitwuzla` to step 16 of 24), so an overlap against a window restored by a reclaim after a third placement is left to simulation. The kd_gq proof is unbounded.
 - `make pnr` has passed two of the thirteen units, kd_frame (default parameters) and kd_cfg (128 links, 64 ONUs), both laid out in the round before with pins on M4, M5 and M7. The other eleven missed, with these best figures:
