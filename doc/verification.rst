@@ -1275,13 +1275,15 @@ side of a load can be compared in physical time.
      - 256 active links at one REPORT every 32 clocks, in limited, weighted
        and tiered mode in turn. Commits write 1, 16 and 256 link entries,
        change only ``LOOKAHEAD`` (limited) or ``GMAX``, and change the mode.
-       The test counts the links whose key the commit changes, prints the
-       longest ``s_rpt`` to ``m_gate`` latency around each commit and fails
-       above 96 clocks plus the hold stated for that count under Latency and
-       throughput in the interface specification. Figures above 96 clocks
-       are printed as missed targets.
+       The test counts the links whose key the commit changes and prints
+       the longest ``s_rpt`` to ``m_gate`` latency around each commit. A
+       commit into limited mode fails above 96 clocks, whatever the count,
+       and one into weighted or tiered mode above 96 clocks plus the hold
+       stated for that count under Latency and throughput in the interface
+       specification. Figures above 96 clocks are printed as missed targets.
      - commit hold, latency
-     - xfail on ``main``
+     - xfail on the present RTL, whose limited-mode commit point holds
+       REPORTs for the table requests
    * - ``ledger_binds_tiered``
      - The phases of ``ledger_binds``, with the links brought up without
        ``MIN_GRANT`` and a commit setting it to 4, then tiered mode with ``MIN_GRANT``

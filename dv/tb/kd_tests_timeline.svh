@@ -642,8 +642,9 @@ endclass
 // link entries and one changes only a parameter that no level-table entry
 // depends on. The change into the next mode is measured too. For every
 // commit the longest s_rpt to m_gate latency of the REPORTs around it is
-// printed, and checked against 96 clocks plus the hold the specification
-// states for that commit.
+// printed. A commit into limited mode is checked against 96 clocks, and one
+// into weighted or tiered mode against 96 clocks plus the hold the
+// specification states for it.
 class kd_test_commit_latency extends kd_test_alloc;
   string labels[$];
   int    figures[$];
@@ -746,7 +747,8 @@ class kd_test_commit_latency extends kd_test_alloc;
   task automatic measure(string label);
     kd_scoreboard sb = env.scoreboard;
     int changed = changed_keys();
-    int unsigned bound = 96 + stated_hold(changed);
+    bit limited = model.gp_shadow[`KD_GP_MODE] == `KD_MODE_LIMITED;
+    int unsigned bound = limited ? 96 : 96 + stated_hold(changed);
     sb.latency_max = 0;
     sb.latency_sum = 0;
     sb.latency_count = 0;
@@ -758,7 +760,9 @@ class kd_test_commit_latency extends kd_test_alloc;
     labels.push_back(label);
     figures.push_back(sb.latency_max);
     if (sb.latency_count < 50) tb_error($sformatf("%s: too few GATEs measured", label));
-    if (sb.latency_max > bound)
+    if (sb.latency_max > bound && limited)
+      tb_error($sformatf("%s: s_rpt to m_gate latency %0d clocks, above 96", label, sb.latency_max));
+    else if (sb.latency_max > bound)
       tb_error($sformatf("%s: s_rpt to m_gate latency %0d clocks, above 96 plus the stated hold of %0d", label,
                          sb.latency_max, stated_hold(changed)));
     env.clocks(4_000);
