@@ -296,8 +296,9 @@ Allocation
    * - ``commit_latency``
      - 256 active links at one REPORT every 32 clocks in each mode, commits
        of 1, 16 and 256 entries, one parameter, and the mode
-     - the longest ``s_rpt`` to ``m_gate`` latency around each commit
-       against 96 clocks plus the stated hold for its key count
+     - the longest ``s_rpt`` to ``m_gate`` latency around each commit, at
+       most 96 clocks for every commit into limited mode and 96 clocks plus
+       the stated hold for its key count in weighted and tiered mode
 
 Timeline and corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -407,6 +408,17 @@ Intake
      - 256 links in weighted mode, all windows retired while disabled, then
        256 RETIREs released with traffic starting
      - every active link granted within two of the intake's own cycles
+   * - ``enable_fall``
+     - no REPORT held at the MAC around the disabling writes. Link 0 polled
+       by its retirements gets writes of ``CTRL.ENABLE = 0`` whose response
+       clock ``b`` falls 3 clocks before to 12 clocks after the clock ``s``
+       of its RETIRE entry. Then 64 weighted links get one released RETIRE
+       each and the enable falls after 1, 5 or 9 REPORTs, with at least 16
+       re-polls still pending
+     - the RETIRE left pending for ``b <= s + 2`` and granted for
+       ``b >= s + 3``, REPORTs transferred before the response clock granted
+       and later ones ``DROP_DISABLE``, ``RPT_ACCEPT``, ``DROP_DISABLE`` and
+       ``REPOLL`` against the model
    * - ``drop_token_window``, ``frame:drop_token_window``
      - copies of a REPORT, one byte longer, 0 to 128 clocks after it
      - each counts once as ``DROP_TOKEN`` or ``DROP_WINDOW``, the outcome
@@ -492,7 +504,11 @@ Discovery and ranging
        ONUs, REGISTER_REQs at every edge of the open windows, 14 pairs with a
        REPORT outside its window
      - every edge judged as specified, a request taken by an older window,
-       gaps of at most five periods and 500 TQ, two ``DROP_WINDOW`` per pair
+       gaps of at most five periods and 500 TQ, two ``DROP_WINDOW`` per pair.
+       The 256-link run uses a period of 3,500 TQ, below the shortest polling
+       cycle its links can have (3,674 TQ with every link bundled, 4,864 TQ
+       with none; the bring-up leaves windows in ranging order, so seed 302
+       bundles 74 links and gives 4,346 TQ, as the model's cycle openings do)
    * - ``commit_in_ranging``
      - commits stepping ``RTT_MAX``, ``RX_TOLERANCE``, ``MISS_TIMEOUT`` and
        ONU overheads during attempts with NACKs, time-outs, late ACKs and

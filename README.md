@@ -131,12 +131,9 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 ## Known issues
 
 - `make ci` misses its time limits, because it needs about 17,000 CPU s (the last `bash .ci/run`, with `make mutants` run alone), about 140 minutes on two cores against 90 and about 40 minutes on eight against the aim of 30, most of it in ten 256-link tests and the framed tests that range their links one at a time.
-- REPORTs held at a commit that re-derives more than about six links miss the 96-clock target (124 clocks for 16 links, 919 for 256 in `commit_hold` and `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link.
+- In weighted and tiered mode, REPORTs held at a commit that re-derives more than about six links miss the 96-clock target (124 clocks for 16 links, 919 for 256 in `commit_hold` and `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link and these modes read the level. Limited mode meets it at every commit size.
 - `frame:time_load_presented` is xfail, because it found no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`, so that case of DR-21 is shown only in the kd_frame bench.
 - Four cover points are waived in `dv/coverage_waivers.txt`, `c_place_at_load` because the ports cannot reach it, and `c_window_deferred`, `c_commit_before_range` and `c_onu_read_again` because `disc_overlap_windows` and `commit_in_ranging` aim at them and have not reached them.
-- `disc_overlap_windows_256` now uses a `DISC_PERIOD` of 3,500 TQ, because its polling cycle fell to 4,346 TQ after a change that has not been traced.
-- A REPORT waiting in the intake's input register for the re-polls of unserved links is dropped as disabled if `CTRL.ENABLE` falls meanwhile, while the model counts it at its transfer, so the tests hold the MAC for 4 clocks before they disable the block.
-- A RETIRE that becomes pending next to the write of `CTRL.ENABLE` = 0 at the end of a test would read `REPOLL` one below the model, because the model serves it at once, and no test meets this now.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound, and its shift check reads 0.0034 against 0.004.
 - The kd_tl proof is bounded at 16 steps (two placements), because deeper runs with `abc pdr`, `abc bmc3` and `smtbmc bitwuzla` did not finish, so an overlap against a window restored by a reclaim after a third placement is left to simulation.
 - `make pnr` has passed only kd_frame and kd_cfg, because detailed routing of a unit of about 15,000 cells needs 6.3 to 8.3 GB and only one unit fits at a time (the furthest stage of each other unit is in the architecture notes, Layout).
@@ -146,5 +143,5 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
 - The 48-bit statistics counters saturate only in the kd_stat bench, because the top-level tests cannot reach 2^48 quanta.
 - The reference model checks a few grants within two outcomes, because it cannot see some internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and it keeps cancelled GATEs out of its expected-window list.
-- The reference model takes every re-poll released by an enable at once without interleaving REPORTs of unserved links, which is harmless only while those re-polls carry no demand.
+- The reference model takes the re-polls released by an enable in the intake's round-robin order but takes the REPORTs of unserved links after all of them rather than between them, which is harmless only while those re-polls carry no demand.
 - The open discovery-window table, the burst monitor's window cache, the frame search, the spacing ring and the intake's wait for re-polls carry no mutant row, because no row has been drawn since they were added (`make mutants` killed 29 rows and waived m029 as equivalent).
