@@ -2110,19 +2110,19 @@ average and at most two within any 16 clocks. The intake accepts a record at
 least every 16 clocks, and the level table accepts a granting request at
 least every 24 clocks.
 
-Three things hold a request by design, and a GATE delayed by them is outside
-the figure:
+Two things hold a GATE by design, and a GATE delayed by them is outside the
+figure:
 
 * backpressure on ``m_gate`` (``m_gate_tready`` low),
-* a grant held by the lookahead limit,
-* the wait of a REPORT for the re-polls of unserved links (Intake), which
-  also delays every REPORT behind it.
+* a grant held by the lookahead limit.
 
-In limited mode the target also holds for REPORTs that arrive during a
-commit, whatever the number of keys the commit changes. In weighted and
-tiered mode it is missed by a commit that changes more than a few keys,
-because the held request and the REPORTs behind it wait for the table
-requests as follows.
+Two cases miss the figure. The first is a restart: a REPORT that waits in
+the intake for the re-polls of unserved links (Intake), and every REPORT
+behind it, can take longer than 96 clocks. The second is a commit in weighted
+or tiered mode that changes more than a few keys, because the held request and
+the REPORTs behind it wait for the table requests as follows. In limited mode
+the target holds for REPORTs that arrive during a commit, whatever the number
+of keys the commit changes.
 
 At a commit point in weighted or tiered mode, the held request waits while
 the intake sends the commit's table requests, one for each of the ``n``
