@@ -9,7 +9,9 @@ found them consistent (limited 58.6%, P2 95.8%, limited-mode rho_th 0.338).
 A second review of the fixed plan and the specification found DR-11 to DR-16.
 The statistics unit and the framed build went through the same review before
 their RTL was written (DR-17 to DR-30), and so did the later changes to
-ranging, the burst monitor and the intake (DR-31 to DR-38). Every fix is part
+ranging, the burst monitor and the intake (DR-31 to DR-38). DR-39 to DR-42
+are faults found in a code review of the released-candidate design and fixed
+in the specification and the RTL. Every fix is part
 of the architecture and the interface specification.
 
 .. list-table::
@@ -279,3 +281,45 @@ of the architecture and the interface specification.
      - low
      - The checker expects every end in request order from acceptance.
      - ``ledger_binds_tiered``
+   * - DR-39
+     - A commit raises ``RX_TOLERANCE``. Windows placed before it were spaced
+       with the old value but judged with the new one, so an on-time burst
+       fell outside the eight windows judged and counted as a miss, or next
+       to another ONU's window raised ROGUE and blocked a working ONU.
+     - high
+     - Every list entry carries its placement tolerance ``T`` and is judged
+       with it. The spacing ring holds the running reach
+       ``max(E + T)`` and ``B`` is the oldest reach plus ``RX_TOLERANCE``
+       plus one, for raised and lowered values alike.
+     - kd_tl bench (``spacing_tolerance_change``), kd_bmon bench
+       (``tolerance_*``), ``bmon_spacing_raise``
+   * - DR-40
+     - A second commit lands between a ranging attempt's REGISTER record and
+       the second read of its ONU word, so the ranging window takes newer
+       overheads than its record. Only the length of a validation pass stood
+       in the way.
+     - low
+     - The ONU word is marked stale by any commit from its read on and read
+       again. A commit during the record's wait raises ``swap_defer``, and
+       kd_cfg lands no further commit until the word read after the take has
+       returned.
+     - kd_disc_range bench, ``commit_in_ranging``
+   * - DR-41
+     - ``CTRL.ENABLE`` falls while a REPORT waits in the intake for the
+       re-polls of unserved links. The block dropped it as disabled while it
+       had been transferred while enabled, and a RETIRE next to the write
+       left ``REPOLL`` undefined.
+     - medium
+     - The enable is judged at the ``s_rpt`` transfer against the write's
+       response clock, and a re-poll set within two clocks of that clock is
+       left pending and served after the next rise.
+     - ``enable_fall``
+   * - DR-42
+     - A commit in limited mode held every REPORT while the level table
+       re-derived the changed keys, 919 clocks for 256 links, though no
+       limited-mode grant reads a level.
+     - medium
+     - In limited mode the held request is released in the clock after the
+       swap and the table requests take turns with REPORTs, in issue order
+       per link.
+     - ``commit_latency``, ``commit_hold``
