@@ -10,7 +10,7 @@ A second review of the fixed plan and the specification found DR-11 to DR-16.
 The statistics unit and the framed build went through the same review before
 their RTL was written (DR-17 to DR-30), and so did the later changes to
 ranging, the burst monitor and the intake (DR-31 to DR-38). DR-39 to DR-42
-are faults found in a code review of the released-candidate design and fixed
+came from a code review of the integrated design and were fixed
 in the specification and the RTL. Every fix is part
 of the architecture and the interface specification.
 
