@@ -116,13 +116,13 @@ The limited-mode and P2 sweeps of the reference paper's section IV.C, measured b
 
 The P2 knee measures 0.043 against 0.037 from equation (22). Below it the weighted-mode cycle of the backlogged link is about 19 TQ longer than the paper's, which alone moves the threshold to 0.042, and only two points lie below the knee. `knee_limited` runs at time scale 8 and `knee_p2` measures two cycles a point after its warm-up, because above the knee the budget fixes the cycle. `knee_p2` checks the curve above the knee against equation (23), within 0.5 points.
 
-Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt row (with the intake's wait for the re-polls of unserved links) and the kd_tl row (with the spacing bound) are from the present RTL, the kd_alloc, kd_bmon, kd_cfg and kd_fair rows from the round before, kd_disc from its last change (the register on its records' epoch field), and the other rows from earlier runs of units that have not changed since. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`); its table takes 352,330 cells and its search 65,510, and the architecture document (Synthesis) breaks them down further.
+Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt row (with the enable stored at the `s_rpt` transfer, the limited-mode commit release and kd_rpt_dec split out) and the kd_tl row (with the spacing bound) are from the present RTL, the kd_alloc, kd_bmon, kd_cfg and kd_fair rows from the round before, kd_disc from its last change (the register on its records' epoch field), and the other rows from earlier runs of units that have not changed since. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`); its table takes 352,330 cells and its search 65,510, and the architecture document (Synthesis) breaks them down further.
 
 | unit | cells | macros | area (µm²) | worst setup slack (ns) |
 | --- | --- | --- | --- | --- |
 | kd_reg | 43,503 | 0 | 5,523 | +0.660 |
 | kd_ctx | 79,863 | 16 | 16,091 | +0.428 |
-| kd_rpt | 75,357 | 0 | 8,914 | +0.561 |
+| kd_rpt | 75,967 | 0 | 8,949 | +0.561 |
 | kd_fair | 438,686 | 2 | 50,854 | +1.031 |
 | kd_alloc | 56,658 | 0 | 8,031 | +0.868 |
 | kd_tl | 18,451 | 0 | 2,425 | +0.829 |
