@@ -724,11 +724,21 @@ report a false violation next to a cancelled window.
      - passed
    * - ``bmon_spacing_raise``
      - The first run of ``bmon_spacing``, then a commit raises
-       ``RX_TOLERANCE`` to 12 while segments arrive exactly on time. Once the
-       windows placed before the commit have retired, the rounds are run
-       again with every segment 10 to 12 TQ early or late.
-     - spacing bound after a commit
-     - passed
+       ``RX_TOLERANCE`` to 12 under traffic. Each segment is moved up to
+       the own tolerance ``T`` of its window, 8 for the windows placed before
+       the commit and 12 for those placed after it, and both kinds must be
+       sent while a window of the other value is listed. Right after the
+       landing, one old window is lost whose segment would leave the cursor
+       on it under 12, and the old window eight places later, which starts
+       within 12 TQ of the lost window's end plus 8, is sent exactly 8 TQ
+       early. Once the old windows have retired, ``BURST_OK`` must equal the
+       segments sent and ``BURST_MISS`` the one lost, with no rogue alarm,
+       no blocked ONU and the other burst counters equal to the model. The
+       rounds are then run at 12, and a second commit lowers the value back
+       to 8 with the same checks, the old windows' segments moved up to
+       12 TQ.
+     - own tolerance and spacing across commits
+     - xfail
 
 We ran these tests one at a time with the seeds of ``dv/tests.list`` on the
 plain build (no coverage) of this branch, first on the RTL of main and then

@@ -10,6 +10,9 @@ class kd_expected;
   int unsigned quanta;
   bit        matched;
   bit        silent;   // a part of a split window other than the last
+  int unsigned tolerance;       // T, the RX_TOLERANCE of its placement clock
+  int unsigned tolerance_high;  // above T while that clock is not known
+  kd_window  window;
 endclass
 
 // BURST MONITOR MODEL
@@ -47,6 +50,7 @@ class kd_bmon_model;
   int unsigned     list_max;             // most windows held at once
   int unsigned     full_waits;           // windows presented while the list was nearly full
   int unsigned     outside_pair;         // on-time segments whose window lies past the first two judged
+  int unsigned     unsure;               // lookups of a T that was not yet known
 
   function new(kd_ref_model model);
     this.model = model;
@@ -82,6 +86,8 @@ class kd_bmon_model;
     x.e = w.e;
     x.quanta = w.quanta;
     x.silent = w.more;
+    x.window = w;
+    model.spacing_tolerance(w, x.tolerance, x.tolerance_high);
     while (i > 0 && tdiff(list[i-1].s, x.s) > 0) i--;
     list.insert(i, x);
     if (list.size() > list_max) list_max = list.size();
@@ -115,19 +121,32 @@ class kd_bmon_model;
     model.retire(x.link, x.serial, now);
   endfunction
 
+  // OWN TOLERANCE
+  // A window placed around a commit gets its T once the model has seen the
+  // landing. Until then the lower candidate is used, and a test that moves
+  // its segments keeps them within that.
+  function int unsigned own_tolerance(kd_expected x);
+    if (x.tolerance != x.tolerance_high) begin
+      int unsigned high;
+      model.spacing_tolerance(x.window, x.tolerance, high);
+      x.tolerance_high = high;
+      if (x.tolerance != high) unsure++;
+    end
+    return x.tolerance;
+  endfunction
+
   // SEGMENTS
-  // A segment is judged against the cursor window (the first whose
-  // E + RX_TOLERANCE is not before bs), the window after it, and every later
-  // window up to KD_BMON_JUDGE from the cursor whose span
-  // [S - RX_TOLERANCE, E + RX_TOLERANCE] holds bs. Its own windows among them
-  // are tried in list order, the first on-time one first.
+  // A segment is judged against the cursor window (the first whose E + T is
+  // not before bs), the window after it, and every later
+  // window up to KD_BMON_JUDGE from the cursor whose span [S - T, E + T]
+  // holds bs, each window with its own T. Its own windows among them are
+  // tried in list order, the first on-time one first.
   function void segment(bit [127:0] record, bit [31:0] now);
     bit [31:0] bs = record[`KD_B_START];
     bit [31:0] be = record[`KD_B_END];
     int link = record[`KD_B_LINK];
     bit unknown = record[`KD_B_UNKNOWN] || link >= `KD_NLINK;
     bit good = record[`KD_B_STATUS] == `KD_BS_OK;
-    int tolerance = model.gp(`KD_GP_RX_TOL);
     int first = -1;
     int judged[$];
     int own[$];
@@ -144,13 +163,14 @@ class kd_bmon_model;
     segments++;
     // matched windows that ended by bs are passed over
     foreach (list[i])
-      if (tdiff(list[i].e + tolerance, bs) >= 0 && !(list[i].matched && tdiff(list[i].e, bs) <= 0)) begin
+      if (tdiff(list[i].e + own_tolerance(list[i]), bs) >= 0 && !(list[i].matched && tdiff(list[i].e, bs) <= 0)) begin
         first = i;
         break;
       end
     if (first >= 0)
       for (int i = first; i < list.size() && i < first + int'(judge_depth); i++)
-        if (i < first + 2 || (tdiff(bs, list[i].s - tolerance) >= 0 && tdiff(bs, list[i].e + tolerance) <= 0))
+        if (i < first + 2 || (tdiff(bs, list[i].s - own_tolerance(list[i])) >= 0 &&
+                              tdiff(bs, list[i].e + own_tolerance(list[i])) <= 0))
           judged.push_back(i);
 
     // discovery window
@@ -176,14 +196,17 @@ class kd_bmon_model;
       end
     foreach (own[k]) begin
       kd_expected x = list[judged[own[k]]];
+      int unsigned tolerance = own_tolerance(x);
       bit [31:0] latest = (x.kind == `KD_GT_RANGE ? x.e : x.s) + tolerance;
       if (pick < 0 && tdiff(bs, x.s - tolerance) >= 0 && tdiff(bs, latest) <= 0) pick = own[k];
     end
     if (own.size() > 0) begin
       kd_expected x;
+      int unsigned tolerance;
       if (pick < 0) pick = own[0];
       else if (pick >= 2) outside_pair++;
       x = list[judged[pick]];
+      tolerance = own_tolerance(x);
       x.matched = 1;
       if (x.kind == `KD_GT_GATE) model.stat.match(link, record[`KD_B_USED], x.quanta, now);
       if (tdiff(bs, x.s - tolerance) < 0) begin

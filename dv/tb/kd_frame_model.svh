@@ -406,7 +406,7 @@ class kd_frame_model;
     end
 
     // split_check enters the parts of a GATE window itself
-    if (w.kind != `KD_GT_GATE || error != "") model.spacing_enter(w.e);
+    if (w.kind != `KD_GT_GATE || error != "") model.spacing_enter(w.e, w);
     model.sei = w.e + o.laser_off + o.guard;
     model.tail_valid = w.kind == `KD_GT_GATE;
     model.tail_onu = w.onu;
@@ -480,7 +480,7 @@ class kd_frame_model;
                          w.parts[index].e, part_start, stop, w.grant);
       if (w.parts[index].more == last || w.parts[index].cont != (index > 0))
         return $sformatf("part %0d flags more %0d continued %0d", index, w.parts[index].more, w.parts[index].cont);
-      model.spacing_enter(stop);
+      model.spacing_enter(stop, w);
       if (last) break;
       if (left < room) short_parts++;
       left -= umin(left, room);

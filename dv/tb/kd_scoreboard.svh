@@ -73,6 +73,7 @@ class kd_scoreboard;
 
   // SPACING
   bit [31:0]         spaced_ends[$];   // ends of the last eight windows and parts checked since reset or load
+  bit [31:0]         spaced_reach[$];  // their reaches, latest E + T so far, with the lowest candidate T
   int unsigned       spacing_checked;
 
   // SENT WINDOWS
@@ -145,6 +146,7 @@ class kd_scoreboard;
     early_clock.delete();
     sent.delete();
     spaced_ends.delete();
+    spaced_reach.delete();
     util_started = 0;
     bmon.reset();
   endfunction
@@ -742,6 +744,7 @@ class kd_scoreboard;
     step(now, 1, 0);
     model.time_load(now, presented_link, old_now);
     spaced_ends.delete();
+    spaced_reach.delete();
     bmon.time_load();
     load_seen = 1;
     load_clock = clock;
@@ -784,18 +787,26 @@ class kd_scoreboard;
       check_window(waiting.pop_front());
   endfunction
 
-  // Every window and part starts later than the end of the one eight places
-  // before it plus 2 * RX_TOLERANCE, with the RX_TOLERANCE of its own placement.
+  // Every window and part m has S_m - T_m later than E_n + T_n of every
+  // window n eight or more places before it, T being the RX_TOLERANCE of each
+  // one's own placement. Only a breach under every candidate T is an error.
   function void check_spacing(kd_window w, bit [31:0] s, bit [31:0] e);
     int unsigned low;
     int unsigned high;
+    bit [31:0] reach;
     model.spacing_tolerance(w, low, high);
     spacing_checked++;
-    if (spaced_ends.size() == 8 && tdiff(s, spaced_ends[0] + 2 * low) <= 0)
-      tb_error($sformatf("type %0d window of link %0d at %0d starts within 2 * RX_TOLERANCE (%0d) of the end %0d eight windows before",
-                         w.kind, w.link, s, low, spaced_ends[0]));
+    if (spaced_ends.size() == 8 && tdiff(s - low, spaced_reach[0]) <= 0)
+      tb_error($sformatf("type %0d window of link %0d at %0d, T %0d, starts within reach %0d of the window eight before (end %0d)",
+                         w.kind, w.link, s, low, spaced_reach[0], spaced_ends[0]));
+    reach = e + low;
+    if (spaced_reach.size() > 0) reach = tmax(reach, spaced_reach[$]);
     spaced_ends.push_back(e);
-    if (spaced_ends.size() > 8) void'(spaced_ends.pop_front());
+    spaced_reach.push_back(reach);
+    if (spaced_ends.size() > 8) begin
+      void'(spaced_ends.pop_front());
+      void'(spaced_reach.pop_front());
+    end
   endfunction
 
   function void check_window(kd_window w);

@@ -17,6 +17,15 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
   int          drop_link = -1;     // a follower's next segment is lost
   int unsigned drops;
   int unsigned dropped_total;
+  bit          own_edges;          // each segment moves to an edge of its own window's T
+  kd_expected  lose[$];            // windows whose segment is lost
+  kd_expected  send_early[$];      // windows whose segment comes exactly the old T early
+  int unsigned moved_at[int];      // segments moved, by the T of their window
+  kd_expected  moved_windows[$];   // the latest moved segments and their windows
+  kd_upstream  moved_items[$];
+  int unsigned moved_mixed[int];   // of those, sent while a window of another T was listed
+  kd_upstream  unsent_items[$];    // moved segments not yet sent, and the T of their windows
+  int unsigned unsent_tolerance[$];
 
   function new(kd_env env);
     super.new(env);
@@ -69,11 +78,40 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
   // SEGMENT EDGES
   // Every new segment moves to an edge of its tolerance, early or late at
   // random, and goes back into the queue in receive order.
+  function kd_expected window_of(kd_upstream item);
+    foreach (env.scoreboard.bmon.list[i]) begin
+      kd_expected x = env.scoreboard.bmon.list[i];
+      if (x.kind != `KD_GT_DISC && !x.matched && x.link == item.record[`KD_B_LINK] && x.s == item.arrival) return x;
+    end
+    return null;
+  endfunction
+
+  function bit mixed_list(int unsigned tolerance);
+    foreach (env.scoreboard.bmon.list[i])
+      if (env.scoreboard.bmon.own_tolerance(env.scoreboard.bmon.list[i]) != tolerance) return 1;
+    return 0;
+  endfunction
+
+  // A segment has been sent once it has left the receiver queue.
+  function void note_sent();
+    for (int i = 0; i < unsent_items.size(); i++) begin
+      bit queued = 0;
+      foreach (env.mac.bursts[j]) if (env.mac.bursts[j] == unsent_items[i]) queued = 1;
+      if (queued) continue;
+      if (mixed_list(unsent_tolerance[i])) moved_mixed[unsent_tolerance[i]]++;
+      unsent_items.delete(i);
+      unsent_tolerance.delete(i);
+      i--;
+    end
+  endfunction
+
   task automatic shift_segments();
     kd_rand rng = rand_stream(test_seed, 77);
     forever begin
       kd_upstream moved[$];
+      kd_expected windows[$];
       @(negedge env.tb.clk);
+      note_sent();
       if (!shifting) continue;
       for (int i = 0; i < env.mac.bursts.size(); i++) begin
         kd_upstream item = env.mac.bursts[i];
@@ -86,10 +124,19 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
           continue;
         end
         moved.push_back(item);
+        windows.push_back(window_of(item));
       end
       foreach (moved[k]) begin
-        int shift = (shift_edge > 0) ? shift_edge - int'(rng.range(0, 2)) : 0;
-        if (shift_edge > 0 && shift == shift_edge) edge_shifts++;
+        int limit = shift_edge;
+        int shift;
+        if (own_edges && windows[k] != null) begin
+          limit = env.scoreboard.bmon.own_tolerance(windows[k]);
+          moved_at[limit]++;
+          unsent_items.push_back(moved[k]);
+          unsent_tolerance.push_back(limit);
+        end
+        shift = (limit > 0) ? limit - int'(rng.range(0, 2)) : 0;
+        if (limit > 0 && shift == limit) edge_shifts++;
         if (rng.chance(500)) shift = -shift;
         moved[k].arrival += shift;
         moved[k].burst_end += shift;
@@ -98,6 +145,14 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
         moved[k].injected = 1;
         shifted++;
         env.mac.push_burst(moved[k]);
+        if (windows[k] != null) begin
+          moved_windows.push_back(windows[k]);
+          moved_items.push_back(moved[k]);
+          if (moved_windows.size() > 256) begin
+            void'(moved_windows.pop_front());
+            void'(moved_items.pop_front());
+          end
+        end
       end
     end
   endtask
@@ -214,34 +269,159 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
   endtask
 endclass
 
-// RX_TOLERANCE RAISED UNDER TRAFFIC
-// Windows placed before the commit keep the spacing of the old value, so
-// segments stay exactly on time until those windows have retired. Every
-// segment then moves to the edges of the new value.
+// RX_TOLERANCE RAISED AND LOWERED UNDER TRAFFIC
+// Each segment moves to an edge of the T of its own window, so after a
+// commit the windows placed before it are met at the old value and those
+// placed after it at the new one, both kinds in the list at once. Around the
+// raise, an old window is lost where the window eight places after it starts
+// within the new value of its end, and that later window's segment comes
+// exactly the old value early. Judged with the new value, the lost window
+// would stay the cursor and hide the later one.
 class kd_test_bmon_spacing_raise extends kd_test_bmon_spacing;
   int unsigned raised = 12;
+  int unsigned hazards_most = 2;
 
   function new(kd_env env);
     super.new(env);
   endfunction
 
+  // Takes the queued segment of window x off the receiver queue, or returns null.
+  function kd_upstream take_queued(kd_expected x);
+    foreach (moved_windows[i])
+      if (moved_windows[i] == x)
+        foreach (env.mac.bursts[j])
+          if (env.mac.bursts[j] == moved_items[i]) begin
+            env.mac.bursts.delete(j);
+            return moved_items[i];
+          end
+    return null;
+  endfunction
+
+  // Unmatched old windows a little ahead, each with an old window eight
+  // places later that starts within reach of it under the wider value
+  function int pick_hazards(int unsigned old_value, int unsigned new_value);
+    kd_bmon_model bmon = env.scoreboard.bmon;
+    int unsigned wide = 32'(umax(old_value, new_value));
+    int links_used[$];
+    for (int i = 0; i + 8 < bmon.list.size() && lose.size() < hazards_most; i++) begin
+      kd_expected x = bmon.list[i];
+      kd_expected y = bmon.list[i + 8];
+      kd_upstream lost;
+      kd_upstream early;
+      if (x.kind != `KD_GT_GATE || y.kind != `KD_GT_GATE || x.matched || y.matched) continue;
+      if (tdiff(x.s, env.tb.now + 40) < 0 || x.link == y.link) continue;
+      if (bmon.own_tolerance(x) != old_value || x.tolerance_high != old_value) continue;
+      if (bmon.own_tolerance(y) != old_value || y.tolerance_high != old_value) continue;
+      if (tdiff(y.s - old_value, x.e + wide) > 0) continue;
+      if (x.link inside {links_used} || y.link inside {links_used}) continue;
+      lost = take_queued(x);
+      if (lost == null) continue;
+      foreach (unsent_items[j])
+        if (unsent_items[j] == lost) begin
+          unsent_items.delete(j);
+          unsent_tolerance.delete(j);
+          break;
+        end
+      early = take_queued(y);
+      if (early == null) begin
+        env.mac.push_burst(lost);
+        continue;
+      end
+      drops++;
+      early.burst_end = early.burst_end - early.arrival + y.s - old_value;
+      early.arrival = y.s - old_value;
+      early.record[`KD_B_START] = early.arrival;
+      early.record[`KD_B_END] = early.burst_end;
+      env.mac.push_burst(early);
+      lose.push_back(x);
+      send_early.push_back(y);
+      links_used.push_back(x.link);
+      links_used.push_back(y.link);
+      tb_info($sformatf("link %0d loses [%0d, %0d), link %0d sends [%0d, %0d) %0d TQ early", x.link, x.s, x.e, y.link,
+                        y.s, y.e, old_value));
+      i += 8;
+    end
+    return lose.size();
+  endfunction
+
+  // A commit moves RX_TOLERANCE to value while every segment keeps to its
+  // own window's T. The phase ends once the windows of the old value have
+  // retired, and every segment must then have been on time.
+  task automatic change_tolerance(int unsigned value, bit hazards);
+    int unsigned old_value = model.gp(`KD_GP_RX_TOL);
+    string label = $sformatf("RX_TOLERANCE %0d to %0d", old_value, value);
+    bit [31:0] ok_from;
+    bit [31:0] miss_from;
+    int unsigned sent_from;
+    int unsigned drops_from;
+    bit [31:0] retired_by = env.tb.now;
+    bit old_left;
+
+    env.mac.burst_hold = 1;
+    env.clocks(30);
+    read_counter(`KD_C_BURST_OK, ok_from);
+    read_counter(`KD_C_BURST_MISS, miss_from);
+    sent_from = env.mac.segments_sent;
+    dropped_total = 0;
+    drops_from = drops;
+    moved_at.delete();
+    moved_mixed.delete();
+    unsent_items.delete();
+    unsent_tolerance.delete();
+    lose.delete();
+    send_early.delete();
+    own_edges = 1;
+    shifting = 1;
+    env.mac.burst_hold = 0;
+    env.clocks(2_000);
+
+    sw.set_param(`KD_GP_RX_TOL, value);
+    commit_ok();
+    if (hazards && pick_hazards(old_value, value) == 0) tb_error($sformatf("%s: no lost window could hide a later one", label));
+
+    // every window of the old value retires
+    do begin
+      old_left = 0;
+      foreach (env.scoreboard.bmon.list[i])
+        if (env.scoreboard.bmon.own_tolerance(env.scoreboard.bmon.list[i]) == old_value) begin
+          old_left = 1;
+          retired_by = env.scoreboard.bmon.list[i].e + model.gp(`KD_GP_MISS_TMO) + 200;
+        end
+      env.clocks(50);
+    end while (old_left && !test_done);
+    while (tdiff(env.tb.now, retired_by) < 0) env.clocks(50);
+
+    dropped_total = drops - drops_from;
+    if (dropped_total != lose.size())
+      tb_error($sformatf("%s: %0d segments lost, %0d windows picked", label, dropped_total, lose.size()));
+    check_quiet(label, ok_from, sent_from, miss_from);
+    tb_info($sformatf("%s: %0d and %0d segments moved at T %0d and %0d, %0d and %0d of them beside a window of the other T, %0d lost, %0d T lookups unsure",
+                      label, moved_at.exists(old_value) ? moved_at[old_value] : 0, moved_at.exists(value) ? moved_at[value] : 0,
+                      old_value, value, moved_mixed.exists(old_value) ? moved_mixed[old_value] : 0,
+                      moved_mixed.exists(value) ? moved_mixed[value] : 0, dropped_total, env.scoreboard.bmon.unsure));
+    if (!moved_mixed.exists(old_value) || !moved_mixed.exists(value))
+      tb_error($sformatf("%s: no segment of one value was judged while windows of the other were listed", label));
+    lose.delete();
+    send_early.delete();
+    own_edges = 0;
+  endtask
+
   task automatic body();
-    bit [31:0] retired_by;
+    int unsigned reset_value;
     bring_up_links();
+    reset_value = model.gp(`KD_GP_RX_TOL);
     fork
       shift_segments();
     join_none
     env.clocks(5_000);
-    run_rounds($sformatf("RX_TOLERANCE %0d", model.gp(`KD_GP_RX_TOL)));
+    run_rounds($sformatf("RX_TOLERANCE %0d", reset_value));
 
-    shift_edge = 0;
-    shifting = 1;
-    sw.set_param(`KD_GP_RX_TOL, raised);
-    commit_ok();
-    retired_by = env.scoreboard.bmon.latest_end() + model.gp(`KD_GP_MISS_TMO) + 200;
-    while (tdiff(env.tb.now, retired_by) < 0) env.clocks(50);
+    change_tolerance(raised, 1);
     shift_edge = raised;
     run_rounds($sformatf("RX_TOLERANCE raised to %0d", raised));
+
+    change_tolerance(reset_value, 0);
+    shifting = 0;
   endtask
 endclass
 

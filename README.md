@@ -157,7 +157,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - Detailed routing is the limit. A unit of about 15,000 cells (kd_disc, kd_tl) needs 6.3 to 8.3 GB on one thread and close to an hour for its first iteration on the loaded shared machine, so within the 10 GB allowed to layout runs only one unit can be in detailed routing at a time. kd_reg and kd_alloc stay near 36,000 cells at 32 links and kd_fair near 60,000 at its smallest table, because most of their logic does not follow the link count.
 - Both whole builds meet 3.0 ns at the slow corner before placement only (worst +0.498 ns polling, +0.556 ns framed, both from `mpcp_load` into kd_stat), and neither has been placed. A full-size `make synth` took 5,295 CPU s for `kd_top_poll` and 4,784 CPU s for `kd_top_frame` on one core, with 3.2 GB of peak memory.
 - `make gls` runs one test (`link_add`, seed 1) and the reset check on a netlist of 32 links and 16 ONUs, so the full-size design is not simulated at gate level. Both runs read the netlist after `dv/gls/kd_gls_assign` has rewritten its cells as assignments from the primitives of the ASAP7 models, not the vendor models themselves, because Verilator's build of the cell instances went past 3.2 GB with an inlining step that grows faster than the netlist, and iverilog with the vendor models needs 3.9 GB. The reset check with the vendor models, run once outside `make gls`, passed too. The bound checkers and the commit probe are left out at gate level. A whole `make gls` took 1,819 CPU s with the netlist's C++ in the compiler cache, and compiling that C++ takes another 1,333 CPU s without it.
-- The timeline spaces each window with the `RX_TOLERANCE` active at its placement (specification, Grant timeline, Spacing bound), so after a commit that raises `RX_TOLERANCE` the windows already in the expected-window list keep the older spacing until they retire. In that time a segment of one of them that lies more than the old tolerance from its start can still be judged against too few windows, which can count an on-time burst as a miss or, next to another ONU's windows, raise a rogue alarm. `bmon_spacing_raise` sends exactly on time until those windows have retired, so the transition itself is not tested. A later split part moved to the bound is reached only in the kd_frame bench, because zero grants are never split at the top level.
+- The specification judges every window with the `RX_TOLERANCE` of its own placement clock and bounds the spacing by each window's reach `E + T` (Grant timeline, Spacing bound; Burst monitoring), so that windows placed before and after a commit that changes `RX_TOLERANCE` can share the expected-window list. The RTL of this branch still judges every window with the active value and spaces windows by `E + 2 * RX_TOLERANCE`, so `bmon_spacing_raise`, which moves every segment to the edge of its own window's tolerance across a raise and a lower, is listed as xfail. A later split part moved to the bound is reached only in the kd_frame bench, because zero grants are never split at the top level.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
 - A second commit that lands between a ranging attempt's REGISTER record and the ranging unit's read of the ONU word would give the attempt the newer overheads. A checker assertion (`a_reread_in_epoch`) fires if it happens, and no test reaches that path.
 - The 48-bit statistics counters reach saturation only in the kd_stat bench (2^24 + 2 updates of the largest grant), because the top-level tests cannot reach 2^48 quanta.
