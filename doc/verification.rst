@@ -610,6 +610,29 @@ one first.
        no link may still be ranging at the end.
      - frozen ranging values, ranging waits
      - passed
+   * - ``commit_at_register``
+     - 40 silent links and one ranged link whose ONU leaves its ranging
+       GATEs unanswered. For each trial the REPORTs are held while a commit
+       validates that changes the ranged ONU's overheads, ``RX_TOLERANCE``,
+       ``RTT_MIN`` and ``RTT_MAX``. A NACK then ends the attempt, and 6 to 14
+       clocks after it, one clock apart from trial to trial, a REPORT that
+       opens the next polling cycle lands the commit across the next
+       attempt's ONU word read, REGISTER record and ranging request. In two
+       more trials the GATE queue is kept full by back-to-back stalls of
+       ``KD_GATE_STALL_MAX`` clocks with one ready clock between them, so
+       the REGISTER record waits for the timeline when the commit lands.
+       Every ranging window is judged against the value sets of its
+       REGISTER, and the last attempt must range the link.
+     - commit at the REGISTER record
+     - xfail
+   * - ``disc_drop_sweep``
+     - Twelve silent links with RTTs of 2,000 to 2,400 TQ. A REGISTER_REQ
+       outside every open discovery window and a train of six REPORTs outside
+       their links' windows are sent 0 to 6 clocks apart in both orders, or
+       on consecutive clocks, and each train must count seven
+       ``DROP_WINDOW`` with ``REG_REQ`` equal to the model.
+     - shared ``DROP_WINDOW`` strobe
+     - passed
    * - ``disable_in_ranging``
      - Four active links. Two commits that give link 1 a new ONU and then a
        new LLID fail with cause REBIND, ``COMMIT_ERR`` counts both, the

@@ -1098,6 +1098,336 @@ class kd_test_disc_place_at_load extends kd_test_disc_base;
   endtask
 endclass
 
+// DROP_WINDOW FROM BOTH SOURCES, CLOCK BY CLOCK
+// A REGISTER_REQ outside every open discovery window and a train of REPORTs
+// outside their links' windows all count DROP_WINDOW. The intake strobes the
+// counter every other clock for such a train, and the REGISTER_REQ's drop,
+// which is owed for one clock, must fall between two of those strobes. The
+// REPORTs follow the REGISTER_REQ, or the REGISTER_REQ the REPORTs, by 0 to
+// SWEEP_GAPS clocks. Far RTTs keep a window ahead of every awaiting link.
+class kd_test_disc_drop_sweep extends kd_test_disc_base;
+  localparam bit [47:0] PROBE_MAC = 48'h0200_ed9e_1000;
+  localparam int SWEEP_GAPS = 6;
+  localparam int TRAIN = 6;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 12;
+    rtt_low = 2000;
+    rtt_high = 2400;
+    gmax = 100;
+    watchdog_cycles = 1_500_000;
+    onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+  endfunction
+
+  function kd_upstream early_report(int link);
+    kd_upstream item = new();
+    bit [31:0] receive = model.window_s[link] - model.gp(`KD_GP_RX_TOL) - 50;
+    item.record = 0;
+    item.record[`KD_R_TYPE] = `KD_RT_REPORT;
+    item.record[`KD_R_LINK] = 8'(link);
+    item.record[`KD_R_LLID] = 15'h100 + 15'(link);
+    item.record[`KD_R_TSTAMP] = receive - model.rtt[link];
+    item.record[`KD_R_RXTIME] = receive;
+    item.injected = 1;
+    return item;
+  endfunction
+
+  // Awaiting links whose windows lie far enough ahead for a REPORT train
+  task automatic pick_links(output int picked[$]);
+    for (int tries = 0; picked.size() < TRAIN && tries < 400; tries++) begin
+      picked.delete();
+      for (int i = 0; i < links && picked.size() < TRAIN; i++)
+        if (model.awaiting[i] && model.link_is_active(i) && tdiff(model.window_s[i], env.tb.now + 500) > 0)
+          picked.push_back(i);
+      if (picked.size() < TRAIN) env.clocks(20);
+    end
+  endtask
+
+  task automatic send_train(int gap, bit reports_first, bit [47:0] mac, string label);
+    int picked[$];
+    kd_upstream request = register_request(mac, env.tb.now - 200_000, env.tb.now - 199_000);
+    int unsigned window = model.count[`KD_C_DROP_WINDOW];
+    pick_links(picked);
+    if (picked.size() < TRAIN) begin
+      tb_error($sformatf("%s: fewer than %0d awaiting links with a window ahead", label, TRAIN));
+      return;
+    end
+    env.mac.hold = 1;
+    env.clocks(24);
+    if (!reports_first) env.mac.raw.push_back(request);
+    if (gap >= 0 && !reports_first) begin
+      while (env.mac.raw.size() > 0) env.clocks(1);
+      env.clocks(gap);
+    end
+    foreach (picked[k]) env.mac.raw.push_back(early_report(picked[k]));
+    if (gap >= 0 && reports_first) begin
+      while (env.mac.raw.size() > 0) env.clocks(1);
+      env.clocks(gap);
+    end
+    if (reports_first) env.mac.raw.push_back(request);
+    while (env.mac.raw.size() > 0) env.clocks(1);
+    env.clocks(24);
+    if (model.count[`KD_C_DROP_WINDOW] != window + TRAIN + 1)
+      tb_error($sformatf("%s: the model counts %0d DROP_WINDOW, expected %0d", label,
+                         model.count[`KD_C_DROP_WINDOW] - window, TRAIN + 1));
+    expect_counter(`KD_C_DROP_WINDOW, model.count[`KD_C_DROP_WINDOW], label);
+    expect_counter(`KD_C_REG_REQ, model.count[`KD_C_REG_REQ], label);
+    env.mac.hold = 0;
+  endtask
+
+  task automatic body();
+    int unsigned trains = 0;
+    bit [31:0] drops_from;
+
+    bring_up(links, 1, 1800, 2600, 1_000_000, 128, 64);
+    traffic(KD_SRC_SILENT, 0);
+    sw.set_param(`KD_GP_DISC_PERIOD, 20_000);
+    commit_ok();
+    env.clocks(2_000);
+    read_counter(`KD_C_DROP_WINDOW, drops_from);
+
+    for (int order = 0; order < 2 && !test_done; order++)
+      for (int gap = -1; gap <= SWEEP_GAPS && !test_done; gap++) begin
+        send_train(gap, order == 0, PROBE_MAC + 48'(trains),
+                   $sformatf("%s first, gap %0d", order == 0 ? "REPORTs" : "REGISTER_REQ", gap));
+        trains++;
+      end
+
+    tb_info($sformatf("%0d trains of one REGISTER_REQ and %0d REPORTs, %0d DROP_WINDOW counted", trains, TRAIN,
+                      model.count[`KD_C_DROP_WINDOW] - drops_from));
+    sw.set_param(`KD_GP_DISC_PERIOD, 0);
+    commit_ok();
+  endtask
+endclass
+
+// COMMITS AROUND A REGISTER RECORD
+// REPORTs are held while a commit validates. Then a NACK ends the ranging
+// link's attempt, and offset clocks later a REPORT that opens the next cycle
+// lands the commit. The first trials step the offset one clock at a time
+// across the next attempt's ONU word read, REGISTER record and ranging
+// request. In the last ones the GATE queue is kept full by back-to-back
+// stalls of the longest legal length with one ready clock between them, and
+// the held REPORTs of the current cycle are let through first, so that the
+// timeline takes one record every 129 clocks and the REGISTER record waits
+// for it. Every commit changes the ranging link's overheads, RX_TOLERANCE,
+// RTT_MIN and RTT_MAX.
+class kd_test_commit_at_register extends kd_test_disc_base;
+  localparam int RANGED = 40;
+  int unsigned offsets[$] = '{6, 7, 8, 9, 10, 11, 12, 13, 14};
+  int unsigned held_offsets[$] = '{8, 60};
+  bit          holding;
+  bit          landed;
+  int unsigned commit_round;
+  int unsigned early_landings;
+  int unsigned short_fills;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 40;
+    rtt_low = 100;
+    rtt_high = 150;
+    gmax = 100;
+    watchdog_cycles = 3_000_000;
+    sw.commit_polls = 200_000;
+    onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+  endfunction
+
+  // One ready clock after every stall, so tready is never low past the limit
+  task automatic hold_gate_queue();
+    while (holding) begin
+      wait (env.sink.stall_left == 0);
+      wait (env.sink.bus.tready == 1);
+      if (holding) stall_gate(`KD_GATE_STALL_MAX);
+    end
+  endtask
+
+  // Every commit steps RTT_MAX, so that the ranging window's length tells
+  // the value sets of two consecutive commits apart.
+  task automatic write_values();
+    kd_onu_entry_t o = (commit_round % 2 == 0) ? '{guard: 16, report: 16, laser_on: 8, laser_off: 8, sync: 8} :
+                                                 '{guard: 32, report: 32, laser_on: 16, laser_off: 16, sync: 16};
+    sw.set_param(`KD_GP_RTT_MAX, 400 + 40 * (commit_round % 3));
+    sw.set_param(`KD_GP_RTT_MIN, (commit_round % 2 == 0) ? 60 : 50);
+    sw.set_param(`KD_GP_RX_TOL, (commit_round % 2 == 0) ? 12 : 8);
+    sw.write_onu(RANGED, o);
+    env.onus[RANGED].params = o;
+    commit_round++;
+  endtask
+
+  task automatic commit_in_background();
+    landed = 0;
+    fork
+      begin
+        commit_ok();
+        landed = 1;
+      end
+    join_none
+  endtask
+
+  function kd_upstream nack();
+    kd_upstream item = new();
+    item.record = 0;
+    item.record[`KD_R_TYPE] = `KD_RT_REG_ACK;
+    item.record[`KD_R_FLAG_NACK] = 1;
+    item.record[`KD_R_LINK] = 8'(RANGED);
+    item.record[`KD_R_LLID] = 15'h100 + 15'(RANGED);
+    item.record[`KD_R_TSTAMP] = env.tb.now - 100;
+    item.record[`KD_R_RXTIME] = env.tb.now;
+    item.injected = 1;
+    return item;
+  endfunction
+
+  function bit arrived(int link);
+    int i = queued_report(link);
+    return i >= 0 && tdiff(env.tb.now, env.mac.reports[i].arrival) >= 0;
+  endfunction
+
+  function int count_arrived(bit served);
+    int count = 0;
+    for (int i = 0; i < links; i++) if (model.served[i] == served && model.link_is_active(i) && arrived(i)) count++;
+    return count;
+  endfunction
+
+  task automatic wait_window(string label);
+    longint unsigned waited = 0;
+    while (!(model.range_link == RANGED && model.range_window_valid) && waited < 400_000) begin
+      if (model.state[RANGED] == `KD_ST_FREE) begin
+        // ranging gave up, and the next commit starts it again
+        write_values();
+        commit_ok();
+      end
+      env.clocks(20);
+      waited += 20;
+    end
+    if (waited >= 400_000) tb_error($sformatf("%s: no ranging window of link %0d", label, RANGED));
+  endtask
+
+  task automatic trial(int unsigned fill, int unsigned offset, bit answer);
+    string label = $sformatf("fill %0d offset %0d", fill, offset);
+    int cycle_from = model.cycle;
+    int sent = 0;
+    int boundary = -1;
+    longint unsigned waited = 0;
+
+    wait_window(label);
+    while (model.cycle == cycle_from && waited < 50_000) begin
+      env.clocks(2);
+      waited += 2;
+    end
+    // REPORTs of the links not yet served arrive first, then the first one
+    // of a served link, which would open the next cycle
+    env.mac.hold = 1;
+    waited = 0;
+    while ((count_arrived(0) < fill || count_arrived(1) == 0) && waited < 30_000) begin
+      env.clocks(20);
+      waited += 20;
+    end
+    write_values();
+    commit_in_background();
+    env.clocks(1_500);
+    if (landed) begin
+      early_landings++;
+      env.mac.hold = 0;
+      return;
+    end
+
+    if (fill > 0) begin
+      holding = 1;
+      fork
+        hold_gate_queue();
+      join_none
+    end
+    for (int i = 0; i < links && sent < fill; i++)
+      if (!model.served[i] && model.link_is_active(i) && arrived(i)) begin
+        release_report(i);
+        sent++;
+      end
+    if (sent < fill) short_fills++;
+    while (env.mac.raw.size() > 0) env.clocks(1);
+    if (fill > 0) env.clocks(150);
+
+    env.onus[RANGED].range_mute = !answer;
+    env.mac.raw.push_back(nack());
+    env.clocks(offset);
+    for (int i = 0; i < links && boundary < 0; i++)
+      if (model.served[i] && model.link_is_active(i) && arrived(i)) boundary = i;
+    if (boundary < 0) tb_error($sformatf("%s: no REPORT left to open a cycle", label));
+    else release_report(boundary);
+
+    waited = 0;
+    while (!landed && waited < 40_000) begin
+      env.clocks(10);
+      waited += 10;
+    end
+    holding = 0;
+    env.mac.hold = 0;
+    if (!landed) tb_error($sformatf("%s: the commit never landed", label));
+    tb_info($sformatf("%s: %0d REPORTs let through, boundary link %0d, attempt %0d of link %0d", label, sent,
+                      boundary, model.range_attempts, RANGED));
+  endtask
+
+  task automatic body();
+    sw.set_param(`KD_GP_RETRIES, 15);
+    sw.set_param(`KD_GP_BACKOFF, 0);
+    sw.set_param(`KD_GP_MISS_TMO, 6000);
+    bring_up(links, 1, 50, 400, 2_000_000, 128, 64);
+    env.sink.stall_permille = 0;
+    traffic(KD_SRC_SILENT, 0);
+
+    begin
+      kd_onu_entry_t o = '{guard: 32, report: 32, laser_on: 16, laser_off: 16, sync: 16};
+      kd_source source = new(rand_stream(test_seed, 1000 + RANGED), KD_SRC_SILENT);
+      kd_onu onu = env.onu(RANGED, 300, o);
+      sw.write_onu(RANGED, o);
+      onu.add_link(RANGED, 15'h100 + RANGED, source);
+      onu.range_mute = 1;
+      sw.write_link(RANGED, link_entry(RANGED, RANGED));
+    end
+    write_values();
+    commit_ok();
+
+    foreach (offsets[k]) trial(0, offsets[k], 0);
+
+    // GATE records wait in the full queue for some thousands of clocks, so
+    // GATE_LEAD is raised. Every window already placed starts before the
+    // commit lands, because the model places each one with the GATE_LEAD
+    // active when it is checked.
+    begin
+      int boundary = -1;
+      longint unsigned waited = 0;
+      env.mac.hold = 1;
+      env.clocks(100);
+      while (env.scoreboard.waiting.size() > 0 && waited < 100_000) begin
+        env.clocks(20);
+        waited += 20;
+      end
+      sw.set_param(`KD_GP_GATE_LEAD, 2000);
+      commit_in_background();
+      env.clocks(1_500);
+      for (int i = 0; i < links && boundary < 0; i++)
+        if (model.served[i] && model.link_is_active(i) && arrived(i)) boundary = i;
+      if (boundary < 0) tb_error("no REPORT left to open a cycle for the GATE_LEAD commit");
+      else release_report(boundary);
+      while (!landed && !test_done) env.clocks(10);
+      env.mac.hold = 0;
+    end
+    foreach (held_offsets[k]) trial(links - 4, held_offsets[k], k == held_offsets.size() - 1);
+    begin
+      longint unsigned waited = 0;
+      while (model.state[RANGED] != `KD_ST_ACTIVE && waited < 400_000) begin
+        env.clocks(50);
+        waited += 50;
+      end
+    end
+
+    tb_info($sformatf("%0d commits, %0d landed before the REPORTs were let through, %0d trials short of REPORTs; %0d attempts with two value sets, %0d failed ACKs",
+                      commit_round, early_landings, short_fills, model.range_ambiguous, model.range_acks_failed));
+    if (model.state[RANGED] != `KD_ST_ACTIVE) tb_error($sformatf("link %0d not ranged after the last commit", RANGED));
+    if (early_landings > offsets.size()) tb_error("most commits landed before the REPORTs were let through");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_discovery(string name, kd_env env);
   case (name)
@@ -1109,6 +1439,8 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "miss_saturation":          begin kd_test_miss_saturation t = new(env); return t; end
     "disable_in_ranging":       begin kd_test_disable_in_ranging t = new(env); return t; end
     "disc_place_at_load":       begin kd_test_disc_place_at_load t = new(env); return t; end
+    "disc_drop_sweep":          begin kd_test_disc_drop_sweep t = new(env); return t; end
+    "commit_at_register":       begin kd_test_commit_at_register t = new(env); return t; end
     default:                    return null;
   endcase
 endfunction
