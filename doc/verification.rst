@@ -498,8 +498,18 @@ polling of the links already up. The 256-link run therefore uses the scaled valu
 its row below and loses its REPORTs during the bring-up.
 
 None of the 14 pairs of a REGISTER_REQ and a REPORT in
-``disc_overlap_windows`` reached ``c_window_deferred`` of kd_disc_rec, so
-that point stays waived.
+``disc_overlap_windows`` reached ``c_window_deferred`` of kd_disc_rec, and
+neither did the 16 trains of ``disc_drop_sweep``. To see why, we printed the
+drop, the intake's strobe and the owed count from the checker in a scratch
+run of ``disc_drop_sweep``. The intake strobed once every two clocks along a
+train, and a REGISTER_REQ's drop came two clocks sooner after its ``s_rpt``
+transfer than a REPORT's strobe after its own. A REGISTER_REQ sent right
+behind a train was dropped in the clock of the last strobe, was owed in the
+next clock and counted there, and one sent ahead of a train was dropped four
+clocks before the first strobe. The point stays waived with these figures
+as its argument, which leaves only a REPORT decided four clocks late after a
+window re-read as a way to reach it. ``disc_drop_sweep`` passed with seed
+312 on the plain build of this branch in 40 CPU s.
 
 ``commit_in_ranging`` no longer overlaps bursts at the receiver. Besides the
 drift steps of 40 TQ, its timestamp fault of 100 TQ gave the near ONUs a
@@ -531,8 +541,24 @@ ranging window length (the first commit of the list phase restarted the
 ``RTT_MAX`` steps, and the last commit changed only ``MISS_TIMEOUT``), which
 the model cannot tell apart. Every commit of the test now steps ``RTT_MAX``.
 
-No coverage run of this test was made on this branch, so
-``c_commit_before_range`` and ``c_onu_read_again`` stay waived.
+No coverage run of this test was made on this branch. ``commit_at_register``
+now drives both points. On the instrumented build, run with
+``+verilator+error+limit+50`` so that it goes on past the assertion below,
+it hit ``c_commit_before_range`` twice and ``c_onu_read_again`` six times
+in 68 CPU s, and their waivers are removed. The assertion ``a_grant_hold`` of kd_disc
+failed twice in that run, so the test is listed as xfail:
+
+* at a NACK followed by the cycle-opening REPORT 10 clocks later, the
+  commit landed in the clock after kd_tl took the REGISTER record, and the
+  ranging request offered in that clock changed before kd_tl took it
+  three clocks later,
+* with the GATE queue held full, the commit landed while the REGISTER record
+  waited 120 clocks for kd_tl, and the record changed in the landing clock.
+
+The specification freezes the attempt's values in the clock in which kd_tl
+takes the REGISTER record, so the ranging request must not change after it.
+The ranging window lengths of the run fitted the value set the model chose,
+but the model cannot tell the two sets apart within 100 TQ of a landing.
 
 ``disc_place_at_load`` moves a time load one clock at a time across the
 moment a discovery window falls due. ``c_place_at_load`` of kd_disc_win was
@@ -795,6 +821,19 @@ test                            result      CPU (s)   notes
 ``frame:map_full``              passed      260
 ``frame:long_window``           passed      396
 ==============================  ==========  ========  ============================================================
+
+The new ``bmon_spacing_raise`` follows the own tolerance ``T`` that the
+specification now gives every listed window. We ran it with seed 311 on the
+plain build of this branch and on a scratch build with the burst monitor and
+timeline change of the own tolerance merged. On this branch it failed right
+after the raise, at ``window link 0 serial 38 S 21573: leader where a
+follower was due (tail end 21569)``, because the RTL still bounds the start
+by ``E + 2 * RX_TOLERANCE`` with the new value. With the change merged it
+passed in 42 CPU s: around the raise 22 segments were moved at 8 TQ and 15
+at 12 TQ, 10 and 2 of them sent beside a window of the other value, link 254
+lost its window at 21533 and link 2, eight places later, sent its segment
+8 TQ early, and around the lower 13 and 31 segments were moved at 12 and
+8 TQ. ``bmon_spacing`` and ``commit_in_ranging`` passed on both builds.
 
 Zero grants never split, so no run moved a later part to the bound. That
 case is left to the kd_frame and kd_tl benches.

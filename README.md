@@ -139,7 +139,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - CI misses its time limits. The last `bash .ci/run` on a clean clone with an empty HOME and cold compiler caches, on eight cores loaded by layout and synthesis runs (load 11 to 17, so with `TEST_TIMEOUT=3000` instead of 900), ran `make test` in 3,345 s wall and 13,309 CPU s (95 passed, one failed and since mended, see below, one xfail; 10,750 CPU s in the runs themselves), lint, elab and formal beside it in 223, 288 and 547 s wall (51, 79 and 207 CPU s), and coverage in 5 s. Its `make mutants` was stopped by a process clean-up during the session and was run again alone on the same clone: 785 s wall and about 3,460 CPU s, 29 killed and m029 waived. That is about 17,000 CPU s in all, so a 2-core machine would need about 140 minutes against the 90-minute limit and would be stopped at 120, while an idle 8-core machine should take about 40 minutes against the 30-minute aim. The largest runs are `steady_256` (655 CPU s), `frame:long_window` (624), `fair_tiered` (524), `fair_weighted` (512), `frame:steady_256` (501) and `frame:map_full` (406). The framed 256-link tests range one link a frame, and `steady_256` keeps the usual bring-up because most of the windows it checks come from it, while the other nine polling 256-link tests range their links with every REPORT lost at the MAC, which about halves their run. Sorting Verilator's symbol-table includes and compiling the class files in groups took the instrumented `kd_tb` and four unit benches from 1,286 to 905 CPU s from an empty cache and a full mutant compile from about 685 to 322.
 - The REPORT-to-GATE target of 96 clocks is missed by REPORTs held at a commit that re-derives more than about six links: 124 clocks for 16 links and 919 for 256 (`commit_hold`, `commit_latency`). The intake and kd_fair take about 3.4 clocks per re-derived link. A second attempt sent the re-derivations back to back, so that kd_fair's rate of one table request every 2 clocks set the hold (103 clocks for 16 links, 581 for 256), but on it `ledger_binds_tiered` exceeded the hold bound it stated and `reconfig_weighted` failed a scoreboard order check, both untraced, so it was not taken into the design. The target stays missed; meeting it for large commits would take a level table that kd_fair updates in back-to-back clocks or a second table built before the commit point.
 - One known failure, listed as `xfail` in `dv/tests.list`: `frame:time_load_presented` finds no window starting too early at its loads, but in three attempts it found no moment for its second load with the ranging window still in flight after the `FRAME_LEN` commit had landed and the last map sent holding a frame of the old length, so the shortened-frame case of review finding DR-21 is shown only in the kd_frame bench. Its polling-build twin `time_load_presented` passes.
-- Four cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load), `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count deferred by a REPORT's in the same clock) is not met by the 14 pairs that `disc_overlap_windows` sends, and `c_commit_before_range` and `c_onu_read_again` (a commit landing while a ranging attempt's REGISTER record is out, and between that record and the ranging unit's read of the ONU word) are aimed at by `commit_in_ranging`, which passes but did not reach them in the integrated coverage run.
+- Two cover points of the checkers are waived in `dv/coverage_waivers.txt`. `c_place_at_load` cannot be reached from the ports (a discovery window is never placed in the clock of a time load). `c_window_deferred` (a REGISTER_REQ's DROP_WINDOW count owed in a clock in which the intake strobes the counter too) was not met by `disc_drop_sweep`, which sends a REGISTER_REQ against trains of six dropped REPORTs clock by clock in both orders, and its waiver gives the timing we measured. `c_commit_before_range` and `c_onu_read_again` are hit by `commit_at_register`, which is listed as xfail because kd_disc changes a request that kd_tl has not yet taken when a commit lands (`a_grant_hold`), so until that is fixed they are hit only in a run that goes on past the assertion.
 - `disc_overlap_windows_256` read back a polling cycle of 4,346 TQ in the last full run, below the 5,000 TQ `DISC_PERIOD` it used, although it had passed its check that the cycle is longer than the period before. The change of this round that shortened the cycle was not traced. The test now uses a period of 3,500 TQ, so that it still places discovery windows more often than once a cycle, and passed with it (cycle 4,345 TQ).
 - A REPORT that waits in the intake's input register for the re-polls of unserved links is dropped as disabled if `CTRL.ENABLE` falls meanwhile, while the reference model counts it at its `s_rpt` transfer. The tests hold the MAC for 4 clocks before they disable the block, which keeps them clear of this, and `restart_repolls` switches its sources to on-off traffic after the restart, because with silent sources REPORTs came faster than weighted mode takes them and queued at the MAC. The model also takes all the re-polls released by the enable at once and does not interleave the REPORTs of unserved links with them, which is harmless while those re-polls carry no demand.
 - The reference model can count a RETIRE re-poll that the block leaves pending when it lands next to the write of `CTRL.ENABLE` = 0 at the end of a test, so `REPOLL` would read one below the model. `commit_in_ranging` met this with an earlier stimulus and no test meets it now.
