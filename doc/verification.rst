@@ -825,15 +825,18 @@ test                            result      CPU (s)   notes
 The new ``bmon_spacing_raise`` follows the own tolerance ``T`` that the
 specification now gives every listed window. We ran it with seed 311 on the
 plain build of this branch and on a scratch build with the burst monitor and
-timeline change of the own tolerance merged. On this branch it failed right
-after the raise, at ``window link 0 serial 38 S 21573: leader where a
-follower was due (tail end 21569)``, because the RTL still bounds the start
-by ``E + 2 * RX_TOLERANCE`` with the new value. With the change merged it
-passed in 42 CPU s: around the raise 22 segments were moved at 8 TQ and 15
-at 12 TQ, 10 and 2 of them sent beside a window of the other value, link 254
-lost its window at 21533 and link 2, eight places later, sent its segment
-8 TQ early, and around the lower 13 and 31 segments were moved at 12 and
-8 TQ. ``bmon_spacing`` and ``commit_in_ranging`` passed on both builds.
+timeline change of the own tolerance merged, both with the models of that
+change. On this branch it failed right after the raise, at ``counter 24
+reads 399, expected 400``: link 254 lost its window at 21533, and the segment
+that link 2 sent 8 TQ early for its window eight places later was not judged
+on time, as the cursor rule predicts when the lost window is judged with
+the active value of 12. With the change merged it passed in 42 CPU s. Around the raise 21
+segments were moved at 8 TQ and 15 at 12 TQ, 9 and 3 of them sent beside a
+window of the other value, and around the lower 22 and 17 segments were
+moved at 12 and 8 TQ, 10 and 3 of them beside a window of the other value.
+``bmon_spacing`` and ``commit_in_ranging`` passed on both builds with the
+models of our first version of this change, and were not run again with the
+present ones.
 
 Zero grants never split, so no run moved a later part to the bound. That
 case is left to the kd_frame and kd_tl benches.

@@ -7,12 +7,10 @@ class kd_expected;
   bit        bundle;
   bit [31:0] s;
   bit [31:0] e;
+  int        tol;      // RX_TOLERANCE of its placement
   int unsigned quanta;
   bit        matched;
   bit        silent;   // a part of a split window other than the last
-  int unsigned tolerance;       // T, the RX_TOLERANCE of its placement clock
-  int unsigned tolerance_high;  // above T while that clock is not known
-  kd_window  window;
 endclass
 
 // BURST MONITOR MODEL
@@ -20,7 +18,9 @@ endclass
 // them at E + MISS_TIMEOUT and drives the link state of the reference model.
 // A window cancelled in the GATE queue never shows on m_gate and is left
 // out, which differs from the block only when windows lie closer together
-// than RX_TOLERANCE.
+// than RX_TOLERANCE. Each window is judged with the RX_TOLERANCE of its own
+// placement. When a commit around the placement leaves two values, the one
+// active when the window is seen is taken and the window is counted unsure.
 class kd_bmon_model;
   kd_ref_model     model;
   kd_expected      list[$];
@@ -41,6 +41,7 @@ class kd_bmon_model;
   int unsigned     rogues;
   int unsigned     disc_segments;
   int unsigned     collisions;
+  int unsigned     tolerance_unsure;  // windows placed while two values of RX_TOLERANCE could apply
   int              last_rogue_onu = -1;
   bit [31:0]       last_segment_now;
   bit              collision_since_request;
@@ -50,7 +51,6 @@ class kd_bmon_model;
   int unsigned     list_max;             // most windows held at once
   int unsigned     full_waits;           // windows presented while the list was nearly full
   int unsigned     outside_pair;         // on-time segments whose window lies past the first two judged
-  int unsigned     unsure;               // lookups of a T that was not yet known
 
   function new(kd_ref_model model);
     this.model = model;
@@ -72,6 +72,8 @@ class kd_bmon_model;
     kd_expected x = new();
     int i = list.size();
     int held = 0;
+    int unsigned tolerance_low;
+    int unsigned tolerance_high;
     bit [31:0] timeout = model.gp(`KD_GP_MISS_TMO);
     foreach (list[k]) if (tdiff(model.last_now, list[k].e + timeout) <= -2) held++;
     if (held >= `KD_BMON_DEPTH)
@@ -84,10 +86,11 @@ class kd_bmon_model;
     x.bundle = w.bundle;
     x.s = w.s;
     x.e = w.e;
+    model.spacing_tolerance(w, tolerance_low, tolerance_high);
+    x.tol = tolerance_low == tolerance_high ? int'(tolerance_low) : model.gp(`KD_GP_RX_TOL);
+    if (tolerance_low != tolerance_high) tolerance_unsure++;
     x.quanta = w.quanta;
     x.silent = w.more;
-    x.window = w;
-    model.spacing_tolerance(w, x.tolerance, x.tolerance_high);
     while (i > 0 && tdiff(list[i-1].s, x.s) > 0) i--;
     list.insert(i, x);
     if (list.size() > list_max) list_max = list.size();
@@ -121,26 +124,12 @@ class kd_bmon_model;
     model.retire(x.link, x.serial, now);
   endfunction
 
-  // OWN TOLERANCE
-  // A window placed around a commit gets its T once the model has seen the
-  // landing. Until then the lower candidate is used, and a test that moves
-  // its segments keeps them within that.
-  function int unsigned own_tolerance(kd_expected x);
-    if (x.tolerance != x.tolerance_high) begin
-      int unsigned high;
-      model.spacing_tolerance(x.window, x.tolerance, high);
-      x.tolerance_high = high;
-      if (x.tolerance != high) unsure++;
-    end
-    return x.tolerance;
-  endfunction
-
   // SEGMENTS
   // A segment is judged against the cursor window (the first whose E + T is
-  // not before bs), the window after it, and every later
-  // window up to KD_BMON_JUDGE from the cursor whose span [S - T, E + T]
-  // holds bs, each window with its own T. Its own windows among them are
-  // tried in list order, the first on-time one first.
+  // not before bs), the window after it, and every later window up to
+  // KD_BMON_JUDGE from the cursor whose span [S - T, E + T] holds bs, each T
+  // the window's own tolerance. Its own windows among them are tried in list
+  // order, the first on-time one first.
   function void segment(bit [127:0] record, bit [31:0] now);
     bit [31:0] bs = record[`KD_B_START];
     bit [31:0] be = record[`KD_B_END];
@@ -163,14 +152,13 @@ class kd_bmon_model;
     segments++;
     // matched windows that ended by bs are passed over
     foreach (list[i])
-      if (tdiff(list[i].e + own_tolerance(list[i]), bs) >= 0 && !(list[i].matched && tdiff(list[i].e, bs) <= 0)) begin
+      if (tdiff(list[i].e + list[i].tol, bs) >= 0 && !(list[i].matched && tdiff(list[i].e, bs) <= 0)) begin
         first = i;
         break;
       end
     if (first >= 0)
       for (int i = first; i < list.size() && i < first + int'(judge_depth); i++)
-        if (i < first + 2 || (tdiff(bs, list[i].s - own_tolerance(list[i])) >= 0 &&
-                              tdiff(bs, list[i].e + own_tolerance(list[i])) <= 0))
+        if (i < first + 2 || (tdiff(bs, list[i].s - list[i].tol) >= 0 && tdiff(bs, list[i].e + list[i].tol) <= 0))
           judged.push_back(i);
 
     // discovery window
@@ -196,24 +184,21 @@ class kd_bmon_model;
       end
     foreach (own[k]) begin
       kd_expected x = list[judged[own[k]]];
-      int unsigned tolerance = own_tolerance(x);
-      bit [31:0] latest = (x.kind == `KD_GT_RANGE ? x.e : x.s) + tolerance;
-      if (pick < 0 && tdiff(bs, x.s - tolerance) >= 0 && tdiff(bs, latest) <= 0) pick = own[k];
+      bit [31:0] latest = (x.kind == `KD_GT_RANGE ? x.e : x.s) + x.tol;
+      if (pick < 0 && tdiff(bs, x.s - x.tol) >= 0 && tdiff(bs, latest) <= 0) pick = own[k];
     end
     if (own.size() > 0) begin
       kd_expected x;
-      int unsigned tolerance;
       if (pick < 0) pick = own[0];
       else if (pick >= 2) outside_pair++;
       x = list[judged[pick]];
-      tolerance = own_tolerance(x);
       x.matched = 1;
       if (x.kind == `KD_GT_GATE) model.stat.match(link, record[`KD_B_USED], x.quanta, now);
-      if (tdiff(bs, x.s - tolerance) < 0) begin
+      if (tdiff(bs, x.s - x.tol) < 0) begin
         early++;
         model.bump(`KD_C_BURST_EARLY);
         model.add_miss(link, now);
-      end else if (tdiff(bs, (x.kind == `KD_GT_RANGE ? x.e : x.s) + tolerance) > 0) begin
+      end else if (tdiff(bs, (x.kind == `KD_GT_RANGE ? x.e : x.s) + x.tol) > 0) begin
         late++;
         model.bump(`KD_C_BURST_LATE);
         model.add_miss(link, now);

@@ -360,8 +360,8 @@ class kd_frame_model;
       if (tdiff(start, model.sei) < 0) begin
         error = $sformatf("start %0d before SEI %0d", start, model.sei);
       end else if (bounded && tdiff(start, bound) < 0) begin
-        error = $sformatf("start %0d before the spacing bound %0d (window ended %0d)", start, bound,
-                          model.spacing_ends[0]);
+        error = $sformatf("start %0d before the spacing bound %0d (reach %0d)", start, bound,
+                          model.spacing_reach_low[0]);
       end else if (start == model.sei && tdiff(model.sei, earliest) >= 0) begin
         w.start_by_sei = 1;
         // a follower moved past a full frame starts at SEI when SEI is later
@@ -406,7 +406,7 @@ class kd_frame_model;
     end
 
     // split_check enters the parts of a GATE window itself
-    if (w.kind != `KD_GT_GATE || error != "") model.spacing_enter(w.e, w);
+    if (w.kind != `KD_GT_GATE || error != "") model.spacing_enter(w, w.e);
     model.sei = w.e + o.laser_off + o.guard;
     model.tail_valid = w.kind == `KD_GT_GATE;
     model.tail_onu = w.onu;
@@ -480,7 +480,7 @@ class kd_frame_model;
                          w.parts[index].e, part_start, stop, w.grant);
       if (w.parts[index].more == last || w.parts[index].cont != (index > 0))
         return $sformatf("part %0d flags more %0d continued %0d", index, w.parts[index].more, w.parts[index].cont);
-      model.spacing_enter(stop, w);
+      model.spacing_enter(w, stop);
       if (last) break;
       if (left < room) short_parts++;
       left -= umin(left, room);

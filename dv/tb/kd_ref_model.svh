@@ -249,9 +249,8 @@ class kd_ref_model;
   // A cancelled window stays counted in the block but never shows on m_gate,
   // so for eight placements after one the bound held here can be lower than
   // the block's.
-  bit [31:0]       spacing_ends[$];    // ends of the last eight windows entered into the list
-  bit [31:0]       spacing_reach_low[$];   // their reaches R with the lowest candidate T
-  bit [31:0]       spacing_reach_high[$];  // and with the highest
+  bit [31:0]       spacing_reach_low[$];   // latest E + T up to each of the last eight windows, lowest T
+  bit [31:0]       spacing_reach_high[$];  // the same with the highest T that can apply
   int unsigned     spacing_loose;      // placements left whose bound may rest on an unseen window
   int unsigned     spacing_starts;     // leader starts set by the bound
   int unsigned     spacing_leaders;    // bundle candidates placed as leaders because of the bound
@@ -380,7 +379,6 @@ class kd_ref_model;
     sei = 0;
     tail_valid = 0;
     last_grant_valid = 0;
-    spacing_ends.delete();
     spacing_reach_low.delete();
     spacing_reach_high.delete();
     spacing_loose = 0;
@@ -698,7 +696,6 @@ class kd_ref_model;
     disc_open_leave.delete();
     sei = now + ((tdiff(sei, old_now) > 0) ? sei - old_now : 0);
     tail_valid = 0;
-    spacing_ends.delete();
     spacing_reach_low.delete();
     spacing_reach_high.delete();
     spacing_loose = 0;
@@ -1259,17 +1256,10 @@ class kd_ref_model;
   // SPACING BOUND
   // RX_TOLERANCE of the placement clock, which lies between the request's
   // intake and now. A commit that software has not yet seen land, or that
-  // landed after the intake, leaves two candidates. A GATE window is placed in
-  // the epoch of its request, which is known once the landing has been seen.
+  // landed after the intake, leaves two candidates.
   function void spacing_tolerance(kd_window w, output int unsigned low, output int unsigned high);
     low = gp(`KD_GP_RX_TOL);
     high = low;
-    if (w.request != null && !commit_open && landed &&
-        (w.request.epoch == epoch || w.request.epoch == (epoch + 255) % 256)) begin
-      if (w.request.epoch != epoch) low = gp_before[`KD_GP_RX_TOL];
-      high = low;
-      return;
-    end
     if (commit_open) begin
       low = umin(low, gp_shadow[`KD_GP_RX_TOL]);
       high = umax(high, gp_shadow[`KD_GP_RX_TOL]);
@@ -1287,36 +1277,30 @@ class kd_ref_model;
   function bit spacing_bound(kd_window w, output bit [31:0] low, output bit [31:0] high, output bit sure);
     int unsigned tolerance_low;
     int unsigned tolerance_high;
-    bit held = spacing_ends.size() >= 8 && tdiff(w.now_high, spacing_reach_high[0]) < (1 << 30);
+    bit held = spacing_reach_low.size() >= 8 && tdiff(w.now_high, spacing_reach_low[0]) < (1 << 30);
     spacing_tolerance(w, tolerance_low, tolerance_high);
-    low = spacing_ends.size() > 0 ? spacing_reach_low[0] + tolerance_low + 1 : 0;
-    high = spacing_ends.size() > 0 ? spacing_reach_high[0] + tolerance_high + 1 : 0;
+    low = spacing_reach_low.size() > 0 ? spacing_reach_low[0] + tolerance_low + 1 : 0;
+    high = spacing_reach_high.size() > 0 ? spacing_reach_high[0] + tolerance_high + 1 : 0;
     sure = spacing_loose == 0 && (!held || low == high);
     return held;
   endfunction
 
-  // The reach of a window is the latest E + T of it and of every window
-  // entered before it.
-  function void spacing_enter(bit [31:0] e, kd_window w = null);
-    int unsigned tolerance_low = gp(`KD_GP_RX_TOL);
-    int unsigned tolerance_high = tolerance_low;
-    bit [31:0] reach_low;
-    bit [31:0] reach_high;
-    if (w != null) spacing_tolerance(w, tolerance_low, tolerance_high);
-    reach_low = e + tolerance_low;
-    reach_high = e + tolerance_high;
-    if (spacing_ends.size() > 0 && tdiff(last_now, spacing_reach_high[$]) < (1 << 30)) begin
-      reach_low = tmax(reach_low, spacing_reach_low[$]);
-      reach_high = tmax(reach_high, spacing_reach_high[$]);
-    end
-    spacing_ends.push_back(e);
-    spacing_reach_low.push_back(reach_low);
-    spacing_reach_high.push_back(reach_high);
-    if (spacing_ends.size() > 8) begin
-      void'(spacing_ends.pop_front());
-      void'(spacing_reach_low.pop_front());
-      void'(spacing_reach_high.pop_front());
-    end
+  // Enters window w, or a part of it ending at e, with the reach E + T carried
+  // forward from the window before when that one reaches further.
+  function void spacing_enter(kd_window w, bit [31:0] e);
+    int unsigned tolerance_low;
+    int unsigned tolerance_high;
+    bit [31:0] low;
+    bit [31:0] high;
+    spacing_tolerance(w, tolerance_low, tolerance_high);
+    low = e + tolerance_low;
+    high = e + tolerance_high;
+    if (spacing_reach_low.size() > 0 && tdiff(spacing_reach_low[$], low) > 0) low = spacing_reach_low[$];
+    if (spacing_reach_high.size() > 0 && tdiff(spacing_reach_high[$], high) > 0) high = spacing_reach_high[$];
+    spacing_reach_low.push_back(low);
+    spacing_reach_high.push_back(high);
+    if (spacing_reach_low.size() > 8) void'(spacing_reach_low.pop_front());
+    if (spacing_reach_high.size() > 8) void'(spacing_reach_high.pop_front());
     if (spacing_loose > 0) spacing_loose--;
   endfunction
 
@@ -1372,7 +1356,7 @@ class kd_ref_model;
       else if (tdiff(w.s, sei) < 0)
         error = $sformatf("start %0d before SEI %0d", w.s, sei);
       else if (bounded && tdiff(w.s, bound) < 0)
-        error = $sformatf("start %0d before the spacing bound %0d (window ended %0d)", w.s, bound, spacing_ends[0]);
+        error = $sformatf("start %0d before the spacing bound %0d (reach %0d)", w.s, bound, spacing_reach_low[0]);
       else if (unseen_windows > 0 && tdiff(w.s, floor) > 0 && tdiff(w.s - w.rtt - lead, w.now_high) > slack) begin
         // space left by a cancelled window that was not reclaimed
         unseen_windows--;
@@ -1412,7 +1396,7 @@ class kd_ref_model;
     tail_valid = w.kind == `KD_GT_GATE;
     tail_onu = w.onu;
     tail_end = w.e;
-    spacing_enter(w.e, w);
+    spacing_enter(w, w.e);
     if (!w.bundle) begin
       leader_deadline = w.s - w.rtt - gp(`KD_GP_MAC_MARGIN);
       leader_presented = w.presented;

@@ -72,8 +72,7 @@ class kd_scoreboard;
   longint unsigned   map_ranging_clock[$];
 
   // SPACING
-  bit [31:0]         spaced_ends[$];   // ends of the last eight windows and parts checked since reset or load
-  bit [31:0]         spaced_reach[$];  // their reaches, latest E + T so far, with the lowest candidate T
+  bit [31:0]         spaced_reach[$];  // latest E + T up to each of the last eight windows and parts checked, lowest T
   int unsigned       spacing_checked;
 
   // SENT WINDOWS
@@ -145,7 +144,6 @@ class kd_scoreboard;
     early_presented.delete();
     early_clock.delete();
     sent.delete();
-    spaced_ends.delete();
     spaced_reach.delete();
     util_started = 0;
     bmon.reset();
@@ -743,7 +741,6 @@ class kd_scoreboard;
     // loaded time first, which would retire them all.
     step(now, 1, 0);
     model.time_load(now, presented_link, old_now);
-    spaced_ends.delete();
     spaced_reach.delete();
     bmon.time_load();
     load_seen = 1;
@@ -787,26 +784,22 @@ class kd_scoreboard;
       check_window(waiting.pop_front());
   endfunction
 
-  // Every window and part m has S_m - T_m later than E_n + T_n of every
-  // window n eight or more places before it, T being the RX_TOLERANCE of each
-  // one's own placement. Only a breach under every candidate T is an error.
+  // Every window and part m starts with S_m - T_m later than E_n + T_n of every
+  // window n eight or more places before it, each T the RX_TOLERANCE of its own
+  // placement, taken at the lowest value that can apply.
   function void check_spacing(kd_window w, bit [31:0] s, bit [31:0] e);
     int unsigned low;
     int unsigned high;
     bit [31:0] reach;
     model.spacing_tolerance(w, low, high);
     spacing_checked++;
-    if (spaced_ends.size() == 8 && tdiff(s - low, spaced_reach[0]) <= 0)
-      tb_error($sformatf("type %0d window of link %0d at %0d, T %0d, starts within reach %0d of the window eight before (end %0d)",
-                         w.kind, w.link, s, low, spaced_reach[0], spaced_ends[0]));
+    if (spaced_reach.size() == 8 && tdiff(s - low, spaced_reach[0]) <= 0)
+      tb_error($sformatf("type %0d window of link %0d at %0d starts within its RX_TOLERANCE (%0d) of the reach %0d eight windows before",
+                         w.kind, w.link, s, low, spaced_reach[0]));
     reach = e + low;
-    if (spaced_reach.size() > 0) reach = tmax(reach, spaced_reach[$]);
-    spaced_ends.push_back(e);
+    if (spaced_reach.size() > 0 && tdiff(spaced_reach[$], reach) > 0) reach = spaced_reach[$];
     spaced_reach.push_back(reach);
-    if (spaced_ends.size() > 8) begin
-      void'(spaced_ends.pop_front());
-      void'(spaced_reach.pop_front());
-    end
+    if (spaced_reach.size() > 8) void'(spaced_reach.pop_front());
   endfunction
 
   function void check_window(kd_window w);

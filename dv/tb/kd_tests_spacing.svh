@@ -23,6 +23,9 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
   int unsigned moved_at[int];      // segments moved, by the T of their window
   kd_expected  moved_windows[$];   // the latest moved segments and their windows
   kd_upstream  moved_items[$];
+  bit          changing;           // a commit of RX_TOLERANCE is on its way
+  bit [31:0]   settled_by;         // and every window seen before this may carry the older value
+  int unsigned smaller;            // the smaller of the two values
   int unsigned moved_mixed[int];   // of those, sent while a window of another T was listed
   kd_upstream  unsent_items[$];    // moved segments not yet sent, and the T of their windows
   int unsigned unsent_tolerance[$];
@@ -88,7 +91,7 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
 
   function bit mixed_list(int unsigned tolerance);
     foreach (env.scoreboard.bmon.list[i])
-      if (env.scoreboard.bmon.own_tolerance(env.scoreboard.bmon.list[i]) != tolerance) return 1;
+      if (env.scoreboard.bmon.list[i].tol != tolerance) return 1;
     return 0;
   endfunction
 
@@ -130,10 +133,11 @@ class kd_test_bmon_spacing extends kd_test_disc_base;
         int limit = shift_edge;
         int shift;
         if (own_edges && windows[k] != null) begin
-          limit = env.scoreboard.bmon.own_tolerance(windows[k]);
-          moved_at[limit]++;
+          // T is uncertain for a window seen around a landing, so its segment keeps to the smaller value
+          limit = (changing || tdiff(env.tb.now, settled_by) < 0) ? int'(umin(windows[k].tol, smaller)) : windows[k].tol;
+          moved_at[windows[k].tol]++;
           unsent_items.push_back(moved[k]);
-          unsent_tolerance.push_back(limit);
+          unsent_tolerance.push_back(windows[k].tol);
         end
         shift = (limit > 0) ? limit - int'(rng.range(0, 2)) : 0;
         if (limit > 0 && shift == limit) edge_shifts++;
@@ -299,6 +303,9 @@ class kd_test_bmon_spacing_raise extends kd_test_bmon_spacing;
 
   // Unmatched old windows a little ahead, each with an old window eight
   // places later that starts within reach of it under the wider value
+  // A window seen around the landing carries the value active when it was
+  // seen, which may be the newer one. Such a pair is still a pair of old
+  // windows, because the spacing rule keeps every other mix of values apart.
   function int pick_hazards(int unsigned old_value, int unsigned new_value);
     kd_bmon_model bmon = env.scoreboard.bmon;
     int unsigned wide = 32'(umax(old_value, new_value));
@@ -310,8 +317,7 @@ class kd_test_bmon_spacing_raise extends kd_test_bmon_spacing;
       kd_upstream early;
       if (x.kind != `KD_GT_GATE || y.kind != `KD_GT_GATE || x.matched || y.matched) continue;
       if (tdiff(x.s, env.tb.now + 40) < 0 || x.link == y.link) continue;
-      if (bmon.own_tolerance(x) != old_value || x.tolerance_high != old_value) continue;
-      if (bmon.own_tolerance(y) != old_value || y.tolerance_high != old_value) continue;
+      if (x.tol != old_value || y.tol != old_value) continue;
       if (tdiff(y.s - old_value, x.e + wide) > 0) continue;
       if (x.link inside {links_used} || y.link inside {links_used}) continue;
       lost = take_queued(x);
@@ -375,15 +381,21 @@ class kd_test_bmon_spacing_raise extends kd_test_bmon_spacing;
     env.mac.burst_hold = 0;
     env.clocks(2_000);
 
+    smaller = 32'(umin(old_value, value));
+    changing = 1;
     sw.set_param(`KD_GP_RX_TOL, value);
     commit_ok();
-    if (hazards && pick_hazards(old_value, value) == 0) tb_error($sformatf("%s: no lost window could hide a later one", label));
+    changing = 0;
+    // a request accepted before the landing can be seen after it
+    settled_by = env.tb.now + model.gp(`KD_GP_GATE_LEAD) + 200;
+    if (hazards && pick_hazards(old_value, value) == 0)
+      tb_error($sformatf("%s: no lost window could hide a later one", label));
 
     // every window of the old value retires
     do begin
       old_left = 0;
       foreach (env.scoreboard.bmon.list[i])
-        if (env.scoreboard.bmon.own_tolerance(env.scoreboard.bmon.list[i]) == old_value) begin
+        if (env.scoreboard.bmon.list[i].tol == old_value) begin
           old_left = 1;
           retired_by = env.scoreboard.bmon.list[i].e + model.gp(`KD_GP_MISS_TMO) + 200;
         end
@@ -395,10 +407,10 @@ class kd_test_bmon_spacing_raise extends kd_test_bmon_spacing;
     if (dropped_total != lose.size())
       tb_error($sformatf("%s: %0d segments lost, %0d windows picked", label, dropped_total, lose.size()));
     check_quiet(label, ok_from, sent_from, miss_from);
-    tb_info($sformatf("%s: %0d and %0d segments moved at T %0d and %0d, %0d and %0d of them beside a window of the other T, %0d lost, %0d T lookups unsure",
+    tb_info($sformatf("%s: %0d and %0d segments moved at T %0d and %0d, %0d and %0d of them beside a window of the other T, %0d lost, %0d windows of unsure T",
                       label, moved_at.exists(old_value) ? moved_at[old_value] : 0, moved_at.exists(value) ? moved_at[value] : 0,
                       old_value, value, moved_mixed.exists(old_value) ? moved_mixed[old_value] : 0,
-                      moved_mixed.exists(value) ? moved_mixed[value] : 0, dropped_total, env.scoreboard.bmon.unsure));
+                      moved_mixed.exists(value) ? moved_mixed[value] : 0, dropped_total, env.scoreboard.bmon.tolerance_unsure));
     if (!moved_mixed.exists(old_value) || !moved_mixed.exists(value))
       tb_error($sformatf("%s: no segment of one value was judged while windows of the other were listed", label));
     lose.delete();
