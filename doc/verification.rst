@@ -509,6 +509,21 @@ Discovery and ranging
        cycle its links can have (3,674 TQ with every link bundled, 4,864 TQ
        with none; the bring-up leaves windows in ranging order, so seed 302
        bundles 74 links and gives 4,346 TQ, as the model's cycle openings do)
+   * - ``commit_at_register``
+     - 40 silent links and one ranged link whose ONU leaves its ranging GATEs
+       unanswered. Commits that change the ranged ONU's overheads,
+       ``RX_TOLERANCE``, ``RTT_MIN`` and ``RTT_MAX`` land clock by clock across
+       the next attempt's ONU word read, REGISTER record and ranging request,
+       and in two trials while the GATE queue is held full so the REGISTER
+       record waits for the timeline
+     - every ranging window against the value set of its REGISTER, the four
+       invariants, the link ranged at the end (cover ``c_commit_before_range``,
+       ``c_onu_read_again``)
+   * - ``disc_drop_sweep``
+     - twelve silent links, a REGISTER_REQ outside every open discovery window
+       and a train of six REPORTs outside their windows, 0 to 6 clocks apart
+       in both orders
+     - seven ``DROP_WINDOW`` per train and ``REG_REQ`` against the model
    * - ``commit_in_ranging``
      - commits stepping ``RTT_MAX``, ``RX_TOLERANCE``, ``MISS_TIMEOUT`` and
        ONU overheads during attempts with NACKs, time-outs, late ACKs and
@@ -540,10 +555,14 @@ Spacing bound
      - ``BURST_OK`` equal to bursts sent, ``BURST_MISS`` to those lost, no
        rogue alarm, the bound ends a bundle in each run
    * - ``bmon_spacing_raise``
-     - as ``bmon_spacing``, then ``RX_TOLERANCE`` raised to 12 with on-time
-       bursts until the old windows retire, then 10 to 12 TQ off
-     - the same counts at the new tolerance, every window judged with its own
-       tolerance in the burst monitor model
+     - as ``bmon_spacing``, then ``RX_TOLERANCE`` raised from 8 to 12 under
+       traffic and later lowered back, each segment moved up to its own
+       window's ``T`` while windows of both values are listed. Right after the
+       raise one old window is lost and the old window eight places later is
+       sent exactly 8 TQ early
+     - ``BURST_OK`` equal to the segments sent, ``BURST_MISS`` to the one
+       lost, no rogue alarm, no blocked ONU, the other burst counters against
+       the model (fails on a burst monitor that judges with the active value)
 
 ``bmon_spacing`` also runs with all 254 free links on ONU 0 when
 ``+SPACING_LINKS=254`` is given.
