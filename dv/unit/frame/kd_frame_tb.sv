@@ -503,6 +503,7 @@ module kd_frame_tb;
   bit m_write_valid = 0;
   tq_t m_write;  // furthest frame that holds a part
   tq_t m_ends[$];  // ends of the last eight parts announced since reset or load
+  tq_t m_reaches[$];  // latest E + T up to each of those parts
 
   bit m_flight = 0;
   request_t m_req;
@@ -542,10 +543,10 @@ module kd_frame_tb;
   bit order_due = 0;
   tq_t order_bound;
 
-  // Spacing bound from the oldest of the last eight ends.
+  // Spacing bound from the reach of the part eight places back.
   function automatic bit bound_of(output tq_t bound);
-    if (m_ends.size() < 8) return 0;
-    bound = m_ends[0] + 2 * tq_t'(tolerance) + 1;
+    if (m_reaches.size() < 8) return 0;
+    bound = m_reaches[0] + tq_t'(tolerance) + 1;
     return 1;
   endfunction
 
@@ -674,6 +675,7 @@ module kd_frame_tb;
     m_tail_valid = 0;
     m_write_valid = 0;
     m_ends.delete();
+    m_reaches.delete();
     if (m_flight && !is_message(m_req.kind)) begin
       if (m_part > 0 || m_pw_expect.size() > 0) n_loads_mid++;
       m_part = 0;
@@ -755,6 +757,7 @@ module kd_frame_tb;
     pw[`KD_PW_END] = p.stop;
     pw[`KD_PW_GRANT] = 24'(p.data);
     pw[`KD_PW_MORE] = p.more;
+    pw[`KD_PW_TOL] = tolerance;
     m_pw_expect.push_back(pw);
     m_pw_last.push_back(!p.more);
     // SEI moves up with every part handed over.
@@ -773,6 +776,7 @@ module kd_frame_tb;
     bit [`KD_PW_W-1:0] want;
     bit last;
     bit [`KD_PW_W-1:0] window;
+    tq_t reach;
     if (m_pw_expect.size() == 0) begin
       fail("placed window announced that no part explains");
       return;
@@ -782,6 +786,10 @@ module kd_frame_tb;
     if (seen !== want) fail($sformatf("pw %h expected %h", seen, want));
     m_ends.push_back(seen[`KD_PW_END]);
     if (m_ends.size() > 8) void'(m_ends.pop_front());
+    reach = want[`KD_PW_END] + tq_t'(want[`KD_PW_TOL]);
+    if (m_reaches.size() > 0 && !later(reach, m_reaches[$])) reach = m_reaches[$];
+    m_reaches.push_back(reach);
+    if (m_reaches.size() > 8) void'(m_reaches.pop_front());
     announced.push_back(seen);
     if (lw !== last) fail("link window write not exactly with the last part");
     window = want;
@@ -1303,17 +1311,16 @@ module kd_frame_tb;
           fail($sformatf("%0d ends held before the split window, expected 7", m_ends.size()));
           break;
         end
-        oldest = m_ends[0];
+        oldest = m_reaches[0];
         last_end = m_ends[6];
         x = frame_start_of(frame_of(last_end)) + frame_len_of(frame_of(last_end));
         gap = x - last_end;
         target = (round == 0) ? x + `KD_FRAME_LEN_MIN - 2 : x + 50;
-        if ((target - oldest) % 2 == 0) target -= 1;
         if (gap < 3) begin
           fail($sformatf("split window would start %0d TQ before the frame end", gap));
           break;
         end
-        tolerance = 16'((target - oldest - 1) / 2);
+        tolerance = 16'(target - oldest - 1);
         set_params();
         r = plain_grant();
         r.onu = 7'd11;
