@@ -683,8 +683,9 @@ reset the unit in mid-traffic. A bench prints
    * - ``frame``
      - the frame timer and kd_tl's framed placement with grid changes,
        discovery windows over 210 frames and time loads
-     - parts against the placement rules, search within
-       ``KD_TL_SEARCH_MAX``, order across loads, ``MAP_FULL`` moves
+     - parts against the placement rules, spacing bound from the reach
+       E + T eight parts back, search within ``KD_TL_SEARCH_MAX``, order
+       across loads, ``MAP_FULL`` moves
    * - ``map``
      - parts up to 150 frames ahead, full store, close and message queues,
        stalls, time loads, wraps
@@ -1095,7 +1096,7 @@ flipped:
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line faults planted on purpose in copies of
+``dv/mutants.tsv`` holds 38 one-line faults planted on purpose in copies of
 the RTL. Each row gives the id, unit, file, line, operator, old text, new
 text, the test that must catch it (``unit:<bench>``, ``<test>:<seed>`` or
 ``frame:<test>:<seed>``) and its status. ``scripts/mutant_draw`` drew the
@@ -1104,7 +1105,10 @@ in control logic, and picked each fault from a fixed list of operators. The
 table was committed before any run. A row leaves only if it does not build or
 its line is gone, and later draws only add rows. A survivor gets a new test
 or is shown equivalent with eqy or mcy, and at most two rows may be waived,
-each with a reason.
+each with a reason. A second draw added two rows each for kd_rpt, kd_bmon,
+kd_tl and kd_disc (m034 to m041) after the discovery-window table, the
+ranging defer, the window cache, the frame search, the spacing ring and the
+intake's re-poll wait had landed.
 
 ``make mutants`` applies each row of the units in ``MUTANT_UNITS`` to a copy
 of ``rtl/`` and runs its test on a build without coverage
@@ -1118,13 +1122,19 @@ file of a bench keeps its own object, and ``scripts/tidy_verilated`` sorts
 the symbol table's include list, which Verilator 5.052 does not always write
 in the same order, so a mutant build does not miss the cache on every file.
 
-=====================  ========  ======  =====================================
-target                 killed    waived  note
-=====================  ========  ======  =====================================
-``make mutants``       29        1       m029 waived as equivalent (both
-                                         branches load one value into
-                                         ``s3_tier_reg`` when the sums match)
-=====================  ========  ======  =====================================
+======================  ========  ======  =====================================
+target                  killed    waived  note
+======================  ========  ======  =====================================
+``make mutants``        29        1       m029 waived as equivalent (both
+                                          branches load one value into
+                                          ``s3_tier_reg`` when the sums match)
+``scripts/mutant_run``  8         0       m034 to m041 only
+======================  ========  ======  =====================================
+
+m038 breaks the move-on decision of kd_tl_part, which only the framed
+timeline uses. The kd_tl bench builds kd_tl with ``FRAMED=0`` and passed with
+it, so the row runs on the kd_frame bench, where the checker
+``a_hold_bounded`` fails.
 
 Gate-level check
 ----------------

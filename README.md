@@ -147,4 +147,3 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - The 48-bit statistics counters saturate only in the kd_stat bench, because the top-level tests cannot reach 2^48 quanta.
 - The reference model checks a few grants within two outcomes, because it cannot see some internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and it keeps cancelled GATEs out of its expected-window list.
 - The reference model takes every re-poll released by an enable at once without interleaving REPORTs of unserved links, which is harmless only while those re-polls carry no demand.
-- The open discovery-window table, the burst monitor's window cache, the frame search, the spacing ring and the intake's wait for re-polls carry no mutant row, because no row has been drawn since they were added (`make mutants` killed 29 rows and waived m029 as equivalent).
