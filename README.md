@@ -110,7 +110,7 @@ The limited-mode and P2 sweeps of the reference paper's section IV.C, measured b
 
 The P2 knee measures 0.043 against 0.037 from equation (22), from only two points below it. Below the knee the weighted-mode cycle of the backlogged link is about 19 TQ longer than the paper's, which alone moves the threshold to 0.042.
 
-Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt and kd_tl rows are from the present RTL and the other rows from earlier RTL of their units. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`), with its worst path from `u_search` to `s_op_ready` and +1.411 ns register to register, and the architecture notes (Synthesis) break it down.
+Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt, kd_tl, kd_disc and kd_bmon rows are from the present RTL, and the other rows from RTL of their units before the last read-through, which changed comments, names and a few dead signals. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`), with its worst path from `u_search` to `s_op_ready` and +1.411 ns register to register, and the architecture notes (Synthesis) break it down.
 
 | unit | cells | macros | area (µm²) | worst setup slack (ns) |
 | --- | --- | --- | --- | --- |
@@ -124,7 +124,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 | kd_map | 16,891 | 16 | 6,658 | +0.867 |
 | kd_frame | 2,793 | 0 | 356 | +0.732 |
 | kd_disc | 17,047 | 0 | 2,223 | +0.555 |
-| kd_bmon | 54,520 | 10 | 9,482 | +0.901 |
+| kd_bmon | 57,270 | 14 | 10,966 | +0.750 |
 | kd_cfg | 12,717 | 0 | 1,610 | +0.514 |
 | kd_stat | 12,498 | 12 | 4,988 | +1.158 |
 
