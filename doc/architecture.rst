@@ -1304,7 +1304,9 @@ the clock. Inside the block most of these ports meet registers of the
 neighbouring unit, so the unit figures are a lower bound. The epoch field of
 kd_disc's own records comes from a register, so that ``epoch`` does not run
 through kd_disc to its outputs. This is safe because kd_tl takes the bank of
-``s_disc`` requests from its own ``epoch`` input.
+``s_disc`` requests from its own ``epoch`` input. The register holds while a
+record waits for kd_tl, so a commit that lands during the wait leaves the
+offered record unchanged.
 
 kd_fair is the largest unit. With its submodules kept
 (``make synth SYN_TOP=kd_fair SYN_HIER=1``) the cells fall as follows:

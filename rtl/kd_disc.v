@@ -350,12 +350,15 @@ module kd_disc #(
   // GRANT REQUESTS
   // kd_tl takes the parameter bank of these records from its own epoch input and
   // reads no epoch from them. Their epoch field therefore comes from a register,
-  // which keeps the epoch port off m_grant_data.
+  // which keeps the epoch port off m_grant_data. The register holds while a
+  // record waits for kd_tl, because a commit may land during the wait.
   reg [`KD_EPOCH_W-1:0] rec_epoch_reg;
   reg [`KD_GR_W-1:0] grant_word;
 
   always @(posedge clk) begin
-    rec_epoch_reg <= epoch;
+    if (!m_grant_valid || m_grant_ready) begin
+      rec_epoch_reg <= epoch;
+    end
   end
 
   always @(*) begin
