@@ -28,13 +28,13 @@ The ports, records and registers are specified in `doc/interface.rst`. `doc/arch
 
 Both builds share every unit except the last stage. `kd_core` holds the shared units and their wiring. The polling build is `kd_top_poll` (file list `rtl/kd_poll.f`) and the framed build `kd_top_frame` (`rtl/kd_frame.f`).
 
-- REPORT intake with state, LLID, token, window and drift checks, bytes-to-quanta conversion, drop counters, per-link re-poll entries and polling-cycle tracking.
+- REPORT intake with state, LLID, token, window and drift checks, `CTRL.ENABLE` judged at each REPORT's transfer, bytes-to-quanta conversion, drop counters, per-link re-poll entries and polling-cycle tracking.
 - Limited mode `max(min(R, GMAX), MIN_GRANT)`, weighted max-min mode (the reference paper's P2 generalized to per-link weights) and tiered SLA mode (fixed, then assured, then the weighted max-min excess up to each peak, with the minimum grant for every active link).
 - A 256-entry level table ordered by demand level with running prefix sums, searched four ways per step, with each link's remainder carried and every grant capped by the per-cycle budget ledger.
 - The grant timeline of the reference paper's Table I with per-ONU overheads, one guard for bundled links of one ONU, transmit deadlines, the lookahead limit, the overlap guard, the spacing bound the burst monitor relies on, reclaim of a cancelled last window, and time loads that keep SEI's distance ahead of `now`.
 - Polling build: the deadline-ordered GATE queue with cancellation at the deadline and withholding of a blocked ONU's GATEs.
 - Framed build: the frame timer with committed frame-length changes, placement up to the lookahead with the frame found in at most 100 clocks, splitting at frame ends, 256 windows per map, and a 512-part window store that sends each map `MAP_LEAD` before its frame.
-- Burst monitoring against a 512-entry expected-window list with on-time, early, late, missing and rogue outcomes, miss counts, quarantine and reranging, and the rogue-ONU alarm with a block that software clears.
+- Burst monitoring against a 512-entry expected-window list, each window judged with the `RX_TOLERANCE` of its placement, with on-time, early, late, missing and rogue outcomes, miss counts, quarantine and reranging, and the rogue-ONU alarm with a block that software clears.
 - Per-link granted, used and wasted quanta in 48-bit counters, the polling cycle time and the granted and used utilization over a software-set interval.
 - Shadow and active parameters, link and ONU tables in two banks, commits with every validation check, and re-derivation at the commit point of only the level-table entries whose key changes.
 - Link add through ranging with retries and random backoff, link removal through drain and DEREGISTER, and discovery windows with collision backoff and up to eight open windows.
@@ -130,16 +130,20 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- `make ci` misses its time limits, because it needs about 17,000 CPU s (the last `bash .ci/run`, with `make mutants` run alone), about 140 minutes on two cores against 90 and about 40 minutes on eight against the aim of 30, most of it in ten 256-link tests and the framed tests that range their links one at a time.
-- In weighted and tiered mode, REPORTs held at a commit that re-derives more than about six links miss the 96-clock target (124 clocks for 16 links, 919 for 256 in `commit_hold` and `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link and these modes read the level. Limited mode meets it at every commit size.
-- `frame:time_load_presented` is xfail, because it found no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`, so that case of DR-21 is shown only in the kd_frame bench.
-- Four cover points are waived in `dv/coverage_waivers.txt`, `c_place_at_load` because the ports cannot reach it, and `c_window_deferred`, `c_commit_before_range` and `c_onu_read_again` because `disc_overlap_windows` and `commit_in_ranging` aim at them and have not reached them.
+- CI misses its time limits: CI_FIGURES
+- In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link and these modes read the level. Limited mode meets it at every commit size.
+- After a restart, a REPORT that waits in the intake for the re-polls of unserved links, and every REPORT behind it, can miss the 96-clock target. No test measures that latency, so no figure is given.
+- A variant that sent the re-derivation table requests back to back (103 clocks for 16 links, 581 for 256) failed `ledger_binds_tiered` and `reconfig_weighted` in an earlier round, and a later variant built to reproduce it passed both, so the cause of those failures is not known.
+- `frame:time_load_presented` is xfail after three attempts, because its stimulus found no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`, so that case of DR-21 is shown only in the kd_frame bench.
+- Two cover points are waived in `dv/coverage_waivers.txt`: `c_place_at_load`, which the ports cannot reach, and `c_window_deferred`, which `disc_drop_sweep` and `disc_overlap_windows` do not reach and which is not shown unreachable (only a REPORT decided four clocks late after a window re-read could meet it).
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound, and its shift check reads 0.0034 against 0.004.
 - The kd_tl proof is bounded at 16 steps (two placements), because deeper runs with `abc pdr`, `abc bmc3` and `smtbmc bitwuzla` did not finish, so an overlap against a window restored by a reclaim after a third placement is left to simulation.
-- `make pnr` has passed only kd_frame and kd_cfg, because detailed routing of a unit of about 15,000 cells needs 6.3 to 8.3 GB and only one unit fits at a time (the furthest stage of each other unit is in the architecture notes, Layout).
-- Both whole builds meet 3.0 ns only before placement, because neither has been placed.
-- `make gls` runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
-- After a commit that raises `RX_TOLERANCE`, windows already in the expected-window list keep the older spacing until they retire, so an on-time burst far from its start can count as a miss or raise a rogue alarm, and `bmon_spacing_raise` does not test that transition.
+- `make pnr` has passed only kd_frame and kd_cfg, both in an earlier round. PNR_FIGURES
+- Both whole builds were synthesized before this round's changes to kd_rpt, kd_tl, kd_bmon and kd_disc and meet 3.0 ns only before placement, because neither has been placed. The units changed since were synthesized alone (unit sizes above).
+- `make gls` was last run before this round's RTL changes, and it runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
+- kd_frame registers `MAP_LEAD + FRAME_LEN`, so a start of the timer or a time load in the first clock after a commit that changes either value places frame C with the old sum. This was found by reading the RTL, and no test reaches that clock.
+- kd_disc_win adds the `RX_TOLERANCE` of the clock in which it takes a discovery window's placed-window record, up to two clocks after the placement clock that the specification names, so a commit landing in between gives the open-window table the newer value. This was found by reading the RTL and is not tested.
+- After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, and the link continues through the window's RETIRE re-poll, as the specification states.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
 - The 48-bit statistics counters saturate only in the kd_stat bench, because the top-level tests cannot reach 2^48 quanta.
 - The reference model checks a few grants within two outcomes, because it cannot see some internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and it keeps cancelled GATEs out of its expected-window list.
