@@ -871,12 +871,16 @@ code. The waivers are:
 * ``c_place_at_load`` of kd_disc_win, which the ports cannot reach, because
   kd_tl offers no placed window in a load clock and the load reaches
   kd_disc_win one clock late (``disc_place_at_load`` sweeps for it),
-* ``c_window_deferred`` of kd_disc_rec, which none of the 14 pairs of
-  ``disc_overlap_windows`` reached,
-* ``c_commit_before_range`` and ``c_onu_read_again`` of kd_disc, which
-  ``commit_in_ranging`` aims at and did not reach in the coverage run.
+* ``c_window_deferred`` of kd_disc_rec, a REGISTER_REQ's ``DROP_WINDOW``
+  owed in a clock in which the intake strobes the counter too. A
+  REGISTER_REQ's drop comes two clocks sooner after its transfer than a
+  REPORT's strobe, and ``s_rpt`` records are taken at least two clocks apart,
+  so no plain strobe lands in the one clock in which the drop is owed. Only a
+  REPORT decided four clocks late after a window re-read could, and no test
+  drives one, so this waiver is a known issue.
 
-The last three are known issues, because a test could reach them.
+``c_commit_before_range`` and ``c_onu_read_again`` of kd_disc are reached by
+``commit_at_register`` and are no longer waived.
 
 Cover points
 ~~~~~~~~~~~~
