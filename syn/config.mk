@@ -66,3 +66,11 @@ export PLACE_PINS_ARGS   = -min_distance $(KD_PIN_SPACING) -min_distance_in_trac
 # The reset net has no buffer tree until placement, so floorplan repair leaves its paths out.
 export PRE_FLOORPLAN_TCL  = $(KD_ROOT)/syn/pre_floorplan.tcl
 export POST_FLOORPLAN_TCL = $(KD_ROOT)/syn/reset_timed.tcl
+
+# M2 CAPACITY
+# Global routing fills M2 first, and M2 takes most of the detailed-route violations in ASAP7
+# (end-of-line keepout against the cell pin stubs). The global router is offered a fifth of
+# its tracks instead of the platform's three quarters, so long horizontal runs go to M4 and
+# M2 is left to pin access.
+export KD_M2_ADJUSTMENT    ?= 0.8
+export PRE_GLOBAL_ROUTE_TCL = $(KD_ROOT)/syn/pre_global_route.tcl
