@@ -67,6 +67,12 @@ export PLACE_PINS_ARGS   = -min_distance $(KD_PIN_SPACING) -min_distance_in_trac
 export PRE_FLOORPLAN_TCL  = $(KD_ROOT)/syn/pre_floorplan.tcl
 export POST_FLOORPLAN_TCL = $(KD_ROOT)/syn/reset_timed.tcl
 
+# HOLD MARGIN
+# Hold is repaired 25 ps past zero. Repair at zero left kd_map's register file address pins
+# up to 12 ps short at BC once the routed parasitics were read, because the macro clock pin
+# lands 45 ps after the launching flops.
+export HOLD_SLACK_MARGIN ?= 25
+
 # M2 CAPACITY
 # Global routing fills M2 first, and M2 takes most of the detailed-route violations in ASAP7
 # (end-of-line keepout against the cell pin stubs). The global router is offered a fifth of

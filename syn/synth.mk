@@ -47,11 +47,12 @@ PNR_PINS_VER_kd_disc = M3 M5 M7
 PNR_PINS_VER_kd_tl   = M3 M5 M7
 PNR_PINS_VER_kd_rpt  = M3 M5 M7
 
-# M2 CAPACITY
-# kd_frame and kd_cfg keep the platform's M2 capacity for global routing, which they passed
-# with, until they are laid out again with the lower one.
-PNR_M2_kd_frame = 0.25
-PNR_M2_kd_cfg   = 0.25
+# SETTINGS OF THE PASSED UNITS
+# kd_frame and kd_cfg keep the platform's M2 capacity for global routing and the hold repair
+# at zero, which they passed with, until they are laid out again with the shared settings.
+PNR_PASSED_VARS    = KD_M2_ADJUSTMENT=0.25 HOLD_SLACK_MARGIN=0
+PNR_VARS_kd_frame  = $(PNR_PASSED_VARS)
+PNR_VARS_kd_cfg    = $(PNR_PASSED_VARS)
 
 # The flow's own make must not see this Makefile's flags or overrides.
 syn_flow = cd $(SYN_WORK) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp \
@@ -101,7 +102,7 @@ define pnr_unit
   $(call syn_flow,$(1)) FLOW_VARIANT=reduced "VERILOG_TOP_PARAMS=$(PNR_PARAMS_$(1))" \
     "VERILOG_DEFINES=-DKD_ASAP7 $(PNR_DEFINES_$(1))" \
     $(if $(PNR_PINS_VER_$(1)),"KD_PIN_LAYERS_VER=$(PNR_PINS_VER_$(1))") \
-    $(if $(PNR_M2_$(1)),"KD_M2_ADJUSTMENT=$(PNR_M2_$(1))") finish \
+    $(PNR_VARS_$(1)) finish \
     >> $(SYN_WORK)/$(1)_pnr.log 2>&1 && \
   $(call syn_report,$(1)) FLOW_VARIANT=reduced KD_STAGE=final \
     KD_REPORT=$(SYN_WORK)/$(1)_pnr.rpt >> $(SYN_WORK)/$(1)_pnr.log 2>&1; \
