@@ -1387,6 +1387,18 @@ kd_tl and kd_rpt also take vertical pins on M3, which cuts the core side of
 a pin-limited unit by a third. A unit whose logic sets the core keeps 40%
 utilization.
 
+Most detailed-route violations on ASAP7 sit on M2 (end-of-line keep-out,
+spacing), where the global router first puts long horizontal runs while M4
+to M7 stay under 12% used. ``syn/pre_global_route.tcl`` therefore offers the
+global router a fifth of the M2 tracks (``KD_M2_ADJUSTMENT`` 0.8 against the
+platform's 0.25), so long runs go to M4 and M2 is left to pin access. On the
+same kd_map placement this cut the violations after the first iteration from
+3,445 to 2,616 and the route then converged to zero. Hold is repaired with a
+25 ps margin (``HOLD_SLACK_MARGIN``), because the clock pin of a RAM macro
+arrives late and its hold time is 50 ps, and repair without margin on
+estimated wiring left kd_map 12 ps short at BC after routing. kd_frame and
+kd_cfg keep the settings they passed with.
+
 Two units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps:
 
 .. list-table::
@@ -1438,16 +1450,20 @@ cells. The other units have not passed. The furthest stage each reached is:
        detailed-route iteration when stopped
    * - kd_tl
      - default
-     - global route without overflow (pins on M3, M5 and M7), 3,700
-       violations after the first detailed-route iteration with pins on M4,
-       M5 and M7
+     - pins on M3, M5 and M7 and the M2 adjustment: 3,225 violations after
+       the first detailed-route iteration, 2,316 at half of the second when
+       stopped for memory
    * - kd_gq
      - ``DEPTH`` 16
-     - global route without overflow, stopped in the first detailed-route
-       iteration
+     - global route without overflow (M2 demand a third of the unadjusted
+       run), not taken into detailed routing
    * - kd_map
      - ``STORE`` 128
-     - global route without overflow
+     - with the M2 adjustment, continued from the clock-tree result of a
+       ``make pnr`` run: 17,607 nets routed, 0 violations, setup +727.0 ps
+       (WC) and +949.2 ps (BC), hold +41.5 ps (WC) and -12.2 ps (BC) on the
+       address pins of one register-file macro, 17,158 cells, 3,440.6 um2.
+       The hold margin above was set after this run and has not been run
    * - kd_ctx
      - ``NLINK`` 64, ``NONU`` 32, ``KD_RAM_FLOP_BITS`` 1024
      - global route with 41 congested spots, most beside the RAM macros
@@ -1462,8 +1478,8 @@ cells. The other units have not passed. The furthest stage each reached is:
      - ``NLINK`` 16
      - not run
 
-Detailed routing of a unit of about 15,000 cells (kd_disc, kd_tl) needs 6.3
-to 8.3 GB on one thread, so only one unit fits in detailed routing at a time
-within the 10 GB allowed to layout runs. kd_reg and kd_alloc stay near 36,000
+Detailed routing of a unit of about 15,000 cells (kd_map, kd_tl) needs about
+6.5 GB and close to two hours on the shared machine, so only one unit fits in
+detailed routing at a time within the memory left to layout runs. kd_reg and kd_alloc stay near 36,000
 cells at 32 links and kd_fair near 60,000 at its smallest table of 16
 entries, because most of their logic does not follow the link count.

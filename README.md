@@ -138,7 +138,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - Two cover points are waived in `dv/coverage_waivers.txt`: `c_place_at_load`, which the ports cannot reach, and `c_window_deferred`, which `disc_drop_sweep` and `disc_overlap_windows` do not reach and which is not shown unreachable (only a REPORT decided four clocks late after a window re-read could meet it).
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound, and its shift check reads 0.0034 against 0.004.
 - The kd_tl proof is bounded at 16 steps (two placements), because deeper runs with `abc pdr`, `abc bmc3` and `smtbmc bitwuzla` did not finish, so an overlap against a window restored by a reclaim after a third placement is left to simulation.
-- `make pnr` has passed only kd_frame and kd_cfg, both in an earlier round. PNR_FIGURES
+- `make pnr` has passed only kd_frame and kd_cfg, both in an earlier round. kd_map (128-window store), continued from the clock-tree result of a `make pnr` run with global routing offered a fifth of the M2 tracks, routed every net with no violation and met setup at both corners, but missed hold at BC by 12.2 ps on the address pins of one register-file macro; the 25 ps hold margin set for that has not been run. kd_tl stopped at 2,316 violations in its second detailed-route iteration, kd_gq has not reached detailed routing in three attempts, and kd_reg, kd_ctx, kd_rpt, kd_fair, kd_alloc, kd_disc, kd_bmon and kd_stat were not run again, because one detailed route takes about 6.5 GB and two hours on the shared machine (architecture notes, Layout).
 - Both whole builds were synthesized before this round's changes to kd_rpt, kd_tl, kd_bmon and kd_disc and meet 3.0 ns only before placement, because neither has been placed. The units changed since were synthesized alone (unit sizes above).
 - `make gls` was last run before this round's RTL changes, and it runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
 - kd_frame registers `MAP_LEAD + FRAME_LEN`, so a start of the timer or a time load in the first clock after a commit that changes either value places frame C with the old sum. This was found by reading the RTL, and no test reaches that clock.
