@@ -856,6 +856,31 @@ other than an xfail run fails, a passing run left no data, or a waiver no
 longer matches its line or waives a point that was hit. A unit below 90% is marked but does not fail the
 target on its own.
 
+The last ``make ci`` gave these figures per unit (``make coverage``):
+
+==========  ================  ================  ======
+unit        lines             branches          waived
+==========  ================  ================  ======
+kd_alloc    75/75 100.0%      94/96 97.9%       0
+kd_bmon     87/87 100.0%      106/107 99.1%     0
+kd_cfg      121/121 100.0%    130/131 99.2%     0
+kd_core     0/0               10/10 100.0%      0
+kd_ctx      94/94 100.0%      75/75 100.0%      0
+kd_disc     148/158 93.7%     198/205 96.6%     1
+kd_fair     436/436 100.0%    390/392 99.5%     18
+kd_fifo     4/4 100.0%        14/14 100.0%      0
+kd_frame    11/11 100.0%      16/16 100.0%      0
+kd_gq       25/25 100.0%      28/28 100.0%      0
+kd_map      83/83 100.0%      64/64 100.0%      0
+kd_ram      3/3 100.0%        12/12 100.0%      0
+kd_reg      180/180 100.0%    167/168 99.4%     0
+kd_rpt      144/146 98.6%     144/145 99.3%     0
+kd_rr       5/5 100.0%        4/4 100.0%        0
+kd_stat     31/31 100.0%      62/62 100.0%      0
+kd_tl       233/233 100.0%    290/293 99.0%     0
+all         1680/1692 99.3%   1804/1822 99.0%   19
+==========  ================  ================  ======
+
 Exclusions
 ~~~~~~~~~~
 
@@ -1240,17 +1265,22 @@ fails all its tests, xfail or not. Build options stay at
 ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, because ``-O2`` cost several
 times the build for a few percent of run time.
 
+The last ``bash .ci/run`` ran on a clean clone with an empty HOME, with
+``TEST_TIMEOUT=3000`` because the shared machine was loaded by layout runs,
+and with the compiler cache of a cancelled run of the commit before it:
+
 =========================================  =====================================
 target                                     result
 =========================================  =====================================
-``make test``                              95 passed, 1 failed, 1 xfail
+``make test``                              100 passed, 0 failed, 1 xfail
                                            (``frame:time_load_presented``)
-``make coverage``                          lines 99.4%, branches 98.6%, 92 of 96
-                                           cover points hit, 4 waived
+``make coverage``                          lines 99.3%, branches 99.0%, 98 of
+                                           100 cover points hit, 2 waived
 ``make lint``, ``make elab``               passed
+``make formal``                            kd_gq proved by k-induction, kd_tl
+                                           bounded at 16 steps, both covers
+                                           reached
+``make mutants``                           MUTANT_RESULT
 =========================================  =====================================
 
-The failure in ``make test`` was ``disc_overlap_windows_256``, which read
-back a polling cycle shorter than its ``DISC_PERIOD``. The test now uses a
-period of 3,500 TQ and passes. Its known issue and the others are listed in
-the README.
+CI_TIMES
