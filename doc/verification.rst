@@ -1201,10 +1201,9 @@ in the same order, so a mutant build does not miss the cache on every file.
 ======================  ========  ======  =====================================
 target                  killed    waived  note
 ======================  ========  ======  =====================================
-``make mutants``        29        1       m029 waived as equivalent (both
+``make mutants``        37        1       m029 waived as equivalent (both
                                           branches load one value into
                                           ``s3_tier_reg`` when the sums match)
-``scripts/mutant_run``  8         0       m034 to m041 only
 ======================  ========  ======  =====================================
 
 m038 breaks the move-on decision of kd_tl_part, which only the framed
@@ -1280,7 +1279,23 @@ target                                     result
 ``make formal``                            kd_gq proved by k-induction, kd_tl
                                            bounded at 16 steps, both covers
                                            reached
-``make mutants``                           MUTANT_RESULT
+``make mutants``                           38 rows: 37 killed, m029 waived
 =========================================  =====================================
 
-CI_TIMES
+Seconds per target of that run, on eight cores (lint, elab and formal ran
+beside test and coverage):
+
+==========  ======  ======
+target      wall    CPU
+==========  ======  ======
+test        2,716   10,918
+coverage    5       5
+lint        243     64
+elab        330     91
+formal      732     229
+mutants     1,156   5,065
+ci          3,876   16,372
+==========  ======  ======
+
+At 16,372 CPU seconds a two-core machine would need well over the 90-minute
+limit, so the CI budget is a known issue.

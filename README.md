@@ -130,7 +130,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI misses its time limits: CI_FIGURES
+- CI misses its time limits. The last `bash .ci/run` took 3,876 s wall and 16,372 CPU s (`make test` 10,918, `make mutants` 5,065) on eight cores shared with layout runs, so it misses the 30-minute aim, and a two-core machine would need about 140 minutes against the 90-minute limit. Most of `make test` is in the 256-link tests and the framed tests, which range one link a frame as the specification requires, and `make mutants` rebuilds the whole testbench for each row.
 - In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link and these modes read the level. Limited mode meets it at every commit size.
 - After a restart, a REPORT that waits in the intake for the re-polls of unserved links, and every REPORT behind it, can miss the 96-clock target. No test measures that latency, so no figure is given.
 - A variant that sent the re-derivation table requests back to back (103 clocks for 16 links, 581 for 256) failed `ledger_binds_tiered` and `reconfig_weighted` in an earlier round, and a later variant built to reproduce it passed both, so the cause of those failures is not known.
