@@ -133,14 +133,14 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - CI misses its time limits. The last `bash .ci/run` took 3,876 s wall and 16,372 CPU s (`make test` 10,918, `make mutants` 5,065) on eight cores shared with layout runs, so it misses the 30-minute aim, and a two-core machine would need about 140 minutes against the 90-minute limit. Most of `make test` is in the 256-link tests and the framed tests, which range one link a frame as the specification requires, and `make mutants` rebuilds the whole testbench for each row.
 - In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link and these modes read the level. Limited mode meets it at every commit size.
 - After a restart, a REPORT that waits in the intake for the re-polls of unserved links, and every REPORT behind it, can miss the 96-clock target. No test measures that latency, so no figure is given.
-- A variant that sent the re-derivation table requests back to back (103 clocks for 16 links, 581 for 256) failed `ledger_binds_tiered` and `reconfig_weighted` in an earlier round, and a later variant built to reproduce it passed both, so the cause of those failures is not known.
+- A variant that sent the re-derivation table requests back to back (103 clocks for 16 links, 581 for 256) failed `ledger_binds_tiered` and `reconfig_weighted`, and a later variant built to reproduce it passed both, so the cause of those failures is not known.
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus found no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`, so that case of DR-21 is shown only in the kd_frame bench.
 - Two cover points are waived in `dv/coverage_waivers.txt`: `c_place_at_load`, which the ports cannot reach, and `c_window_deferred`, which `disc_drop_sweep` and `disc_overlap_windows` do not reach and which is not shown unreachable (only a REPORT decided four clocks late after a window re-read could meet it).
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound, and its shift check reads 0.0034 against 0.004.
 - The kd_tl proof is bounded at 16 steps (two placements), because deeper runs with `abc pdr`, `abc bmc3` and `smtbmc bitwuzla` did not finish, so an overlap against a window restored by a reclaim after a third placement is left to simulation.
-- `make pnr` has passed only kd_frame and kd_cfg, both in an earlier round. kd_map (128-window store), continued from the clock-tree result of a `make pnr` run with global routing offered a fifth of the M2 tracks, routed every net with no violation and met setup at both corners, but missed hold at BC by 12.2 ps on the address pins of one register-file macro; the 25 ps hold margin set for that has not been run. kd_tl stopped at 2,316 violations in its second detailed-route iteration, kd_gq has not reached detailed routing in three attempts, and kd_reg, kd_ctx, kd_rpt, kd_fair, kd_alloc, kd_disc, kd_bmon and kd_stat were not run again, because one detailed route takes about 6.5 GB and two hours on the shared machine (architecture notes, Layout).
-- Both whole builds were synthesized before this round's changes to kd_rpt, kd_tl, kd_bmon and kd_disc and meet 3.0 ns only before placement, because neither has been placed. The units changed since were synthesized alone (unit sizes above).
-- `make gls` was last run before this round's RTL changes, and it runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
+- `make pnr` has passed only kd_frame and kd_cfg, both on earlier RTL. kd_map (128-window store), continued from the clock-tree result of a `make pnr` run with global routing offered a fifth of the M2 tracks, routed every net with no violation and met setup at both corners, but missed hold at BC by 12.2 ps on the address pins of one register-file macro; the 25 ps hold margin set for that has not been run. kd_tl stopped at 2,316 violations in its second detailed-route iteration, kd_gq has not reached detailed routing in three attempts, and kd_reg, kd_ctx, kd_rpt, kd_fair, kd_alloc, kd_disc, kd_bmon and kd_stat were not run again, because one detailed route takes about 6.5 GB and two hours on the shared machine (architecture notes, Layout).
+- Both whole builds were synthesized before the last changes to kd_rpt, kd_tl, kd_bmon, kd_disc and kd_cfg and meet 3.0 ns only before placement, because neither has been placed. The units changed since were synthesized alone (unit sizes above).
+- `make gls` was last run before the last RTL changes, and it runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
 - kd_frame registers `MAP_LEAD + FRAME_LEN`, so a start of the timer or a time load in the first clock after a commit that changes either value places frame C with the old sum. This was found by reading the RTL, and no test reaches that clock.
 - kd_disc_win adds the `RX_TOLERANCE` of the clock in which it takes a discovery window's placed-window record, up to two clocks after the placement clock that the specification names, so a commit landing in between gives the open-window table the newer value. This was found by reading the RTL and is not tested.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, and the link continues through the window's RETIRE re-poll, as the specification states.
