@@ -801,6 +801,22 @@ module kd_bmon_tb;
              cycle - start, accepted - taken_before, backlog_max);
   endtask
 
+  // Counts of one group of windows against the bursts the stimulus planned
+  task automatic check_group(string name, string where, int ok_before, int miss_before,
+                             int rogue_before, int late_before, int present_before,
+                             int missing_before, int blocks_before);
+    if (seen[`KD_C_BURST_OK] - ok_before != close_present - present_before)
+      fail($sformatf("%s: %0d BURST_OK for %0d present bursts", name,
+                     seen[`KD_C_BURST_OK] - ok_before, close_present - present_before));
+    if (seen[`KD_C_BURST_MISS] - miss_before != close_missing - missing_before)
+      fail($sformatf("%s: %0d BURST_MISS for %0d missing bursts", name,
+                     seen[`KD_C_BURST_MISS] - miss_before, close_missing - missing_before));
+    if (seen[`KD_C_ROGUE] != rogue_before || blocks != blocks_before)
+      fail($sformatf("%s: rogue alarm %s", name, where));
+    if (seen[`KD_C_BURST_LATE] + seen[`KD_C_BURST_EARLY] != late_before)
+      fail($sformatf("%s: early or late burst %s", name, where));
+  endtask
+
   // One phase of close windows, checked against the model and against the counts the
   // stimulus planned.
   task automatic close_case(string name, int n, int size_lo, int size_hi, int len_lo,
@@ -820,16 +836,8 @@ module kd_bmon_tb;
     run_phase(name, 0, 0, 0, 0, 0, 0);
     close_built = 0;
     compare(name);
-    if (seen[`KD_C_BURST_OK] - ok_before != close_present - present_before)
-      fail($sformatf("%s: %0d BURST_OK for %0d present bursts", name,
-                     seen[`KD_C_BURST_OK] - ok_before, close_present - present_before));
-    if (seen[`KD_C_BURST_MISS] - miss_before != close_missing - missing_before)
-      fail($sformatf("%s: %0d BURST_MISS for %0d missing bursts", name,
-                     seen[`KD_C_BURST_MISS] - miss_before, close_missing - missing_before));
-    if (seen[`KD_C_ROGUE] != rogue_before || blocks != blocks_before)
-      fail($sformatf("%s: rogue alarm among close windows", name));
-    if (seen[`KD_C_BURST_LATE] + seen[`KD_C_BURST_EARLY] != late_before)
-      fail($sformatf("%s: early or late burst among close windows", name));
+    check_group(name, "among close windows", ok_before, miss_before, rogue_before, late_before,
+                present_before, missing_before, blocks_before);
     if (need_beyond && beyond_two == beyond_before)
       fail($sformatf("%s: no burst matched past the first two windows", name));
     $display("%s: %0d present, %0d missing, %0d matched past the first two", name,
@@ -854,16 +862,8 @@ module kd_bmon_tb;
     run_phase(name, 0, 0, 0, 0, 0, 0);
     close_built = 0;
     compare(name);
-    if (seen[`KD_C_BURST_OK] - ok_before != close_present - present_before)
-      fail($sformatf("%s: %0d BURST_OK for %0d present bursts", name,
-                     seen[`KD_C_BURST_OK] - ok_before, close_present - present_before));
-    if (seen[`KD_C_BURST_MISS] - miss_before != close_missing - missing_before)
-      fail($sformatf("%s: %0d BURST_MISS for %0d missing bursts", name,
-                     seen[`KD_C_BURST_MISS] - miss_before, close_missing - missing_before));
-    if (seen[`KD_C_ROGUE] != rogue_before || blocks != blocks_before)
-      fail($sformatf("%s: rogue alarm under a changed tolerance", name));
-    if (seen[`KD_C_BURST_LATE] + seen[`KD_C_BURST_EARLY] != late_before)
-      fail($sformatf("%s: early or late burst under a changed tolerance", name));
+    check_group(name, "under a changed tolerance", ok_before, miss_before, rogue_before, late_before,
+                present_before, missing_before, blocks_before);
     $display("%s: %0d present, %0d missing", name, close_present - present_before,
              close_missing - missing_before);
   endtask
