@@ -123,6 +123,9 @@ kd_bmon is tied low because kd_tl never reclaims there.
    * - ``now``, ``epoch``, ``ctrl_enable``, ``gp_bank0``, ``gp_bank1``
      - out
      - local time, epoch and active parameter banks
+   * - ``gp_shadow``, ``commit_swap``
+     - out
+     - shadow parameters and the swap clock, read by kd_frame
    * - ``tl_restart``
      - out
      - time load from kd_tl, the flush of the last stage
@@ -416,10 +419,13 @@ Frame timer
 kd_frame holds C, ``F_C``, the two lengths of the grid and the frame
 ``CHANGE`` from which the second length applies. The close time
 ``F_C - MAP_LEAD`` is registered, so a committed ``MAP_LEAD`` reaches the
-close compare one clock after the commit, and so does the first start after
-an enable or a time load. We offer ``close_valid`` only while ``close_hold``
-is low, and the frame closes when kd_map's ``close_ready`` is also high. A
-close or a restart blocks the next close for one clock while the close time
+close compare one clock after the commit. A start after an enable or a time
+load adds the registered sum ``MAP_LEAD + FRAME_LEN`` to ``now``. In the swap
+clock of a commit that sum is taken from the shadow registers, which the new
+epoch's bank receives at the same edge, so a start in the first clock of the
+new epoch already uses the new values. We offer ``close_valid`` only while
+``close_hold`` is low, and the frame closes when kd_map's ``close_ready`` is
+also high. A close or a restart blocks the next close for one clock while the close time
 is recomputed, so two closes are at least two clocks apart. A new
 ``FRAME_LEN`` is taken in a clock without a close:
 
@@ -1277,9 +1283,10 @@ The flow flattens the design, so unit sizes come from
 ``make synth SYN_TOP=<unit>``, which synthesizes one unit alone at full size
 with its default parameters. The kd_rpt, kd_tl, kd_disc and kd_bmon rows are
 from the present RTL, and the other rows from RTL of their units before the
-last read-through, which changed comments, names and a few dead signals. kd_tl is
-synthesized with ``FRAMED`` at 0, and kd_fair with its submodules kept
-(``SYN_HIER=1``).
+last read-through, which changed comments, names and a few dead signals. The
+kd_frame row also predates the start sum taken from the shadow registers in
+the swap clock. kd_tl is synthesized with ``FRAMED`` at 0, and kd_fair with
+its submodules kept (``SYN_HIER=1``).
 
 ==========  ========  ======  ==========  ========================
 unit        cells     macros  area (um2)  worst setup slack (ns)

@@ -11,7 +11,8 @@ The statistics unit and the framed build went through the same review before
 their RTL was written (DR-17 to DR-30), and so did the later changes to
 ranging, the burst monitor and the intake (DR-31 to DR-38). DR-39 to DR-42
 came from a code review of the integrated design and were fixed
-in the specification and the RTL. Every fix is part
+in the specification and the RTL. DR-43 was found by reading the RTL, and
+the RTL was fixed to the specification. Every fix is part
 of the architecture and the interface specification.
 
 .. list-table::
@@ -323,3 +324,13 @@ of the architecture and the interface specification.
        swap and the table requests take turns with REPORTs, in issue order
        per link.
      - ``commit_latency``, ``commit_hold``
+   * - DR-43
+     - A commit changes ``MAP_LEAD`` or ``FRAME_LEN``, and the timer starts
+       or a time load restarts it in the first clock of the new epoch. Frame
+       C began at ``now`` plus the old registered sum, with the new length.
+     - medium
+     - kd_frame takes ``MAP_LEAD + FRAME_LEN`` from the shadow registers in
+       the swap clock, so the registered sum belongs to the new epoch from
+       its first clock.
+     - kd_frame bench (a timer start and two time loads in the first clock
+       of an epoch)

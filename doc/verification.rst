@@ -722,10 +722,13 @@ reset the unit in mid-traffic. A bench prints
        seen
    * - ``frame``
      - the frame timer and kd_tl's framed placement with grid changes,
-       discovery windows over 210 frames and time loads
+       discovery windows over 210 frames and time loads, commits through the
+       shadow and swap clock, a timer start and two time loads in the first
+       clock of an epoch
      - parts against the placement rules, spacing bound from the reach
        E + T eight parts back, search within ``KD_TL_SEARCH_MAX``, order
-       across loads, ``MAP_FULL`` moves
+       across loads, ``MAP_FULL`` moves, frame C of those starts against the
+       new ``MAP_LEAD + FRAME_LEN`` (DR-43)
    * - ``map``
      - parts up to 150 frames ahead, full store, close and message queues,
        stalls, time loads, wraps

@@ -53,6 +53,8 @@ module kd_core #(
     output wire                   ctrl_enable,
     output wire [  `KD_GP_VW-1:0] gp_bank0,
     output wire [  `KD_GP_VW-1:0] gp_bank1,
+    output wire [  `KD_GP_VW-1:0] gp_shadow,
+    output wire                   commit_swap,
     output wire [       NONU-1:0] blocked_vec,
     output wire                   tl_restart,
 
@@ -81,8 +83,6 @@ module kd_core #(
 );
 
   // SHARED STATE
-  wire [         `KD_GP_VW-1:0] gp_shadow;
-
   wire [    NLINK*`KD_ST_W-1:0] st_vec;
   wire [             NLINK-1:0] active_vec;
   wire [             NLINK-1:0] await_vec;
@@ -115,7 +115,6 @@ module kd_core #(
   wire [             NLINK-1:0] rekey_vec;
   wire [         `KD_GP_VW-1:0] gp_active = epoch[0] ? gp_bank1 : gp_bank0;
   wire                          commit_release;
-  wire                          commit_swap;
   wire                          cfg_pending;
   wire                          cfg_busy;
   wire                          cfg_error;

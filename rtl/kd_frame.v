@@ -11,9 +11,11 @@ module kd_frame (
     // Only the bank bit of the epoch and two parameters are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KD_EPOCH_W-1:0] epoch,
+    input wire [  `KD_GP_VW-1:0] gp_shadow,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [  `KD_GP_VW-1:0] gp_bank0,
     input wire [  `KD_GP_VW-1:0] gp_bank1,
+    input wire                   commit_swap,
     input wire                   close_hold,
     input wire                   close_ready,
     input wire [ `KD_TIME_W-1:0] wr_frame,
@@ -34,11 +36,16 @@ module kd_frame (
   wire [TW-1:0] frame_len = `KD_GP(params, `KD_GP_FRAME_LEN, 32);
   wire [TW-1:0] map_lead = `KD_GP(params, `KD_GP_MAP_LEAD, 32);
 
-  reg [TW-1:0] first_offset_reg;  // MAP_LEAD + FRAME_LEN
+  wire [TW-1:0] shadow_len = `KD_GP(gp_shadow, `KD_GP_FRAME_LEN, 32);
+  wire [TW-1:0] shadow_lead = `KD_GP(gp_shadow, `KD_GP_MAP_LEAD, 32);
 
-  // The sum is registered, so it lags a commit by a clock. A start or time load in the first
-  // clock of a new epoch takes the previous sum with the new FRAME_LEN.
-  always @(posedge clk) first_offset_reg <= map_lead + frame_len;
+  reg [TW-1:0] first_offset_reg;  // MAP_LEAD + FRAME_LEN of the epoch in the next clock
+
+  // The sum is registered to keep a second adder off the start path. In the swap clock it is
+  // taken from the shadow, which the new epoch's bank receives at the same edge, so a start
+  // or time load in the first clock of the new epoch uses the new sum.
+  always @(posedge clk)
+    first_offset_reg <= commit_swap ? shadow_lead + shadow_len : map_lead + frame_len;
 
   // TIMER STATE
   reg run_reg;

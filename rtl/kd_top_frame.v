@@ -59,6 +59,8 @@ module kd_top_frame #(
   wire                   ctrl_enable;
   wire [  `KD_GP_VW-1:0] gp_bank0;
   wire [  `KD_GP_VW-1:0] gp_bank1;
+  wire [  `KD_GP_VW-1:0] gp_shadow;
+  wire                   commit_swap;
   wire                   tl_restart;
 
   // MAP QUEUE
@@ -131,6 +133,8 @@ module kd_top_frame #(
       .ctrl_enable   (ctrl_enable),
       .gp_bank0      (gp_bank0),
       .gp_bank1      (gp_bank1),
+      .gp_shadow     (gp_shadow),
+      .commit_swap   (commit_swap),
       .blocked_vec   (blocked_vec),
       .tl_restart    (tl_restart),
       .m_gq_valid    (qg_valid),
@@ -162,6 +166,8 @@ module kd_top_frame #(
       .epoch      (epoch),
       .gp_bank0   (gp_bank0),
       .gp_bank1   (gp_bank1),
+      .gp_shadow  (gp_shadow),
+      .commit_swap(commit_swap),
       .close_hold (close_hold),
       .close_ready(close_ready),
       .wr_frame   (wr_frame),

@@ -76,6 +76,8 @@ module kd_top_poll #(
   wire                   ctrl_enable;
   wire [  `KD_GP_VW-1:0] gp_bank0;
   wire [  `KD_GP_VW-1:0] gp_bank1;
+  wire [  `KD_GP_VW-1:0] gp_shadow;
+  wire                   commit_swap;
   wire                   mq_valid;
   wire [   `KD_MQ_W-1:0] mq_data;
   wire                   close_hold;
@@ -124,6 +126,8 @@ module kd_top_poll #(
       .ctrl_enable   (ctrl_enable),
       .gp_bank0      (gp_bank0),
       .gp_bank1      (gp_bank1),
+      .gp_shadow     (gp_shadow),
+      .commit_swap   (commit_swap),
       .blocked_vec   (blocked_vec),
       .tl_restart    (tl_restart),
       .m_gq_valid    (qg_valid),

@@ -40,6 +40,8 @@ module kd_frame_tb;
   logic [`KD_EPOCH_W-1:0] f_epoch = 0;
   logic [`KD_GP_VW-1:0] f_bank0 = '0;
   logic [`KD_GP_VW-1:0] f_bank1 = '0;
+  logic [`KD_GP_VW-1:0] f_shadow = '0;
+  logic f_swap = 0;
   logic f_hold = 0;
   logic f_ready = 1;
   logic [`KD_TIME_W-1:0] f_write = 0;
@@ -57,6 +59,8 @@ module kd_frame_tb;
       .epoch      (f_epoch),
       .gp_bank0   (f_bank0),
       .gp_bank1   (f_bank1),
+      .gp_shadow  (f_shadow),
+      .commit_swap(f_swap),
       .close_hold (f_hold),
       .close_ready(f_ready),
       .wr_frame   (f_write),
@@ -66,12 +70,13 @@ module kd_frame_tb;
       .close_data (f_close_data)
   );
 
-  // Timer model. MAP_LEAD and the first start reach the timer a clock after a commit,
-  // and two grid changes are at least two clocks apart, as in the RTL.
+  // Timer model. A start or time load takes MAP_LEAD and FRAME_LEN of its own clock. The
+  // close compare takes MAP_LEAD of the clock before, and two grid changes are at least two
+  // clocks apart, as in the RTL.
   bit ft_m_run = 0;
   tq_t ft_m_number, ft_m_start, ft_m_len, ft_m_next_len, ft_m_change;
   bit ft_m_settle = 0;
-  tq_t ft_m_lead_prev = 0, ft_m_flen_prev = 0;
+  tq_t ft_m_lead_prev = 0;
   int ft_closes = 0, ft_restarts = 0, ft_held_closes = 0, ft_commits = 0, ft_regrids = 0;
   int ft_deferred = 0, ft_stalled = 0;
   bit ft_due_held = 0;
@@ -94,7 +99,6 @@ module kd_frame_tb;
       ft_m_run = 0;
       ft_m_settle = 0;
       ft_m_lead_prev = lead;
-      ft_m_flen_prev = flen;
       return;
     end
     if (f_run !== ft_m_run) fail("ft_run differs from the timer model");
@@ -109,13 +113,13 @@ module kd_frame_tb;
     if (!ft_m_run && f_enable) begin
       ft_m_run = 1;
       ft_m_number = 0;
-      ft_m_start = f_now + ft_m_lead_prev + ft_m_flen_prev;
+      ft_m_start = f_now + lead + flen;
       ft_m_len = flen;
       ft_m_next_len = flen;
       ft_m_change = 0;
       ft_m_settle = 1;
     end else if (ft_m_run && f_restart) begin
-      ft_m_start = f_now + ft_m_lead_prev + ft_m_flen_prev;
+      ft_m_start = f_now + lead + flen;
       ft_m_len = flen;
       ft_m_next_len = flen;
       ft_m_change = ft_m_number;
@@ -151,7 +155,6 @@ module kd_frame_tb;
       ft_stalled++;
     end
     ft_m_lead_prev = lead;
-    ft_m_flen_prev = flen;
   endfunction
 
   // Timer stimulus, driven at the falling edge for the next rising edge.
@@ -160,8 +163,36 @@ module kd_frame_tb;
   bit ft_load_next = 0;
   tq_t ft_load_value;
 
+  // DIRECTED STARTS
+  // The timer start and two time loads come in the first clock of an epoch whose commit
+  // changed MAP_LEAD and FRAME_LEN, only MAP_LEAD, or only FRAME_LEN. Frame C is then
+  // checked against the new values, apart from the timer model.
+  longint ft_edge_at[3] = '{300, 3000, 6000};
+  int ft_edge = 0;
+  int ft_edges_checked = 0;
+  tq_t ft_edge_lead, ft_edge_len, ft_edge_start;
+
+  function automatic tq_t shifted(tq_t value, tq_t middle);
+    tq_t step = tq_t'($urandom_range(100, 1));
+    return value > middle ? value - step : value + step;
+  endfunction
+
   task automatic frame_timer_drive(longint cycle);
-    tq_t v;
+    longint edge_at = ft_edge < 3 ? ft_edge_at[ft_edge] : -100;
+    bit edge_quiet = cycle >= edge_at - 6 && cycle <= edge_at + 1;
+
+    if (cycle == edge_at + 1) begin
+      string what = "time load";
+      if (ft_edge == 0) what = "timer start";
+      if (f_ft[`KD_FT_START] != ft_edge_start || f_ft[`KD_FT_LEN] != ft_edge_len ||
+          f_ft[`KD_FT_NEXT_LEN] != ft_edge_len)
+        fail($sformatf({"%s in the first clock after a commit: frame C at %h length %0d, ",
+                        "expected %h length %0d"}, what, f_ft[`KD_FT_START], f_ft[`KD_FT_LEN],
+                       ft_edge_start, ft_edge_len));
+      ft_edges_checked++;
+      ft_edge++;
+    end
+
     if (ft_load_next) begin
       f_now = ft_load_value;
       ft_load_next = 0;
@@ -169,11 +200,17 @@ module kd_frame_tb;
       f_now = f_now + 1;
     end
 
-    if (cycle == 300) f_enable = 1;
-    else if (cycle > 300 && $urandom_range(200, 0) == 0) f_enable = ~f_enable;
+    if (cycle == ft_edge_at[0]) f_enable = 1;
+    else if (cycle > ft_edge_at[0] && $urandom_range(200, 0) == 0) f_enable = ~f_enable;
 
+    // A time load raises restart in the load clock and the next, which starts frame C
+    // from the loaded now.
     if (ft_restart_left > 0) ft_restart_left--;
-    else if (cycle > 100 && $urandom_range(1500, 0) == 0) begin
+    else if (ft_edge > 0 && cycle == edge_at - 1) begin
+      ft_restart_left = 2;
+      ft_load_next = 1;
+      ft_load_value = $urandom;
+    end else if (!edge_quiet && cycle > 100 && $urandom_range(1500, 0) == 0) begin
       ft_restart_left = 2;
       ft_load_next = 1;
       ft_load_value = $urandom_range(1, 0) != 0 ? $urandom : f_now + $urandom_range(100, 0);
@@ -188,15 +225,33 @@ module kd_frame_tb;
     // The write frame wanders a few frames around C, as kd_tl's does.
     if ($urandom_range(7, 0) == 0) f_write = f_ft[`KD_FT_NUMBER] + $urandom_range(4, 0) - 1;
 
-    if ($urandom_range(400, 0) == 0) begin
-      v = 32'($urandom_range(300, 16));
-      if (f_epoch[0]) f_bank0[32*`KD_GP_FRAME_LEN+:32] = v;
-      else f_bank1[32*`KD_GP_FRAME_LEN+:32] = v;
-      v = 32'($urandom_range(200, 0));
-      if (f_epoch[0]) f_bank0[32*`KD_GP_MAP_LEAD+:32] = v;
-      else f_bank1[32*`KD_GP_MAP_LEAD+:32] = v;
+    // A commit shows its values in the shadow during the swap clock, and the bank not
+    // selected by the old epoch takes them at its end, as in kd_reg. Software may write
+    // the shadow at other times.
+    if (f_swap) begin
+      if (f_epoch[0]) f_bank0 = f_shadow;
+      else f_bank1 = f_shadow;
       f_epoch = f_epoch + 1;
+      f_swap = 0;
       ft_commits++;
+      if (cycle == edge_at) ft_edge_start = f_now + ft_edge_lead + ft_edge_len;
+    end else if (cycle == edge_at - 1) begin
+      f_shadow = f_epoch[0] ? f_bank1 : f_bank0;
+      ft_edge_lead = param(f_shadow, `KD_GP_MAP_LEAD);
+      ft_edge_len = param(f_shadow, `KD_GP_FRAME_LEN);
+      if (ft_edge != 2) ft_edge_lead = shifted(ft_edge_lead, 100);
+      if (ft_edge != 1) ft_edge_len = shifted(ft_edge_len, 150);
+      f_shadow[32*`KD_GP_MAP_LEAD+:32] = ft_edge_lead;
+      f_shadow[32*`KD_GP_FRAME_LEN+:32] = ft_edge_len;
+      f_swap = 1;
+    end else if (!edge_quiet && $urandom_range(400, 0) == 0) begin
+      f_shadow = f_epoch[0] ? f_bank1 : f_bank0;
+      f_shadow[32*`KD_GP_FRAME_LEN+:32] = 32'($urandom_range(300, 16));
+      f_shadow[32*`KD_GP_MAP_LEAD+:32] = 32'($urandom_range(200, 0));
+      f_swap = 1;
+    end else if ($urandom_range(3, 0) == 0) begin
+      f_shadow[32*`KD_GP_FRAME_LEN+:32] = $urandom;
+      f_shadow[32*`KD_GP_MAP_LEAD+:32] = $urandom;
     end
   endtask
 
@@ -1391,7 +1446,8 @@ module kd_frame_tb;
              n_follower_skip);
     $display("timer closes %0d (held %0d, stalled %0d) restarts %0d commits %0d", ft_closes,
              ft_held_closes, ft_stalled, ft_restarts, ft_commits);
-    $display("timer grid changes %0d (deferred %0d)", ft_regrids, ft_deferred);
+    $display("timer grid changes %0d (deferred %0d), starts in the first clock of an epoch %0d",
+             ft_regrids, ft_deferred, ft_edges_checked);
     $display("loads with SEI ahead %0d, first parts after a load checked %0d, longest ready wait %0d",
              n_load_ahead, n_order_checked, ready_run_max);
     $display("spacing bound: first parts %0d, bundle candidates led %0d, later parts %0d (%0d skipped on)",
@@ -1413,6 +1469,8 @@ module kd_frame_tb;
     if (ft_closes == 0 || ft_held_closes == 0 || ft_restarts == 0 || ft_commits == 0 ||
         ft_regrids == 0 || ft_deferred == 0)
       fail("timer close, held close, restart, commit, grid change or deferral never seen");
+    if (ft_edges_checked != 3)
+      fail($sformatf("%0d of 3 starts in the first clock of an epoch checked", ft_edges_checked));
 
     if (errors == 0) $display("TEST PASSED kd_frame_unit");
     else $display("TEST FAILED kd_frame_unit: %s", first_error);
