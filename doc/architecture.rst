@@ -661,7 +661,9 @@ kd_disc_win also keeps a table of the ``KD_DISC_OPEN`` (8) discovery windows
 whose REGISTER_REQs can still arrive. A discovery window on ``pw`` is
 written one clock later into the lowest free entry with ``S``,
 ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, each sum in its own
-stage. Every entry compares its expiry with ``now`` and leaves two clocks
+stage. The tolerance is the record's own (``KD_PW_TOL``, the value of the
+placement clock), because ``pw`` can take the record up to two clocks after
+the placement and a commit can land in between. Every entry compares its expiry with ``now`` and leaves two clocks
 after ``now`` passes it. A time load clears the table, and a window written
 in the same clock wins. A request holds an entry from its start until its
 window is written (``pending_reg``, at most two: one in kd_tl and one
@@ -1281,11 +1283,12 @@ without the RAM macros, and the area is that of cells and macros together.
 
 The flow flattens the design, so unit sizes come from
 ``make synth SYN_TOP=<unit>``, which synthesizes one unit alone at full size
-with its default parameters. The kd_rpt, kd_tl, kd_disc and kd_bmon rows are
-from the present RTL, and the other rows from RTL of their units before the
-last read-through, which changed comments, names and a few dead signals. The
-kd_frame row also predates the start sum taken from the shadow registers in
-the swap clock. kd_tl is synthesized with ``FRAMED`` at 0, and kd_fair with
+with its default parameters. The kd_rpt, kd_tl and kd_bmon rows are from the
+present RTL, the kd_disc row from RTL before its open-window table took the
+tolerance from the placed-window record, and the other rows from RTL of their
+units before the last read-through, which changed comments, names and a few
+dead signals. The kd_frame row also predates the start sum taken from the
+shadow registers in the swap clock. kd_tl is synthesized with ``FRAMED`` at 0, and kd_fair with
 its submodules kept (``SYN_HIER=1``).
 
 ==========  ========  ======  ==========  ========================

@@ -11,8 +11,8 @@ The statistics unit and the framed build went through the same review before
 their RTL was written (DR-17 to DR-30), and so did the later changes to
 ranging, the burst monitor and the intake (DR-31 to DR-38). DR-39 to DR-42
 came from a code review of the integrated design and were fixed
-in the specification and the RTL. DR-43 was found by reading the RTL, and
-the RTL was fixed to the specification. Every fix is part
+in the specification and the RTL. DR-43 and DR-44 were found by reading the
+RTL, and the RTL was fixed to the specification. Every fix is part
 of the architecture and the interface specification.
 
 .. list-table::
@@ -334,3 +334,14 @@ of the architecture and the interface specification.
        its first clock.
      - kd_frame bench (a timer start and two time loads in the first clock
        of an epoch)
+   * - DR-44
+     - A commit changes ``RX_TOLERANCE`` between a discovery window's
+       placement and the take of its placed-window record, up to two clocks
+       later. The open-window table added the new value, so a REGISTER_REQ
+       near ``E + RX_TOLERANCE`` was taken or dropped against a tolerance
+       the window was not placed with.
+     - low
+     - kd_disc_win adds the record's ``KD_PW_TOL``, the tolerance of the
+       placement clock, and no longer reads ``RX_TOLERANCE``.
+     - kd_disc_win bench (commits between placement and take, records taken
+       up to two clocks late)

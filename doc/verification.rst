@@ -708,9 +708,12 @@ reset the unit in mid-traffic. A bench prints
        and back (``tolerance_*`` phases, cover ``c_judged_mixed_tolerance``)
    * - ``disc_win``
      - discovery requests against periods, collisions, commits and time
-       loads, with the bench placing windows up to 1,500 clocks late
+       loads, with the bench placing windows up to 1,500 clocks late and
+       taking their records up to two clocks after the placement, a commit
+       changing ``RX_TOLERANCE`` between placement and take
      - no early request, the collision factor, a full table holds requests,
-       every REGISTER_REQ hits exactly inside ``[S, E + RX_TOLERANCE]``
+       every REGISTER_REQ hits exactly inside ``[S, E + RX_TOLERANCE]`` with
+       the tolerance of the placement clock (DR-44)
    * - ``disc_range``
      - one link ranged over and over, random commits with other RTT bounds
        and ONU words, long grant stalls that keep REGISTER records waiting,

@@ -160,7 +160,6 @@ module kd_disc #(
       .rtt_max     (rtt_max),
       .disc_oh     (disc_oh),
       .disc_spread (disc_spread),
-      .rx_tolerance(rx_tolerance),
       .disc_coll   (disc_coll),
       .backoff_bits(lfsr_reg[15:14]),
       .port_free   (disc_port_free),

@@ -16,7 +16,6 @@ module kd_disc_win (
     input wire [ `KD_RTT_W-1:0] rtt_max,
     input wire [          15:0] disc_oh,
     input wire [          15:0] disc_spread,
-    input wire [          15:0] rx_tolerance,
 
     // COLLISIONS
     input wire       disc_coll,
@@ -216,10 +215,12 @@ module kd_disc_win (
     end
   end
 
+  // The record is taken up to two clocks after its placement, so the tolerance comes from
+  // the record rather than from the bank of the take.
   always @(posedge clk) begin
     if (pw_disc) begin
       place_start_reg   <= pw_data[`KD_PW_START];
-      place_end_tol_reg <= pw_data[`KD_PW_END] + {16'd0, rx_tolerance};
+      place_end_tol_reg <= pw_data[`KD_PW_END] + {16'd0, pw_data[`KD_PW_TOL]};
       place_rtt_max_reg <= rtt_max;
     end
   end

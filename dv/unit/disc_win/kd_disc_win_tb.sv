@@ -20,7 +20,7 @@ module kd_disc_win_tb;
   logic [15:0] rtt_max = 500;
   logic [15:0] disc_oh = 64;
   logic [15:0] disc_spread = 0;
-  logic [15:0] rx_tolerance = 8;
+  bit [15:0] rx_tolerance = 8;  // of the current epoch, carried by the records placed in it
   logic disc_coll = 0;
   logic [1:0] backoff_bits = 0;
   logic port_free = 0;
@@ -49,7 +49,6 @@ module kd_disc_win_tb;
       .rtt_max     (rtt_max),
       .disc_oh     (disc_oh),
       .disc_spread (disc_spread),
-      .rx_tolerance(rx_tolerance),
       .disc_coll   (disc_coll),
       .backoff_bits(backoff_bits),
       .port_free   (port_free),
@@ -183,6 +182,16 @@ module kd_disc_win_tb;
     int pending;
 
     // check the hit of the previous cycle's request
+    if (match_prev && tc_check_prev) begin
+      if (match_hit != tc_check.expect_hit)
+        fail($sformatf({"REGISTER_REQ %0d TQ from E of a window placed with RX_TOLERANCE %0d ",
+                        "and taken with %0d: hit %b, expected %b"}, tc_check.offset,
+                       tc_check.old_tol, tc_check.new_tol, match_hit, tc_check.expect_hit));
+      n_tc_checked++;
+      if (tc_check.telling) n_tc_telling++;
+    end
+    tc_check_prev = match_valid && tc_probe_driven;
+    tc_check = tc_probe;
     if (match_prev) begin
       if (hit_sure_prev && !match_hit) fail("REGISTER_REQ inside an open window missed");
       if (!hit_maybe_prev && match_hit) fail("REGISTER_REQ outside every open window hit");
@@ -252,7 +261,7 @@ module kd_disc_win_tb;
       entry_t e;
       e.placed = int'(cycle);
       e.s = pw_data[`KD_PW_START];
-      e.e_tol = tq_t'(pw_data[`KD_PW_END]) + tq_t'(rx_tolerance);
+      e.e_tol = tq_t'(pw_data[`KD_PW_END]) + tq_t'(pw_data[`KD_PW_TOL]);
       e.expire = e.e_tol + tq_t'(rtt_max);
       e.passed = -1;
       e.cleared = 0;
@@ -421,7 +430,74 @@ module kd_disc_win_tb;
 
   int n_cleared_probes;
 
+  // PLACEMENT CLOCK
+  // A record is taken up to two clocks after its placement and carries RX_TOLERANCE of the
+  // placement clock. tol_hist[k] is the value k clocks before the coming one.
+  bit tol_random = 1;
+  bit [15:0] tol_hist[3] = '{8, 8, 8};
+
+  // COMMIT BETWEEN PLACEMENT AND TAKE
+  // In this mode a commit changing RX_TOLERANCE lands at the end of every discovery
+  // window's placement clock, and the record is taken one or two clocks later. Receive
+  // times around E plus either tolerance are then probed where no other window covers
+  // them, and the window must keep the tolerance of its placement.
+  typedef struct {
+    tq_t rx;
+    bit expect_hit;
+    bit telling;  // the two tolerances give different answers
+    int offset;
+    bit [15:0] old_tol;
+    bit [15:0] new_tol;
+  } tc_probe_t;
+
+  bit tc_mode = 0;
+  int tc_stage = 0;  // 1: placement clock driven, 2: commit driven
+  int tc_take_after;  // clocks from the placement clock to the take
+  int tc_windows = 0;
+  bit [15:0] tc_old;
+  bit [15:0] tc_new;
+  tc_probe_t tc_probe_q[$];
+  int tc_probe_wait = 0;
+  bit tc_probe_driven = 0;  // the match input holds a directed probe
+  tc_probe_t tc_probe;
+  bit tc_check_prev = 0;  // the hit of this cycle answers that probe
+  tc_probe_t tc_check;
+  int n_tc_checked = 0;
+  int n_tc_telling = 0;
+  int n_tc_skipped = 0;
+
+  task automatic tc_queue_probes(tq_t s, tq_t e);
+    int offsets[6] = '{0, 0, 0, 0, 0, 0};
+    offsets[0] = int'(tc_old);
+    offsets[1] = int'(tc_old) + 1;
+    offsets[2] = int'(tc_new);
+    offsets[3] = int'(tc_new) + 1;
+    offsets[4] = (int'(tc_old) + int'(tc_new)) / 2;
+    offsets[5] = -1;
+    foreach (offsets[i]) begin
+      tc_probe_t p;
+      p.rx = e + tq_t'(offsets[i]);
+      p.offset = offsets[i];
+      p.expect_hit = tq_in(p.rx, s, e + tq_t'(tc_old));
+      p.telling = p.expect_hit != tq_in(p.rx, s, e + tq_t'(tc_new));
+      p.old_tol = tc_old;
+      p.new_tol = tc_new;
+      tc_probe_q.push_back(p);
+    end
+    tc_probe_wait = 4;
+  endtask
+
+  // Another window in the table around rx would hide the answer of the new one.
+  function automatic bit tc_other_covers(tq_t rx);
+    foreach (open_q[i]) begin
+      if (i == newest_index || entry_state(open_q[i]) == 0) continue;
+      if (tq_in(rx, open_q[i].s, open_q[i].e_tol)) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic drive_step(bit after_sent);
+    bit [15:0] tol_next = tol_hist[0];
     tick_phase = (tick_phase + 1) % 16;
     time_jump <= jump_next;
     jump_next = 0;
@@ -437,6 +513,23 @@ module kd_disc_win_tb;
 
     port_free <= $urandom_range(99, 0) < free_pct;
 
+    // RX_TOLERANCE of the coming clock, changed in the commit mode only by the commit
+    // after a placement clock
+    if (tc_stage == 1) begin
+      tc_old = tol_hist[0];
+      if (tc_windows % 2 == 0) tc_new = tc_old + 16'($urandom_range(300, 20));
+      else tc_new = 16'($urandom_range(int'(tc_old) - 1, 0));
+      tol_next = tc_new;
+      epoch <= epoch + 1;
+      tc_stage = 2;
+    end else if (tol_random) begin
+      tol_next = 16'($urandom_range(20, 0));
+    end
+    rx_tolerance = tol_next;
+    tol_hist[2] = tol_hist[1];
+    tol_hist[1] = tol_hist[0];
+    tol_hist[0] = tol_next;
+
     // Timeline: one request at a time, its window placed a few cycles after it is taken
     pw_valid <= 0;
     pw_data  <= '0;
@@ -446,12 +539,27 @@ module kd_disc_win_tb;
       tl_grant = req_grant;
     end
     if (tl_busy) begin
-      if (tl_left == 0) begin
+      if (tl_left == 0 && tc_mode && tc_stage == 0) begin
+        tc_stage = 1;
+        tc_take_after = $urandom_range(2, 1);
+      end else if (tl_left == 0 && tc_stage != 0 && tc_take_after > 1) begin
+        tc_take_after--;
+      end else if (tl_left == 0) begin
         tq_t s = now + 32'($urandom_range(start_spread, 0));
+        tq_t e = s + 32'(len_max > 0 ? $urandom_range(len_max, 0) : int'(tl_grant));
+        int lag = $urandom_range(2, 0);
         pw_valid <= 1;
         pw_data[`KD_PW_TYPE] <= `KD_GT_DISC;
         pw_data[`KD_PW_START] <= s;
-        pw_data[`KD_PW_END] <= s + 32'(len_max > 0 ? $urandom_range(len_max, 0) : int'(tl_grant));
+        pw_data[`KD_PW_END] <= e;
+        if (tc_stage != 0) begin
+          pw_data[`KD_PW_TOL] <= tc_old;
+          tc_queue_probes(s, e);
+          tc_windows++;
+          tc_stage = 0;
+        end else begin
+          pw_data[`KD_PW_TOL] <= tol_hist[lag];
+        end
         tl_busy = 0;
       end else begin
         tl_left--;
@@ -468,7 +576,15 @@ module kd_disc_win_tb;
       edge_count = 0;
       queue_edges();
     end
-    if (edge_q.size() > 0) begin
+    tc_probe_driven = 0;
+    if (tc_probe_wait > 0) tc_probe_wait--;
+    if (tc_probe_wait == 0 && tc_probe_q.size() > 0) begin
+      tc_probe = tc_probe_q.pop_front();
+      match_valid <= 1;
+      match_rx <= tc_probe.rx;
+      if (tc_other_covers(tc_probe.rx)) n_tc_skipped++;
+      else tc_probe_driven = 1;
+    end else if (edge_q.size() > 0) begin
       match_valid <= 1;
       match_rx <= edge_q.pop_front();
     end else begin
@@ -479,7 +595,6 @@ module kd_disc_win_tb;
         999, 0
     ) < coll_pct && (!coll_offered_only || req_valid);
     backoff_bits <= 2'($urandom);
-    rx_tolerance <= 16'($urandom_range(20, 0));
 
     // A commit lands just after a request, so the new period counts from it.
     if (after_sent && $urandom_range(99, 0) < commit_pct) begin
@@ -495,8 +610,7 @@ module kd_disc_win_tb;
       ctrl_enable <= !ctrl_enable;
   endtask
 
-  task automatic run_phase(string name, int clocks);
-    int first = n_requests;
+  task automatic run_clocks(int clocks);
     repeat (clocks) begin
       bit sent;
       @(posedge clk);
@@ -505,6 +619,11 @@ module kd_disc_win_tb;
       #1;
       drive_step(sent);
     end
+  endtask
+
+  task automatic run_phase(string name, int clocks);
+    int first = n_requests;
+    run_clocks(clocks);
     $display("phase %s: %0d requests", name, n_requests - first);
     if (n_requests == first && ctrl_enable && disc_period != 0)
       fail($sformatf("no request in phase %s", name));
@@ -602,6 +721,15 @@ module kd_disc_win_tb;
     disc_oh = 20;
     run_phase("sparse", 60000);
 
+    // A commit changing RX_TOLERANCE between each window's placement and its take
+    disc_period = 1500;
+    tol_random = 0;
+    tc_mode = 1;
+    run_phase("commit before the take", 60000);
+    tc_mode = 0;
+    while (tc_stage != 0 || tc_probe_q.size() > 0) run_clocks(1);
+    tol_random = 1;
+
     // Random periods, lengths, time loads and commits against the table
     edge_every = 0;
     match_pct = 50;
@@ -630,6 +758,10 @@ module kd_disc_win_tb;
     if (n_older_hit == 0) fail("no REGISTER_REQ taken by an older window");
     if (n_edge_in == 0 || n_edge_out == 0) fail("window edges not probed");
     if (n_match_hit == 0 || n_match_miss == 0) fail("no hit or no miss");
+    $display("commits before the take %0d, probes checked %0d (%0d telling the tolerances %s",
+             tc_windows, n_tc_checked, n_tc_telling,
+             $sformatf("apart, %0d hidden by another window)", n_tc_skipped));
+    if (n_tc_telling == 0) fail("no probe told the tolerance of the placement from that of the take");
     $display("probes of windows cleared by a time load %0d", n_cleared_probes);
     if (n_cleared_probes == 0) fail("no probe of a window cleared by a time load");
     if (errors == 0) $display("TEST PASSED kd_disc_win_unit");
