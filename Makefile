@@ -133,12 +133,15 @@ $(BUILD)/test/kd_tb_frame/Vkd_tb: $(TB_DEPS) $(FRAME_F)
 	@$(MAKE) --no-print-directory check-frame-files
 	$(call verilate,$(@D),kd_tb,+define+KD_FRAMED,-f $(FRAME_F) $(call checkers,$(FRAME_RTL)) $(TB_SRC))
 
+# Every unit bench includes the shared error and result helpers from dv/unit.
+UNIT_DEPS := $(wildcard dv/unit/*.svh)
+
 define unit_bench
-$(BUILD)/test/kd_$(1)_tb/Vkd_$(1)_tb: $(TB_DEPS) $(wildcard dv/unit/$(1)/*)
+$(BUILD)/test/kd_$(1)_tb/Vkd_$(1)_tb: $(TB_DEPS) $(UNIT_DEPS) $(wildcard dv/unit/$(1)/*)
 	@test -f dv/unit/$(1)/kd_$(1)_tb.sv -o -f dv/unit/$(1)/kd_$(1)_tb.f || { \
 	  echo "missing dv/unit/$(1)/kd_$(1)_tb.sv"; exit 1; }
 	@test -f rtl/kd_$(1).v || { echo "missing rtl/kd_$(1).v"; exit 1; }
-	$$(call verilate,$$(@D),kd_$(1)_tb,-Idv/unit/$(1),$(call unit_rtl,$(1)) \
+	$$(call verilate,$$(@D),kd_$(1)_tb,-Idv/unit/$(1) -Idv/unit,$(call unit_rtl,$(1)) \
 	  $(call checkers,$(call unit_rtl,$(1))) $(call bench_src,dv/unit/$(1),kd_$(1)_tb))
 endef
 $(foreach u,$(UNIT_BENCHES),$(eval $(call unit_bench,$(u))))

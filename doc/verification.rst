@@ -672,8 +672,10 @@ Unit benches
 Each unit bench (``dv/unit/<bench>``) compares its unit with a model written
 in the bench, or with ``kd_level_model`` for kd_fair, and fails when a phase
 it needs was not reached. The kd_tl, kd_gq, kd_fair and kd_map benches also
-reset the unit in mid-traffic. A bench prints
-``TEST PASSED kd_<bench>_unit``.
+reset the unit in mid-traffic. Every bench includes
+``dv/unit/kd_unit_util.svh``, which counts its errors and prints exactly one
+result line, ``TEST PASSED kd_<bench>_unit`` or ``TEST FAILED`` with the first
+error and the count, and a failed bench exits with an error status.
 
 .. list-table::
    :header-rows: 1

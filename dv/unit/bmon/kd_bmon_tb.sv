@@ -356,8 +356,9 @@ module kd_bmon_tb;
   kd_bmon_window placed[$];  // pushed or still to push, in start order
   kd_bmon_segment due[$];
   int next_push = 0;
-  int errors = 0;
-  string first_error = "";
+
+  `include "kd_unit_util.svh"
+
   longint cycle = 0;
   int seen[`KD_NCNT];
   int seen_retires[string];
@@ -382,12 +383,6 @@ module kd_bmon_tb;
   int list_max = 0;
   longint full_waits = 0;  // clocks with the list full and a window waiting
   int pushes = 0;
-
-  task automatic fail(string why);
-    errors++;
-    if (first_error == "") first_error = why;
-    $display("%0t ERROR %s", $time, why);
-  endtask
 
   // MONITOR
   always @(posedge clk) begin
@@ -1065,10 +1060,7 @@ module kd_bmon_tb;
       if (seen[`KD_C_ROGUE] == 0) fail("no rogue segment");
     end
 
-    if (errors == 0) $display("TEST PASSED kd_bmon_unit");
-    else $display("TEST FAILED kd_bmon_unit: %s", first_error);
-    if (errors != 0) $fatal(1);
-    $finish;
+    finish_unit("kd_bmon_unit");
   end
 
   initial begin

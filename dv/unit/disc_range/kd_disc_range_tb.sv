@@ -119,14 +119,7 @@ module kd_disc_range_tb;
   initial clk = 0;
   always #5 clk = ~clk;
 
-  int errors = 0;
-  string first_error = "";
-
-  task automatic fail(string why);
-    errors++;
-    if (first_error == "") first_error = why;
-    $display("%0t ERROR %s", $time, why);
-  endtask
+  `include "kd_unit_util.svh"
 
   // The link under test stays RANGING, so the unit ranges it again after every give-up.
   always_comb begin
@@ -376,9 +369,7 @@ module kd_disc_range_tb;
     if (n_early_rereads == 0) fail("no commit overtook an ONU read before the offer");
     if (n_take_commits == 0) fail("no commit in the clock of a take");
     if (n_deferred == 0) fail("no commit was held");
-    if (errors == 0) $display("TEST PASSED kd_disc_range_unit");
-    else $display("TEST FAILED kd_disc_range_unit: %s (%0d errors)", first_error, errors);
-    $finish;
+    finish_unit("kd_disc_range_unit");
   end
 
 endmodule

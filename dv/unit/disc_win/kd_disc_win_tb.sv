@@ -69,14 +69,7 @@ module kd_disc_win_tb;
   initial clk = 0;
   always #5 clk = ~clk;
 
-  int errors = 0;
-  string first_error = "";
-
-  task automatic fail(string why);
-    errors++;
-    if (first_error == "") first_error = why;
-    $display("%0t ERROR %s", $time, why);
-  endtask
+  `include "kd_unit_util.svh"
 
   function automatic int tdiff(tq_t a, tq_t b);
     return $signed(a - b);
@@ -764,9 +757,7 @@ module kd_disc_win_tb;
     if (n_tc_telling == 0) fail("no probe told the tolerance of the placement from that of the take");
     $display("probes of windows cleared by a time load %0d", n_cleared_probes);
     if (n_cleared_probes == 0) fail("no probe of a window cleared by a time load");
-    if (errors == 0) $display("TEST PASSED kd_disc_win_unit");
-    else $display("TEST FAILED kd_disc_win_unit: %s (%0d errors)", first_error, errors);
-    $finish;
+    finish_unit("kd_disc_win_unit");
   end
 
 endmodule

@@ -251,8 +251,9 @@ module kd_fair_tb;
   fo_t script[$];  // operations sent ahead of the random ones
   int seed = 1;
   longint cycle = 0;
-  int errors = 0;
-  string first_error = "";
+
+  `include "kd_unit_util.svh"
+
   bit abort = 0;
 
   // driver knobs
@@ -312,12 +313,6 @@ module kd_fair_tb;
   int n_reset_busy = 0;
   int n_reset_op = 0;
   profile_t profile_now = PROFILE_RANDOM;
-
-  function automatic void fail(string why);
-    errors++;
-    if (first_error == "") first_error = why;
-    if (errors <= 20) $display("%0t ERROR %s", $time, why);
-  endfunction
 
   // MODEL UPDATE
   function automatic void apply(fo_t op);
@@ -890,10 +885,7 @@ module kd_fair_tb;
       if (n_reset_busy == 0 || n_reset_op == 0) fail("no reset with work pending");
     end
 
-    if (errors == 0) $display("TEST PASSED kd_fair_unit");
-    else $display("TEST FAILED kd_fair_unit: %s", first_error);
-    if (errors != 0) $fatal(1);
-    $finish;
+    finish_unit("kd_fair_unit");
   end
 
   initial begin

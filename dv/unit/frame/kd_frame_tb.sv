@@ -20,14 +20,7 @@ module kd_frame_tb;
   initial clk = 0;
   always #5 clk = ~clk;
 
-  int errors = 0;
-  string first_error = "";
-
-  function automatic void fail(string why);
-    errors++;
-    if (first_error == "") first_error = why;
-    if (errors < 20) $display("%0t ERROR %s", $time, why);
-  endfunction
+  `include "kd_unit_util.svh"
 
   // ---------------------------------------------------------------------------
   // FRAME TIMER
@@ -1472,9 +1465,7 @@ module kd_frame_tb;
     if (ft_edges_checked != 3)
       fail($sformatf("%0d of 3 starts in the first clock of an epoch checked", ft_edges_checked));
 
-    if (errors == 0) $display("TEST PASSED kd_frame_unit");
-    else $display("TEST FAILED kd_frame_unit: %s", first_error);
-    $finish;
+    finish_unit("kd_frame_unit");
   end
 
 endmodule

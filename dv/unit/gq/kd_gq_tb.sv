@@ -319,8 +319,9 @@ module kd_gq_tb;
   kd_gq_model model = new(DEPTH);
   kd_gq_stim stim = new;
   longint cycle = 0;
-  int errors = 0;
-  string first_error = "";
+
+  `include "kd_unit_util.svh"
+
   bit first_after_reset = 1;
   int stall_run = 0;
   int pushes_left = 0;
@@ -328,12 +329,6 @@ module kd_gq_tb;
   int latency_max = 0;
   longint push_clock;
   bit timing_latency = 0;
-
-  task automatic fail(string why);
-    errors++;
-    if (first_error == "") first_error = why;
-    $display("%0t ERROR %s", $time, why);
-  endtask
 
   // MONITOR AND MODEL STEP
   task automatic monitor_step();
@@ -550,10 +545,7 @@ module kd_gq_tb;
       if (model.n_block_cancel == 0) fail("no GATE of a blocked ONU cancelled");
     end
 
-    if (errors == 0) $display("TEST PASSED kd_gq_unit");
-    else $display("TEST FAILED kd_gq_unit: %s", first_error);
-    if (errors != 0) $fatal(1);
-    $finish;
+    finish_unit("kd_gq_unit");
   end
 
   initial begin

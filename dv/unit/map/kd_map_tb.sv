@@ -268,14 +268,8 @@ module kd_map_tb;
   kd_map_model model = new;
   kd_map_stim stim = new;
   longint cycle = 0;
-  int errors = 0;
-  string first_error = "";
 
-  task automatic fail(string why);
-    errors++;
-    if (first_error == "") first_error = why;
-    if (errors < 20) $display("%0t ERROR %s", $time, why);
-  endtask
+  `include "kd_unit_util.svh"
 
   function automatic int margin_of(logic [`KD_EPOCH_W-1:0] e);
     logic [`KD_GP_VW-1:0] bank = e[0] ? gp_bank1 : gp_bank0;
@@ -763,10 +757,7 @@ module kd_map_tb;
       if (n_long_stall == 0) fail("no stall beyond the limit");
     end
 
-    if (errors == 0) $display("TEST PASSED kd_map_unit");
-    else $display("TEST FAILED kd_map_unit: %s", first_error);
-    if (errors != 0) $fatal(1);
-    $finish;
+    finish_unit("kd_map_unit");
   end
 
   initial begin

@@ -69,15 +69,9 @@ module kd_stat_tb;
 
   always #5 clk = ~clk;
 
-  int errors = 0;
-  string first_error = "";
-  longint cycle = 0;
+  `include "kd_unit_util.svh"
 
-  task automatic fail(string why);
-    errors++;
-    if (first_error == "") first_error = why;
-    $display("%0t ERROR %s", $time, why);
-  endtask
+  longint cycle = 0;
 
   // COUNTER MODEL
   // Applied at the rising edge that samples the inputs: updates, then a snapshot or a clear.
@@ -436,10 +430,7 @@ module kd_stat_tb;
     end
 
     if (expected.size() != 0) fail("snapshot never answered");
-    if (errors == 0) $display("TEST PASSED kd_stat_unit");
-    else $display("TEST FAILED kd_stat_unit: %s", first_error);
-    if (errors != 0) $fatal(1);
-    $finish;
+    finish_unit("kd_stat_unit");
   end
 
 endmodule

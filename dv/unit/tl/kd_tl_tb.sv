@@ -437,8 +437,9 @@ module kd_tl_tb;
   longint cycle = 0;
   tq_t now_hist[longint];
   bit [15:0] tol_hist[longint];  // RX_TOLERANCE active in each clock
-  int errors = 0;
-  string first_error = "";
+
+  `include "kd_unit_util.svh"
+
   bit load_prev = 0;
   bit pw_valid_prev = 0;
   bit overlap_allowed = 0;
@@ -447,12 +448,6 @@ module kd_tl_tb;
   int n_overlap = 0;
   int n_overlap_evt = 0;
   bit [7:0] overlap_link;
-
-  task automatic fail(string why);
-    errors++;
-    if (first_error == "") first_error = why;
-    $display("%0t ERROR %s", $time, why);
-  endtask
 
   function automatic bit [15:0] bank_lead(bit bank);
     return bank ? gp_bank1[32*`KD_GP_GATE_LEAD+:16] : gp_bank0[32*`KD_GP_GATE_LEAD+:16];
@@ -1364,10 +1359,7 @@ module kd_tl_tb;
       if (model.n_bound_leaders == 0) fail("no bundle candidate placed as a leader by the bound");
     end
 
-    if (errors == 0) $display("TEST PASSED kd_tl_unit");
-    else $display("TEST FAILED kd_tl_unit: %s", first_error);
-    if (errors != 0) $fatal(1);
-    $finish;
+    finish_unit("kd_tl_unit");
   end
 
   initial begin
