@@ -672,8 +672,10 @@ Unit benches
 Each unit bench (``dv/unit/<bench>``) compares its unit with a model written
 in the bench, or with ``kd_level_model`` for kd_fair, and fails when a phase
 it needs was not reached. The kd_tl, kd_gq, kd_fair and kd_map benches also
-reset the unit in mid-traffic. A bench prints
-``TEST PASSED kd_<bench>_unit``.
+reset the unit in mid-traffic. Every bench includes
+``dv/unit/kd_unit_util.svh``, which counts its errors and prints exactly one
+result line, ``TEST PASSED kd_<bench>_unit`` or ``TEST FAILED`` with the first
+error and the count, and a failed bench exits with an error status.
 
 .. list-table::
    :header-rows: 1
@@ -708,9 +710,12 @@ reset the unit in mid-traffic. A bench prints
        and back (``tolerance_*`` phases, cover ``c_judged_mixed_tolerance``)
    * - ``disc_win``
      - discovery requests against periods, collisions, commits and time
-       loads, with the bench placing windows up to 1,500 clocks late
+       loads, with the bench placing windows up to 1,500 clocks late and
+       taking their records up to two clocks after the placement, a commit
+       changing ``RX_TOLERANCE`` between placement and take
      - no early request, the collision factor, a full table holds requests,
-       every REGISTER_REQ hits exactly inside ``[S, E + RX_TOLERANCE]``
+       every REGISTER_REQ hits exactly inside ``[S, E + RX_TOLERANCE]`` with
+       the tolerance of the placement clock (DR-44)
    * - ``disc_range``
      - one link ranged over and over, random commits with other RTT bounds
        and ONU words, long grant stalls that keep REGISTER records waiting,
@@ -722,10 +727,13 @@ reset the unit in mid-traffic. A bench prints
        seen
    * - ``frame``
      - the frame timer and kd_tl's framed placement with grid changes,
-       discovery windows over 210 frames and time loads
+       discovery windows over 210 frames and time loads, commits through the
+       shadow and swap clock, a timer start and two time loads in the first
+       clock of an epoch
      - parts against the placement rules, spacing bound from the reach
        E + T eight parts back, search within ``KD_TL_SEARCH_MAX``, order
-       across loads, ``MAP_FULL`` moves
+       across loads, ``MAP_FULL`` moves, frame C of those starts against the
+       new ``MAP_LEAD + FRAME_LEN`` (DR-43)
    * - ``map``
      - parts up to 150 frames ahead, full store, close and message queues,
        stalls, time loads, wraps
