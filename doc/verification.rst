@@ -99,6 +99,24 @@ within the outcomes that remain possible:
   for a quarantined link when its REPORT does, but the intake serves both a
   little later. The model writes them at once and accepts, for the next two
   ``s_rpt`` requests, the grant computed with or without them.
+* The rise of ``CTRL.ENABLE`` releases the pending re-polls together, and
+  the intake takes REPORTs between them at points the ports do not show. The
+  model logs every request from the rise until each released re-poll, and
+  every request taken before the last of them, has shown its GATE, and
+  holds their grant checks. Windows are placed in intake order and start at
+  or after SEI, so the starts give that order. The model checks it against
+  the intake rules and then allocates the logged requests again, in that
+  order, from the table, carries, served bits and ledger of the rise. The
+  released re-polls must follow link order from some link on, because the
+  specification leaves open where the round-robin resumes, and a START
+  behind a dropped window entry may come anywhere. REPORTs must keep their
+  ``s_rpt`` order, and no REPORT of a served link may precede the released
+  re-poll of an active link that is not served. A rise with a request in
+  flight, or a fall, time load, commit, block, zeroing table request or
+  cancelled GATE before the log closes, leaves the logged requests checked
+  in the model's own order (all re-polls first), which is exact only while
+  the released re-polls carry no demand. The statistics model keeps the
+  cycle openings of the model's own order.
 * A CANCEL is learned only when the link's next GATE carries a later serial.
   Its grant is checked against ``[base, base + D]`` under the ledger cap, and
   the link's carry becomes a range that each observed grant narrows until it
@@ -408,6 +426,15 @@ Intake
      - 256 links in weighted mode, all windows retired while disabled, then
        256 RETIREs released with traffic starting
      - every active link granted within two of the intake's own cycles
+   * - ``restart_order``
+     - 24 weighted links with backlogged sources. In three rounds 16 links
+       lose one REPORT and hold a RETIRE at the enable, which zeroes their
+       table entries, and the other links' REPORTs wait at the MAC from the
+       clock after a cycle opens
+     - the REPORTs taken between the RETIREs, every grant against the
+       model's replay in the order of the window starts, the order against
+       the intake rules, and at least one grant per run that the order
+       changes
    * - ``enable_fall``
      - no REPORT held at the MAC around the disabling writes. Link 0 polled
        by its retirements gets writes of ``CTRL.ENABLE = 0`` whose response

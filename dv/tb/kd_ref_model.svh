@@ -105,6 +105,12 @@ class kd_request;
   bit                uncertain;     // may have been left pending by the fall
   bit                served_prior[`KD_NLINK];  // served bits before the cycle it opened
   int                cycle_prior;
+
+  // RE-POLL RELEASE BY A RISE OF CTRL.ENABLE
+  bit                in_release;    // grant held until the release's intake order is known
+  int                release_index = -1;  // place in the release's round-robin order
+  bit                release_late;  // a START behind a dropped window entry
+  bit [31:0]         start;         // S of its window
 endclass
 
 // Level table, live bits, carries and stored demands at one request
@@ -356,6 +362,24 @@ class kd_ref_model;
   int unsigned     repolls_kept;       // shown issued by their GATE after a fall
   kd_request       last_accepted;
 
+  // RE-POLL RELEASE
+  // The requests taken from a rise until every released re-poll has shown
+  // its GATE are logged, and their grants wait for the intake order.
+  kd_request       release_log[$];
+  bit              release_open;
+  bit              releasing;          // inside release_repolls
+  int              release_head = -1;  // log entries up to the last released GATE, or -1
+  int unsigned     release_unseen;     // released re-polls without a GATE
+  int unsigned     release_count;
+  kd_table_state   release_saved;
+  bit              release_served[`KD_NLINK];
+  int              release_cycle;
+  int unsigned     release_ledger;
+  int unsigned     releases_replayed;
+  int unsigned     releases_abandoned;
+  int unsigned     release_reports;    // REPORTs taken between two released re-polls
+  int unsigned     release_moved;      // grants that differ from those of the model's first order
+
   // STATISTICS
   kd_stat_model    stat;
 
@@ -441,6 +465,9 @@ class kd_ref_model;
     repoll_last = `KD_NLINK - 1;
     uncertain_repolls = 0;
     last_accepted = null;
+    release_log.delete();
+    release_open = 0;
+    releasing = 0;
     stat.reset();
   endfunction
 
@@ -565,6 +592,7 @@ class kd_ref_model;
   // keeps the requests accepted in between and, at the landing, moves the
   // ones from the opening request on to the new epoch.
   function void commit_begin();
+    release_abandon("commit");
     commit_open = 1;
     commit_cycle = cycle;
     commit_log.delete();
@@ -659,6 +687,7 @@ class kd_ref_model;
     kd_request r = inflight[link];
     kd_request next;
     if (r == null) return null;
+    if (r.in_release) release_abandon("cancelled GATE");
     if (r.uncertain) begin
       r.uncertain = 0;
       uncertain_repolls--;
@@ -717,6 +746,7 @@ class kd_ref_model;
   // discarded in the queue moved it further than the model sees, so one gap
   // before the first window after the load is allowed.
   function void time_load(bit [31:0] now, int presented_link, bit [31:0] old_now);
+    release_abandon("time load");
     disc_open_s.delete();
     disc_open_e.delete();
     disc_open_leave.delete();
@@ -881,6 +911,14 @@ class kd_ref_model;
     request.onu = onu_active[link_active[link].onu];
     if (clock == 0) request.issue_by = now + repoll_slack_tq + release_slack;
     last_accepted = request;
+    if (release_open) begin
+      request.in_release = 1;
+      if (releasing) begin
+        request.release_index = release_count++;
+        release_unseen++;
+      end
+      release_log.push_back(request);
+    end
     stat.request(now, clock != 0, request.new_cycle);
     if (commit_open && request.new_cycle) commit_point(request);
     allocate(request, ledger, request.new_cycle);
@@ -988,6 +1026,7 @@ class kd_ref_model;
   function void zero_entry(int link);
     kd_table_write change;
     if (!live[link] || link_is_active(link) || busy[link]) return;
+    release_abandon("zeroing table request");
     change = entry_change(link);
     level_table.write(link, 0, 0, 0);
     live[link] = 0;
@@ -1264,6 +1303,7 @@ class kd_ref_model;
     r.seen = 1;
     r.observed = g;
     r.gate_clock = clock;
+    if (r.in_release) return "";
     if (commit_open && r.logged && !r.before_point) begin
       deferred.push_back(r);
       return "";
@@ -1286,6 +1326,7 @@ class kd_ref_model;
     window_s[link] = window.s;
     window_e[link] = window.e;
     inflight[link] = null;
+    if (window.request != null && window.request.in_release) release_seen(window.request, window.s);
   endfunction
 
   // SPACING BOUND
@@ -1372,7 +1413,7 @@ class kd_ref_model;
     bit timeline_set;
     string error = "";
 
-    if (w.request != null) w.grant = w.request.grant;
+    if (w.request != null) w.grant = w.request.in_release ? w.request.observed : w.request.grant;
     // a discovery window pays no ONU overheads
     if (w.kind == `KD_GT_DISC) o = '{default: 0};
     if (w.bundle) begin
@@ -1623,11 +1664,30 @@ class kd_ref_model;
   // it took, and takes a link's window entry ahead of its START, which the
   // link's new token then drops. The model takes them at once in that order,
   // and the k-th link's request may be issued up to k records later, each
-  // taking 32 clocks at worst when REPORTs alternate with them.
+  // taking 32 clocks at worst when REPORTs alternate with them. REPORTs are
+  // taken between them, so the release is logged and replayed later in the
+  // order the window starts show.
   function void release_repolls(bit [31:0] now);
     int first = repoll_last;
+    bit quiet = !commit_open;
+    // a grant still to show would settle the ledger and carries after the rise
+    foreach (inflight[i]) if (inflight[i] != null) quiet = 0;
+    if (quiet) begin
+      release_log.delete();
+      release_saved = snapshot();
+      release_served = served;
+      release_cycle = cycle;
+      release_ledger = ledger;
+      release_head = -1;
+      release_unseen = 0;
+      release_count = 0;
+      release_open = 1;
+      releasing = 1;
+    end
     for (int k = 1; k <= `KD_NLINK; k++) begin
       int i = (first + k) % `KD_NLINK;
+      bit entry = retire_pending[i] >= 0 || cancel_pending[i] >= 0;
+      kd_request start;
       release_slack = release_step_tq * k;
       if (retire_pending[i] >= 0) begin
         serve_retire(i, retire_pending[i], now);
@@ -1638,10 +1698,141 @@ class kd_ref_model;
         cancel_pending[i] = -1;
         cancel_closed[i] = 0;
       end
-      void'(repoll(i, `KD_KIND_START, now));
+      start = repoll(i, `KD_KIND_START, now);
+      if (start != null) start.release_late = entry;
     end
     repoll_last = first;
     release_slack = 0;
+    releasing = 0;
+    if (release_open && release_unseen == 0) release_abandon("");
+  endfunction
+
+  // RELEASE ORDER
+  // Windows are placed in the order the intake takes their requests, and
+  // every window starts at or after SEI, so the starts give that order. Once
+  // each released re-poll has shown its GATE, every later s_rpt transfer
+  // follows all of them, and the log closes when the requests taken up to
+  // then have shown theirs. The model checks the order against the intake's
+  // rules, takes the table, carries, served bits and ledger back to the rise
+  // and allocates the logged requests again in that order.
+  //
+  // Where the round-robin resumes, and whether a START behind a dropped
+  // window entry waits for the next visit of its link, is left open, so the
+  // released re-polls need only follow link order from some link on, and
+  // such a START may come anywhere.
+  function void release_seen(kd_request r, bit [31:0] s);
+    r.start = s;
+    if (r.release_index >= 0 && release_unseen > 0 && --release_unseen == 0) release_head = release_log.size();
+    if (release_head < 0) return;
+    for (int i = 0; i < release_head; i++) if (!release_log[i].seen) return;
+    release_replay();
+  endfunction
+
+  function void release_replay();
+    kd_request order[$];
+    int visits[$];
+    int descents = 0;
+    bit released = 0;
+    longint unsigned last_clock = 0;
+    int between = 0;
+
+    for (int i = 0; i < release_head; i++) begin
+      int k = order.size();
+      while (k > 0 && tdiff(order[k-1].start, release_log[i].start) > 0) k--;
+      order.insert(k, release_log[i]);
+    end
+    for (int i = release_head; i < release_log.size(); i++) order.push_back(release_log[i]);
+    if (trace)
+      foreach (order[i])
+        tb_info($sformatf("release order %0d: %s of link %0d, round-robin place %0d, S %0d, s_rpt clock %0d", i,
+                          kind_name(order[i].kind), order[i].link, order[i].release_index, order[i].start,
+                          order[i].intake_clock));
+
+    restore(release_saved);
+    served = release_served;
+    cycle = release_cycle;
+    ledger = release_ledger;
+    floating.delete();
+    foreach (release_log[i]) cycle_sum[release_log[i].cycle] -= release_log[i].grant;
+
+    replaying = 1;
+    foreach (order[i]) begin
+      kd_request r = order[i];
+      int unserved = 0;
+      int unsigned first_grant = r.grant;
+
+      // intake rules
+      if (r.release_index >= 0) begin
+        if (!r.release_late) begin
+          if (visits.size() > 0 && r.link < visits[$]) descents++;
+          visits.push_back(r.link);
+        end
+        released = 1;
+        release_reports += between;
+        between = 0;
+      end else if (r.intake_clock != 0) begin
+        if (r.intake_clock < last_clock)
+          tb_error($sformatf("REPORT of link %0d placed ahead of one transferred before it", r.link));
+        last_clock = r.intake_clock;
+        if (released) between++;
+        if (served[r.link])
+          for (int k = i + 1; k < order.size(); k++)
+            if (order[k].release_index >= 0 && order[k].link != r.link && !served[order[k].link] &&
+                link_is_active(order[k].link))
+              tb_error($sformatf("REPORT of link %0d opened a cycle ahead of the released re-poll of unserved link %0d",
+                                 r.link, order[k].link));
+      end
+
+      r.new_cycle = served[r.link];
+      if (r.new_cycle) begin
+        cycle++;
+        foreach (served[k]) served[k] = 0;
+      end
+      served[r.link] = 1;
+      foreach (served[k]) if (k != r.link && !served[k] && link_is_active(k)) unserved++;
+      r.cycle = cycle;
+      r.unserved = unserved;
+      r.served_at = served;
+      allocate(r, ledger, r.new_cycle);
+      last_request_cycle[r.link] = cycle;
+      cycle_sum[r.cycle] += r.grant;
+      r.in_release = 0;
+      if (r.seen) begin
+        string error = grant_seen(r, r.observed);
+        if (error != "") tb_error(error);
+        else if (r.observed != first_grant) release_moved++;
+      end
+    end
+    replaying = 0;
+    if (descents > 1 || (descents == 1 && visits[$] >= visits[0])) begin
+      string links = "";
+      foreach (visits[k]) links = {links, $sformatf(" %0d", visits[k])};
+      tb_error($sformatf("released re-polls taken out of round-robin order, links%s", links));
+    end
+    releases_replayed++;
+    release_log.delete();
+    release_open = 0;
+  endfunction
+
+  // Around a fall, a time load, a commit, a block, a zeroing table request or
+  // a cancelled GATE the replay cannot start from the state of the rise, so
+  // the logged requests are checked in the model's first order.
+  function void release_abandon(string reason);
+    if (!release_open) return;
+    release_open = 0;
+    if (reason != "") begin
+      releases_abandoned++;
+      tb_info($sformatf("re-poll release checked in the model's order after a %s", reason));
+    end
+    foreach (release_log[i]) begin
+      kd_request r = release_log[i];
+      r.in_release = 0;
+      if (r.seen) begin
+        string error = grant_seen(r, r.observed);
+        if (error != "") tb_error(error);
+      end
+    end
+    release_log.delete();
   endfunction
 
   // A RETIRE or START that the model took and that the intake may not have
@@ -1649,6 +1840,7 @@ class kd_ref_model;
   // without a GATE by settle_tq after the fall, or by the next rise, was left
   // pending.
   function void fall(bit [31:0] now);
+    release_abandon("fall of CTRL.ENABLE");
     fall_now = now;
     foreach (inflight[i]) begin
       kd_request r = inflight[i];
@@ -1729,6 +1921,7 @@ class kd_ref_model;
       tb_error($sformatf("cancel of link %0d, which has no request in flight", link));
       return;
     end
+    if (r.in_release) release_abandon("cancelled GATE");
     serial[link] = r.serial;
     busy[link] = 0;
     inflight[link] = null;
@@ -1765,6 +1958,7 @@ class kd_ref_model;
   // output stage, and its CANCEL re-poll closes the token without a grant.
   function void block(int onu, bit [31:0] now);
     if (blocked[onu]) return;
+    release_abandon("ONU block");
     blocked[onu] = 1;
     // the framed build still sends every window placed before the block
     if (framed_build) return;

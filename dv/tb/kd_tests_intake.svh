@@ -482,6 +482,125 @@ class kd_test_restart_repolls extends kd_test_base;
       end
     end
     tb_info($sformatf("every link granted within %0d intake cycles, cycle %0d at the end", worst, probe_cycle));
+    tb_info($sformatf("%0d releases replayed in the order of the window starts, %0d REPORTs between released re-polls, %0d grants moved by the order",
+                      model.releases_replayed, model.release_reports, model.release_moved));
+  endtask
+endclass
+
+// REPORTS BETWEEN RELEASED RE-POLLS
+// Weighted links with backlogged sources hold large demands in the level
+// table. In each round two thirds of the links lose one REPORT, and the block
+// is disabled just after a polling cycle opens, so each of them holds a
+// RETIRE at the enable, which zeroes its entry. The REPORTs of the other
+// links wait at the MAC meanwhile, and all but one are of links not served in
+// the cycle, so the intake takes them between the RETIREs and each grant
+// depends on how many entries were zeroed before it. The model takes that
+// order from the window starts.
+class kd_test_restart_order extends kd_test_intake;
+  int links = 24;
+
+  function new(kd_env env);
+    super.new(env);
+    model.retire_wait = 1;
+  endfunction
+
+  task automatic body();
+    kd_rand pick = rand_stream(test_seed, 5000);
+
+    set_timing(30, 110, 100, 64);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    sw.set_param(`KD_GP_BUDGET, 240);
+    sw.set_param(`KD_GP_GMAX, 240);
+    sw.set_param(`KD_GP_QSCALE, 40);
+    sw.set_param(`KD_GP_MISS_TMO, 2000);
+    setup_links(links, 1, 40, 100, KD_SRC_SILENT);
+    for (int l = 0; l < links; l++) begin
+      kd_link_entry_t entry = link_entry(l, l);
+      entry.weight = 8'(pick.range(1, 255));
+      sw.write_link(l, entry);
+    end
+    enable();
+    commit_ok();
+    wait_active(links, 1_000_000);
+    foreach (env.onus[o])
+      if (env.onus[o] != null) foreach (env.onus[o].sources[l]) env.onus[o].sources[l].mode = KD_SRC_BACKLOG;
+    env.clocks(20_000);
+
+    for (int round = 0; round < 3 && !test_done; round++) restart_round(round);
+    tb_info($sformatf("%0d releases replayed, %0d REPORTs taken between released re-polls, %0d grants moved by the order, %0d grants checked",
+                      model.releases_replayed, model.release_reports, model.release_moved, model.grants_checked));
+    if (model.releases_abandoned != 0) tb_error($sformatf("%0d releases checked in the model's first order",
+                                                         model.releases_abandoned));
+    if (model.release_reports == 0) tb_error("no REPORT was taken between released re-polls");
+    if (model.release_moved == 0) tb_error("no grant depended on the order of the release");
+  endtask
+
+  task automatic restart_round(int round);
+    int all[$];
+    int lost[$];
+    int kept[$];
+    int unsigned gates[`KD_NLINK];
+    bit [31:0] timeout = model.gp(`KD_GP_MISS_TMO);
+    bit [31:0] retire_from;
+    bit [31:0] retire_to;
+    int opened;
+    int unsigned replayed = model.releases_replayed;
+    int unsigned between = model.release_reports;
+    int unsigned moved = model.release_moved;
+    longint unsigned waited = 0;
+    bit ready = 0;
+
+    for (int l = 0; l < links; l++) begin
+      all.push_back(l);
+      if (l % 3 != round) lost.push_back(l);
+      else kept.push_back(l);
+    end
+
+    // one REPORT lost for each link of the round
+    hold_awaiting(all);
+    foreach (lost[k]) void'(take_report(lost[k]));
+    retire_from = model.window_e[lost[0]] + timeout;
+    retire_to = retire_from;
+    foreach (lost[k]) begin
+      bit [31:0] retire = model.window_e[lost[k]] + timeout;
+      if (tdiff(retire, retire_from) < 0) retire_from = retire;
+      if (tdiff(retire, retire_to) > 0) retire_to = retire;
+    end
+
+    // The kept links go on until each has a window placed after the lost
+    // ones ended, and the block is disabled in the clock after the next cycle
+    // opens, with the later REPORTs held.
+    foreach (kept[k]) gates[kept[k]] = env.scoreboard.gates_per_link[kept[k]];
+    env.mac.hold = 0;
+    while (!ready && tdiff(env.tb.now, retire_from - 40) < 0) begin
+      @(negedge env.tb.clk);
+      ready = 1;
+      foreach (kept[k]) if (env.scoreboard.gates_per_link[kept[k]] == gates[kept[k]]) ready = 0;
+    end
+    opened = model.cycle;
+    while (model.cycle == opened && tdiff(env.tb.now, retire_from - 40) < 0) @(negedge env.tb.clk);
+    env.mac.hold = 1;
+    if (!ready || model.cycle == opened) begin
+      tb_error($sformatf("round %0d: no polling cycle opened before the lost windows retire", round));
+      return;
+    end
+    disable_intake();
+
+    // every kept window retires later than all the lost ones
+    while (tdiff(env.tb.now, retire_to + 20) <= 0 || !retire_clear(timeout)) env.clocks(10);
+    foreach (lost[k])
+      if (model.retire_pending[lost[k]] < 0) tb_error($sformatf("round %0d: link %0d holds no RETIRE", round, lost[k]));
+    enable();
+    env.mac.hold = 0;
+
+    while (model.releases_replayed == replayed && waited < 100_000) begin
+      env.clocks(50);
+      waited += 50;
+    end
+    if (model.releases_replayed == replayed) tb_error($sformatf("round %0d: the release order never settled", round));
+    tb_info($sformatf("round %0d: %0d RETIREs released, %0d REPORTs between them, %0d grants moved by the order",
+                      round, lost.size(), model.release_reports - between, model.release_moved - moved));
+    env.clocks(10_000);
   endtask
 endclass
 
@@ -699,6 +818,7 @@ function automatic kd_test_base create_test_intake(string name, kd_env env);
     "two_ends":     begin kd_test_two_ends t = new(env); return t; end
     "cycle_repoll": begin kd_test_cycle_repoll t = new(env); return t; end
     "restart_repolls": begin kd_test_restart_repolls t = new(env); return t; end
+    "restart_order":   begin kd_test_restart_order t = new(env); return t; end
     "enable_fall":  begin kd_test_enable_fall t = new(env); return t; end
     default:        return null;
   endcase

@@ -147,4 +147,4 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
 - The 48-bit statistics counters saturate only in the kd_stat bench, because the top-level tests cannot reach 2^48 quanta.
 - The reference model checks a few grants within two outcomes, because it cannot see some internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and it keeps cancelled GATEs out of its expected-window list.
-- The reference model takes the re-polls released by an enable in the intake's round-robin order but takes the REPORTs of unserved links after all of them rather than between them, which is harmless only while those re-polls carry no demand.
+- The reference model takes the intake order of the re-polls released by an enable, and of the REPORTs taken between them, from the window starts. A release that begins with a request in flight, or that a fall of `CTRL.ENABLE`, a time load, a commit, an ONU block, a zeroing table request or a cancelled GATE cuts short, is checked in the model's own order with every re-poll first, which is exact only while those re-polls carry no demand.
