@@ -426,6 +426,14 @@ Intake
      - 256 links in weighted mode, all windows retired while disabled, then
        256 RETIREs released with traffic starting
      - every active link granted within two of the intake's own cycles
+   * - ``restart_latency``
+     - as ``restart_repolls`` with silent links and ``MIN_GRANT`` 3, so a
+       pair of idle windows takes 12 TQ and the REPORTs come one every 32
+       clocks from the first windows of the release
+     - ``s_rpt`` to ``m_gate`` at most 96 clocks during the release and after
+       it, the REPORT rate held, and the maximum and mean printed for the
+       REPORTs taken during the release, those up to the last one above 96
+       clocks, and the rest (xfail, figures under Measured results)
    * - ``restart_order``
      - 24 weighted links with backlogged sources. In three rounds 16 links
        lose one REPORT and hold a RETIRE at the enable, which zeroes their

@@ -85,6 +85,9 @@ class kd_scoreboard;
   int unsigned       latency_max;
   longint unsigned   latency_sum;
   int unsigned       latency_count;
+  bit                keep_latency;     // log the transfer clock and latency of every REPORT's GATE
+  longint unsigned   latency_from[$];
+  int unsigned       latency_log[$];
 
   // UTILIZATION
   int                util_link = -1;   // link whose windows delimit the cycles
@@ -326,6 +329,10 @@ class kd_scoreboard;
         if (latency > latency_max) latency_max = latency;
         latency_sum += latency;
         latency_count++;
+        if (keep_latency) begin
+          latency_from.push_back(request.intake_clock);
+          latency_log.push_back(latency);
+        end
       end
       model.gate_sent(window);
       gates_per_link[link]++;

@@ -427,6 +427,8 @@ endclass
 // the first links come back with their REPORTs. The intake's own cycle
 // numbers must still show every link granted within two polling cycles.
 class kd_test_restart_repolls extends kd_test_base;
+  bit measure;  // silent links at the target REPORT rate, latency held to 96 clocks
+
   function new(kd_env env);
     super.new(env);
     onu_params = '{guard: 1, report: 2, laser_on: 1, laser_off: 0, sync: 0};
@@ -437,12 +439,16 @@ class kd_test_restart_repolls extends kd_test_base;
     kd_rand pick = rand_stream(test_seed, 5000);
     int worst = 0;
     int worst_link = -1;
+    longint unsigned rise;
+    kd_request released[$];
 
     set_timing(30, 110, 100, 64);
     sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
     sw.set_param(`KD_GP_BUDGET, 768);
     sw.set_param(`KD_GP_GMAX, 6);
     sw.set_param(`KD_GP_QSCALE, 40);
+    // A pair of idle windows then takes 12 TQ, one REPORT every 32 clocks.
+    if (measure) sw.set_param(`KD_GP_MIN_GRANT, 3);
     setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     for (int l = 0; l < 256; l++) begin
       kd_link_entry_t entry = link_entry(l, l / 2);
@@ -450,6 +456,11 @@ class kd_test_restart_repolls extends kd_test_base;
       sw.write_link(l, entry);
     end
     bring_up_quiet(256, 2_500_000);
+    rise = env.tb.cycle;
+    foreach (model.inflight[l])
+      if (model.inflight[l] != null && model.inflight[l].intake_clock == 0) released.push_back(model.inflight[l]);
+    env.scoreboard.keep_latency = measure;
+    env.scoreboard.keep_rx = measure;
 
     // Gaps of the bring-up are not judged, so every link counts from the
     // cycle in force at the enable.
@@ -457,14 +468,15 @@ class kd_test_restart_repolls extends kd_test_base;
 
     // Silent links would give a REPORT every 16 clocks, faster than weighted
     // mode takes them. On-off sources keep the windows at about 3 TQ a link.
-    foreach (env.onus[o])
-      if (env.onus[o] != null)
-        foreach (env.onus[o].sources[l]) begin
-          env.onus[o].sources[l].frame_gap = 24;
-          env.onus[o].sources[l].on_mean = 1500;
-          env.onus[o].sources[l].off_mean = 1500;
-          env.onus[o].sources[l].mode = KD_SRC_ON_OFF;
-        end
+    if (!measure)
+      foreach (env.onus[o])
+        if (env.onus[o] != null)
+          foreach (env.onus[o].sources[l]) begin
+            env.onus[o].sources[l].frame_gap = 24;
+            env.onus[o].sources[l].on_mean = 1500;
+            env.onus[o].sources[l].off_mean = 1500;
+            env.onus[o].sources[l].mode = KD_SRC_ON_OFF;
+          end
 
     for (int step = 0; step < 200 && !test_done; step++) begin
       env.clocks(100);
@@ -484,7 +496,66 @@ class kd_test_restart_repolls extends kd_test_base;
     tb_info($sformatf("every link granted within %0d intake cycles, cycle %0d at the end", worst, probe_cycle));
     tb_info($sformatf("%0d releases replayed in the order of the window starts, %0d REPORTs between released re-polls, %0d grants moved by the order",
                       model.releases_replayed, model.release_reports, model.release_moved));
+    if (measure) check_latency(rise, released);
   endtask
+
+  // REPORT TO GATE ACROSS THE RELEASE
+  // The release ends with the GATE of the last re-poll the enable released,
+  // and a REPORT transferred before that clock counts as taken during it.
+  // REPORTs queued at the MAC meanwhile follow in a burst, so the figures
+  // after the release are split at the last transfer above 96 clocks.
+  function void check_latency(longint unsigned rise, kd_request released[$]);
+    kd_scoreboard sb = env.scoreboard;
+    string phases[3] = '{"during the release", "after it up to the last miss", "after the last miss"};
+    longint unsigned release_end = rise;
+    longint unsigned last_miss = 0;
+    int unsigned latency_max[3] = '{0, 0, 0};
+    longint unsigned latency_sum[3] = '{0, 0, 0};
+    int unsigned count[3] = '{0, 0, 0};
+    int crowded = 0;
+    real spacing;
+
+    foreach (released[k])
+      if (!released[k].seen) tb_error($sformatf("released re-poll of link %0d shows no GATE", released[k].link));
+      else if (released[k].gate_clock > release_end) release_end = released[k].gate_clock;
+    foreach (sb.latency_log[k])
+      if (sb.latency_from[k] >= release_end && sb.latency_log[k] > 96) last_miss = sb.latency_from[k];
+    foreach (sb.latency_log[k]) begin
+      int phase = (sb.latency_from[k] < release_end) ? 0 : (sb.latency_from[k] <= last_miss) ? 1 : 2;
+      count[phase]++;
+      latency_sum[phase] += sb.latency_log[k];
+      if (sb.latency_log[k] > latency_max[phase]) latency_max[phase] = sb.latency_log[k];
+    end
+    for (int i = 2; i < sb.rx_times.size(); i++)
+      if (tdiff(sb.rx_times[i], sb.rx_times[i-2]) < 3) crowded++;
+    spacing = (sb.rx_times.size() > 1) ?
+              16.0 / 3.0 * tdiff(sb.rx_times[$], sb.rx_times[0]) / (sb.rx_times.size() - 1) : 0;
+
+    tb_info($sformatf("%0d re-polls released, the last GATE %0d clocks after the enable, %0d REPORTs received, one every %0.1f clocks",
+                      released.size(), release_end - rise, sb.rx_times.size(), spacing));
+    if (last_miss != 0) tb_info($sformatf("last REPORT above 96 clocks transferred %0d clocks after the release",
+                                          last_miss - release_end));
+    foreach (phases[p])
+      tb_info($sformatf("%s: %0d REPORTs, latency max %0d mean %0d clocks", phases[p], count[p], latency_max[p],
+                        count[p] ? latency_sum[p] / count[p] : 0));
+    if (crowded > 0) tb_error($sformatf("%0d times three REPORTs arrived within 16 clocks", crowded));
+    if (spacing < 30.0 || spacing > 40.0) tb_error($sformatf("REPORTs every %0.1f clocks, not about 32", spacing));
+    if (released.size() < 200) tb_error($sformatf("only %0d re-polls released", released.size()));
+    if (count[0] == 0 || count[1] + count[2] < 200) tb_error("too few GATEs measured");
+    if (umax(latency_max[0], latency_max[1]) > 96)
+      tb_error($sformatf("s_rpt to m_gate latency up to %0d clocks during the release and %0d after it, above 96",
+                         latency_max[0], latency_max[1]));
+  endfunction
+endclass
+
+// RESTART LATENCY
+// The same restart with silent links, so the REPORTs come at the target rate
+// from the first windows the release places.
+class kd_test_restart_latency extends kd_test_restart_repolls;
+  function new(kd_env env);
+    super.new(env);
+    measure = 1;
+  endfunction
 endclass
 
 // REPORTS BETWEEN RELEASED RE-POLLS
@@ -818,6 +889,7 @@ function automatic kd_test_base create_test_intake(string name, kd_env env);
     "two_ends":     begin kd_test_two_ends t = new(env); return t; end
     "cycle_repoll": begin kd_test_cycle_repoll t = new(env); return t; end
     "restart_repolls": begin kd_test_restart_repolls t = new(env); return t; end
+    "restart_latency": begin kd_test_restart_latency t = new(env); return t; end
     "restart_order":   begin kd_test_restart_order t = new(env); return t; end
     "enable_fall":  begin kd_test_enable_fall t = new(env); return t; end
     default:        return null;

@@ -78,6 +78,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | REGISTER_REQ matching with open discovery windows, `DISC_PERIOD` shorter than a polling cycle | every valid request taken | every request at the edges of the open windows judged as specified, every ONU's REGISTER_REQ registered and none counted as `DROP_WINDOW`, discovery GATEs at most 54,000 TQ apart after collisions | `make test` (kd_disc_win bench, `disc_overlap_windows`, `disc_overlap_windows_256`) |
 | spacing bound, ten and sixteen idle links of one ONU beside another ONU, bursts 6 to 8 TQ off, a lost follower every other round | every on-time burst `BURST_OK`, every lost one `BURST_MISS`, no rogue alarm | `BURST_OK` equal to the bursts sent, `BURST_MISS` to those lost, no ROGUE, no ONU blocked, bundles ended by the bound in both builds | `make test` (kd_tl and kd_frame benches, `bmon_spacing`, `frame:bmon_spacing`) |
 | restart with a pending RETIRE on each of 256 links, weighted mode | every active link granted within two polling cycles | every link granted within one cycle of the intake's own numbering | `make test` (`restart_repolls`) |
+| REPORT to GATE latency after the same restart with silent links, one REPORT every 32 clocks | 96 clocks | 3,017 clocks at most (mean 399) for the 23 REPORTs taken during the 4,228-clock release, 290 (mean 269) for the next 162 until 2,759 clocks after it, then 94 (mean 54) | `make test` (`restart_latency`, xfail) |
 | burst monitor, 8-bit miss count and full list | as specified | count held at 255 after 300 misses with the link ACTIVE, list held 512 windows with none lost or duplicated, traffic resumed | `make test` (`miss_saturation`, `bmon_list_full`, kd_bmon bench) |
 | framed build, REPORT to the map that carries its window, 16 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 514 TQ | reported, no target | header mean 6,242 and max 50,168 clocks, entry mean 6,253 and max 50,171 clocks | `make test` (`frame:steady_16`) |
 | framed build, same at 256 links, `MAP_LEAD` 240 TQ | reported, no target | header mean 14,139 and max 25,223 clocks, entry mean 14,199 and max 25,255 clocks | `make test` (`frame:steady_256`) |
@@ -132,7 +133,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 - CI misses its time limits. The last `bash .ci/run` took 3,876 s wall and 16,372 CPU s (`make test` 10,918, `make mutants` 5,065) on eight cores shared with layout runs, so it misses the 30-minute aim, and a two-core machine would need about 140 minutes against the 90-minute limit. Most of `make test` is in the 256-link tests and the framed tests, which range one link a frame as the specification requires, and `make mutants` rebuilds the whole testbench for each row.
 - In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link and these modes read the level. Limited mode meets it at every commit size.
-- After a restart, a REPORT that waits in the intake for the re-polls of unserved links, and every REPORT behind it, can miss the 96-clock target. No test measures that latency, so no figure is given.
+- After a restart, a REPORT that waits in the intake for the re-polls of unserved links, and every REPORT behind it, misses the 96-clock target. With a RETIRE pending on each of 256 weighted links, `restart_latency` measures up to 3,017 clocks during the release of the RETIREs and 290 clocks for the REPORTs queued at the MAC meanwhile, and stays xfail.
 - A variant that sent the re-derivation table requests back to back (103 clocks for 16 links, 581 for 256) failed `ledger_binds_tiered` and `reconfig_weighted`, and a later variant built to reproduce it passed both, so the cause of those failures is not known.
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus found no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`, so that case of DR-21 is shown only in the kd_frame bench.
 - Two cover points are waived in `dv/coverage_waivers.txt`: `c_place_at_load`, which the ports cannot reach, and `c_window_deferred`, which `disc_drop_sweep` and `disc_overlap_windows` do not reach and which is not shown unreachable (only a REPORT decided four clocks late after a window re-read could meet it).
