@@ -661,9 +661,12 @@ kd_disc_win also keeps a table of the ``KD_DISC_OPEN`` (8) discovery windows
 whose REGISTER_REQs can still arrive. A discovery window on ``pw`` is
 written one clock later into the lowest free entry with ``S``,
 ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, each sum in its own
-stage. The tolerance is the record's own (``KD_PW_TOL``, the value of the
-placement clock), because ``pw`` can take the record up to two clocks after
-the placement and a commit can land in between. Every entry compares its expiry with ``now`` and leaves two clocks
+stage. Both values are those kd_tl latched in the placement clock: the
+tolerance is the record's own (``KD_PW_TOL``), and ``RTT_MAX`` comes beside
+the record on ``pw_rtt_max``, because ``pw`` takes the record several clocks
+after the placement and a commit can land in between. ``RTT_MAX`` is kept
+out of ``KD_PW_`` because only this table reads it and kd_bmon stores every
+record in its list. Every entry compares its expiry with ``now`` and leaves two clocks
 after ``now`` passes it. A time load clears the table, and a window written
 in the same clock wins. A request holds an entry from its start until its
 window is written (``pending_reg``, at most two: one in kd_tl and one
@@ -882,7 +885,7 @@ taken in the clock it is valid.
    * - ``pw``
      - kd_tl
      - kd_ctx, kd_disc, kd_bmon
-     - ``KD_PW_``
+     - ``KD_PW_``, and ``pw_rtt_max`` to kd_disc
      - valid with ``pw_ready``, low while the kd_bmon list is full
    * - ``cx``
      - kd_gq

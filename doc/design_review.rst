@@ -11,7 +11,7 @@ The statistics unit and the framed build went through the same review before
 their RTL was written (DR-17 to DR-30), and so did the later changes to
 ranging, the burst monitor and the intake (DR-31 to DR-38). DR-39 to DR-42
 came from a code review of the integrated design and were fixed
-in the specification and the RTL. DR-43 and DR-44 were found by reading the
+in the specification and the RTL. DR-43 to DR-45 were found by reading the
 RTL, and the RTL was fixed to the specification. Every fix is part
 of the architecture and the interface specification.
 
@@ -345,3 +345,14 @@ of the architecture and the interface specification.
        placement clock, and no longer reads ``RX_TOLERANCE``.
      - kd_disc_win bench (commits between placement and take, records taken
        up to two clocks late)
+   * - DR-45
+     - A commit changes ``RTT_MAX`` between a discovery window's placement
+       and the take of its placed-window record. The open-window table added
+       the new value, so the entry left at an expiry the window was not
+       placed with, and a REGISTER_REQ between the two expiries was taken or
+       dropped wrongly.
+     - low
+     - kd_tl latches ``RTT_MAX`` with ``RX_TOLERANCE`` in the placement
+       clock and drives it beside the record on ``pw_rtt_max``, which
+       kd_disc_win adds in place of the parameter.
+     - kd_disc_win bench (phase ``RTT_MAX commit before the take``)

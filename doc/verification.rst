@@ -690,7 +690,9 @@ error and the count, and a failed bench exits with an error status.
      - every window against a scalar model, SEI carried through each load
        (DR-21), reclaim, lookahead hold, wrap, the overlap guard twice, the
        tolerance each window carries and the bound after a raise, a lower and
-       a lower to 0 and back (``spacing_tolerance_change``)
+       a lower to 0 and back (``spacing_tolerance_change``), the ``RTT_MAX``
+       beside each record from the same clock as its tolerance, under banks
+       with different values
    * - ``gq``
      - records with random deadlines, stalls across the head's deadline,
        flushes
@@ -711,11 +713,13 @@ error and the count, and a failed bench exits with an error status.
    * - ``disc_win``
      - discovery requests against periods, collisions, commits and time
        loads, with the bench placing windows up to 1,500 clocks late and
-       taking their records up to two clocks after the placement, a commit
-       changing ``RX_TOLERANCE`` between placement and take
+       taking their records one to three clocks after the placement, commits
+       changing ``RX_TOLERANCE`` or ``RTT_MAX`` between placement and take
      - no early request, the collision factor, a full table holds requests,
        every REGISTER_REQ hits exactly inside ``[S, E + RX_TOLERANCE]`` with
-       the tolerance of the placement clock (DR-44)
+       the tolerance of the placement clock (DR-44), every entry leaves with
+       the ``RTT_MAX`` of the placement clock, probed halfway between the
+       expiries of the two values (DR-45)
    * - ``disc_range``
      - one link ranged over and over, random commits with other RTT bounds
        and ONU words, long grant stalls that keep REGISTER records waiting,

@@ -150,6 +150,7 @@ module kd_core #(
   wire                          pw_ready;
   wire                          pw_take;
   wire [          `KD_PW_W-1:0] pw_data;
+  wire [         `KD_RTT_W-1:0] pw_rtt_max;
   wire                          rc_valid;
   wire [          `KD_CX_W-1:0] rc_data;
   wire                          lw_valid;
@@ -607,6 +608,7 @@ module kd_core #(
       .pw_valid      (pw_valid),
       .pw_ready      (pw_ready),
       .pw_data       (pw_data),
+      .pw_rtt_max    (pw_rtt_max),
       .cx_valid      (cx_valid),
       .cx_data       (cx_data),
       .pr_valid      (pr_valid),
@@ -815,6 +817,7 @@ module kd_core #(
       .m_grant_data  (dgrant_data),
       .pw_valid      (pw_take),
       .pw_data       (pw_data),
+      .pw_rtt_max    (pw_rtt_max),
       .st_wr_valid   (dsc_st_valid),
       .st_wr_link    (dsc_st_link),
       .st_wr_from    (dsc_st_from),

@@ -39,6 +39,7 @@ module kd_disc #(
     // PLACED WINDOWS
     input wire                pw_valid,
     input wire [`KD_PW_W-1:0] pw_data,
+    input wire [`KD_RTT_W-1:0] pw_rtt_max,
 
     // STATE WRITE
     output wire                  st_wr_valid,
@@ -171,6 +172,7 @@ module kd_disc #(
       .req_rtt     (disc_req_rtt),
       .pw_valid    (pw_valid),
       .pw_data     (pw_data),
+      .pw_rtt_max  (pw_rtt_max),
       .win_placed  (disc_placed),
       .match_valid (match_valid),
       .match_rx    (match_rx),

@@ -36,6 +36,7 @@ module kd_disc_win (
     // Link, ONU, serial and bundle fields of placed windows are not needed here
     input wire [`KD_PW_W-1:0] pw_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`KD_RTT_W-1:0] pw_rtt_max,
 
     output wire win_placed,
 
@@ -215,13 +216,13 @@ module kd_disc_win (
     end
   end
 
-  // The record is taken up to two clocks after its placement, so the tolerance comes from
-  // the record rather than from the bank of the take.
+  // The record is taken several clocks after its placement clock, so the tolerance and
+  // RTT_MAX come with the record rather than from the bank of the take.
   always @(posedge clk) begin
     if (pw_disc) begin
       place_start_reg   <= pw_data[`KD_PW_START];
       place_end_tol_reg <= pw_data[`KD_PW_END] + {16'd0, pw_data[`KD_PW_TOL]};
-      place_rtt_max_reg <= rtt_max;
+      place_rtt_max_reg <= pw_rtt_max;
     end
   end
 

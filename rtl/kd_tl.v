@@ -14,7 +14,7 @@ module kd_tl #(
     output wire [`KD_TIME_W-1:0] now,
 
     // PARAMETERS
-    // Only the bank bit of the epoch and three parameters are read here.
+    // Only the bank bit of the epoch and five parameters are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KD_EPOCH_W-1:0] epoch,
     input wire [  `KD_GP_VW-1:0] gp_bank0,
@@ -38,6 +38,7 @@ module kd_tl #(
     output wire                pw_valid,
     input  wire                pw_ready,
     output wire [`KD_PW_W-1:0] pw_data,
+    output wire [`KD_RTT_W-1:0] pw_rtt_max,  // RTT_MAX of the placement clock, beside pw_data
 
     // FROM THE GATE QUEUE
     input wire                cx_valid,
@@ -125,6 +126,7 @@ module kd_tl #(
   reg [2:0] ring_next_reg;  // next entry written, the oldest once all eight are live
   reg [2:0] ring_sweep_reg;
   reg [15:0] tolerance_reg;  // RX_TOLERANCE of the placement clock
+  reg [`KD_RTT_W-1:0] rtt_max_reg;  // RTT_MAX of the placement clock
   reg [TW-1:0] bound_reg;
   reg bound_valid_reg;
 
@@ -216,6 +218,7 @@ module kd_tl #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] cur_gate_lead = `KD_GP(cur_params, `KD_GP_GATE_LEAD, 16);
   wire [15:0] cur_tolerance = `KD_GP(cur_params, `KD_GP_RX_TOL, 16);
+  wire [`KD_RTT_W-1:0] cur_rtt_max = `KD_GP(cur_params, `KD_GP_RTT_MAX, `KD_RTT_W);
   wire [`KD_GT_W-1:0] in_type = in_data[`KD_GR_TYPE];
   wire [`KD_OP_W-1:0] in_op = in_data[`KD_GR_OP];
 
@@ -382,6 +385,7 @@ module kd_tl #(
     if (accept | (state_reg == ST_SNAP)) begin
       now_snap_reg  <= now_reg;
       tolerance_reg <= cur_tolerance;
+      rtt_max_reg   <= cur_rtt_max;
     end
 
     if (state_reg == ST_SUM) begin
@@ -691,6 +695,7 @@ module kd_tl #(
   assign m_gq_data  = qg_reg;
   assign pw_valid   = (FRAMED != 0) ? part_pw_valid : poll_pw_valid;
   assign pw_data    = (FRAMED != 0) ? part_pw_data : pw_reg;
+  assign pw_rtt_max = rtt_max_reg;
   assign lw_valid   = (FRAMED != 0) ? part_lw_valid : pw_fire;
   assign lw_data    = (FRAMED != 0) ? part_lw_data : pw_reg;
   assign m_mq_valid = (FRAMED != 0) & part_mq_valid;

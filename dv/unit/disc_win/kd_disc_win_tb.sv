@@ -32,6 +32,7 @@ module kd_disc_win_tb;
   wire [15:0] req_rtt;
   logic pw_valid = 0;
   logic [`KD_PW_W-1:0] pw_data = '0;
+  logic [15:0] pw_rtt_max = 0;
   wire win_placed;
   logic match_valid = 0;
   logic [31:0] match_rx = 0;
@@ -60,6 +61,7 @@ module kd_disc_win_tb;
       .req_rtt     (req_rtt),
       .pw_valid    (pw_valid),
       .pw_data     (pw_data),
+      .pw_rtt_max  (pw_rtt_max),
       .win_placed  (win_placed),
       .match_valid (match_valid),
       .match_rx    (match_rx),
@@ -175,6 +177,17 @@ module kd_disc_win_tb;
     int pending;
 
     // check the hit of the previous cycle's request
+    if (match_prev && rm_check_prev) begin
+      if (match_hit != rm_check.expect_hit) n_rm_wrong++;
+      if (rm_check.expect_hit) n_rm_hit++;
+      if (match_hit != rm_check.expect_hit)
+        fail($sformatf({"REGISTER_REQ %0d TQ from the expiry of a window placed with RTT_MAX %0d ",
+                        "and taken with %0d: hit %b, expected %b"}, rm_check.offset,
+                       rm_check.old_rtt, rm_check.new_rtt, match_hit, rm_check.expect_hit));
+      n_rm_checked++;
+    end
+    rm_check_prev = match_valid && rm_probe_driven;
+    rm_check = rm_probe;
     if (match_prev && tc_check_prev) begin
       if (match_hit != tc_check.expect_hit)
         fail($sformatf({"REGISTER_REQ %0d TQ from E of a window placed with RX_TOLERANCE %0d ",
@@ -255,7 +268,7 @@ module kd_disc_win_tb;
       e.placed = int'(cycle);
       e.s = pw_data[`KD_PW_START];
       e.e_tol = tq_t'(pw_data[`KD_PW_END]) + tq_t'(pw_data[`KD_PW_TOL]);
-      e.expire = e.e_tol + tq_t'(rtt_max);
+      e.expire = e.e_tol + tq_t'(pw_rtt_max);
       e.passed = -1;
       e.cleared = 0;
       open_q.push_back(e);
@@ -424,10 +437,12 @@ module kd_disc_win_tb;
   int n_cleared_probes;
 
   // PLACEMENT CLOCK
-  // A record is taken up to two clocks after its placement and carries RX_TOLERANCE of the
-  // placement clock. tol_hist[k] is the value k clocks before the coming one.
+  // A record is taken one to three clocks after its placement and carries RX_TOLERANCE and
+  // RTT_MAX of the placement clock. tol_hist[k] and rtt_hist[k] are the values k clocks
+  // before the coming one, rtt_hist being sampled at the clock edge.
   bit tol_random = 1;
-  bit [15:0] tol_hist[3] = '{8, 8, 8};
+  bit [15:0] tol_hist[4] = '{8, 8, 8, 8};
+  bit [15:0] rtt_hist[4] = '{500, 500, 500, 500};
 
   // COMMIT BETWEEN PLACEMENT AND TAKE
   // In this mode a commit changing RX_TOLERANCE lands at the end of every discovery
@@ -458,6 +473,46 @@ module kd_disc_win_tb;
   int n_tc_checked = 0;
   int n_tc_telling = 0;
   int n_tc_skipped = 0;
+
+  // COMMIT CHANGING RTT_MAX BETWEEN PLACEMENT AND TAKE
+  // With tc_rtt set, the commit after each placement clock changes RTT_MAX instead. One
+  // REGISTER_REQ at the window's start is sent when now is halfway between the expiries
+  // that the two values give, so it is taken only if the entry expires with the value
+  // of the placement clock and that value is the larger.
+  typedef struct {
+    tq_t at;  // now at which it is sent
+    tq_t rx;
+    bit expect_hit;
+    int offset;  // now less the expiry of the placement value, TQ
+    bit [15:0] old_rtt;
+    bit [15:0] new_rtt;
+  } rm_probe_t;
+
+  bit tc_rtt = 0;
+  bit [15:0] rm_old;
+  bit [15:0] rm_new;
+  rm_probe_t rm_probe_q[$];
+  bit rm_probe_driven = 0;
+  rm_probe_t rm_probe;
+  bit rm_check_prev = 0;
+  rm_probe_t rm_check;
+  int n_rm_checked = 0;
+  int n_rm_hit = 0;  // checked probes that expect a hit
+  int n_rm_wrong = 0;
+  int n_rm_skipped = 0;
+
+  task automatic rm_queue_probe(tq_t s, tq_t e_tol);
+    rm_probe_t p;
+    tq_t expire_place = e_tol + tq_t'(rm_old);
+    tq_t expire_take = e_tol + tq_t'(rm_new);
+    p.at = expire_take + tq_t'(tdiff(expire_place, expire_take) / 2);
+    p.rx = s;
+    p.expect_hit = rm_old > rm_new;
+    p.offset = tdiff(p.at, expire_place);
+    p.old_rtt = rm_old;
+    p.new_rtt = rm_new;
+    rm_probe_q.push_back(p);
+  endtask
 
   task automatic tc_queue_probes(tq_t s, tq_t e);
     int offsets[6] = '{0, 0, 0, 0, 0, 0};
@@ -510,8 +565,16 @@ module kd_disc_win_tb;
     // after a placement clock
     if (tc_stage == 1) begin
       tc_old = tol_hist[0];
-      if (tc_windows % 2 == 0) tc_new = tc_old + 16'($urandom_range(300, 20));
-      else tc_new = 16'($urandom_range(int'(tc_old) - 1, 0));
+      tc_new = tc_old;
+      rm_old = rtt_max;
+      if (tc_rtt) begin
+        if (tc_windows % 2 == 0) rm_new = rm_old + 16'($urandom_range(300, 40));
+        else rm_new = 16'($urandom_range(int'(rm_old) - 40, 0));
+        rtt_max <= rm_new;
+      end else begin
+        if (tc_windows % 2 == 0) tc_new = tc_old + 16'($urandom_range(300, 20));
+        else tc_new = 16'($urandom_range(int'(tc_old) - 1, 0));
+      end
       tol_next = tc_new;
       epoch <= epoch + 1;
       tc_stage = 2;
@@ -519,6 +582,7 @@ module kd_disc_win_tb;
       tol_next = 16'($urandom_range(20, 0));
     end
     rx_tolerance = tol_next;
+    tol_hist[3] = tol_hist[2];
     tol_hist[2] = tol_hist[1];
     tol_hist[1] = tol_hist[0];
     tol_hist[0] = tol_next;
@@ -540,18 +604,21 @@ module kd_disc_win_tb;
       end else if (tl_left == 0) begin
         tq_t s = now + 32'($urandom_range(start_spread, 0));
         tq_t e = s + 32'(len_max > 0 ? $urandom_range(len_max, 0) : int'(tl_grant));
-        int lag = $urandom_range(2, 0);
+        int lag = $urandom_range(3, 1);
         pw_valid <= 1;
         pw_data[`KD_PW_TYPE] <= `KD_GT_DISC;
         pw_data[`KD_PW_START] <= s;
         pw_data[`KD_PW_END] <= e;
         if (tc_stage != 0) begin
           pw_data[`KD_PW_TOL] <= tc_old;
-          tc_queue_probes(s, e);
+          pw_rtt_max <= rm_old;
+          if (tc_rtt) rm_queue_probe(s, e + tq_t'(tc_old));
+          else tc_queue_probes(s, e);
           tc_windows++;
           tc_stage = 0;
         end else begin
           pw_data[`KD_PW_TOL] <= tol_hist[lag];
+          pw_rtt_max <= rtt_hist[lag];
         end
         tl_busy = 0;
       end else begin
@@ -570,8 +637,15 @@ module kd_disc_win_tb;
       queue_edges();
     end
     tc_probe_driven = 0;
+    rm_probe_driven = 0;
     if (tc_probe_wait > 0) tc_probe_wait--;
-    if (tc_probe_wait == 0 && tc_probe_q.size() > 0) begin
+    if (rm_probe_q.size() > 0 && tdiff(now, rm_probe_q[0].at) >= 0) begin
+      rm_probe = rm_probe_q.pop_front();
+      match_valid <= 1;
+      match_rx <= rm_probe.rx;
+      if (tc_other_covers(rm_probe.rx)) n_rm_skipped++;
+      else rm_probe_driven = 1;
+    end else if (tc_probe_wait == 0 && tc_probe_q.size() > 0) begin
       tc_probe = tc_probe_q.pop_front();
       match_valid <= 1;
       match_rx <= tc_probe.rx;
@@ -608,6 +682,9 @@ module kd_disc_win_tb;
       bit sent;
       @(posedge clk);
       sent = req_valid && req_ready;
+      rtt_hist[3] = rtt_hist[2];
+      rtt_hist[2] = rtt_hist[1];
+      rtt_hist[1] = rtt_max;
       monitor_step();
       #1;
       drive_step(sent);
@@ -721,6 +798,14 @@ module kd_disc_win_tb;
     run_phase("commit before the take", 60000);
     tc_mode = 0;
     while (tc_stage != 0 || tc_probe_q.size() > 0) run_clocks(1);
+
+    // The same with commits changing RTT_MAX
+    tc_rtt = 1;
+    tc_mode = 1;
+    run_phase("RTT_MAX commit before the take", 60000);
+    tc_mode = 0;
+    while (tc_stage != 0 || tc_probe_q.size() > 0 || rm_probe_q.size() > 0) run_clocks(1);
+    tc_rtt = 0;
     tol_random = 1;
 
     // Random periods, lengths, time loads and commits against the table
@@ -755,6 +840,10 @@ module kd_disc_win_tb;
              tc_windows, n_tc_checked, n_tc_telling,
              $sformatf("apart, %0d hidden by another window)", n_tc_skipped));
     if (n_tc_telling == 0) fail("no probe told the tolerance of the placement from that of the take");
+    $display("RTT_MAX commits before the take: probes checked %0d (%0d expecting a hit, %s",
+             n_rm_checked, n_rm_hit, $sformatf("%0d wrong), %0d hidden by another window",
+                                                n_rm_wrong, n_rm_skipped));
+    if (n_rm_checked == 0) fail("no probe told the RTT_MAX of the placement from that of the take");
     $display("probes of windows cleared by a time load %0d", n_cleared_probes);
     if (n_cleared_probes == 0) fail("no probe of a window cleared by a time load");
     finish_unit("kd_disc_win_unit");

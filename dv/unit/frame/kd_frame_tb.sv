@@ -270,6 +270,7 @@ module kd_frame_tb;
   wire pw_valid;
   logic pw_ready = 1;
   wire [`KD_PW_W-1:0] pw_data;
+  wire [15:0] pw_rtt_max;
   wire rc_valid;
   wire [`KD_CX_W-1:0] rc_data;
   logic ft_run = 0;
@@ -314,6 +315,7 @@ module kd_frame_tb;
       .pw_valid      (pw_valid),
       .pw_ready      (pw_ready),
       .pw_data       (pw_data),
+      .pw_rtt_max    (pw_rtt_max),
       .cx_valid      (1'b0),
       .cx_data       ({`KD_CX_W{1'b0}}),
       .pr_valid      (1'b0),

@@ -358,6 +358,7 @@ module kd_tl_tb;
   wire pw_valid;
   logic pw_ready = 0;
   wire [`KD_PW_W-1:0] pw_data;
+  wire [15:0] pw_rtt_max;
   logic cx_valid = 0;
   logic [`KD_CX_W-1:0] cx_data = '0;
   logic pr_valid = 0;
@@ -403,6 +404,7 @@ module kd_tl_tb;
       .pw_valid      (pw_valid),
       .pw_ready      (pw_ready),
       .pw_data       (pw_data),
+      .pw_rtt_max    (pw_rtt_max),
       .cx_valid      (cx_valid),
       .cx_data       (cx_data),
       .pr_valid      (pr_valid),
@@ -437,6 +439,8 @@ module kd_tl_tb;
   longint cycle = 0;
   tq_t now_hist[longint];
   bit [15:0] tol_hist[longint];  // RX_TOLERANCE active in each clock
+  bit [15:0] rtt_hist[longint];  // RTT_MAX active in each clock
+  bit [15:0] expect_rtt;  // RTT_MAX of the accept clock, for an exact placement
 
   `include "kd_unit_util.svh"
 
@@ -457,6 +461,10 @@ module kd_tl_tb;
     return bank ? gp_bank1[32*`KD_GP_RX_TOL+:16] : gp_bank0[32*`KD_GP_RX_TOL+:16];
   endfunction
 
+  function automatic bit [15:0] bank_rtt_max(bit bank);
+    return bank ? gp_bank1[32*`KD_GP_RTT_MAX+:16] : gp_bank0[32*`KD_GP_RTT_MAX+:16];
+  endfunction
+
   function automatic void set_tolerance(int tol0, int tol1);
     gp_bank0[32*`KD_GP_RX_TOL+:32] = tol0;
     gp_bank1[32*`KD_GP_RX_TOL+:32] = tol1;
@@ -473,11 +481,13 @@ module kd_tl_tb;
 
   // Finds a snapshot clock that explains a window placed after a hold or a time load.
   // A follower's window does not show whether its leader counted as presented at the
-  // snapshot, so every deadline that some matching snapshot gives is accepted.
+  // snapshot, so every deadline that some matching snapshot gives is accepted. RTT_MAX beside
+  // the record must be that of the same snapshot.
   bit  alt_deadline_ok;
   tq_t alt_deadline;
 
-  function automatic bit search(bit [`KD_PW_W-1:0] seen, output place_t found);
+  function automatic bit search(bit [`KD_PW_W-1:0] seen, bit [15:0] seen_rtt,
+                                output place_t found);
     bit hit = 0;
     alt_deadline_ok = 0;
     for (longint s = model.first_snap; s < cycle; s++) begin
@@ -486,7 +496,8 @@ module kd_tl_tb;
       if (!now_hist.exists(s)) continue;
       p = model.compute(now_hist[s], pres, tol_hist[s]);
       if (!p.hold && p.start == seen[`KD_PW_START] && p.end_time == seen[`KD_PW_END] &&
-          p.follower == seen[`KD_PW_BUNDLE] && p.tol == seen[`KD_PW_TOL]) begin
+          p.follower == seen[`KD_PW_BUNDLE] && p.tol == seen[`KD_PW_TOL] &&
+          rtt_hist[s] == seen_rtt) begin
         if (!hit) found = p;
         else if (p.deadline != found.deadline) begin
           alt_deadline_ok = 1;
@@ -513,7 +524,7 @@ module kd_tl_tb;
     if (model.exact) begin
       p = model.expect_place;
     end else if (pw_offered) begin
-      if (!search(pw_data, p)) fail("withdrawn window not explained by the rule");
+      if (!search(pw_data, pw_rtt_max, p)) fail("withdrawn window not explained by the rule");
     end else begin
       snap = cycle - 6;
       pres = model.tail.lead_pres && model.tail.pres_clock <= snap;
@@ -567,8 +578,10 @@ module kd_tl_tb;
     end else begin
       now_hist[cycle] = model.now;
       tol_hist[cycle] = bank_tolerance(epoch[0]);
+      rtt_hist[cycle] = bank_rtt_max(epoch[0]);
       if (now_hist.exists(cycle - 70000)) now_hist.delete(cycle - 70000);
       if (tol_hist.exists(cycle - 70000)) tol_hist.delete(cycle - 70000);
+      if (rtt_hist.exists(cycle - 70000)) rtt_hist.delete(cycle - 70000);
 
       if (now !== model.now) fail($sformatf("now %h expected %h", now, model.now));
       if (tl_restart !== (load_prev || mpcp_load))
@@ -621,8 +634,11 @@ module kd_tl_tb;
             p = model.expect_place;
             ok = (pw_data[`KD_PW_START] == p.start) && (pw_data[`KD_PW_END] == p.end_time) &&
                 (pw_data[`KD_PW_BUNDLE] == p.follower) && (pw_data[`KD_PW_TOL] == p.tol);
+            if (pw_rtt_max != expect_rtt)
+              fail($sformatf("window carries RTT_MAX %0d, placed under %0d", pw_rtt_max,
+                             expect_rtt));
           end else begin
-            ok = search(pw_data, p);
+            ok = search(pw_data, pw_rtt_max, p);
           end
           if (!ok)
             fail($sformatf(
@@ -755,6 +771,7 @@ module kd_tl_tb;
           model.first_snap = cycle + 1;
         end else begin
           model.expect_place = model.compute(model.now, model.tail.lead_pres, bank_tolerance(epoch[0]));
+          expect_rtt = bank_rtt_max(epoch[0]);
           model.exact = !model.expect_place.hold;
           model.first_snap = cycle + 1;
           if (model.expect_place.hold) model.n_holds++;
@@ -974,6 +991,9 @@ module kd_tl_tb;
     stim.shuffle();
     set_bank(0, 256, 64, 262144);
     set_bank(1, 256, 64, 262144);
+    // Only kd_disc reads RTT_MAX of a placement, so the banks differ to show its clock.
+    gp_bank0[32*`KD_GP_RTT_MAX+:32] = 900;
+    gp_bank1[32*`KD_GP_RTT_MAX+:32] = 1300;
     repeat (4) @(negedge clk);
     rst_n <= 1;
     repeat (2) @(negedge clk);

@@ -141,7 +141,6 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `make pnr` has passed only kd_frame and kd_cfg, both on earlier RTL. kd_map (128-window store), continued from the clock-tree result of a `make pnr` run with global routing offered a fifth of the M2 tracks, routed every net with no violation and met setup at both corners, but missed hold at BC by 12.2 ps on the address pins of one register-file macro; the 25 ps hold margin set for that has not been run. kd_tl stopped at 2,316 violations in its second detailed-route iteration, kd_gq has not reached detailed routing in three attempts, and kd_reg, kd_ctx, kd_rpt, kd_fair, kd_alloc, kd_disc, kd_bmon and kd_stat were not run again, because one detailed route takes about 6.5 GB and two hours on the shared machine (architecture notes, Layout).
 - Both whole builds were synthesized before the last changes to kd_rpt, kd_tl, kd_bmon, kd_disc and kd_cfg and meet 3.0 ns only before placement, because neither has been placed. The units changed since were synthesized alone (unit sizes above).
 - `make gls` was last run before the last RTL changes, and it runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
-- kd_disc_win adds the `RTT_MAX` of the clock in which it takes a discovery window's placed-window record, up to two clocks after the placement clock that the specification names, so a commit changing `RTT_MAX` in between moves the expiry of the window's open-window entry. The record carries no `RTT_MAX`. This was found by reading the RTL and is not tested.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, and the link continues through the window's RETIRE re-poll, as the specification states.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
 - The 48-bit statistics counters saturate only in the kd_stat bench, because the top-level tests cannot reach 2^48 quanta.
