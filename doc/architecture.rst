@@ -418,12 +418,11 @@ Frame timer
 
 kd_frame holds C, ``F_C``, the two lengths of the grid and the frame
 ``CHANGE`` from which the second length applies. The close time
-``F_C - MAP_LEAD`` is registered, so a committed ``MAP_LEAD`` reaches the
-close compare one clock after the commit. A start after an enable or a time
-load adds the registered sum ``MAP_LEAD + FRAME_LEN`` to ``now``. In the swap
-clock of a commit that sum is taken from the shadow registers, which the new
-epoch's bank receives at the same edge, so a start in the first clock of the
-new epoch already uses the new values. We offer ``close_valid`` only while
+``F_C - MAP_LEAD`` is registered, and a start after an enable or a time load
+adds the registered sum ``MAP_LEAD + FRAME_LEN`` to ``now``. In the swap
+clock of a commit both are formed from the shadow registers, which the new
+epoch's bank receives at the same edge, so a close or a start in the first
+clock of the new epoch already uses the new values. We offer ``close_valid`` only while
 ``close_hold`` is low, and the frame closes when kd_map's ``close_ready`` is
 also high. A close or a restart blocks the next close for one clock while the close time
 is recomputed, so two closes are at least two clocks apart. A new

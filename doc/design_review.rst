@@ -11,7 +11,7 @@ The statistics unit and the framed build went through the same review before
 their RTL was written (DR-17 to DR-30), and so did the later changes to
 ranging, the burst monitor and the intake (DR-31 to DR-38). DR-39 to DR-42
 came from a code review of the integrated design and were fixed
-in the specification and the RTL. DR-43 to DR-45 were found by reading the
+in the specification and the RTL. DR-43 to DR-46 were found by reading the
 RTL, and the RTL was fixed to the specification. Every fix is part
 of the architecture and the interface specification.
 
@@ -356,3 +356,15 @@ of the architecture and the interface specification.
        clock and drives it beside the record on ``pw_rtt_max``, which
        kd_disc_win adds in place of the parameter.
      - kd_disc_win bench (phase ``RTT_MAX commit before the take``)
+   * - DR-46
+     - A commit changes ``MAP_LEAD`` and frame C is due in the first clock of
+       the new epoch under one value only. kd_frame compared ``now`` with a
+       close time registered from the old value, so a raise closed the frame
+       a clock late and a lower closed it early. The specification did not
+       say whether a commit lands in the swap clock or in the next one.
+     - low
+     - The specification names the swap clock, with the new values from the
+       next clock, as kd_tl, kd_rpt, kd_disc and kd_map already read them.
+       kd_frame forms the close time from the shadow ``MAP_LEAD`` in the
+       swap clock.
+     - kd_frame bench (commits raising and lowering ``MAP_LEAD`` at a close)

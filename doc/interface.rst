@@ -841,9 +841,9 @@ furthest one that holds a window keeps the length it had when that window
 was placed. When a commit changes ``FRAME_LEN``, the new length applies from
 the frame after the furthest frame holding a window at that time. A second
 change that lands while frames with the first new length already hold
-windows waits until the first change has reached frame C. A close in the
-clock in which a commit lands uses the values from before the commit, and a
-committed ``MAP_LEAD`` applies from the next close.
+windows waits until the first change has reached frame C. A committed
+``MAP_LEAD`` applies from the first close after the clock in which the
+commit lands.
 
 A time load restarts the timer: the next frame keeps the number C and starts
 at the new ``now + MAP_LEAD + FRAME_LEN``. Numbers of maps that the load
@@ -998,8 +998,7 @@ its end, the values of ``RTT_MIN``, ``RTT_MAX``, ``RX_TOLERANCE`` and
 timeline takes the attempt's REGISTER record. These frozen values size and
 place the ranging window, judge its REGISTER_ACK and time the attempt out.
 A commit that lands before that clock applies to the attempt. A commit that
-lands in that clock or later applies from the next attempt, because the
-values of a commit become active in the clock after it. The other
+lands in that clock or later applies from the next attempt. The other
 parameters of the placement (``GATE_LEAD``, ``MAC_MARGIN``, ``LOOKAHEAD``,
 and the ``RX_TOLERANCE`` of the spacing bound, which becomes the window's
 tolerance ``T``) are those of the clock in which the timeline takes the
@@ -1126,9 +1125,11 @@ in which case it is ignored. The commit proceeds as follows.
    the intake and the timeline, and while ranging holds it back after a
    commit that landed during a REGISTER record's wait (Registration and
    ranging). It lands at the first boundary after all of these.
-#. In one clock every global shadow value becomes active, every dirty table
-   entry becomes active, and the epoch increments. ``COMMITS`` increments and
-   ``IRQ_STATUS.COMMIT`` is set.
+#. The commit lands in one clock, the swap clock, in which the values from
+   before the commit are still active. At its end every global shadow value
+   and every dirty table entry becomes active and the epoch increments, so
+   the new values are active from the next clock, the first of the new
+   epoch. ``COMMITS`` increments and ``IRQ_STATUS.COMMIT`` is set.
 #. The state transitions of the commit are applied: an enabled FREE link
    enters RANGING and a disabled link that is not FREE enters DRAINING.
 #. The held request is released and is checked again against the new state,

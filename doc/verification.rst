@@ -733,11 +733,13 @@ error and the count, and a failed bench exits with an error status.
      - the frame timer and kd_tl's framed placement with grid changes,
        discovery windows over 210 frames and time loads, commits through the
        shadow and swap clock, a timer start and two time loads in the first
-       clock of an epoch
+       clock of an epoch, commits raising and lowering ``MAP_LEAD`` so that
+       frame C is due in the first clock of the new epoch under one value only
      - parts against the placement rules, spacing bound from the reach
        E + T eight parts back, search within ``KD_TL_SEARCH_MAX``, order
        across loads, ``MAP_FULL`` moves, frame C of those starts against the
-       new ``MAP_LEAD + FRAME_LEN`` (DR-43)
+       new ``MAP_LEAD + FRAME_LEN`` (DR-43), every close against the values
+       active in its clock (DR-46)
    * - ``map``
      - parts up to 150 frames ahead, full store, close and message queues,
        stalls, time loads, wraps

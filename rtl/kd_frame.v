@@ -115,7 +115,9 @@ module kd_frame (
     end
   end
 
-  always @(posedge clk) close_at_reg <= start_reg - map_lead;
+  // MAP_LEAD is taken from the shadow in the swap clock for the same reason as the start
+  // sum, so a close in the first clock of the new epoch compares with the new value.
+  always @(posedge clk) close_at_reg <= start_reg - (commit_swap ? shadow_lead : map_lead);
 
   // OUTPUTS
   assign ft_run = run_reg;

@@ -63,13 +63,12 @@ module kd_frame_tb;
       .close_data (f_close_data)
   );
 
-  // Timer model. A start or time load takes MAP_LEAD and FRAME_LEN of its own clock. The
-  // close compare takes MAP_LEAD of the clock before, and two grid changes are at least two
-  // clocks apart, as in the RTL.
+  // Timer model. A start, time load or close takes MAP_LEAD and FRAME_LEN of its own clock,
+  // and a commit's values are active from the clock after its swap clock. Two grid changes
+  // are at least two clocks apart, as in the RTL.
   bit ft_m_run = 0;
   tq_t ft_m_number, ft_m_start, ft_m_len, ft_m_next_len, ft_m_change;
   bit ft_m_settle = 0;
-  tq_t ft_m_lead_prev = 0;
   int ft_closes = 0, ft_restarts = 0, ft_held_closes = 0, ft_commits = 0, ft_regrids = 0;
   int ft_deferred = 0, ft_stalled = 0;
   bit ft_due_held = 0;
@@ -85,20 +84,26 @@ module kd_frame_tb;
     lead = param(f_epoch[0] ? f_bank1 : f_bank0, `KD_GP_MAP_LEAD);
     flen = param(f_epoch[0] ? f_bank1 : f_bank0, `KD_GP_FRAME_LEN);
     ft_expect = ft_m_run ? {ft_m_change, ft_m_next_len, ft_m_len, ft_m_start, ft_m_number} : '0;
-    due = ft_m_run && !earlier(f_now, ft_m_start - ft_m_lead_prev);
+    due = ft_m_run && !earlier(f_now, ft_m_start - lead);
     valid = due && !ft_m_settle && !f_hold && !f_restart && !(!ft_m_run && f_enable);
 
     if (!rst_n) begin
       ft_m_run = 0;
       ft_m_settle = 0;
-      ft_m_lead_prev = lead;
       return;
     end
     if (f_run !== ft_m_run) fail("ft_run differs from the timer model");
+    if (ft_lead_check) begin
+      if (valid != ft_lead_raised) fail("MAP_LEAD case set up wrongly");
+      else if (ft_lead_raised) ft_lead_raises++;
+      else ft_lead_lowers++;
+      if (f_close_valid !== valid) ft_lead_wrong++;
+      ft_lead_check = 0;
+    end
     if (f_ft !== ft_expect) fail($sformatf("ft %h expected %h", f_ft, ft_expect));
     if (f_close_valid !== valid)
       fail($sformatf("close_valid %b expected %b (now %h start %h lead %h settle %b hold %b)",
-                     f_close_valid, valid, f_now, ft_m_start, ft_m_lead_prev, ft_m_settle, f_hold));
+                     f_close_valid, valid, f_now, ft_m_start, lead, ft_m_settle, f_hold));
     else if (valid && f_close_data !== {64'd0, ft_m_len, ft_m_start, ft_m_number})
       fail("close_data differs from the timer model");
 
@@ -147,8 +152,21 @@ module kd_frame_tb;
     end else if (valid) begin
       ft_stalled++;
     end
-    ft_m_lead_prev = lead;
   endfunction
+
+  // MAP_LEAD CHANGE AT A CLOSE
+  // A commit changes only MAP_LEAD so that frame C is due in the first clock of the new
+  // epoch with one value and not with the other. A raised value makes it due, while a
+  // lowered one takes a close that was due and held in the swap clock back. The close must
+  // follow the new value. These commits run after the timeline phases, so that they leave
+  // the random stimulus of those phases as it was.
+  bit ft_lead_on = 0;
+  int ft_lead_wait = 0;
+  bit ft_lead_raise_next = 1;
+  bit ft_lead_raised;
+  bit ft_lead_after = 0;  // the next clock is the first of the new epoch
+  bit ft_lead_check = 0;
+  int ft_lead_raises = 0, ft_lead_lowers = 0, ft_lead_wrong = 0;
 
   // Timer stimulus, driven at the falling edge for the next rising edge.
   int ft_hold_left = 0;
@@ -170,9 +188,29 @@ module kd_frame_tb;
     return value > middle ? value - step : value + step;
   endfunction
 
+  // With g the TQ from now to F_C - MAP_LEAD in the swap clock, a raise needs g >= 2, so
+  // that no close is due before the new epoch, and a lowering needs a close already due
+  // (g <= 0) with F_C at least 2 TQ ahead.
+  function automatic int lead_gap();
+    return $signed(ft_m_start - f_now - param(f_epoch[0] ? f_bank1 : f_bank0, `KD_GP_MAP_LEAD));
+  endfunction
+
+  function automatic bit lead_case_ready();
+    if (ft_lead_raise_next) return lead_gap() >= 2;
+    return lead_gap() <= 0 && $signed(ft_m_start - f_now) >= 2;
+  endfunction
+
+  // F_C less the new MAP_LEAD is now in the swap clock for a raise, and 2 TQ after it for
+  // a lowering, when now has moved at most 1 TQ.
+  function automatic tq_t lead_case_value();
+    return ft_lead_raise_next ? ft_m_start - f_now : ft_m_start - f_now - 2;
+  endfunction
+
   task automatic frame_timer_drive(longint cycle);
     longint edge_at = ft_edge < 3 ? ft_edge_at[ft_edge] : -100;
     bit edge_quiet = cycle >= edge_at - 6 && cycle <= edge_at + 1;
+
+    if (ft_lead_wait > 0) ft_lead_wait--;
 
     if (cycle == edge_at + 1) begin
       string what = "time load";
@@ -203,7 +241,8 @@ module kd_frame_tb;
       ft_restart_left = 2;
       ft_load_next = 1;
       ft_load_value = $urandom;
-    end else if (!edge_quiet && cycle > 100 && $urandom_range(1500, 0) == 0) begin
+    end else if (!edge_quiet && !ft_lead_after && cycle > 100 &&
+                 $urandom_range(1500, 0) == 0) begin
       ft_restart_left = 2;
       ft_load_next = 1;
       ft_load_value = $urandom_range(1, 0) != 0 ? $urandom : f_now + $urandom_range(100, 0);
@@ -212,6 +251,7 @@ module kd_frame_tb;
 
     if (ft_hold_left > 0) ft_hold_left--;
     else if ($urandom_range(6, 0) == 0) ft_hold_left = $urandom_range(`KD_MAP_CLOSE_LAT, 1);
+    if (ft_lead_after) ft_hold_left = 0;
     f_hold = ft_hold_left > 0;
     f_ready = $urandom_range(3, 0) != 0;
 
@@ -228,6 +268,21 @@ module kd_frame_tb;
       f_swap = 0;
       ft_commits++;
       if (cycle == edge_at) ft_edge_start = f_now + ft_edge_lead + ft_edge_len;
+      ft_lead_check = ft_lead_after;
+      ft_lead_after = 0;
+    end else if (ft_lead_on && ft_lead_wait == 0 && !edge_quiet && ft_m_run && !ft_m_settle &&
+                 ft_restart_left == 0 && !ft_load_next && lead_case_ready()) begin
+      f_shadow = f_epoch[0] ? f_bank1 : f_bank0;
+      f_shadow[32*`KD_GP_MAP_LEAD+:32] = lead_case_value();
+      if (!ft_lead_raise_next) begin
+        ft_hold_left = 1;
+        f_hold = 1;
+      end
+      ft_lead_raised = ft_lead_raise_next;
+      ft_lead_raise_next = !ft_lead_raise_next;
+      ft_lead_after = 1;
+      ft_lead_wait = $urandom_range(600, 300);
+      f_swap = 1;
     end else if (cycle == edge_at - 1) begin
       f_shadow = f_epoch[0] ? f_bank1 : f_bank0;
       ft_edge_lead = param(f_shadow, `KD_GP_MAP_LEAD);
@@ -1428,6 +1483,17 @@ module kd_frame_tb;
     if (got_split != exp_split)
       fail($sformatf("FRAME_SPLIT counted %0d expected %0d", got_split, exp_split));
 
+    // MAP_LEAD commits at a close, with the timeline idle
+    ft_lead_on = 1;
+    repeat (60000) begin
+      @(negedge clk);
+      step();
+      frame_timer_drive(cycle);
+      #1;
+      frame_timer_step();
+    end
+    ft_lead_on = 0;
+
     $display("windows %0d split %0d full moves %0d followers %0d fallbacks %0d", n_windows,
              n_split, n_full, n_followers, n_fallback);
     $display("first-part skips %0d last at frame start %0d discovery moved %0d long %0d", n_skip,
@@ -1464,6 +1530,10 @@ module kd_frame_tb;
     if (ft_closes == 0 || ft_held_closes == 0 || ft_restarts == 0 || ft_commits == 0 ||
         ft_regrids == 0 || ft_deferred == 0)
       fail("timer close, held close, restart, commit, grid change or deferral never seen");
+    $display("MAP_LEAD commits at a close: raised %0d, lowered %0d, close_valid wrong in %0d",
+             ft_lead_raises, ft_lead_lowers, ft_lead_wrong);
+    if (ft_lead_raises == 0 || ft_lead_lowers == 0)
+      fail("no commit raising and lowering MAP_LEAD at a close");
     if (ft_edges_checked != 3)
       fail($sformatf("%0d of 3 starts in the first clock of an epoch checked", ft_edges_checked));
 
