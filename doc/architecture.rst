@@ -418,12 +418,11 @@ Frame timer
 
 kd_frame holds C, ``F_C``, the two lengths of the grid and the frame
 ``CHANGE`` from which the second length applies. The close time
-``F_C - MAP_LEAD`` is registered, so a committed ``MAP_LEAD`` reaches the
-close compare one clock after the commit. A start after an enable or a time
-load adds the registered sum ``MAP_LEAD + FRAME_LEN`` to ``now``. In the swap
-clock of a commit that sum is taken from the shadow registers, which the new
-epoch's bank receives at the same edge, so a start in the first clock of the
-new epoch already uses the new values. We offer ``close_valid`` only while
+``F_C - MAP_LEAD`` is registered, and a start after an enable or a time load
+adds the registered sum ``MAP_LEAD + FRAME_LEN`` to ``now``. In the swap
+clock of a commit both are formed from the shadow registers, which the new
+epoch's bank receives at the same edge, so a close or a start in the first
+clock of the new epoch already uses the new values. We offer ``close_valid`` only while
 ``close_hold`` is low, and the frame closes when kd_map's ``close_ready`` is
 also high. A close or a restart blocks the next close for one clock while the close time
 is recomputed, so two closes are at least two clocks apart. A new
@@ -661,9 +660,12 @@ kd_disc_win also keeps a table of the ``KD_DISC_OPEN`` (8) discovery windows
 whose REGISTER_REQs can still arrive. A discovery window on ``pw`` is
 written one clock later into the lowest free entry with ``S``,
 ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, each sum in its own
-stage. The tolerance is the record's own (``KD_PW_TOL``, the value of the
-placement clock), because ``pw`` can take the record up to two clocks after
-the placement and a commit can land in between. Every entry compares its expiry with ``now`` and leaves two clocks
+stage. Both values are those kd_tl latched in the placement clock: the
+tolerance is the record's own (``KD_PW_TOL``), and ``RTT_MAX`` comes beside
+the record on ``pw_rtt_max``, because ``pw`` takes the record several clocks
+after the placement and a commit can land in between. ``RTT_MAX`` is kept
+out of ``KD_PW_`` because only this table reads it and kd_bmon stores every
+record in its list. Every entry compares its expiry with ``now`` and leaves two clocks
 after ``now`` passes it. A time load clears the table, and a window written
 in the same clock wins. A request holds an entry from its start until its
 window is written (``pending_reg``, at most two: one in kd_tl and one
@@ -882,7 +884,7 @@ taken in the clock it is valid.
    * - ``pw``
      - kd_tl
      - kd_ctx, kd_disc, kd_bmon
-     - ``KD_PW_``
+     - ``KD_PW_``, and ``pw_rtt_max`` to kd_disc
      - valid with ``pw_ready``, low while the kd_bmon list is full
    * - ``cx``
      - kd_gq
