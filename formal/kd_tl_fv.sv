@@ -1,7 +1,9 @@
 // Formal harness of kd_tl: no overlap, SEI order, time loads and one window per request, at 4 links.
 `include "kd_defs.vh"
 
-module kd_tl_fv (
+module kd_tl_fv #(
+    parameter PLAIN = 0  // no time loads or presentations, and every output taken at once
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   mpcp_tick,
@@ -145,6 +147,7 @@ module kd_tl_fv (
       assume (onu0_op == onu0_first && onu1_op == onu1_first);
     end
     if (tick_past) assume (!mpcp_tick);
+    if (PLAIN) assume (!mpcp_load && !pr_valid && pw_ready && m_gq_ready && evt_ready);
     assume (gate_lead < 16'd32 && mac_margin + `KD_TL_OUT_LAT_TQ <= gate_lead);
     assume (lookahead < 32'd64);
     assume (small_op(onu0_op) && small_op(onu1_op));
@@ -333,11 +336,14 @@ module kd_tl_fv (
 
   // REACHABILITY
   reg after_rollback;
+  reg plain_run;  // no time load or presentation yet, and every output taken at once
   reg after_load;  // a window request was under way at a time load
 
   always @(posedge clk) begin
     if (!rst_n || mpcp_load) after_rollback <= 1'b0;
     else if (rollback) after_rollback <= 1'b1;
+    if (!rst_n) plain_run <= 1'b1;
+    else if (mpcp_load || pr_valid || !pw_ready || !m_gq_ready || !evt_ready) plain_run <= 1'b0;
     if (!rst_n) after_load <= 1'b0;
     else if (mpcp_load && busy && window) after_load <= 1'b1;
   end
@@ -347,6 +353,8 @@ module kd_tl_fv (
       cover (pw_fire && prev_valid && !pw_data[`KD_PW_BUNDLE]);
       cover (pw_fire && prev_valid && pw_data[`KD_PW_BUNDLE]);
       cover (pw_fire && after_rollback);
+      // a third window against the one a reclaim restored, as the deep task runs
+      cover (pw_fire && after_rollback && prev_valid && plain_run);
       cover (rc_valid && busy);
       cover (pw_fire && after_load);
       cover (pw_fire && order_valid && order_gap != 0);
