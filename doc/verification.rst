@@ -983,11 +983,12 @@ SymbiYosys proves the properties that simulation misses most easily on the
 two units that order and own windows: kd_tl with 4 links on 2 ONUs, and kd_gq
 with ``DEPTH = 4``. ``make formal`` runs every ``formal/*.sby`` and fails when
 a task fails, ends undecided, times out (600 s per task, 900 s for kd_tl) or
-cannot run. Yosys reads the RTL with ``read_slang``. Each harness
-(``formal/kd_tl_fv.sv``, ``formal/kd_gq_fv.sv``) states its properties as
-immediate assertions, which the Yosys flow takes, and the same properties are
-kept as concurrent SVA in ``kd_tl_chk`` and ``kd_gq_chk``, which run in the
-unit benches and at the top level.
+cannot run. SymbiYosys runs the tasks of one file side by side. Yosys reads
+the RTL with ``read_slang``. Each harness (``formal/kd_tl_fv.sv``,
+``formal/kd_gq_fv.sv``) states its properties as immediate assertions, which
+the Yosys flow takes, and the same properties are kept as concurrent SVA in
+``kd_tl_chk`` and ``kd_gq_chk``, which run in the unit benches and at the top
+level, except where the table below says otherwise.
 
 GATE queue
 ~~~~~~~~~~
@@ -1013,15 +1014,38 @@ Timeline
 
 The harness keeps the last two announced windows, rolls the last one back
 when a cancel names it while the timeline is idle, and forgets both at a time
-load. The proof is bounded at 16 steps (``abc bmc3``). A request takes 7
-clocks from being taken to its window being announced, so 16 steps hold two
-complete placements after reset, and with them every case that needs two
-windows: two leaders, a leader and its follower, a reclaim of the first
-window with the next request taken in the same clock, and a window placed
-again after a time load. A third window needs 22 steps, so an overlap against
-a window restored by a reclaim after a third placement is left to simulation
-(the kd_tl bench and ``a_no_overlap`` at the top level). k-induction does not
-close, because a run of reclaims can keep SEI behind ``now`` without limit.
+load. A request takes 7 clocks from being taken to its window being
+announced, and we check the timeline in two bounded tasks (``abc bmc3``):
+
+* ``bmc`` runs 16 steps with every input free within the assumptions below.
+  16 steps hold two complete placements after reset, and with them two
+  leaders, a leader and its follower, a reclaim of the first window with the
+  next request taken in the same clock, and a window placed again after a
+  time load.
+* ``deep`` runs 22 steps with the harness parameter ``PLAIN = 1``, which
+  holds ``mpcp_load`` and ``pr_valid`` low and ``pw_ready``, ``m_gq_ready``
+  and ``evt_ready`` high. 22 steps hold three placements, so a third window
+  is checked against a window that a reclaim of the second one restored. The
+  cover point on ``plain_run`` shows this case reached at step 21 in that
+  environment.
+
+A reclaim after the third placement needs a fourth window and 29 steps. A
+``deep`` run at 29 steps passed once outside ``make formal``, which leaves it
+out for its cost, so that case rests on simulation (the kd_tl bench and
+``a_no_overlap`` at the top level).
+
+k-induction does not close. We tried it with invariants on SEI, the tail and
+saved windows, the spacing ring and the harness history, each kept within
+2^29 TQ of ``now``, and with a limit of 2^27 TQ on the time a request is held.
+Two things stand in the way. First, a request taken in the clock that
+reclaims the window before it restores the saved SEI without ageing it, and
+the saved SEI is not aged while the timeline is busy, so a run of such
+requests lets SEI fall behind ``now`` without limit. These states are
+reachable, so no invariant excludes them, and an unbounded proof needs an
+assumption that two such requests never follow each other. Second, with that
+assumption the induction step did not finish in yices within 12 minutes at
+depth 4 or 9 minutes at depth 2, and boolector and ``abc pdr`` were stopped
+unfinished after 4 minutes each.
 
 The assumptions leave out:
 
@@ -1031,7 +1055,8 @@ The assumptions leave out:
 * a change of an ONU's laser-off or guard between two windows of a bundle,
   because overheads are held for the run,
 * ticks of ``now`` closer than every other clock (a time load may come in
-  any clock with any time).
+  any clock with any time),
+* in ``deep`` only, time loads, presentations and any output held off.
 
 Properties
 ~~~~~~~~~~
@@ -1047,9 +1072,14 @@ Properties
        guard, a follower after the previous end
      - ``pw_fire && prev_valid``
      - ``a_no_overlap``
+   * - kd_tl: the overlap guard never acts
+     - ``irq_overlap``
+     - none, the kd_tl bench fails a guard that fires on a timeline it has
+       not forced back
    * - kd_tl: SEI never moves back except by a reclaim or a time load
-     - ``sei_step``, ``sei_place_step``
-     - ``a_sei_place_forward``
+     - ``sei_step`` (every clock), ``sei_place_step`` (placement)
+     - ``a_sei_place_forward`` (placement only), ``a_sei_forward`` (framed
+       build)
    * - kd_tl: the first window after a load starts after the clear time of
        the last one before, on the new time base
      - ``pw_fire && order_valid``
@@ -1064,10 +1094,14 @@ Properties
        while idle
      - ``rc_valid == rollback_past``
      - ``a_reclaim_exact``
-   * - kd_tl: one window per request, announced before its GATE record, of
-       the queued length
-     - ``pw_valid``, ``gq_fire``
-     - ``a_one_window``, ``a_gq_after_pw``, ``a_one_request``
+   * - kd_tl: one request at a time, and one window per window request,
+       announced before its GATE record
+     - ``busy``, ``pw_valid``, ``gq_fire``
+     - ``a_one_request``, ``a_message_no_window``, ``a_one_window``,
+       ``a_gq_after_pw``
+   * - kd_tl: the GATE record carries the length of its window
+     - ``gq_fire && window``
+     - none, the kd_tl bench compares every record with its model
    * - kd_gq: a record leaves once, by cancel or presentation, after it was
        taken
      - ``a_leaves``, ``a_fire``
@@ -1078,9 +1112,14 @@ Properties
    * - kd_gq: a presented record held on ``m_gate`` until taken
      - ``past_stall``
      - ``a_gate_hold``
+   * - kd_gq: presentation reported for GATE records only, and a deadline
+       interrupt only with its cancel
+     - ``pr_valid``, ``irq_deadline``
+     - ``a_presented_is_gate``, ``a_gate_reported``,
+       ``a_deadline_irq_cancels``
    * - kd_gq: the earlier deadline leaves first, ties in arrival order
-     - ``b_less_a``
-     - ``a_leave_earliest``, ``a_sorted``
+     - ``b_less_a``, queue sorted
+     - ``a_leave_earliest``, ``a_leave_order``, ``a_sorted``
 
 The checkers apply each property to every record and window of a simulation
 rather than a watched pair. The timeline checker states SEI order on the
@@ -1094,13 +1133,20 @@ task (``make formal``)  engine                    depth  result
 ``kd_gq prove``         smtbmc yices, induction   6      proved
 ``kd_gq cover``         smtbmc yices              16     5 of 5 reached
 ``kd_tl bmc``           abc bmc3                  16     passed
-``kd_tl cover``         smtbmc yices              16     7 of 7 reached
+``kd_tl deep``          abc bmc3, ``PLAIN = 1``   22     passed
+``kd_tl cover``         smtbmc yices              22     8 of 8 reached
 ======================  ========================  =====  ================
+
+On the shared machine, loaded by layout runs, ``make formal`` took 160 CPU s
+and 192 s wall with ``deep``, against 74 CPU s for the same target without
+it.
 
 ``make formal`` on a faulty copy of each unit fails as it should. kd_gq
 inserting a new record ahead of equal deadlines fails the prove task at step
 5, and kd_tl starting a leader at ``t + RTT_i`` without looking at SEI fails
-the no-overlap assertion at step 14.
+the no-overlap assertion at step 14. A kd_tl copy whose reclaim restores SEI
+to the end of a restored tail, without its laser-off and guard, passes
+``bmc`` and fails ``deep`` at step 16.
 
 Protocol models
 ---------------
