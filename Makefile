@@ -213,14 +213,15 @@ PROOFS := $(wildcard formal/*.sby)
 formal:
 	@command -v $(SBY) > /dev/null || { echo "sby not found"; exit 1; }
 	@command -v $(YOSYS) > /dev/null || { echo "$(YOSYS) not found"; exit 1; }
+	@for s in yices-smt2 bitwuzla; do command -v $$s > /dev/null || { echo "$$s not found"; exit 1; }; done
 	@test -n "$(PROOFS)" || { echo "no proofs in formal/"; exit 1; }
 	@mkdir -p $(BUILD)/formal
 	@status=0; for p in $(PROOFS); do \
 	  n=$$(basename $$p .sby); echo "formal: $$n"; \
 	  if (cd $$(dirname $$p) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$n $$n.sby) > $(BUILD)/formal/$$n.log 2>&1; then \
-	    grep -E "summary: (engine|successful)|DONE" $(BUILD)/formal/$$n.log | sed 's/^SBY [0-9:]* //'; \
+	    grep -E "summary: (engine|successful)|DONE" $(BUILD)/formal/$$n.log | sed 's/^SBY *[0-9:]* //'; \
 	  else \
-	    grep -E "summary|DONE|ERROR|rror" $(BUILD)/formal/$$n.log | sed 's/^SBY [0-9:]* //' | head -20; \
+	    grep -E "summary|DONE|ERROR|rror" $(BUILD)/formal/$$n.log | sed 's/^SBY *[0-9:]* //' | head -20; \
 	    echo "proof $$n did not pass, log in $(BUILD)/formal/$$n.log"; status=1; \
 	  fi; \
 	done; \

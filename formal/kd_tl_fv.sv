@@ -1,9 +1,7 @@
 // Formal harness of kd_tl: no overlap, SEI order, time loads and one window per request, at 4 links.
 `include "kd_defs.vh"
 
-module kd_tl_fv #(
-    parameter PLAIN = 0  // no time loads or presentations, and every output taken at once
-) (
+module kd_tl_fv (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   mpcp_tick,
@@ -147,7 +145,6 @@ module kd_tl_fv #(
       assume (onu0_op == onu0_first && onu1_op == onu1_first);
     end
     if (tick_past) assume (!mpcp_tick);
-    if (PLAIN) assume (!mpcp_load && !pr_valid && pw_ready && m_gq_ready && evt_ready);
     assume (gate_lead < 16'd32 && mac_margin + `KD_TL_OUT_LAT_TQ <= gate_lead);
     assume (lookahead < 32'd64);
     assume (small_op(onu0_op) && small_op(onu1_op));
@@ -214,7 +211,8 @@ module kd_tl_fv #(
   end
 
   // WINDOW HISTORY
-  // The last two windows are kept so that a reclaimed tail can be rolled back.
+  // The last two windows are kept so that a reclaimed tail can be rolled back. A window
+  // that ended 2^30 TQ ago is forgotten before its time wraps.
   reg prev_valid;
   reg prev_named;  // the last window can still be reclaimed
   reg [TW-1:0] prev_end;
@@ -236,6 +234,11 @@ module kd_tl_fv #(
   wire rollback = cx_valid & ~busy & prev_named & (cx_data[`KD_CX_TYPE] == prev_type) &
       (cx_data[`KD_CX_LINK] == prev_link) & (cx_data[`KD_CX_SERIAL] == prev_serial);
 
+  wire [TW-1:0] prev_behind = prev_clear - now;
+  wire [TW-1:0] older_behind = older_clear - now;
+  wire prev_old = (prev_behind[TW-1:TW-2] == 2'b10);
+  wire older_old = (older_behind[TW-1:TW-2] == 2'b10);
+
   always @(posedge clk) begin
     if (!rst_n || mpcp_load || tl_restart) begin
       prev_valid  <= 1'b0;
@@ -249,15 +252,40 @@ module kd_tl_fv #(
       prev_type <= pw_data[`KD_PW_TYPE];
       prev_link <= pw_data[`KD_PW_LINK];
       prev_serial <= pw_data[`KD_PW_SERIAL];
-      older_valid <= prev_valid;
+      older_valid <= prev_valid & ~prev_old;
       older_end <= prev_end;
       older_clear <= prev_clear;
     end else if (rollback) begin
-      prev_valid <= older_valid;
+      prev_valid <= older_valid & ~older_old;
       prev_named <= 1'b0;
       prev_end <= older_end;
       prev_clear <= older_clear;
       older_valid <= 1'b0;
+    end else begin
+      if (prev_old) prev_valid <= 1'b0;
+      if (older_old) older_valid <= 1'b0;
+    end
+  end
+
+  // The timeline holds a request for less than 2^27 TQ. A request taken in the clock
+  // that reclaims the window before it restores an SEI that has not been aged, and a
+  // run of such requests would let SEI fall behind now without limit, so two of them
+  // never follow each other.
+  reg [TW-1:0] taken_time;
+  reg restored;  // the last request was taken as its predecessor was reclaimed
+  wire [TW-1:0] request_age = now - taken_time;
+
+  always @(posedge clk) begin
+    if (mpcp_load) taken_time <= mpcp_load_time;
+    else if (take) taken_time <= now;
+    if (!rst_n) restored <= 1'b0;
+    else if (take) restored <= rollback;
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      if (busy) assume (request_age < 32'h0800_0000);
+      if (take && rollback) assume (!restored);
     end
   end
 
@@ -290,6 +318,7 @@ module kd_tl_fv #(
   wire [TW-1:0] order_lead = order_base - now;
   wire [TW-1:0] order_kept = order_lead[TW-1] ? {TW{1'b0}} : order_lead;
   wire [TW-1:0] order_gap = new_start - order_bound;
+  wire [TW-1:0] order_ahead = order_bound - now;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -298,7 +327,7 @@ module kd_tl_fv #(
       if (mpcp_load) begin
         order_valid <= prev_valid | order_valid;
         order_bound <= mpcp_load_time + order_kept;
-      end else if (pw_fire) begin
+      end else if (pw_fire || order_ahead[TW-1]) begin
         order_valid <= 1'b0;
       end
     end
@@ -336,14 +365,11 @@ module kd_tl_fv #(
 
   // REACHABILITY
   reg after_rollback;
-  reg plain_run;  // no time load or presentation yet, and every output taken at once
   reg after_load;  // a window request was under way at a time load
 
   always @(posedge clk) begin
     if (!rst_n || mpcp_load) after_rollback <= 1'b0;
     else if (rollback) after_rollback <= 1'b1;
-    if (!rst_n) plain_run <= 1'b1;
-    else if (mpcp_load || pr_valid || !pw_ready || !m_gq_ready || !evt_ready) plain_run <= 1'b0;
     if (!rst_n) after_load <= 1'b0;
     else if (mpcp_load && busy && window) after_load <= 1'b1;
   end
@@ -353,8 +379,7 @@ module kd_tl_fv #(
       cover (pw_fire && prev_valid && !pw_data[`KD_PW_BUNDLE]);
       cover (pw_fire && prev_valid && pw_data[`KD_PW_BUNDLE]);
       cover (pw_fire && after_rollback);
-      // a third window against the one a reclaim restored, as the deep task runs
-      cover (pw_fire && after_rollback && prev_valid && plain_run);
+      cover (pw_fire && after_rollback && prev_valid);  // a third window after a reclaim
       cover (rc_valid && busy);
       cover (pw_fire && after_load);
       cover (pw_fire && order_valid && order_gap != 0);
@@ -378,6 +403,7 @@ module kd_tl_fv #(
       if (dut.tail_valid_reg) assert (dut.sei_reg == dut.tail_clear_reg);
       if (dut.saved_valid_reg) assert (dut.saved_sei_reg == dut.saved_clear_reg);
       if (prev_valid) assert (prev_ovh < 32'd8);
+      if (older_valid) assert (older_clear - older_end < 32'd8);
       if (!dut.pw_pending_reg) begin
         assert (dut.last_valid_reg == prev_named);
         if (dut.tail_valid_reg)
@@ -386,6 +412,240 @@ module kd_tl_fv #(
         assert (prev_valid && prev_end == dut.saved_end_reg && prev_clear == dut.saved_clear_reg);
       end
     end
+  end
+
+  // INDUCTION INVARIANTS
+  // Times are compared as signed distances, which hold only while every time kept lies
+  // within 2^30 TQ of now. These assertions keep them there and tie the timeline's
+  // pipeline registers to the request and to the windows behind it.
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_REACH = 3'd3;
+  localparam [2:0] S_START = 3'd4;
+  localparam [2:0] S_END = 3'd5;
+  localparam [2:0] S_COMMIT = 3'd6;
+  localparam [2:0] S_EMIT = 3'd7;
+
+  wire [2:0] state = dut.state_reg[2:0];
+  wire placed = (state == S_EMIT) & dut.pw_pending_reg;  // placed and not yet announced
+  wire restarting = dut.restart_reg;
+
+  function automatic [`KD_OP_W-1:0] onu_op(input [`KD_ONU_W-1:0] onu);
+    onu_op = onu[0] ? onu1_op : onu0_op;
+  endfunction
+
+  function automatic [`KD_OH_W:0] clear_of(input [`KD_ONU_W-1:0] onu);
+    reg [`KD_OP_W-1:0] op;
+    begin
+      op = onu_op(onu);
+      clear_of = {1'b0, op[`KD_OP_LOFF]} + {1'b0, op[`KD_OP_GUARD]};
+    end
+  endfunction
+
+  // a time no further than 2^29 TQ behind now and 2^9 TQ ahead of it
+  function automatic near(input [TW-1:0] value, input [TW-1:0] base);
+    reg [TW-1:0] diff;
+    begin
+      diff = value - base;
+      near = $signed(diff) > -32'sd536870912 && $signed(diff) < 32'sd512;
+    end
+  endfunction
+
+  // the longest a request is held, and a few clocks
+  localparam [TW-1:0] LAG = 32'h0800_0004;
+
+  // a time at most limit TQ behind base
+  function automatic lags(input [TW-1:0] value, input [TW-1:0] base, input [TW-1:0] limit);
+    reg [TW-1:0] diff;
+    begin
+      diff = value - base;
+      lags = $signed(diff) >= -$signed(limit);
+    end
+  endfunction
+
+  function automatic not_before(input [TW-1:0] value, input [TW-1:0] base);
+    reg [TW-1:0] diff;
+    begin
+      diff = value - base;
+      not_before = !diff[TW-1];
+    end
+  endfunction
+
+  wire [`KD_OP_W-1:0] req_op = onu_op(dut.req_onu_reg);
+  wire [`KD_OH_W:0] req_clear = clear_of(dut.req_onu_reg);
+  wire [TW-1:0] snap_age = now - dut.now_snap_reg;
+  wire [TW-1:0] snap_after_take = dut.now_snap_reg - taken_time;
+  wire [`KD_Q_W+1:0] window_len = dut.follower_reg ? dut.data_len_reg : dut.len_lead_reg;
+  wire [TW-1:0] start_ahead = dut.start_reg - dut.now_snap_reg;
+  wire [TW-1:0] end_ahead = dut.end_reg - now;
+  wire [TW-1:0] sei_before = placed ? dut.saved_sei_reg : dut.sei_reg;
+
+  always @(*) begin
+    if (rst_n && started) begin
+      // control
+      assert (dut.state_reg <= 4'd7);
+      assert (!dut.overlap_pulse_reg && !dut.evt_valid_reg);
+      assert (dut.tolerance_reg == 16'd0);
+      if (dut.pw_pending_reg) assert (busy && window);
+      if (dut.pw_pending_reg && !placed) begin
+        assert (!dut.tail_valid_reg && !dut.saved_valid_reg && !dut.last_valid_reg);
+        assert (!prev_valid && !prev_named);
+      end
+      if (busy) begin
+        assert (window == !dut.req_message_reg);
+        assert (dut.req_type_reg >= `KD_GT_GATE && dut.req_type_reg <= `KD_GT_DEREGISTER);
+        assert (dut.req_message_reg == (dut.req_type_reg >= `KD_GT_REGISTER));
+        assert (dut.req_link_reg < 8'd4 && dut.req_onu_reg == {1'b0, dut.req_link_reg[7:1]});
+        assert (dut.req_grant_reg < 24'd16 && dut.req_rtt_reg < 16'd16);
+        assert (dut.gate_lead_reg == gate_lead && dut.mac_margin_reg == mac_margin);
+        assert (dut.lookahead_reg == lookahead);
+        assert (dut.laser_on_reg == req_op[`KD_OP_LON] && dut.sync_reg == req_op[`KD_OP_SYNC]);
+        assert (dut.report_reg == req_op[`KD_OP_RPT] && dut.laser_off_reg == req_op[`KD_OP_LOFF]);
+        assert (dut.guard_reg == req_op[`KD_OP_GUARD] && clear_ovh == req_clear);
+        if (!window) assert (state == S_EMIT);
+        if (!restarting) assert (lags(dut.sei_reg, taken_time, restored ? LAG : 0));
+        if (dut.last_valid_reg) assert (lags(dut.saved_sei_reg, taken_time, restored ? LAG : 0));
+        if (dut.tail_valid_reg) assert (lags(dut.tail_end_reg, taken_time, restored ? LAG : 0));
+        if (dut.saved_valid_reg) assert (lags(dut.saved_end_reg, taken_time, restored ? LAG : 0));
+      end else begin
+        if (!restarting) assert (lags(dut.sei_reg, now, restored ? 2 * LAG + 1 : LAG + 1));
+        if (dut.last_valid_reg) assert (lags(dut.saved_sei_reg, now, restored ? 2 * LAG : LAG));
+        if (dut.tail_valid_reg) assert (lags(dut.tail_end_reg, now, restored ? 2 * LAG + 1 : LAG + 1));
+        if (dut.saved_valid_reg) assert (lags(dut.saved_end_reg, now, restored ? 2 * LAG : LAG));
+      end
+      if (state >= 3'd2 && state != S_EMIT || placed) begin
+        assert (!snap_age[TW-1] && !snap_after_take[TW-1]);
+        assert (snap_after_take <= request_age);
+      end
+
+      // placement pipeline
+      if (state >= S_REACH && (state != S_EMIT || placed)) begin
+        assert (dut.t_reg == dut.now_snap_reg + {16'd0, gate_lead});
+        assert (dut.start_ovh_reg == {1'b0, dut.laser_on_reg} + {1'b0, dut.sync_reg});
+        assert (dut.data_len_reg == {2'd0, dut.req_grant_reg} + {10'd0, dut.report_reg});
+        assert (dut.clear_ovh_reg == clear_ovh);
+      end
+      if (state >= S_START && (state != S_EMIT || placed)) begin
+        assert (dut.reach_reg == dut.t_reg + {16'd0, dut.req_rtt_reg});
+        assert (dut.len_lead_reg == dut.data_len_reg + {8'd0, dut.start_ovh_reg});
+        if (state == S_START) begin
+          assert (not_before(dut.floor_reg, dut.sei_reg) && near(dut.floor_reg, now));
+        end
+      end
+      if (state >= S_END && (state != S_EMIT || placed)) begin
+        if (dut.follower_reg) begin
+          assert (dut.start_reg == (placed ? dut.saved_end_reg : dut.tail_end_reg));
+          assert (placed ? dut.saved_valid_reg && dut.saved_onu_reg == dut.req_onu_reg :
+                           dut.tail_valid_reg && dut.tail_onu_reg == dut.req_onu_reg);
+        end else begin
+          assert (not_before(dut.start_reg, sei_before));
+        end
+        if (!dut.timeline_set_reg) assert (not_before(dut.reach_reg, dut.start_reg));
+        if (!dut.follower_reg) assert (not_before(dut.start_reg, dut.reach_reg));
+        assert (near(dut.start_reg, now));
+      end
+      if (state >= S_COMMIT && (state != S_EMIT || placed)) begin
+        assert (dut.end_reg == dut.start_reg + {6'd0, window_len} && dut.end_tol_reg == dut.end_reg);
+        assert (!dut.overlap_reg);
+        if (!dut.hold_reg) begin
+          assert ($signed(start_ahead) < 32'sd64);
+          assert (lags(dut.end_reg, now, 32'h2000_0000) && $signed(end_ahead) < 32'sd256);
+        end
+        if (state == S_COMMIT) begin
+          assert (dut.hold_reg == (dut.timeline_set_reg & dut.too_far));
+          assert (dut.xmit_reg == dut.start_reg - {16'd0, dut.bundle_rtt});
+        end
+      end
+
+      // the window placed
+      if (placed) begin
+        assert (dut.pw_reg[`KD_PW_START] == dut.start_reg && dut.pw_reg[`KD_PW_END] == dut.end_reg);
+        assert (dut.pw_reg[`KD_PW_BUNDLE] == dut.follower_reg);
+        assert (dut.pw_reg[`KD_PW_TYPE] == dut.req_type_reg);
+        assert (dut.pw_reg[`KD_PW_LINK] == dut.req_link_reg);
+        assert (dut.pw_reg[`KD_PW_SERIAL] == dut.req_serial_reg);
+        assert (dut.sei_reg == dut.end_reg + {15'd0, clear_ovh});
+        assert (dut.tail_valid_reg && dut.tail_end_reg == dut.end_reg);
+        assert (dut.tail_onu_reg == dut.req_onu_reg);
+        assert (dut.last_valid_reg && dut.last_type_reg == dut.req_type_reg);
+        assert (dut.last_link_reg == dut.req_link_reg && dut.last_serial_reg == dut.req_serial_reg);
+        assert (not_before(dut.sei_reg, dut.saved_sei_reg));
+      end
+
+      // timeline state
+      if (!restarting) assert (near(dut.sei_reg, now));
+      if (restarting) begin
+        assert (dut.load_gap_reg < 32'd512);
+        assert (state == S_IDLE || state == 3'd1 || state == S_EMIT && !dut.pw_pending_reg);
+        assert (!dut.tail_valid_reg && !dut.saved_valid_reg && !dut.last_valid_reg);
+        assert (!prev_valid && !prev_named && !older_valid);
+      end
+      if (dut.tail_valid_reg) begin
+        assert (near(dut.tail_end_reg, now) && dut.tail_clear_reg - dut.tail_end_reg ==
+                {15'd0, clear_of(dut.tail_onu_reg)});
+      end
+      if (dut.saved_valid_reg) begin
+        assert (near(dut.saved_end_reg, now) && dut.saved_clear_reg - dut.saved_end_reg ==
+                {15'd0, clear_of(dut.saved_onu_reg)});
+        assert (dut.last_valid_reg);
+      end
+      if (dut.last_valid_reg) begin
+        assert (near(dut.saved_sei_reg, now));
+      end
+
+      // windows kept by the harness
+      if (prev_valid) begin
+        assert ($signed(prev_behind) >= -32'sd1073741825 && $signed(prev_behind) < 32'sd512);
+        assert (not_before(sei_before, prev_clear));
+      end
+      if (older_valid) begin
+        assert ($signed(older_behind) >= -32'sd1073741825 && $signed(older_behind) < 32'sd512);
+        assert (prev_valid && prev_named && not_before(prev_clear, older_clear));
+      end
+      if (!dut.pw_pending_reg) begin
+        if (prev_named) begin
+          assert (dut.last_type_reg == prev_type && dut.last_link_reg == prev_link);
+          assert (dut.last_serial_reg == prev_serial);
+          if (older_valid) assert (not_before(dut.saved_sei_reg, older_clear));
+        end
+        if (dut.saved_valid_reg)
+          assert (older_valid && older_end == dut.saved_end_reg && older_clear == dut.saved_clear_reg);
+      end
+      if (prev_valid) assert (prev_clear - prev_end < 32'd8);
+
+      // time loads
+      if (order_valid) begin
+        assert (!prev_valid && $signed(order_ahead) >= -32'sd1 && $signed(order_ahead) < 32'sd512);
+        if (!placed) assert (!dut.last_valid_reg);
+        if (restarting) assert (not_before(now + dut.load_gap_reg, order_bound));
+        else assert (not_before(sei_before, order_bound));
+      end
+    end
+  end
+
+  // SPACING RING
+  // An entry is dropped once 2^30 TQ behind now, and the sweep reaches it within eight
+  // clocks, so it can lag that by one TQ for every clock since the sweep last read it.
+  wire [2:0] ring_newest = dut.ring_next_reg - 3'd1;
+  wire [TW-1:0] bound_behind = dut.bound_reg - now;
+
+  genvar r;
+  generate
+    for (r = 0; r < 8; r = r + 1) begin : ring
+      wire [TW-1:0] behind = dut.ring_reach_reg[r] - now;
+      wire [2:0] since = dut.ring_sweep_reg - r[2:0] - 3'd1;
+      wire [TW-1:0] lowest = 32'hc000_0000 - {29'd0, since} - 32'd1;
+      wire live = rst_n && started && dut.ring_live_reg[r];
+      always @(*) begin
+        if (live && ring_newest == r) assert (dut.newest_reach_reg == dut.ring_reach_reg[r]);
+        if (live) assert ($signed(behind) < 32'sd256);
+        if (live) assert ($signed(behind) >= $signed(lowest));
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && started && dut.bound_valid_reg)
+      assert ($signed(bound_behind) >= -32'sd1073741840 && $signed(bound_behind) < 32'sd260);
   end
 
 endmodule
