@@ -1014,38 +1014,34 @@ Timeline
 
 The harness keeps the last two announced windows, rolls the last one back
 when a cancel names it while the timeline is idle, and forgets both at a time
-load. A request takes 7 clocks from being taken to its window being
-announced, and we check the timeline in two bounded tasks (``abc bmc3``):
+load or once the later one ends 2^30 TQ behind ``now``. The proof is by
+k-induction at depth 1 with Bitwuzla, so it is unbounded. Yices did not
+finish the induction step (stopped after 5 minutes at depth 1 and 12 at
+depth 4), and ``abc pdr`` and boolector were stopped unfinished.
 
-* ``bmc`` runs 16 steps with every input free within the assumptions below.
-  16 steps hold two complete placements after reset, and with them two
-  leaders, a leader and its follower, a reclaim of the first window with the
-  next request taken in the same clock, and a window placed again after a
-  time load.
-* ``deep`` runs 22 steps with the harness parameter ``PLAIN = 1``, which
-  holds ``mpcp_load`` and ``pr_valid`` low and ``pw_ready``, ``m_gq_ready``
-  and ``evt_ready`` high. 22 steps hold three placements, so a third window
-  is checked against a window that a reclaim of the second one restored. The
-  cover point on ``plain_run`` shows this case reached at step 21 in that
-  environment.
+Times are compared as signed distances, which hold only while every time the
+timeline and the harness keep lies within 2^31 TQ of ``now``. The harness
+therefore also asserts invariants that keep them there and tie the
+timeline's state to the windows behind it:
 
-A reclaim after the third placement needs a fourth window and 29 steps. A
-``deep`` run at 29 steps passed once outside ``make formal``, which leaves it
-out for its cost, so that case rests on simulation (the kd_tl bench and
-``a_no_overlap`` at the top level).
+* SEI, the saved SEI, the tail and saved windows and the two windows of the
+  harness lie at most 2^9 TQ ahead of ``now`` and a bounded time behind it,
+  set by the time the request was taken and whether it restored a reclaimed
+  tail,
+* each register of the placement pipeline matches the request in its state,
+  a leader starts no earlier than SEI and its reach, a follower starts at
+  the tail end, and a committed window ends less than 2^8 TQ ahead,
+* a placed window is the new tail, with SEI at its end plus laser-off and
+  guard, and the saved window and SEI are the ones before it,
+* every live entry of the spacing ring lies less than 2^8 TQ ahead and at
+  most 2^30 TQ behind, plus one TQ for each clock since the sweep read it,
+  and the spacing bound within the same range,
+* the harness windows match the tail, the saved window and the name of the
+  last window, and the load order bound lies behind SEI.
 
-k-induction does not close. We tried it with invariants on SEI, the tail and
-saved windows, the spacing ring and the harness history, each kept within
-2^29 TQ of ``now``, and with a limit of 2^27 TQ on the time a request is held.
-Two things stand in the way. First, a request taken in the clock that
-reclaims the window before it restores the saved SEI without ageing it, and
-the saved SEI is not aged while the timeline is busy, so a run of such
-requests lets SEI fall behind ``now`` without limit. These states are
-reachable, so no invariant excludes them, and an unbounded proof needs an
-assumption that two such requests never follow each other. Second, with that
-assumption the induction step did not finish in yices within 12 minutes at
-depth 4 or 9 minutes at depth 2, and boolector and ``abc pdr`` were stopped
-unfinished after 4 minutes each.
+The cover task runs 22 steps, which hold three placements, and reaches a
+third window checked against the window that a reclaim of the second
+restored at step 21.
 
 The assumptions leave out:
 
@@ -1056,7 +1052,16 @@ The assumptions leave out:
   because overheads are held for the run,
 * ticks of ``now`` closer than every other clock (a time load may come in
   any clock with any time),
-* in ``deep`` only, time loads, presentations and any output held off.
+* a request held for 2^27 TQ or more,
+* two requests in a row that are each taken in the clock that reclaims the
+  window before them.
+
+The last exclusion hides a weakness of the RTL. Such a request restores the
+saved SEI without ageing it, and the saved SEI is not aged while the
+timeline is busy, so a run of them lets SEI fall behind ``now`` without
+limit, and its compares wrap once it is 2^31 TQ behind. One such request is
+within the proof. Each adds the time its request was held, so a wrap needs
+2^31 TQ of such requests back to back, and no test reaches one.
 
 Properties
 ~~~~~~~~~~
@@ -1122,31 +1127,34 @@ Properties
      - ``a_leave_earliest``, ``a_leave_order``, ``a_sorted``
 
 The checkers apply each property to every record and window of a simulation
-rather than a watched pair. The timeline checker states SEI order on the
-placement update only, because the kd_tl bench forces SEI back to provoke the
-overlap guard, and it lets a follower set SEI earlier, never before the tail
-end, when the ONU's laser-off or guard shrank since its tail was placed.
+rather than a watched pair. The timeline harness, like its checker, drops the
+load order bound once ``now`` has passed it, and it forgets a window 2^30 TQ
+after its end, which no simulation reaches. The timeline checker states SEI
+order on the placement update only, because the kd_tl bench forces SEI back
+to provoke the overlap guard, and it lets a follower set SEI earlier, never
+before the tail end, when the ONU's laser-off or guard shrank since its tail
+was placed.
 
 ======================  ========================  =====  ================
 task (``make formal``)  engine                    depth  result
 ======================  ========================  =====  ================
 ``kd_gq prove``         smtbmc yices, induction   6      proved
 ``kd_gq cover``         smtbmc yices              16     5 of 5 reached
-``kd_tl bmc``           abc bmc3                  16     passed
-``kd_tl deep``          abc bmc3, ``PLAIN = 1``   22     passed
+``kd_tl prove``         smtbmc bitwuzla,          1      proved
+                        induction
 ``kd_tl cover``         smtbmc yices              22     8 of 8 reached
 ======================  ========================  =====  ================
 
-On the shared machine, loaded by layout runs, ``make formal`` took 160 CPU s
-and 192 s wall with ``deep``, against 74 CPU s for the same target without
-it.
+On the shared machine, loaded by layout runs, ``make formal`` took 154 CPU s
+and 144 s wall, against 74 CPU s for the same target with the earlier kd_tl
+tasks (16 steps of ``abc bmc3`` and a cover at 16). The kd_tl induction step
+takes most of it.
 
 ``make formal`` on a faulty copy of each unit fails as it should. kd_gq
 inserting a new record ahead of equal deadlines fails the prove task at step
-5, and kd_tl starting a leader at ``t + RTT_i`` without looking at SEI fails
-the no-overlap assertion at step 14. A kd_tl copy whose reclaim restores SEI
-to the end of a restored tail, without its laser-off and guard, passes
-``bmc`` and fails ``deep`` at step 16.
+5. kd_tl starting a leader at ``t + RTT_i`` without looking at SEI, and kd_tl
+restoring SEI at a reclaim to the end of the restored tail without its
+laser-off and guard, each fail the induction step of the prove task.
 
 Protocol models
 ---------------
@@ -1293,8 +1301,8 @@ Continuous integration
 CI runs ``bash .ci/run`` on a clean clone with an empty HOME. The script
 installs the apt packages it uses, checks the tools of the build image
 (Verilator with ``verilator_coverage``, Yosys, slang, SymbiYosys, yosys-abc,
-yosys-smtbmc and Yices) and runs ``make ci`` with ``NPROC`` set to the number
-of cores. ``make ci`` runs:
+yosys-smtbmc, Yices and Bitwuzla) and runs ``make ci`` with ``NPROC`` set to
+the number of cores. ``make ci`` runs:
 
 #. ``make test``, with ``make lint``, ``make elab`` and ``make formal``
    started beside it as single processes,

@@ -50,7 +50,7 @@ The test command is `make ci`, and `bash .ci/run` installs what CI needs and run
 | `make test` | builds the top-level testbench (`dv/tb`) once per build and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon, kd_disc_win, kd_disc_range, kd_map, kd_frame and kd_stat (`dv/unit`) with coverage, runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
 | `make coverage` | judges the coverage data of the passing runs: at least 90% of the RTL's lines and branches, and every cover point of the checkers hit or waived in `dv/coverage_waivers.txt` (`COV_REUSE=1` reuses the last `make test`) |
 | `make elab` | Yosys (`read_slang`) elaborates both tops and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs with 4 links (`formal/`): kd_gq by k-induction, kd_tl bounded at 16 steps and at 22 steps (three placements with a reclaim) without time loads or stalls |
+| `make formal` | SymbiYosys proofs by k-induction with 4 links (`formal/`): kd_gq with Yices, kd_tl with Bitwuzla, and a cover of each |
 | `make mutants` | runs the rows of `dv/mutants.tsv` for the units in `MUTANT_UNITS` against the verdicts of the last `make test` |
 | `make ci` | `make test` with lint, elab and formal beside it, then `make coverage COV_REUSE=1` and `make mutants`, and a table of wall and CPU seconds per target |
 | `make model` | the two Murphi models in `model/` with rumur (outside CI) |
@@ -137,7 +137,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus found no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`, so that case of DR-21 is shown only in the kd_frame bench.
 - Two cover points are waived in `dv/coverage_waivers.txt`: `c_place_at_load`, which the ports cannot reach, and `c_window_deferred`, which `disc_drop_sweep` and `disc_overlap_windows` do not reach and which is not shown unreachable (only a REPORT decided four clocks late after a window re-read could meet it).
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound, and its shift check reads 0.0034 against 0.004.
-- The kd_tl proof is bounded: 16 steps (two placements) with every input free, and 22 steps (three placements, the third after a reclaim) without time loads, presentations or stalls. A fourth window after a reclaim of the third needs 29 steps, which passed once outside `make formal` and costs too much to keep in it, so that case is left to simulation. k-induction does not close: the induction step did not finish in yices, boolector or `abc pdr`, and a run of requests each taken in the clock that reclaims the window before it lets SEI fall behind `now` without limit, because the saved SEI is not aged while the timeline is busy. That run was found by the induction attempt and reading the RTL, and no test reaches it.
+- The kd_tl proof assumes that no two requests in a row are each taken in the clock that reclaims the window before them. Such a request restores the saved SEI without ageing it, and the saved SEI is not aged while the timeline is busy, so a run of them lets SEI fall behind `now` without limit, and its signed compares wrap after 2^31 TQ of such requests back to back. This was found while writing the induction invariants, and no test reaches it.
 - `make pnr` has passed only kd_frame and kd_cfg, both on earlier RTL. kd_map (128-window store), continued from the clock-tree result of a `make pnr` run with global routing offered a fifth of the M2 tracks, routed every net with no violation and met setup at both corners, but missed hold at BC by 12.2 ps on the address pins of one register-file macro; the 25 ps hold margin set for that has not been run. kd_tl stopped at 2,316 violations in its second detailed-route iteration, kd_gq has not reached detailed routing in three attempts, and kd_reg, kd_ctx, kd_rpt, kd_fair, kd_alloc, kd_disc, kd_bmon and kd_stat were not run again, because one detailed route takes about 6.5 GB and two hours on the shared machine (architecture notes, Layout).
 - Both whole builds were synthesized before the last changes to kd_rpt, kd_tl, kd_bmon, kd_disc and kd_cfg and meet 3.0 ns only before placement, because neither has been placed. The units changed since were synthesized alone (unit sizes above).
 - `make gls` was last run before the last RTL changes, and it runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
