@@ -1145,10 +1145,10 @@ task (``make formal``)  engine                    depth  result
 ``kd_tl cover``         smtbmc yices              22     8 of 8 reached
 ======================  ========================  =====  ================
 
-On the shared machine, loaded by layout runs, ``make formal`` took 154 CPU s
-and 144 s wall, against 74 CPU s for the same target with the earlier kd_tl
-tasks (16 steps of ``abc bmc3`` and a cover at 16). The kd_tl induction step
-takes most of it.
+On the shared machine, loaded by layout runs, ``make formal`` took 146 CPU s
+and 133 s wall, against 80 CPU s and 75 s wall for the same target with the
+earlier kd_tl tasks (16 steps of ``abc bmc3`` and a cover at 16) run just
+before. The kd_tl induction step takes most of it.
 
 ``make formal`` on a faulty copy of each unit fails as it should. kd_gq
 inserting a new record ahead of equal deadlines fails the prove task at step
