@@ -1032,11 +1032,12 @@ SymbiYosys proves the properties that simulation misses most easily on the
 two units that order and own windows: kd_tl with 4 links on 2 ONUs, and kd_gq
 with ``DEPTH = 4``. ``make formal`` runs every ``formal/*.sby`` and fails when
 a task fails, ends undecided, times out (600 s per task, 900 s for kd_tl) or
-cannot run. Yosys reads the RTL with ``read_slang``. Each harness
-(``formal/kd_tl_fv.sv``, ``formal/kd_gq_fv.sv``) states its properties as
-immediate assertions, which the Yosys flow takes, and the same properties are
-kept as concurrent SVA in ``kd_tl_chk`` and ``kd_gq_chk``, which run in the
-unit benches and at the top level.
+cannot run. SymbiYosys runs the tasks of one file side by side. Yosys reads
+the RTL with ``read_slang``. Each harness (``formal/kd_tl_fv.sv``,
+``formal/kd_gq_fv.sv``) states its properties as immediate assertions, which
+the Yosys flow takes, and the same properties are kept as concurrent SVA in
+``kd_tl_chk`` and ``kd_gq_chk``, which run in the unit benches and at the top
+level, except where the table below says otherwise.
 
 GATE queue
 ~~~~~~~~~~
@@ -1062,15 +1063,34 @@ Timeline
 
 The harness keeps the last two announced windows, rolls the last one back
 when a cancel names it while the timeline is idle, and forgets both at a time
-load. The proof is bounded at 16 steps (``abc bmc3``). A request takes 7
-clocks from being taken to its window being announced, so 16 steps hold two
-complete placements after reset, and with them every case that needs two
-windows: two leaders, a leader and its follower, a reclaim of the first
-window with the next request taken in the same clock, and a window placed
-again after a time load. A third window needs 22 steps, so an overlap against
-a window restored by a reclaim after a third placement is left to simulation
-(the kd_tl bench and ``a_no_overlap`` at the top level). k-induction does not
-close, because a run of reclaims can keep SEI behind ``now`` without limit.
+load or once the later one ends 2^30 TQ behind ``now``. The proof is by
+k-induction at depth 1 with Bitwuzla, so it is unbounded. Yices did not
+finish the induction step (stopped after 5 minutes at depth 1 and 12 at
+depth 4), and ``abc pdr`` and boolector were stopped unfinished.
+
+Times are compared as signed distances, which hold only while every time the
+timeline and the harness keep lies within 2^31 TQ of ``now``. The harness
+therefore also asserts invariants that keep them there and tie the
+timeline's state to the windows behind it:
+
+* SEI, the saved SEI, the tail and saved windows and the two windows of the
+  harness lie at most 2^9 TQ ahead of ``now`` and a bounded time behind it,
+  set by the time the request was taken and whether it restored a reclaimed
+  tail,
+* each register of the placement pipeline matches the request in its state,
+  a leader starts no earlier than SEI and its reach, a follower starts at
+  the tail end, and a committed window ends less than 2^8 TQ ahead,
+* a placed window is the new tail, with SEI at its end plus laser-off and
+  guard, and the saved window and SEI are the ones before it,
+* every live entry of the spacing ring lies less than 2^8 TQ ahead and at
+  most 2^30 TQ behind, plus one TQ for each clock since the sweep read it,
+  and the spacing bound within the same range,
+* the harness windows match the tail, the saved window and the name of the
+  last window, and the load order bound lies behind SEI.
+
+The cover task runs 22 steps, which hold three placements, and reaches a
+third window checked against the window that a reclaim of the second
+restored at step 21.
 
 The assumptions leave out:
 
@@ -1080,7 +1100,17 @@ The assumptions leave out:
 * a change of an ONU's laser-off or guard between two windows of a bundle,
   because overheads are held for the run,
 * ticks of ``now`` closer than every other clock (a time load may come in
-  any clock with any time).
+  any clock with any time),
+* a request held for 2^27 TQ or more,
+* two requests in a row that are each taken in the clock that reclaims the
+  window before them.
+
+The last exclusion hides a weakness of the RTL. Such a request restores the
+saved SEI without ageing it, and the saved SEI is not aged while the
+timeline is busy, so a run of them lets SEI fall behind ``now`` without
+limit, and its compares wrap once it is 2^31 TQ behind. One such request is
+within the proof. Each adds the time its request was held, so a wrap needs
+2^31 TQ of such requests back to back, and no test reaches one.
 
 Properties
 ~~~~~~~~~~
@@ -1096,9 +1126,14 @@ Properties
        guard, a follower after the previous end
      - ``pw_fire && prev_valid``
      - ``a_no_overlap``
+   * - kd_tl: the overlap guard never acts
+     - ``irq_overlap``
+     - none, the kd_tl bench fails a guard that fires on a timeline it has
+       not forced back
    * - kd_tl: SEI never moves back except by a reclaim or a time load
-     - ``sei_step``, ``sei_place_step``
-     - ``a_sei_place_forward``
+     - ``sei_step`` (every clock), ``sei_place_step`` (placement)
+     - ``a_sei_place_forward`` (placement only), ``a_sei_forward`` (framed
+       build)
    * - kd_tl: the first window after a load starts after the clear time of
        the last one before, on the new time base
      - ``pw_fire && order_valid``
@@ -1113,10 +1148,14 @@ Properties
        while idle
      - ``rc_valid == rollback_past``
      - ``a_reclaim_exact``
-   * - kd_tl: one window per request, announced before its GATE record, of
-       the queued length
-     - ``pw_valid``, ``gq_fire``
-     - ``a_one_window``, ``a_gq_after_pw``, ``a_one_request``
+   * - kd_tl: one request at a time, and one window per window request,
+       announced before its GATE record
+     - ``busy``, ``pw_valid``, ``gq_fire``
+     - ``a_one_request``, ``a_message_no_window``, ``a_one_window``,
+       ``a_gq_after_pw``
+   * - kd_tl: the GATE record carries the length of its window
+     - ``gq_fire && window``
+     - none, the kd_tl bench compares every record with its model
    * - kd_gq: a record leaves once, by cancel or presentation, after it was
        taken
      - ``a_leaves``, ``a_fire``
@@ -1127,29 +1166,44 @@ Properties
    * - kd_gq: a presented record held on ``m_gate`` until taken
      - ``past_stall``
      - ``a_gate_hold``
+   * - kd_gq: presentation reported for GATE records only, and a deadline
+       interrupt only with its cancel
+     - ``pr_valid``, ``irq_deadline``
+     - ``a_presented_is_gate``, ``a_gate_reported``,
+       ``a_deadline_irq_cancels``
    * - kd_gq: the earlier deadline leaves first, ties in arrival order
-     - ``b_less_a``
-     - ``a_leave_earliest``, ``a_sorted``
+     - ``b_less_a``, queue sorted
+     - ``a_leave_earliest``, ``a_leave_order``, ``a_sorted``
 
 The checkers apply each property to every record and window of a simulation
-rather than a watched pair. The timeline checker states SEI order on the
-placement update only, because the kd_tl bench forces SEI back to provoke the
-overlap guard, and it lets a follower set SEI earlier, never before the tail
-end, when the ONU's laser-off or guard shrank since its tail was placed.
+rather than a watched pair. The timeline harness, like its checker, drops the
+load order bound once ``now`` has passed it, and it forgets a window 2^30 TQ
+after its end, which no simulation reaches. The timeline checker states SEI
+order on the placement update only, because the kd_tl bench forces SEI back
+to provoke the overlap guard, and it lets a follower set SEI earlier, never
+before the tail end, when the ONU's laser-off or guard shrank since its tail
+was placed.
 
 ======================  ========================  =====  ================
 task (``make formal``)  engine                    depth  result
 ======================  ========================  =====  ================
 ``kd_gq prove``         smtbmc yices, induction   6      proved
 ``kd_gq cover``         smtbmc yices              16     5 of 5 reached
-``kd_tl bmc``           abc bmc3                  16     passed
-``kd_tl cover``         smtbmc yices              16     7 of 7 reached
+``kd_tl prove``         smtbmc bitwuzla,          1      proved
+                        induction
+``kd_tl cover``         smtbmc yices              22     8 of 8 reached
 ======================  ========================  =====  ================
+
+On the shared machine, loaded by layout runs, ``make formal`` took 146 CPU s
+and 133 s wall, against 80 CPU s and 75 s wall for the same target with the
+earlier kd_tl tasks (16 steps of ``abc bmc3`` and a cover at 16) run just
+before. The kd_tl induction step takes most of it.
 
 ``make formal`` on a faulty copy of each unit fails as it should. kd_gq
 inserting a new record ahead of equal deadlines fails the prove task at step
-5, and kd_tl starting a leader at ``t + RTT_i`` without looking at SEI fails
-the no-overlap assertion at step 14.
+5. kd_tl starting a leader at ``t + RTT_i`` without looking at SEI, and kd_tl
+restoring SEI at a reclaim to the end of the restored tail without its
+laser-off and guard, each fail the induction step of the prove task.
 
 Protocol models
 ---------------
@@ -1296,8 +1350,8 @@ Continuous integration
 CI runs ``bash .ci/run`` on a clean clone with an empty HOME. The script
 installs the apt packages it uses, checks the tools of the build image
 (Verilator with ``verilator_coverage``, Yosys, slang, SymbiYosys, yosys-abc,
-yosys-smtbmc and Yices) and runs ``make ci`` with ``NPROC`` set to the number
-of cores. ``make ci`` runs:
+yosys-smtbmc, Yices and Bitwuzla) and runs ``make ci`` with ``NPROC`` set to
+the number of cores. ``make ci`` runs:
 
 #. ``make test``, with ``make lint``, ``make elab`` and ``make formal``
    started beside it as single processes,
