@@ -16,8 +16,9 @@ UNIT_BENCHES := tl gq fair bmon disc_win disc_range map frame stat   # dv/unit/<
 MUTANT_UNITS := kd_ctx kd_cfg kd_disc kd_rpt kd_reg kd_tl kd_gq kd_alloc kd_fair kd_bmon kd_stat kd_map  # units whose rows of dv/mutants.tsv run in CI
 
 # COMPILER CACHE
-# A mutant differs from the plain build in one line, so most of its generated C++ comes from the
-# cache. Every mutant folder lies under this one, which is why the base is kept from the first make.
+# Two mutants of one bench differ in two lines, so most of the generated C++ of the second comes
+# from the cache. Every mutant folder lies under this one, which is why the base is kept from the
+# first make.
 ifneq ($(shell command -v ccache 2> /dev/null),)
 export OBJCACHE          := ccache
 export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
@@ -190,8 +191,9 @@ model:
 
 # MUTANTS
 # A mutant's test is judged against its verdict in the last regression, so make test must run
-# first. The mutants are built plain, and the ccache counts show how much of their builds came
-# from the plain benches.
+# first. The mutants are built without coverage and at -Og, so none of the objects of make test
+# fit them. The first row of each bench compiles it in full, and the ccache counts show how much
+# the other rows took from the cache.
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
 	  echo "mutants: no unit selected in MUTANT_UNITS, nothing run"; \
