@@ -1193,18 +1193,51 @@ that verdict is read from the last ``make test``. A row whose test has no
 result there, or one older than its bench or sources, is not judged and
 fails the target. A failing test kills the mutant, including a failure of the
 cycle watchdog, while a build error or a wall-clock time-out is never a kill.
-Mutant builds reuse unchanged objects through ccache, because every root
-file of a bench keeps its own object, and ``scripts/tidy_verilated`` sorts
-the symbol table's include list, which Verilator 5.052 does not always write
-in the same order, so a mutant build does not miss the cache on every file.
 
-======================  ========  ======  =====================================
-target                  killed    waived  note
-======================  ========  ======  =====================================
-``make mutants``        37        1       m029 waived as equivalent (both
-                                          branches load one value into
-                                          ``s3_tier_reg`` when the sums match)
-======================  ========  ======  =====================================
+A mutant costs far more to build than to run, so the builds are kept small:
+
+* A row whose unit has a unit bench runs there when that bench kills it.
+* The C++ is compiled at ``-Og``. A cold build of kd_tb takes 130 CPU s
+  instead of 174 at ``-O1``, and ``link_add`` 1 runs 13.4 s instead of
+  10.8 s.
+* No unmutated bench is built. The first row of each bench compiles it in
+  full, and the bench's other rows start after it and take the unchanged
+  objects from ccache. Every root file keeps its own object, and
+  ``scripts/tidy_verilated`` sorts the symbol table's include list, which
+  Verilator 5.052 does not always write in the same order.
+
+A one-line mutant of kd_tb changes 7 to 19 of its 42 compile units. When it
+also changes the root class header (a signal removed by constant propagation,
+or a numbered temporary that moves), every unit is compiled again, because
+that header reaches every file through the precompiled header. m010, m011,
+m028 and m035 are such rows. Mutants built with the flags of the coverage
+benches would reuse the objects of ``make test``, but the instrumented C++
+cost 313 CPU s instead of 177 for m028, which outweighs the saved builds.
+
+The table below is from ``make mutants`` with ``NPROC=2``, run after the
+named tests and unit benches had passed on the coverage benches and with a
+compiler cache that held only their objects, as in CI.
+
+======================  ========  ======  ======  =====  =====================
+target                  killed    waived  CPU s   wall   note
+======================  ========  ======  ======  =====  =====================
+``make mutants``        37        1       1,596   1,327  m029 waived as
+                                                         equivalent (both
+                                                         branches load one
+                                                         value into
+                                                         ``s3_tier_reg`` when
+                                                         the sums match)
+======================  ========  ======  ======  =====  =====================
+
+The former script built every bench unmutated first and compiled at
+``-O1``. On the same machine, which other jobs kept loaded during both runs,
+it took 1,686 CPU s for the rows with the unmutated benches already built,
+and 436 CPU s more to build those benches from a cold cache. Most of what is
+left is the verilation of kd_tb for each of its 17 rows (19 CPU s each) and
+the four full builds above.
+
+m007 changes the event code of kd_disc_range. The kd_disc_range bench kills it
+in its first checks, so the row moved there from ``link_add`` 1.
 
 m038 breaks the move-on decision of kd_tl_part, which only the framed
 timeline uses. The kd_tl bench builds kd_tl with ``FRAMED=0`` and passed with
