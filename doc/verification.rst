@@ -1197,9 +1197,9 @@ cycle watchdog, while a build error or a wall-clock time-out is never a kill.
 A mutant costs far more to build than to run, so the builds are kept small:
 
 * A row whose unit has a unit bench runs there when that bench kills it.
-* The C++ is compiled at ``-Og``. A cold build of kd_tb takes 130 CPU s
-  instead of 174 at ``-O1``, and ``link_add`` 1 runs 13.4 s instead of
-  10.8 s.
+* The C++ is compiled at ``-Og``. A cold ``make`` of the kd_tb bench takes
+  130 CPU s instead of 174 at ``-O1``, and ``link_add`` 1 runs 13.4 s instead
+  of 10.8 s.
 * No unmutated bench is built. The first row of each bench compiles it in
   full, and the bench's other rows start after it and take the unchanged
   objects from ccache. Every root file keeps its own object, and
