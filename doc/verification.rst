@@ -644,11 +644,6 @@ Framed build
    * - ``frame:wrap_in_frame``
      - a wrap of local time 100 TQ before a frame end, grants of 1200 TQ
      - a frame holds the wrap and a split window spans it
-   * - ``frame:map_full``
-     - 256 idle links at ``MAP_LEAD`` minimum, then 1 TQ discovery windows
-       every 100 TQ
-     - a map of 256 windows, a window moved past a full map, ``MAP_FULL``
-       within the model's bounds
    * - ``frame:map_late``
      - a header held for about 1.3 frames
      - ``MAP_LATE``, ``IRQ_STATUS.DEADLINE``, traffic resumes
@@ -661,10 +656,20 @@ Framed build
      - report time 400 TQ, ``GMAX`` 600 TQ, frames of 2048 TQ
      - a part that ends where its data ends, exact grants
    * - ``frame:long_window``
-     - 256 links, one REPORT every 32 clocks, a discovery window over 128
-       frames
-     - no ``s_rpt`` wait over 16 clocks before and after the window, over
-       ``KD_TL_SEARCH_MAX + 16`` once placed, no drop, no late map
+     - 256 links ranged one a frame in frames of ``KD_FRAME_LEN_MIN`` at the
+       smallest ``MAP_LEAD``. The idle links first get 1 TQ discovery windows
+       every 100 TQ, then one REPORT every 32 clocks and a discovery window
+       over 128 frames
+     - a map of 256 windows, a window moved past a full map, ``MAP_FULL``
+       within the model's bounds, then no ``s_rpt`` wait over 16 clocks before
+       and after the window, over ``KD_TL_SEARCH_MAX + 16`` once placed, no
+       drop, no late map
+
+Ranging serves one link at a time and its REGISTER record waits for the next
+map, so a framed bring-up ranges at most one link a frame. The 256-link runs
+use frames of ``KD_FRAME_LEN_MIN`` with ``MAP_LEAD`` at its minimum, and their
+bring-up still takes about 1.4 million clocks. The full-map checks therefore
+run in ``frame:long_window`` on its own bring-up, before its traffic starts.
 
 Unit benches
 ~~~~~~~~~~~~

@@ -158,6 +158,52 @@ class kd_test_frame_wide extends kd_test_frame;
     enable();
     wait_active(links, 3_000_000);
   endtask
+
+  // FULL MAP
+  // Once the 256 links are up, each idle link is polled about once a frame
+  // and their windows take 768 TQ of the 834 TQ of a frame that remain before
+  // its close. Discovery windows of 1 TQ, with RTT_MIN equal to RTT_MAX, add
+  // up to eight windows a frame, so frames fill to KD_MAP_DEPTH and the
+  // windows that follow move to the next frame start. Discovery then stops
+  // and the ranging values of the bring-up come back.
+  task automatic fill_maps(longint unsigned duration);
+    bit [31:0] full;
+    bit [31:0] opened;
+    sw.set_param(`KD_GP_RTT_MIN, 70);
+    sw.set_param(`KD_GP_RTT_MAX, 70);
+    sw.set_param(`KD_GP_DISC_OH, 1);
+    sw.set_param(`KD_GP_DISC_SPREAD, 0);
+    sw.set_param(`KD_GP_DISC_PERIOD, 100);
+    commit_ok();
+    env.clocks(duration);
+
+    read_counter(`KD_C_MAP_FULL, full);
+    frame_summary("full maps");
+    tb_info($sformatf("full maps: MAP_FULL %0d, %0d moves past a full map that may have been open", full,
+                      frames.full_moves));
+    if (frames.max_windows < `KD_MAP_DEPTH) tb_error($sformatf("fullest map held %0d windows", frames.max_windows));
+    if (frames.full_moves == 0) tb_error("no window moved past a full map");
+    if (full == 0) tb_error("MAP_FULL still 0 after the full maps");
+    expect_traffic(2000);
+
+    // The scoreboard checks a discovery entry with the DISC_PERIOD and
+    // RTT_MIN active when its map leaves. Discovery is first put off by the
+    // longest period, and it is turned off with the RTT range put back only
+    // once the last discovery window placed has been presented.
+    sw.set_param(`KD_GP_DISC_PERIOD, 32'h7fff_ffff);
+    commit_ok();
+    for (int i = 0; i < 100; i++) begin
+      env.clocks(500);
+      read_counter(`KD_C_DISC_OPEN, opened);
+      if (opened == env.scoreboard.disc_windows) break;
+    end
+    if (opened != env.scoreboard.disc_windows)
+      tb_error($sformatf("DISC_OPEN %0d, %0d discovery windows presented", opened, env.scoreboard.disc_windows));
+    sw.set_param(`KD_GP_DISC_PERIOD, 0);
+    sw.set_param(`KD_GP_RTT_MIN, 30);
+    sw.set_param(`KD_GP_RTT_MAX, 110);
+    commit_ok();
+  endtask
 endclass
 
 // STEADY TRAFFIC
@@ -412,43 +458,6 @@ class kd_test_frame_wrap extends kd_test_frame;
   endtask
 endclass
 
-// FULL MAP
-// Once the 256 links are up, each idle link is polled about once a frame and
-// their windows take 768 TQ of the 834 TQ of a frame that remain before its
-// close. Discovery windows of 1 TQ, with RTT_MIN equal to RTT_MAX, add up to
-// eight windows a frame, so frames fill to KD_MAP_DEPTH and the windows that
-// follow move to the next frame start.
-class kd_test_frame_map_full extends kd_test_frame_wide;
-  longint unsigned duration = 40_000;
-
-  function new(kd_env env);
-    super.new(env);
-  endfunction
-
-  task automatic body();
-    bit [31:0] full;
-    if (!framed_or_fail()) return;
-    bring_up_wide();
-    env.clocks(5_000);
-
-    sw.set_param(`KD_GP_RTT_MIN, 70);
-    sw.set_param(`KD_GP_RTT_MAX, 70);
-    sw.set_param(`KD_GP_DISC_OH, 1);
-    sw.set_param(`KD_GP_DISC_SPREAD, 0);
-    sw.set_param(`KD_GP_DISC_PERIOD, 100);
-    commit_ok();
-    env.clocks(duration);
-    read_counter(`KD_C_MAP_FULL, full);
-    frame_summary(test_name);
-    tb_info($sformatf("%s: MAP_FULL %0d, %0d moves past a full map that may have been open", test_name, full,
-                      frames.full_moves));
-    if (frames.max_windows < `KD_MAP_DEPTH) tb_error($sformatf("fullest map held %0d windows", frames.max_windows));
-    if (frames.full_moves == 0) tb_error("no window moved past a full map");
-    if (full == 0) tb_error("MAP_FULL still 0 after the full maps");
-    expect_traffic(2000);
-  endtask
-endclass
-
 // LATE MAP
 // The sink holds a header for about 1.3 frames, so the next map is presented after
 // its deadline. Windows the ONUs can no longer reach stay idle and retire as
@@ -563,7 +572,6 @@ function automatic kd_test_base create_test_frame(string name, kd_env env);
     "commit_traffic":        begin kd_test_frame_commit_traffic t = new(env); return t; end
     "reset_traffic":         begin kd_test_frame_reset_traffic t = new(env); return t; end
     "wrap_in_frame":         begin kd_test_frame_wrap t = new(env); return t; end
-    "map_full":              begin kd_test_frame_map_full t = new(env); return t; end
     "map_late":              begin kd_test_frame_map_late t = new(env); return t; end
     "frame_time_load":       begin kd_test_frame_time_load t = new(env); return t; end
     "split_report":          begin kd_test_frame_split_report t = new(env); return t; end

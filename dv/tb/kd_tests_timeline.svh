@@ -363,7 +363,8 @@ endclass
 // dropped and every map is checked. Traffic resumes once the window has
 // passed. The 16-bit fields limit one window to 65535 + 65535 TQ plus the
 // RTT range, which MAP_LEAD must cover, so 200 frames are out of reach at
-// this REPORT rate.
+// this REPORT rate. The full maps of fill_maps() run first on the same
+// bring-up, while the links are still idle.
 class kd_test_long_window extends kd_test_frame_wide;
   kd_port_watch watch;
 `ifdef KD_TL_SEARCH_MAX
@@ -381,6 +382,8 @@ class kd_test_long_window extends kd_test_frame_wide;
     bit [31:0] disc_start;
     bit [31:0] disc_end;
     bit [31:0] opened;
+    bit [31:0] opened_from;
+    int unsigned disc_from;
     int unsigned stall_before;
     int unsigned stall_during;
     int unsigned reports_from;
@@ -392,6 +395,8 @@ class kd_test_long_window extends kd_test_frame_wide;
     join_none
 
     bring_up_wide();
+    env.clocks(5_000);
+    fill_maps(40_000);
 
     // a frame every 130 TQ while on offers about 3 TQ a link per cycle
     foreach (env.onus[o])
@@ -416,6 +421,8 @@ class kd_test_long_window extends kd_test_frame_wide;
 
     // one discovery window of 128 frames, the next one 2^31 - 1 TQ later
     watch.restart_stall();
+    read_counter(`KD_C_DISC_OPEN, opened_from);
+    disc_from = sb.disc_windows;
     sw.set_param(`KD_GP_DISC_OH, 16'hffff);
     sw.set_param(`KD_GP_DISC_SPREAD, 16'hffff);
     sw.set_param(`KD_GP_DISC_PERIOD, 32'h7fff_ffff);
@@ -423,7 +430,7 @@ class kd_test_long_window extends kd_test_frame_wide;
     do begin
       env.clocks(200);
       read_counter(`KD_C_DISC_OPEN, opened);
-    end while (opened == 0 && !test_done);
+    end while (opened == opened_from && !test_done);
     reports_from = sb.reports_seen;
     env.clocks(20_000);
     stall_during = watch.stall_max;
@@ -432,7 +439,7 @@ class kd_test_long_window extends kd_test_frame_wide;
     if (sb.reports_seen - reports_from < 100) tb_error("too few REPORTs arrived after the window was placed");
 
     // wait for the window to pass, then measure traffic again
-    while (sb.disc_windows == 0 && !test_done) env.clocks(1000);
+    while (sb.disc_windows == disc_from && !test_done) env.clocks(1000);
     disc_start = model.disc_s;
     disc_end = model.disc_e;
     tb_info($sformatf("discovery window [%0d, %0d), %0d frames", disc_start, disc_end,
