@@ -505,8 +505,8 @@ module kd_tl #(
     end else if (hand) begin
       sei_reg <= sei_new;
     end else if (reclaim) begin
-      sei_reg <= saved_sei_reg;
-      tail_valid_reg <= saved_valid_reg;
+      sei_reg <= saved_sei_stale ? now_reg : saved_sei_reg;
+      tail_valid_reg <= saved_valid_reg & ~saved_lost;
       tail_gate_reg <= saved_gate_reg;
       tail_onu_reg <= saved_onu_reg;
       tail_end_reg <= saved_end_reg;

@@ -477,6 +477,19 @@ module kd_tl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       FRAMED != 0 && sei_prev_valid |-> !sei_step[TW-1] || (placed_prev && !sei_past_tail[TW-1]));
 
+  // A reclaim restores SEI aged, no earlier than now in its clock, even when a request
+  // is taken in that clock and nothing ages while it is placed.
+  logic [TW-1:0] now_prev;
+  logic reclaim_prev;
+  always_ff @(posedge clk) begin
+    now_prev <= now;
+    reclaim_prev <= rst_n && reclaim && !mpcp_load;
+  end
+
+  wire [TW-1:0] restored_lead = sei_reg - now_prev;
+  a_reclaim_aged :
+  assert property (@(posedge clk) disable iff (!rst_n) reclaim_prev |-> !restored_lead[TW-1]);
+
   // TIME LOAD
   // SEI keeps its distance ahead of now through a load, and a second load in the
   // clock after keeps the distance the first one carried.

@@ -77,6 +77,7 @@ class kd_tl_model;
   int n_follow_presented;
   int n_holds;
   int n_reclaims;
+  int n_reclaim_behind;  // reclaims restoring an SEI behind now
   int n_loads_in_flight;
   int n_wraps;
   int n_reach_start;
@@ -242,6 +243,7 @@ class kd_tl_stim;
   int load_emit_pct = 0;
   int evt_ready_pct = 50;
   int cx_delay_min = 0;
+  int cx_delay_span = 20;
   bit [7:0] last_link;
   bit [15:0] rtt_of[8];
   bit [`KD_OP_W-1:0] op_of[4];
@@ -683,7 +685,7 @@ module kd_tl_tb;
         d.kind = m_gq_data[`KD_QG_TYPE];
         d.link = m_gq_data[`KD_QG_LINK];
         d.serial = m_gq_data[`KD_QG_SERIAL];
-        d.at = cycle + longint'(stim.cx_delay_min) + longint'($urandom_range(20, 0));
+        d.at = cycle + longint'(stim.cx_delay_min) + longint'($urandom_range(stim.cx_delay_span, 0));
         d.cancel = roll < stim.cx_pct;
         // the queue reports presentation of GATE records only
         if (roll < stim.cx_pct || (roll < stim.cx_pct + stim.pr_pct && d.kind == `KD_GT_GATE))
@@ -733,6 +735,7 @@ module kd_tl_tb;
       if (idle && cx_valid && !mpcp_load && model.last_valid &&
           cx_data[`KD_CX_TYPE] == model.last_type &&
           cx_data[`KD_CX_LINK] == model.last_link && cx_data[`KD_CX_SERIAL] == model.last_serial) begin
+        if ($signed(model.saved_sei - model.now) < 0) model.n_reclaim_behind++;
         model.sei = model.saved_sei;
         model.tail = model.saved;
         model.tail.pres_clock = cycle;
@@ -744,7 +747,8 @@ module kd_tl_tb;
       end
       rc_due = reclaimed;
 
-      if (idle && !reclaimed && !mpcp_load) model.age(bank_lead(epoch[0]));
+      // a restored SEI and tail are aged in the reclaim clock as in any idle clock
+      if (idle && !mpcp_load) model.age(bank_lead(epoch[0]));
 
       // accepted request
       if (grant_fire || disc_fire) begin
@@ -1209,6 +1213,21 @@ module kd_tl_tb;
       stim.pr_pct  = 20;
       stim.gap_max = 30;
       run_phase("reclaim", 300);
+
+      // Each window is cancelled in the clock after its record leaves, and requests
+      // come far apart, so now passes the saved SEI before the reclaim. The reset
+      // drops the SEI that the phase before left far ahead.
+      reset_dut();
+      stim.cx_pct = 100;
+      stim.pr_pct = 0;
+      stim.cx_delay_span = 0;
+      stim.gap_max = 2000;
+      stim.tick_num = 8;
+      stim.grant_max = 8;
+      run_phase("reclaim_behind", 40);
+      stim.cx_delay_span = 20;
+      stim.tick_num = 3;
+      stim.grant_max = 400;
       stim.cx_pct  = 20;
       stim.pr_pct  = 60;
       stim.gap_max = 8;
@@ -1349,9 +1368,9 @@ module kd_tl_tb;
       stim.reset_pct = 0;
     end
 
-    $display("windows %0d followers %0d (leader presented %0d) holds %0d reclaims %0d",
+    $display("windows %0d followers %0d (leader presented %0d) holds %0d reclaims %0d (SEI behind %0d)",
              model.n_windows, model.n_followers, model.n_follow_presented, model.n_holds,
-             model.n_reclaims);
+             model.n_reclaims, model.n_reclaim_behind);
     $display("loads in flight %0d wraps %0d reach starts %0d sei starts %0d messages %0d",
              model.n_loads_in_flight, model.n_wraps, model.n_reach_start, model.n_sei_start,
              model.n_messages);
@@ -1366,6 +1385,7 @@ module kd_tl_tb;
       if (model.n_follow_presented == 0) fail("no follower after a presented leader");
       if (model.n_holds == 0) fail("no lookahead hold");
       if (model.n_reclaims == 0) fail("no reclaim");
+      if (model.n_reclaim_behind == 0) fail("no reclaim restoring an SEI behind now");
       if (model.n_loads_in_flight == 0) fail("no time load with a request in flight");
       if (model.n_wraps == 0) fail("no window across the wrap of now");
       if (model.n_reach_start == 0 || model.n_sei_start == 0) fail("a start source never used");
