@@ -267,25 +267,18 @@ module kd_tl_fv (
     end
   end
 
-  // The timeline holds a request for less than 2^27 TQ. A request taken in the clock
-  // that reclaims the window before it restores an SEI that has not been aged, and a
-  // run of such requests would let SEI fall behind now without limit, so two of them
-  // never follow each other.
+  // The timeline holds a request for less than 2^27 TQ.
   reg [TW-1:0] taken_time;
-  reg restored;  // the last request was taken as its predecessor was reclaimed
   wire [TW-1:0] request_age = now - taken_time;
 
   always @(posedge clk) begin
     if (mpcp_load) taken_time <= mpcp_load_time;
     else if (take) taken_time <= now;
-    if (!rst_n) restored <= 1'b0;
-    else if (take) restored <= rollback;
   end
 
   always @(*) begin
     if (rst_n && started) begin
       if (busy) assume (request_age < 32'h0800_0000);
-      if (take && rollback) assume (!restored);
     end
   end
 
@@ -502,15 +495,15 @@ module kd_tl_fv (
         assert (dut.report_reg == req_op[`KD_OP_RPT] && dut.laser_off_reg == req_op[`KD_OP_LOFF]);
         assert (dut.guard_reg == req_op[`KD_OP_GUARD] && clear_ovh == req_clear);
         if (!window) assert (state == S_EMIT);
-        if (!restarting) assert (lags(dut.sei_reg, taken_time, restored ? LAG : 0));
-        if (dut.last_valid_reg) assert (lags(dut.saved_sei_reg, taken_time, restored ? LAG : 0));
-        if (dut.tail_valid_reg) assert (lags(dut.tail_end_reg, taken_time, restored ? LAG : 0));
-        if (dut.saved_valid_reg) assert (lags(dut.saved_end_reg, taken_time, restored ? LAG : 0));
+        if (!restarting) assert (not_before(dut.sei_reg, taken_time));
+        if (dut.last_valid_reg) assert (not_before(dut.saved_sei_reg, taken_time));
+        if (dut.tail_valid_reg) assert (not_before(dut.tail_end_reg, taken_time));
+        if (dut.saved_valid_reg) assert (not_before(dut.saved_end_reg, taken_time));
       end else begin
-        if (!restarting) assert (lags(dut.sei_reg, now, restored ? 2 * LAG + 1 : LAG + 1));
-        if (dut.last_valid_reg) assert (lags(dut.saved_sei_reg, now, restored ? 2 * LAG : LAG));
-        if (dut.tail_valid_reg) assert (lags(dut.tail_end_reg, now, restored ? 2 * LAG + 1 : LAG + 1));
-        if (dut.saved_valid_reg) assert (lags(dut.saved_end_reg, now, restored ? 2 * LAG : LAG));
+        if (!restarting) assert (lags(dut.sei_reg, now, LAG + 1));
+        if (dut.last_valid_reg) assert (lags(dut.saved_sei_reg, now, LAG));
+        if (dut.tail_valid_reg) assert (lags(dut.tail_end_reg, now, LAG + 1));
+        if (dut.saved_valid_reg) assert (lags(dut.saved_end_reg, now, LAG));
       end
       if (state >= 3'd2 && state != S_EMIT || placed) begin
         assert (!snap_age[TW-1] && !snap_after_take[TW-1]);
