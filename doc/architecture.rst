@@ -288,6 +288,18 @@ so the start step keeps its one compare against ``t + RTT_i`` and the
 placement path gets no deeper. A window is written to the ring at least two
 clocks before the next reach step, so ``B`` is always settled there.
 
+SEI and the tail follow ``now`` only in idle clocks, and a request can be
+taken in the very clock that reclaims the window before it. The reclaim
+therefore restores the saved SEI and tail aged in its own clock, SEI no
+earlier than ``now`` and the tail dropped if it ends before
+``now + GATE_LEAD``, with the same compares the idle ageing uses. Without
+this a run of such requests let SEI fall behind ``now`` by the time each
+was held, until its signed compares wrapped. The ageing changes no
+placement. Every start is at least ``t + RTT_i``, which is not before
+``now`` of the reclaim clock, so an SEI behind that ``now`` loses the
+maximum either way, and the tail is dropped by the rule that forgets it in
+every idle clock.
+
 GATE queue
 ~~~~~~~~~~
 

@@ -12,7 +12,8 @@ their RTL was written (DR-17 to DR-30), and so did the later changes to
 ranging, the burst monitor and the intake (DR-31 to DR-38). DR-39 to DR-42
 came from a code review of the integrated design and were fixed
 in the specification and the RTL. DR-43 to DR-46 were found by reading the
-RTL, and the RTL was fixed to the specification. Every fix is part
+RTL, and the RTL was fixed to the specification. DR-47 was found while
+writing the invariants of the kd_tl proof. Every fix is part
 of the architecture and the interface specification.
 
 .. list-table::
@@ -368,3 +369,15 @@ of the architecture and the interface specification.
        kd_frame forms the close time from the shadow ``MAP_LEAD`` in the
        swap clock.
      - kd_frame bench (commits raising and lowering ``MAP_LEAD`` at a close)
+   * - DR-47
+     - Each request of a run is taken in the clock that reclaims the window
+       before it. The reclaim restored the saved SEI without ageing it, and
+       nothing ages while the timeline is busy, so SEI fell behind ``now``
+       by the time each request was held, and its signed compares would
+       wrap after 2^31 TQ of such requests.
+     - low
+     - The reclaim restores SEI no earlier than ``now`` and drops a restored
+       tail that ends before ``now + GATE_LEAD``, as an idle clock does. No
+       placement changes, because every start is at least ``t + RTT_i``.
+     - kd_tl proof (no assumption on reclaims), kd_tl bench (phase
+       ``reclaim_behind``), ``a_reclaim_aged``

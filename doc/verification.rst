@@ -723,7 +723,8 @@ error and the count, and a failed bench exits with an error status.
      - grants, followers, cancels, presentations and time loads, with SEI
        forced back in two placements in a row
      - every window against a scalar model, SEI carried through each load
-       (DR-21), reclaim, lookahead hold, wrap, the overlap guard twice, the
+       (DR-21), reclaim, a reclaim of a saved SEI behind ``now`` (DR-47),
+       lookahead hold, wrap, the overlap guard twice, the
        tolerance each window carries and the bound after a raise, a lower and
        a lower to 0 and back (``spacing_tolerance_change``), the ``RTT_MAX``
        beside each record from the same clock as its tolerance, under banks
@@ -1075,8 +1076,8 @@ timeline's state to the windows behind it:
 
 * SEI, the saved SEI, the tail and saved windows and the two windows of the
   harness lie at most 2^9 TQ ahead of ``now`` and a bounded time behind it,
-  set by the time the request was taken and whether it restored a reclaimed
-  tail,
+  set by the time the request was taken, and while a request is held none
+  of them lies before that time,
 * each register of the placement pipeline matches the request in its state,
   a leader starts no earlier than SEI and its reach, a follower starts at
   the tail end, and a committed window ends less than 2^8 TQ ahead,
@@ -1101,16 +1102,12 @@ The assumptions leave out:
   because overheads are held for the run,
 * ticks of ``now`` closer than every other clock (a time load may come in
   any clock with any time),
-* a request held for 2^27 TQ or more,
-* two requests in a row that are each taken in the clock that reclaims the
-  window before them.
+* a request held for 2^27 TQ or more.
 
-The last exclusion hides a weakness of the RTL. Such a request restores the
-saved SEI without ageing it, and the saved SEI is not aged while the
-timeline is busy, so a run of them lets SEI fall behind ``now`` without
-limit, and its compares wrap once it is 2^31 TQ behind. One such request is
-within the proof. Each adds the time its request was held, so a wrap needs
-2^31 TQ of such requests back to back, and no test reaches one.
+A reclaim restores SEI and the tail aged in its own clock (Timeline in the
+architecture notes), so a request taken in that clock holds no time earlier
+than ``now`` at its take, as any other request does. The proof needs no
+assumption on reclaims.
 
 Properties
 ~~~~~~~~~~
@@ -1148,6 +1145,9 @@ Properties
        while idle
      - ``rc_valid == rollback_past``
      - ``a_reclaim_exact``
+   * - kd_tl: a reclaim restores SEI no earlier than ``now``
+     - SEI not before ``taken_time`` while busy (invariant)
+     - ``a_reclaim_aged``
    * - kd_tl: one request at a time, and one window per window request,
        announced before its GATE record
      - ``busy``, ``pw_valid``, ``gq_fire``
@@ -1197,13 +1197,19 @@ task (``make formal``)  engine                    depth  result
 On the shared machine, loaded by layout runs, ``make formal`` took 146 CPU s
 and 133 s wall, against 80 CPU s and 75 s wall for the same target with the
 earlier kd_tl tasks (16 steps of ``abc bmc3`` and a cover at 16) run just
-before. The kd_tl induction step takes most of it.
+before. The kd_tl induction step takes most of it. Without the reclaim
+assumption (DR-47) it took 160 CPU s, against 180 CPU s for the harness and
+RTL before, run side by side under the same load.
 
 ``make formal`` on a faulty copy of each unit fails as it should. kd_gq
 inserting a new record ahead of equal deadlines fails the prove task at step
 5. kd_tl starting a leader at ``t + RTT_i`` without looking at SEI, and kd_tl
 restoring SEI at a reclaim to the end of the restored tail without its
-laser-off and guard, each fail the induction step of the prove task.
+laser-off and guard, each fail the induction step of the prove task. The
+RTL before DR-47, which restored the saved SEI without ageing it, fails the
+induction step within 5 CPU s at the invariant that SEI is not before the
+time its request was taken, and it fails ``a_reclaim_aged`` in the kd_tl
+bench.
 
 Protocol models
 ---------------

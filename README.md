@@ -138,7 +138,6 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus found no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`, so that case of DR-21 is shown only in the kd_frame bench.
 - Two cover points are waived in `dv/coverage_waivers.txt`: `c_place_at_load`, which the ports cannot reach, and `c_window_deferred`, which `disc_drop_sweep` and `disc_overlap_windows` do not reach and which is not shown unreachable (only a REPORT decided four clocks late after a window re-read could meet it).
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound, and its shift check reads 0.0034 against 0.004.
-- The kd_tl proof assumes that no two requests in a row are each taken in the clock that reclaims the window before them. Such a request restores the saved SEI without ageing it, and the saved SEI is not aged while the timeline is busy, so a run of them lets SEI fall behind `now` without limit, and its signed compares wrap after 2^31 TQ of such requests back to back. This was found while writing the induction invariants, and no test reaches it.
 - `make pnr` has passed only kd_frame and kd_cfg, both on earlier RTL. kd_map (128-window store), continued from the clock-tree result of a `make pnr` run with global routing offered a fifth of the M2 tracks, routed every net with no violation and met setup at both corners, but missed hold at BC by 12.2 ps on the address pins of one register-file macro; the 25 ps hold margin set for that has not been run. kd_tl stopped at 2,316 violations in its second detailed-route iteration, kd_gq has not reached detailed routing in three attempts, and kd_reg, kd_ctx, kd_rpt, kd_fair, kd_alloc, kd_disc, kd_bmon and kd_stat were not run again, because one detailed route takes about 6.5 GB and two hours on the shared machine (architecture notes, Layout).
 - Both whole builds were synthesized before the last changes to kd_rpt, kd_tl, kd_bmon, kd_disc and kd_cfg and meet 3.0 ns only before placement, because neither has been placed. The units changed since were synthesized alone (unit sizes above).
 - `make gls` was last run before the last RTL changes, and it runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
