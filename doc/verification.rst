@@ -224,8 +224,9 @@ Registers, bring-up and steady state
        cycle, at least 32 windows checked after the bring-up
    * - ``steady_256``
      - 256 links on 128 ONUs, two links an ONU, overheads of 1 and 2 TQ,
-       brought up with every REPORT lost, ``GMAX`` and ``B`` divided by 8 so
-       the traffic phase holds about five polling cycles
+       brought up with every REPORT lost and ``GATE_LEAD`` 72 while ranging,
+       ``GMAX`` and ``B`` divided by 8 so the traffic phase holds about five
+       polling cycles
      - bundles every cycle, shared guard, no miss or overlap, at least 1,000
        windows and one bundle follower checked after the bring-up
    * - ``bundle``
@@ -799,9 +800,14 @@ below it.
 so each backlogged link takes 6 TQ of timeline, one REPORT every 32 clocks.
 Link l sits on ONU l mod 128, so no window is bundled. Its links are brought
 up with every REPORT lost, and RTTs of 40 to 100 TQ with ``GATE_LEAD`` 100
-keep SEI in front. ``commit_rederive`` brings its links up the same way. ``latency_modes_<mode>`` pairs two links an ONU
-with ``QUANTA_SCALE`` 40, so demands follow the sources, and fails unless
-the REPORTs came one every 30 to 40 clocks and never three within 3 TQ.
+keep SEI in front. While the links are ranged, ``GATE_LEAD`` is 40 and
+``MAC_MARGIN`` 32, which takes most of the lead off each attempt, and the
+commit that restarts polling sets the test's own values. ``commit_rederive``,
+``latency_modes_<mode>``, ``commit_hold``, ``commit_latency`` and the ledger
+tests bring their links up the same way. ``latency_modes_<mode>`` pairs two
+links an ONU with ``QUANTA_SCALE`` 40, so demands follow the sources, and
+fails unless the REPORTs came one every 30 to 40 clocks and never three
+within 3 TQ.
 
 Fairness
 ~~~~~~~~

@@ -10,6 +10,7 @@ class kd_test_base;
   bit            use_isr = 1;
   bit [7:0]      irq_allowed;       // causes from OVERLAP to OVERFLOW the test provokes
   bit            commit_done;
+  int unsigned   ranging_lead;      // GATE_LEAD of a quiet bring-up, 0 keeps the test's own
 
   function new(kd_env env);
     this.env = env;
@@ -157,6 +158,8 @@ class kd_test_base;
   // retires and the timeline stays nearly empty.
   task automatic bring_up_quiet(int count, longint unsigned limit);
     bit [31:0] timeout = model.gp_shadow[`KD_GP_MISS_TMO];
+    bit [31:0] lead = model.gp_shadow[`KD_GP_GATE_LEAD];
+    bit [31:0] margin = model.gp_shadow[`KD_GP_MAC_MARGIN];
     bit retire_wait = model.retire_wait;
     bit [31:0] settle_by;
     model.retire_wait = 1;
@@ -164,6 +167,14 @@ class kd_test_base;
     // 8000 TQ keeps the expected-window list far below 512 windows and every
     // link below 128 windows within the timeout
     sw.set_param(`KD_GP_MISS_TMO, 8000);
+    // A ranging attempt takes about GATE_LEAD plus two RTTs, so a short lead
+    // saves most of it. MAC_MARGIN 32 covers the longest m_gate stall. A test
+    // with stalls needs a lead well above 40, because a queued GATE reaches
+    // its deadline GATE_LEAD - MAC_MARGIN after its placement.
+    if (ranging_lead != 0) begin
+      sw.set_param(`KD_GP_GATE_LEAD, ranging_lead);
+      sw.set_param(`KD_GP_MAC_MARGIN, 32);
+    end
     enable();
     commit_ok();
     wait_active(count, limit);
@@ -180,6 +191,10 @@ class kd_test_base;
     env.clocks(4);
     env.mac.burst_hold = 0;
     sw.set_param(`KD_GP_MISS_TMO, timeout);
+    if (ranging_lead != 0) begin
+      sw.set_param(`KD_GP_GATE_LEAD, lead);
+      sw.set_param(`KD_GP_MAC_MARGIN, margin);
+    end
     commit_ok();
     settle_by = env.scoreboard.bmon.latest_end() + timeout + 200;
     while (tdiff(env.tb.now, settle_by) < 0) env.clocks(50);

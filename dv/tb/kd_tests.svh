@@ -131,6 +131,7 @@ class kd_test_steady_256 extends kd_test_steady;
     duration = 300_000;
     min_windows = 1000;
     quiet = 1;
+    ranging_lead = 72;
     // Short overheads keep the 256 zero grants of a cycle short. The guard
     // of 4 TQ still covers two ONUs drifting apart by two steps each.
     onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
@@ -146,6 +147,7 @@ class kd_test_latency extends kd_test_base;
   function new(kd_env env);
     super.new(env);
     onu_params = '{guard: 3, report: 3, laser_on: 0, laser_off: 0, sync: 0};
+    ranging_lead = 40;
   endfunction
 
   task automatic body();
@@ -1886,6 +1888,7 @@ class kd_test_commit_rederive extends kd_test_base;
   endfunction
 
   task automatic measure(int changed, string label);
+    ranging_lead = 40;
     int unsigned releases = probe_releases;
     commit_ok();
     if (probe_releases != releases + 1) begin

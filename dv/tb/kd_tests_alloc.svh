@@ -8,6 +8,7 @@ class kd_test_alloc extends kd_test_base;
     pick = rand_stream(test_seed, 5000);
     // a commit may wait two polling cycles, which are long in these tests
     sw.commit_polls = 100_000;
+    ranging_lead = 40;
   endfunction
 
   // +ALLOC_MODE=<n> runs a test in another mode, to try its stimulus in limited mode.
