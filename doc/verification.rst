@@ -265,7 +265,7 @@ Allocation
      - the ledger binds at least three times with an assured part in the
        reserve (cover ``c_ledger_binds_tiered_assured``)
    * - ``fair_weighted``, ``fair_tiered``
-     - 32 links with weights 1 to 128, on-off sources, time scale 64
+     - 32 links with weights 1 to 64, on-off sources, time scale 128
      - each share over 64 cycles against the weighted max-min allocation,
        see Fairness
    * - ``latency_modes_limited``, ``latency_modes_weighted``,
@@ -812,17 +812,18 @@ within 3 TQ.
 Fairness
 ~~~~~~~~
 
-``fair_weighted`` and ``fair_tiered`` scale time by 64 (``B`` 1953 TQ,
-``GMAX`` 60 TQ, RTTs up to 195 TQ). The overheads, the pipeline delay,
+``fair_weighted`` and ``fair_tiered`` scale time by 128 (``B`` 977 TQ,
+``GMAX`` 30 TQ, RTTs up to 98 TQ). The overheads, the pipeline delay,
 ``GATE_LEAD`` and ``MAC_MARGIN`` do not enter the shares, because each share
 is computed from the table a request sees. Link 0 has weight 1 and links 1 to
-7 (1 to 4 in the weighted run) weight 128, all backlogged, which puts the
-level near 2 TQ as in DR-9. The weights are half those of a run at scale 32,
+7 (1 to 4 in the weighted run) weight 64, all backlogged, which puts the
+level near 2 TQ as in DR-9. The weights are half those of a run at scale 64,
 because halving ``B`` alone would halve the level and the weight-1 link
 would get too little for its carry to show. The other links have random
-weights (1 to 32 weighted, 1 to 128 tiered) and on-off sources. In tiered
-mode links 1 to 31 get random F (0 to 15), A (0 to 30) and P, and
-``MIN_GRANT`` is 2.
+weights (1 to 16 weighted, 1 to 64 tiered) and on-off sources with the frame
+gaps of the scale-64 run and half its on and off times. In tiered mode links
+1 to 31 get random F (0 to 7), A (0 to 15) and P, and ``MIN_GRANT`` is 2,
+because the weight-1 link's base is most of its allocation there.
 
 A link's share is the sum of its grants over the 64 polling cycles after
 three of warm-up. Its allocation is the sum over the same requests of

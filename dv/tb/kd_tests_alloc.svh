@@ -150,14 +150,17 @@ class kd_test_latency_modes extends kd_test_alloc;
 endclass
 
 // FAIRNESS OVER 64 CYCLES
-// Time is scaled by 64: B is 125000 / 64 = 1953 TQ and RTTs reach
-// 12500 / 64 = 195 TQ. Link 0 has weight 1 among backlogged links of weight
-// 128. The other links carry on-off sources of random load and weight, so
+// Time is scaled by 128: B is 125000 / 128 = 977 TQ and RTTs reach
+// 12500 / 128 = 98 TQ. Link 0 has weight 1 among backlogged links of weight
+// 64. The other links carry on-off sources of random load and weight, so
 // some are held by the level and some by their own demand. The weighted run
 // keeps fewer heavy links and lighter weights, so the level stays near 2.
-// The weights are half those of the run at scale 32. The level is in TQ per
+// The weights are half those of the run at scale 64. The level is in TQ per
 // unit of weight, so the halved budget would otherwise halve it and leave
-// the weight-1 link too little for its carry to show.
+// the weight-1 link too little for its carry to show. F, A, P and the on
+// and off times are scaled with the budget, and the frame gaps are kept, so
+// each source offers the same rate. MIN_GRANT stays 2 in the tiered run,
+// because most of the weight-1 link's allocation there is its base.
 class kd_test_fair extends kd_test_alloc;
   int links = 32;
   int cycles = 64;
@@ -174,23 +177,23 @@ class kd_test_fair extends kd_test_alloc;
     real worst = 0;
     real floor_error;
     int heavy = (mode == `KD_MODE_WEIGHTED) ? 5 : 8;
-    int light_weight = (mode == `KD_MODE_WEIGHTED) ? 32 : 128;
+    int light_weight = (mode == `KD_MODE_WEIGHTED) ? 16 : 64;
 
-    set_timing(20, 200, 128, 64);
+    set_timing(10, 100, 128, 64);
     sw.set_param(`KD_GP_MODE, mode);
-    sw.set_param(`KD_GP_BUDGET, 1953);
-    sw.set_param(`KD_GP_GMAX, 60);
+    sw.set_param(`KD_GP_BUDGET, 977);
+    sw.set_param(`KD_GP_GMAX, 30);
     sw.set_param(`KD_GP_MIN_GRANT, (mode == `KD_MODE_TIERED) ? 2 : 0);
-    setup_links(links, 1, 25, 195, KD_SRC_SILENT);
+    setup_links(links, 1, 13, 98, KD_SRC_SILENT);
     for (int l = 0; l < links; l++) begin
       kd_link_entry_t entry;
       if (l == 0) entry = sla_entry(0, 0, 1);
-      else if (l < heavy) entry = sla_entry(l, l, 128);
+      else if (l < heavy) entry = sla_entry(l, l, 64);
       else entry = sla_entry(l, l, pick.range(1, light_weight));
       if (mode == `KD_MODE_TIERED && l > 0) begin
-        entry.f = 24'(pick.range(0, 15));
-        entry.a = 24'(pick.range(0, 30));
-        entry.p = pick.chance(500) ? 24'd0 : 24'(entry.f + entry.a + pick.range(0, 150));
+        entry.f = 24'(pick.range(0, 7));
+        entry.a = 24'(pick.range(0, 15));
+        entry.p = pick.chance(500) ? 24'd0 : 24'(entry.f + entry.a + pick.range(0, 75));
       end
       sw.write_link(l, entry);
     end
@@ -204,8 +207,8 @@ class kd_test_fair extends kd_test_alloc;
     for (int l = heavy; l < links; l++) begin
       kd_source source = source_of(l);
       source.frame_gap = pick.range(40, 2000);
-      source.on_mean = pick.range(1000, 10000);
-      source.off_mean = pick.range(1000, 10000);
+      source.on_mean = pick.range(500, 5000);
+      source.off_mean = pick.range(500, 5000);
       source.mode = KD_SRC_ON_OFF;
     end
     wait_cycles(3, 1_000_000);
