@@ -610,7 +610,8 @@ Performance
      - as ``util_limited`` in weighted mode with ``B = N x Gmax``, scale 16
      - against ``B / (B + N(r + g))``, and ``UTIL_GRANTED``
    * - ``knee_limited``
-     - limited mode, RTT 100 us, g 1 us, a load sweep on links 1 to 15
+     - limited mode, RTT 100 us, g 1 us, a load sweep on links 1 to 15,
+       two cycles a point
      - knee against equation (18) within 0.02, both branch slopes
    * - ``knee_p2``
      - the same sweep in weighted mode, scale 32
@@ -778,7 +779,10 @@ the threshold
    rho_th = (RTT - (N - 1) r - N g) / (Gmax + r + RTT)
 
 and the sweep runs rho = 0.60, 0.51, 0.42, 0.30, 0.22, 0.14 and 0.06, highest
-first. A point is placed at its carried load. The knee is where the two
+first, with two cycles of warm-up (five for the first point) and two
+measured cycles a point. A point is placed at its carried load, which is
+read over the same cycles as its utilization, so the frame sizes move a
+point along the curve and not off it. The knee is where the two
 least-squares lines cross, for the split with at least three points a side
 and the smallest residual. The slope below must be within 0.15 of 1 and
 above within 0.1 of ``N(r + g) / (Gmax + N(r + g))`` = 0.164. The extra

@@ -209,10 +209,13 @@ class kd_test_util_limited extends kd_test_base;
     sw.set_param(`KD_GP_RTT_MIN, 400 / scale);
     sw.set_param(`KD_GP_RTT_MAX, 2100 / scale);
     setup_links(links, 1, 500 / scale, 2000 / scale, KD_SRC_SILENT);
-    env.onus[0].sources[0].mode = KD_SRC_BACKLOG;
     enable();
     commit_ok();
+
+    // Link 0 turns backlogged once every link is ranged, so no ranging
+    // window waits behind its long grants.
     wait_active(links, 2_000_000);
+    env.onus[0].sources[0].mode = KD_SRC_BACKLOG;
     env.clocks(3 * cycle_clocks);
 
     sb.util_link = 0;

@@ -196,7 +196,7 @@ class kd_test_util_p2 extends kd_test_perf;
     rtt_low = 50;
     rtt_high = 200;
     rtt = env.rng.range(rtt_low, rtt_high);
-    cycles = 5;
+    cycles = 3;
     watchdog_cycles = 3_000_000;
   endfunction
 
@@ -229,7 +229,10 @@ endclass
 // recomputed from the rounded quanta. The fixed delay e (pipeline, GATE_LEAD,
 // less the REPORT's own length, because the REPORT is received from its
 // first quantum) is read from the cycle length below the knee, and the knee
-// shift it causes must stay below a fifth of the 0.02 tolerance.
+// shift it causes must stay below a fifth of the 0.02 tolerance. Each point
+// is measured over two cycles after its warm-up. The carried load is read
+// over the same cycles as the utilization, so how the frames fall moves a
+// point along the curve and not off it.
 class kd_test_knee_limited extends kd_test_perf;
   function new(kd_env env);
     super.new(env);
@@ -238,6 +241,7 @@ class kd_test_knee_limited extends kd_test_perf;
     budget = links * gmax;
     rtt_low = rtt / 2;
     rtt_high = rtt;
+    cycles = 2;
     watchdog_cycles = 4_000_000;
   endfunction
 

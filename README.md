@@ -65,9 +65,9 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
 | REPORT to GATE latency, 256 active links, one REPORT every 32 clocks on average, bundled pairs back to back | 96 clocks in every mode | limited 25, weighted 70 (mean 64), tiered 70 (mean 64) clocks at most | `make test` (`latency`, `latency_modes_limited`, `latency_modes_weighted`, `latency_modes_tiered`) |
-| limited-mode utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, time scale 8 | 58.68% ± 0.5 (from the rounded values) | 58.68% granted, 56.27% used | `make test` (`util_limited`) |
-| P2 utilization, same set-up, one backlogged link, time scale 16 | 95.69% ± 0.5 (from the rounded values) | 95.69% granted, 92.97% used | `make test` (`util_p2`) |
-| limited-mode utilization knee, RTT 100 us, g 1 us, N = 16, time scale 8 | 0.3365 ± 0.02 (equation 18 from the rounded values) | 0.3441 | `make test` (`knee_limited`) |
+| limited-mode utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, time scale 8 | 58.68% ± 0.5 (from the rounded values) | 58.68% granted, 55.23% used | `make test` (`util_limited`) |
+| P2 utilization, same set-up, one backlogged link, time scale 16 | 95.69% ± 0.5 (from the rounded values) | 95.69% granted, 92.95% used | `make test` (`util_p2`) |
+| limited-mode utilization knee, RTT 100 us, g 1 us, N = 16, time scale 8 | 0.3365 ± 0.02 (equation 18 from the rounded values) | 0.3399 | `make test` (`knee_limited`) |
 | weighted share over 64 cycles, mixed weights, bursty on-off sources, time scale 64 | within 1% of the model's weighted max-min allocation | worst 0.32% (weighted), 0.16% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
 | commit landing during traffic | within two polling cycles | within one (limited, weighted), within two (tiered) | `make test` (`commit_traffic`, `reconfig_weighted`, `reconfig_tiered`) |
 | first REPORT behind a commit, 256 active links | reported, no target | 74, 124 and 919 clocks for 1, 16 and 256 re-derived links, 69 for a mode change that alters no key | `make test` (`commit_hold`) |
@@ -93,13 +93,13 @@ The limited-mode and P2 sweeps of the reference paper's section IV.C, measured b
 
 | scheme | rho offered | rho carried | measured | paper |
 | --- | --- | --- | --- | --- |
-| limited | 0.06 | 0.060 | 61.19% | 61.48% |
-| limited | 0.14 | 0.145 | 69.64% | 69.92% |
-| limited | 0.22 | 0.218 | 76.92% | 77.20% |
-| limited | 0.30 | 0.332 | 87.96% | 88.67% |
-| limited | 0.42 | 0.446 | 90.90% | 90.90% |
-| limited | 0.51 | 0.534 | 92.35% | 92.35% |
-| limited | 0.60 | 0.574 | 93.00% | 93.00% |
+| limited | 0.06 | 0.031 | 58.27% | 58.55% |
+| limited | 0.14 | 0.150 | 70.16% | 70.44% |
+| limited | 0.22 | 0.239 | 79.08% | 79.36% |
+| limited | 0.30 | 0.293 | 84.47% | 84.75% |
+| limited | 0.42 | 0.451 | 90.99% | 90.99% |
+| limited | 0.51 | 0.538 | 92.42% | 92.42% |
+| limited | 0.60 | 0.565 | 92.85% | 92.85% |
 | P2 | 0 | 0 | 94.68% | 95.22% |
 | P2 | 0.015 | 0.021 | 96.62% | 97.26% |
 | P2 | 0.03 | 0.029 | 97.45% | 97.94% |
