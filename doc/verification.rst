@@ -579,8 +579,9 @@ Statistics
      - drives
      - checks
    * - ``stat_counters``
-     - 24 links with bundles, on-off traffic and one fault every 3,000 clocks
-       (muted window, lost REPORT, over-reported segment, early or late burst)
+     - 24 links with bundles, brought up with every REPORT lost, on-off
+       traffic and one fault every 3,000 clocks (muted window, lost REPORT,
+       over-reported segment, early or late burst)
      - every link's counters equal to the model, granted equal to used plus
        wasted, cycle figures in range
    * - ``stat_read_clear``

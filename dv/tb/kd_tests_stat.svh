@@ -7,6 +7,7 @@ class kd_test_stat extends kd_test_base;
   int unsigned     gmax = 1000;
   int unsigned     fault_gap = 3000;  // mean clocks between injected faults
   int unsigned     frame_gap = 400;   // TQ between frames of a source that is on
+  bit              quiet;             // bring the links up with their REPORTs lost
   bit              faults_on;
   int unsigned     faults_done[5];
   longint unsigned sums[`KD_NLINK][3];  // amounts read back with a clear
@@ -40,9 +41,13 @@ class kd_test_stat extends kd_test_base;
       sw.write_link(i, link_entry(i, onu_of(i)));
     end
     env.sink.stall_permille = 4;
-    enable();
-    commit_ok();
-    wait_active(links, 2_000_000);
+    if (quiet) begin
+      bring_up_quiet(links, 2_000_000);
+    end else begin
+      enable();
+      commit_ok();
+      wait_active(links, 2_000_000);
+    end
   endtask
 
   function void set_sources(kd_source_mode_e mode);
@@ -139,10 +144,14 @@ endclass
 // three counters must equal the model's exactly and granted must equal used
 // plus wasted. The cycle figures are held to the ranges of the model's
 // openings, and CYCLE_COUNT is exact unless a re-poll met a REPORT at the
-// intake.
+// intake. The links are brought up with their REPORTs lost, so no ranging
+// window waits behind a cycle of long idle windows, and the counters are
+// cleared before the traffic.
 class kd_test_stat_counters extends kd_test_stat;
   function new(kd_env env);
     super.new(env);
+    quiet = 1;
+    ranging_lead = 72;
   endfunction
 
   task automatic body();
