@@ -471,7 +471,8 @@ Burst monitoring and recovery
      - list full with a window waiting, none lost or sent twice,
        ``IRQ_STATUS.DEADLINE`` allowed
    * - ``miss_saturation``
-     - ``MISS_LIMIT`` 255 and 300 misses in a row, then the limit at 254
+     - ``MISS_LIMIT`` 255, ``MISS_TIMEOUT`` 8 TQ and 300 misses in a row,
+       then the limit at 254
      - ACTIVE at a saturated count, then quarantine with count 255
    * - ``event_overflow``
      - RANGED, quarantine, rogue and drain events raised close together past

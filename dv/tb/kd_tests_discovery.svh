@@ -509,9 +509,10 @@ class kd_test_miss_saturation extends kd_test_disc_base;
     int unsigned from;
     longint unsigned clock_from;
 
+    // A short lead and time-out bring each window of the muted link sooner.
     sw.set_param(`KD_GP_MISS_LIMIT, 255);
-    sw.set_param(`KD_GP_MISS_TMO, 16);
-    bring_up(links, 1, 10, 60, 1_000_000, 32, 16);
+    sw.set_param(`KD_GP_MISS_TMO, 8);
+    bring_up(links, 1, 10, 60, 1_000_000, 16, 8);
     traffic(KD_SRC_ON_OFF, 0);
     env.clocks(2_000);
 
