@@ -219,7 +219,7 @@ Registers, bring-up and steady state
      - neither accepted before the second clock, every register, token and
        counter at reset value
    * - ``steady_16``
-     - 16 links, bursty traffic, limited mode, time scale 8
+     - 16 links, bursty traffic, limited mode, time scale 16
      - every GATE against the model, ledger never binds after the first
        cycle, at least 32 windows checked after the bring-up
    * - ``steady_256``

@@ -46,11 +46,11 @@ endclass
 // STEADY LIMITED-MODE TRAFFIC
 // RTTs of 144 to 200 us, GMAX, the budget and the overheads of the port are
 // divided by a common scale, so a polling cycle and each ranging window take
-// an eighth of the clocks while their proportions stay those of the port.
+// a sixteenth of the clocks while their proportions stay those of the port.
 class kd_test_steady extends kd_test_base;
   int              links = 16;
   int              per_onu = 1;
-  int unsigned     scale = 8;
+  int unsigned     scale = 16;
   int unsigned     rtt_low;
   int unsigned     rtt_high;
   int unsigned     rtt_margin;
@@ -1888,10 +1888,10 @@ class kd_test_commit_rederive extends kd_test_base;
     super.new(env);
     onu_params = '{guard: 3, report: 3, laser_on: 0, laser_off: 0, sync: 0};
     watchdog_cycles = 4_000_000;
+    ranging_lead = 40;
   endfunction
 
   task automatic measure(int changed, string label);
-    ranging_lead = 40;
     int unsigned releases = probe_releases;
     commit_ok();
     if (probe_releases != releases + 1) begin
