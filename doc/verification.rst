@@ -258,12 +258,15 @@ Allocation
      - 256 links, ``B`` 3906, 56 backlogged and 200 idle with ``MIN_GRANT``
        4, then the idle ones bursty
      - no grant cut below its base, the ledger binds at least three times
-       with the unserved reserve in force
+       with the unserved reserve in force. Not in the list, because
+       ``ledger_binds_tiered`` runs its phases and checks
    * - ``ledger_binds_tiered``
-     - the phases of ``ledger_binds``, then tiered mode with F and A set so
-       that bases grow after the backlogged links took the excess
-     - the ledger binds at least three times with an assured part in the
-       reserve (cover ``c_ledger_binds_tiered_assured``)
+     - the phases of ``ledger_binds`` with ``MIN_GRANT`` set by a commit
+       after the bring-up, then tiered mode with F and A set so that bases
+       grow after the backlogged links took the excess
+     - the checks of ``ledger_binds``, then the ledger binds at least three
+       times with an assured part in the reserve (cover
+       ``c_ledger_binds_tiered_assured``)
    * - ``fair_weighted``, ``fair_tiered``
      - 32 links with weights 1 to 64, on-off sources, time scale 128
      - each share over 64 cycles against the weighted max-min allocation,
