@@ -68,7 +68,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | limited-mode utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, time scale 8 | 58.68% ± 0.5 (from the rounded values) | 58.68% granted, 55.23% used | `make test` (`util_limited`) |
 | P2 utilization, same set-up, one backlogged link, time scale 16 | 95.69% ± 0.5 (from the rounded values) | 95.69% granted, 92.95% used | `make test` (`util_p2`) |
 | limited-mode utilization knee, RTT 100 us, g 1 us, N = 16, time scale 8 | 0.3365 ± 0.02 (equation 18 from the rounded values) | 0.3399 | `make test` (`knee_limited`) |
-| weighted share over 64 cycles, mixed weights, bursty on-off sources, time scale 64 | within 1% of the model's weighted max-min allocation | worst 0.32% (weighted), 0.16% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
+| weighted share over 64 cycles, mixed weights, bursty on-off sources, time scale 128 | within 1% of the model's weighted max-min allocation | worst 0.44% (weighted), 0.47% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
 | commit landing during traffic | within two polling cycles | within one (limited, weighted), within two (tiered) | `make test` (`commit_traffic`, `reconfig_weighted`, `reconfig_tiered`) |
 | first REPORT behind a commit, 256 active links | reported, no target | 74, 124 and 919 clocks for 1, 16 and 256 re-derived links, 69 for a mode change that alters no key | `make test` (`commit_hold`) |
 | REPORT to GATE latency during a commit, 256 active links | 96 clocks | limited 29 clocks at most for 1, 16 and 256 changed links and with no key changed; weighted and tiered 74 and 74 for one changed link, 124 and 124 for 16, 916 and 919 for 256, 70 and 69 with no key changed, and 866 for a change into tiered mode with 239 keys changed | `make test` (`commit_latency`) |
