@@ -224,9 +224,9 @@ Registers, bring-up and steady state
        cycle, at least 32 windows checked after the bring-up
    * - ``steady_256``
      - 256 links on 128 ONUs, two links an ONU, overheads of 1 and 2 TQ,
-       brought up with every REPORT lost and ``GATE_LEAD`` 72 while ranging,
-       ``GMAX`` and ``B`` divided by 8 so the traffic phase holds about five
-       polling cycles
+       brought up with every REPORT lost, no drift and ``GATE_LEAD`` 72
+       while ranging, ``GMAX`` and ``B`` divided by 8 so the traffic phase
+       holds about five polling cycles
      - bundles every cycle, shared guard, no miss or overlap, at least 1,000
        windows and one bundle follower checked after the bring-up
    * - ``bundle``

@@ -83,14 +83,17 @@ class kd_test_steady extends kd_test_base;
     sw.set_param(`KD_GP_GMAX, gmax);
     sw.set_param(`KD_GP_BUDGET, budget);
     setup_links(links, per_onu, rtt_low, rtt_high, KD_SRC_SILENT);
-    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].drift_permille = 100;
     env.sink.stall_permille = 4;
 
     // Traffic starts once every link is ranged. Earlier traffic only fills
     // the timeline ahead of each ranging window and slows ranging down.
+    // Drift starts after a quiet bring-up, because its lost REPORTs leave the
+    // OLT nothing to follow a drift with, and bursts would overlap.
     if (quiet) begin
       bring_up_quiet(links, 4_000_000);
+      foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].drift_permille = 100;
     end else begin
+      foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].drift_permille = 100;
       enable();
       commit_ok();
       wait_active(links, 4_000_000);
