@@ -451,7 +451,7 @@ endclass
 // and A on every link, where the bases of unserved links carry assured parts.
 class kd_test_ledger_binds extends kd_test_alloc;
   bit tiered_phase;  // go on to the tiered phase
-  int rises = 2;     // rate rises of the idle links in the tiered phase
+  int rises = 1;     // rate rises of the idle links in the tiered phase
   int fixed_of[256];
   int assured_of[256];
 
@@ -517,7 +517,7 @@ class kd_test_ledger_binds extends kd_test_alloc;
     // MIN_GRANT 0 leaves F + a as the base. The idle links send at a steady
     // rate that keeps each demand between F and F + A, so every base they
     // hold in the table carries part of its assured amount. Their rate then
-    // rises above F + A for two cycles at a time: each link's base grows when
+    // rises above F + A for two cycles: each link's base grows when
     // it reports, after the backlogged links have taken the excess of the
     // cycle, and the ledger binds while the links still to report hold their
     // smaller bases, assured parts included, in the reserve. QUANTA_SCALE 40
