@@ -237,13 +237,14 @@ Registers, bring-up and steady state
      - neither accepted before the second clock, every register, token and
        counter at reset value
    * - ``steady_16``
-     - 16 links, bursty traffic, limited mode, time scale 8
+     - 16 links, bursty traffic, limited mode, time scale 16
      - every GATE against the model, ledger never binds after the first
        cycle, at least 32 windows checked after the bring-up
    * - ``steady_256``
      - 256 links on 128 ONUs, two links an ONU, overheads of 1 and 2 TQ,
-       brought up with every REPORT lost, ``GMAX`` and ``B`` divided by 8 so
-       the traffic phase holds about five polling cycles
+       brought up with every REPORT lost, no drift and ``GATE_LEAD`` 72
+       while ranging, ``GMAX`` and ``B`` divided by 8 so the traffic phase
+       holds about five polling cycles
      - bundles every cycle, shared guard, no miss or overlap, at least 1,000
        windows and one bundle follower checked after the bring-up
    * - ``bundle``
@@ -275,14 +276,17 @@ Allocation
      - 256 links, ``B`` 3906, 56 backlogged and 200 idle with ``MIN_GRANT``
        4, then the idle ones bursty
      - no grant cut below its base, the ledger binds at least three times
-       with the unserved reserve in force
+       with the unserved reserve in force. Not in the list, because
+       ``ledger_binds_tiered`` runs its phases and checks
    * - ``ledger_binds_tiered``
-     - the phases of ``ledger_binds``, then tiered mode with F and A set so
-       that bases grow after the backlogged links took the excess
-     - the ledger binds at least three times with an assured part in the
-       reserve (cover ``c_ledger_binds_tiered_assured``)
+     - the phases of ``ledger_binds`` with ``MIN_GRANT`` set by a commit
+       after the bring-up, then tiered mode with F and A set so that bases
+       grow after the backlogged links took the excess
+     - the checks of ``ledger_binds``, then the ledger binds at least three
+       times with an assured part in the reserve (cover
+       ``c_ledger_binds_tiered_assured``)
    * - ``fair_weighted``, ``fair_tiered``
-     - 32 links with weights 1 to 128, on-off sources, time scale 64
+     - 32 links with weights 1 to 64, on-off sources, time scale 128
      - each share over 64 cycles against the weighted max-min allocation,
        see Fairness
    * - ``latency_modes_limited``, ``latency_modes_weighted``,
@@ -505,7 +509,8 @@ Burst monitoring and recovery
      - list full with a window waiting, none lost or sent twice,
        ``IRQ_STATUS.DEADLINE`` allowed
    * - ``miss_saturation``
-     - ``MISS_LIMIT`` 255 and 300 misses in a row, then the limit at 254
+     - ``MISS_LIMIT`` 255, ``MISS_TIMEOUT`` 8 TQ and 300 misses in a row,
+       then the limit at 254
      - ACTIVE at a saturated count, then quarantine with count 255
    * - ``event_overflow``
      - RANGED, quarantine, rogue and drain events raised close together past
@@ -613,8 +618,9 @@ Statistics
      - drives
      - checks
    * - ``stat_counters``
-     - 24 links with bundles, on-off traffic and one fault every 3,000 clocks
-       (muted window, lost REPORT, over-reported segment, early or late burst)
+     - 24 links with bundles, brought up with every REPORT lost, on-off
+       traffic and one fault every 3,000 clocks (muted window, lost REPORT,
+       over-reported segment, early or late burst)
      - every link's counters equal to the model, granted equal to used plus
        wasted, cycle figures in range
    * - ``stat_read_clear``
@@ -644,7 +650,8 @@ Performance
      - as ``util_limited`` in weighted mode with ``B = N x Gmax``, scale 16
      - against ``B / (B + N(r + g))``, and ``UTIL_GRANTED``
    * - ``knee_limited``
-     - limited mode, RTT 100 us, g 1 us, a load sweep on links 1 to 15
+     - limited mode, RTT 100 us, g 1 us, a load sweep on links 1 to 15,
+       two cycles a point
      - knee against equation (18) within 0.02, both branch slopes
    * - ``knee_p2``
      - the same sweep in weighted mode, scale 32
@@ -832,7 +839,10 @@ the threshold
    rho_th = (RTT - (N - 1) r - N g) / (Gmax + r + RTT)
 
 and the sweep runs rho = 0.60, 0.51, 0.42, 0.30, 0.22, 0.14 and 0.06, highest
-first. A point is placed at its carried load. The knee is where the two
+first, with two cycles of warm-up (five for the first point) and two
+measured cycles a point. A point is placed at its carried load, which is
+read over the same cycles as its utilization, so the frame sizes move a
+point along the curve and not off it. The knee is where the two
 least-squares lines cross, for the split with at least three points a side
 and the smallest residual. The slope below must be within 0.15 of 1 and
 above within 0.1 of ``N(r + g) / (Gmax + N(r + g))`` = 0.164. The extra
@@ -854,24 +864,30 @@ below it.
 so each backlogged link takes 6 TQ of timeline, one REPORT every 32 clocks.
 Link l sits on ONU l mod 128, so no window is bundled. Its links are brought
 up with every REPORT lost, and RTTs of 40 to 100 TQ with ``GATE_LEAD`` 100
-keep SEI in front. ``commit_rederive`` brings its links up the same way. ``latency_modes_<mode>`` pairs two links an ONU
-with ``QUANTA_SCALE`` 40, so demands follow the sources, and fails unless
-the REPORTs came one every 30 to 40 clocks and never three within 3 TQ.
+keep SEI in front. While the links are ranged, ``GATE_LEAD`` is 40 and
+``MAC_MARGIN`` 32, which takes most of the lead off each attempt, and the
+commit that restarts polling sets the test's own values. ``commit_rederive``,
+``latency_modes_<mode>``, ``commit_hold``, ``commit_latency`` and the ledger
+tests bring their links up the same way. ``latency_modes_<mode>`` pairs two
+links an ONU with ``QUANTA_SCALE`` 40, so demands follow the sources, and
+fails unless the REPORTs came one every 30 to 40 clocks and never three
+within 3 TQ.
 
 Fairness
 ~~~~~~~~
 
-``fair_weighted`` and ``fair_tiered`` scale time by 64 (``B`` 1953 TQ,
-``GMAX`` 60 TQ, RTTs up to 195 TQ). The overheads, the pipeline delay,
+``fair_weighted`` and ``fair_tiered`` scale time by 128 (``B`` 977 TQ,
+``GMAX`` 30 TQ, RTTs up to 98 TQ). The overheads, the pipeline delay,
 ``GATE_LEAD`` and ``MAC_MARGIN`` do not enter the shares, because each share
 is computed from the table a request sees. Link 0 has weight 1 and links 1 to
-7 (1 to 4 in the weighted run) weight 128, all backlogged, which puts the
-level near 2 TQ as in DR-9. The weights are half those of a run at scale 32,
+7 (1 to 4 in the weighted run) weight 64, all backlogged, which puts the
+level near 2 TQ as in DR-9. The weights are half those of a run at scale 64,
 because halving ``B`` alone would halve the level and the weight-1 link
 would get too little for its carry to show. The other links have random
-weights (1 to 32 weighted, 1 to 128 tiered) and on-off sources. In tiered
-mode links 1 to 31 get random F (0 to 15), A (0 to 30) and P, and
-``MIN_GRANT`` is 2.
+weights (1 to 16 weighted, 1 to 64 tiered) and on-off sources with the frame
+gaps of the scale-64 run and half its on and off times. In tiered mode links
+1 to 31 get random F (0 to 7), A (0 to 15) and P, and ``MIN_GRANT`` is 2,
+because the weight-1 link's base is most of its allocation there.
 
 A link's share is the sum of its grants over the 64 polling cycles after
 three of warm-up. Its allocation is the sum over the same requests of

@@ -46,11 +46,11 @@ endclass
 // STEADY LIMITED-MODE TRAFFIC
 // RTTs of 144 to 200 us, GMAX, the budget and the overheads of the port are
 // divided by a common scale, so a polling cycle and each ranging window take
-// an eighth of the clocks while their proportions stay those of the port.
+// a sixteenth of the clocks while their proportions stay those of the port.
 class kd_test_steady extends kd_test_base;
   int              links = 16;
   int              per_onu = 1;
-  int unsigned     scale = 8;
+  int unsigned     scale = 16;
   int unsigned     rtt_low;
   int unsigned     rtt_high;
   int unsigned     rtt_margin;
@@ -83,14 +83,17 @@ class kd_test_steady extends kd_test_base;
     sw.set_param(`KD_GP_GMAX, gmax);
     sw.set_param(`KD_GP_BUDGET, budget);
     setup_links(links, per_onu, rtt_low, rtt_high, KD_SRC_SILENT);
-    foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].drift_permille = 100;
     env.sink.stall_permille = 4;
 
     // Traffic starts once every link is ranged. Earlier traffic only fills
     // the timeline ahead of each ranging window and slows ranging down.
+    // Drift starts after a quiet bring-up, because its lost REPORTs leave the
+    // OLT nothing to follow a drift with, and bursts would overlap.
     if (quiet) begin
       bring_up_quiet(links, 4_000_000);
+      foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].drift_permille = 100;
     end else begin
+      foreach (env.onus[i]) if (env.onus[i] != null) env.onus[i].drift_permille = 100;
       enable();
       commit_ok();
       wait_active(links, 4_000_000);
@@ -131,6 +134,7 @@ class kd_test_steady_256 extends kd_test_steady;
     duration = 300_000;
     min_windows = 1000;
     quiet = 1;
+    ranging_lead = 72;
     // Short overheads keep the 256 zero grants of a cycle short. The guard
     // of 4 TQ still covers two ONUs drifting apart by two steps each.
     onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
@@ -146,6 +150,7 @@ class kd_test_latency extends kd_test_base;
   function new(kd_env env);
     super.new(env);
     onu_params = '{guard: 3, report: 3, laser_on: 0, laser_off: 0, sync: 0};
+    ranging_lead = 40;
   endfunction
 
   task automatic body();
@@ -207,10 +212,13 @@ class kd_test_util_limited extends kd_test_base;
     sw.set_param(`KD_GP_RTT_MIN, 400 / scale);
     sw.set_param(`KD_GP_RTT_MAX, 2100 / scale);
     setup_links(links, 1, 500 / scale, 2000 / scale, KD_SRC_SILENT);
-    env.onus[0].sources[0].mode = KD_SRC_BACKLOG;
     enable();
     commit_ok();
+
+    // Link 0 turns backlogged once every link is ranged, so no ranging
+    // window waits behind its long grants.
     wait_active(links, 2_000_000);
+    env.onus[0].sources[0].mode = KD_SRC_BACKLOG;
     env.clocks(3 * cycle_clocks);
 
     sb.util_link = 0;
@@ -1883,6 +1891,7 @@ class kd_test_commit_rederive extends kd_test_base;
     super.new(env);
     onu_params = '{guard: 3, report: 3, laser_on: 0, laser_off: 0, sync: 0};
     watchdog_cycles = 4_000_000;
+    ranging_lead = 40;
   endfunction
 
   task automatic measure(int changed, string label);
