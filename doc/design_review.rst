@@ -337,15 +337,14 @@ of the architecture and the interface specification.
        of an epoch)
    * - DR-44
      - A commit changes ``RX_TOLERANCE`` between a discovery window's
-       placement and the take of its placed-window record, up to two clocks
+       placement and the take of its placed-window record, some clocks
        later. The open-window table added the new value, so a REGISTER_REQ
        near ``E + RX_TOLERANCE`` was taken or dropped against a tolerance
        the window was not placed with.
      - low
      - kd_disc_win adds the record's ``KD_PW_TOL``, the tolerance of the
        placement clock, and no longer reads ``RX_TOLERANCE``.
-     - kd_disc_win bench (commits between placement and take, records taken
-       up to two clocks late)
+     - kd_disc_win bench (commits between placement and take)
    * - DR-45
      - A commit changes ``RTT_MAX`` between a discovery window's placement
        and the take of its placed-window record. The open-window table added
