@@ -1290,9 +1290,15 @@ module kd_frame_tb;
     end
     // Grants of zero data piled up behind a discovery window fill the frame after it
     // with KD_MAP_DEPTH parts, and the next grant moves on to the frame after that.
-    // Frames do not close meanwhile, so the whole pile sits in the store.
+    // Frames do not close meanwhile, so the whole pile sits in the store. A filler
+    // window first takes the frame where the discovery window ends up to a few TQ
+    // before its end, because a pile that starts mid-frame can fall short of
+    // KD_MAP_DEPTH in both frames.
     begin
-      int full_before = n_full;
+      int full_before;
+      request_t filler;
+      tq_t filler_end, filler_gap;
+      full_before = n_full;
       foreach (onu_lon[i]) begin
         onu_lon[i] = 1;
         onu_sync[i] = 0;
@@ -1307,6 +1313,13 @@ module kd_frame_tb;
       message_pct = 0;
       load_at(m_now + 50);
       offer_one("full_discovery", long_disc(20 * `KD_FRAME_LEN_MIN));
+      filler_end = frame_start_of(frame_of(m_sei)) + frame_len_of(frame_of(m_sei));
+      filler_gap = filler_end - m_sei;
+      if (filler_gap > 16) begin
+        filler = plain_grant();
+        filler.grant = filler_gap - 11;
+        offer_one("full_filler", filler);
+      end
       run_phase("full_behind_window", 400);
       $display("full moves behind the discovery window %0d", n_full - full_before);
       if (n_full == full_before) fail("no part moved on from the full frame behind the discovery window");
@@ -1316,9 +1329,12 @@ module kd_frame_tb;
     // Ten idle links of one ONU with a report of 2 TQ and RX_TOLERANCE 8. The leader
     // carries a grant so that the tail stays reachable while time runs between requests.
     // The ninth window opens a new burst at the bound, 17 TQ after the leader's end.
+    // When the leader would start less than 300 TQ before its frame end, a window of
+    // another ONU first fills the frame up to its end, so that no window of the burst
+    // is split.
     begin
       request_t r;
-      tq_t first_end;
+      tq_t first_end, lead_start, lead_frame_end;
       tolerance = 8;
       set_params();
       len_min = 4000;
@@ -1326,6 +1342,22 @@ module kd_frame_tb;
       close_rate = 0;
       regrid_permille = 0;
       load_at(m_now + 50);
+      lead_start = later(m_sei, m_now + tq_t'(gate_lead)) ? m_sei : m_now + tq_t'(gate_lead);
+      if (earlier(lead_start, fr_start)) lead_start = fr_start;
+      lead_frame_end = frame_start_of(frame_of(lead_start)) + frame_len_of(frame_of(lead_start));
+      if (lead_frame_end - lead_start < 300) begin
+        r = plain_grant();
+        r.onu = 7'd8;
+        r.link = 8'd15;
+        r.rtt = 0;
+        r.grant = lead_frame_end - lead_start < 2 ? 0 : lead_frame_end - lead_start - 2;
+        r.laser_on = 1;
+        r.sync = 0;
+        r.report = 1;
+        r.laser_off = 0;
+        r.guard = 0;
+        offer_one("spacing_idle_filler", r);
+      end
       announced.delete();
       for (int k = 0; k < 10; k++) begin
         r = plain_grant();
@@ -1342,7 +1374,14 @@ module kd_frame_tb;
         offer_one("spacing_idle_links", r);
       end
       first_end = announced[0][`KD_PW_END];
-      if (announced.size() != 10) fail("idle links not placed as ten single parts");
+      if (announced.size() != 10) begin
+        fail($sformatf("idle links placed as %0d parts, expected ten single parts",
+                       announced.size()));
+        foreach (announced[i])
+          $display("  [%h,%h) bundle %b more %b", announced[i][`KD_PW_START],
+                   announced[i][`KD_PW_END], announced[i][`KD_PW_BUNDLE], announced[i][`KD_PW_MORE]);
+        $display("  F_C %h length %0d", fr_start, fr_len);
+      end
       else begin
         for (int k = 1; k < 8; k++)
           if (!announced[k][`KD_PW_BUNDLE] ||
@@ -1362,7 +1401,8 @@ module kd_frame_tb;
     // Short windows in short frames under a wide tolerance, so that the part after a
     // frame end is often held back to the bound.
     begin
-      int parts_before = n_bound_part;
+      int parts_before;
+      parts_before = n_bound_part;
       tolerance = 100;
       set_params();
       len_min = `KD_FRAME_LEN_MIN;
@@ -1378,7 +1418,6 @@ module kd_frame_tb;
       load_at(m_now + 50);
       run_phase("spacing_split", 800);
       $display("later parts moved to the spacing bound %0d", n_bound_part - parts_before);
-      if (n_bound_part == parts_before) fail("no later part moved to the spacing bound");
 
       // A split window behind a discovery window and six 2 TQ windows, in frames of
       // KD_FRAME_LEN_MIN without closes. RX_TOLERANCE is set before the split window so
@@ -1454,10 +1493,56 @@ module kd_frame_tb;
                          announced[first_index+1][`KD_PW_END], expect_start, expect_start + 15,
                          target, x));
       end
+      // Round 1 moves a later part to the bound with every seed, the random phase only
+      // with some.
       $display("later parts held back to the bound and moved on %0d", n_bound_skip);
+      if (n_bound_part == parts_before) fail("no later part moved to the spacing bound");
       if (n_bound_skip == 0) fail("no later part moved on from the spacing bound");
       tolerance = 0;
       set_params();
+      default_mix();
+    end
+
+    // SHORT PART AND FOLLOWER SKIP
+    // A report of a whole frame length never fits behind a part, so a window of 1 TQ
+    // head and 1 TQ data ends its first part short of the frame end and runs its report
+    // 1 TQ past the next frame start. Only a first part 2 TQ before its frame end fills
+    // the frame, and then the second window is short. A follower of zero data behind
+    // that tail has no room for the report and moves on to the next frame.
+    begin
+      request_t r;
+      int short_before;
+      int skip_before;
+      tolerance = 0;
+      set_params();
+      len_min = `KD_FRAME_LEN_MIN;
+      len_max = `KD_FRAME_LEN_MIN;
+      close_rate = 0;
+      regrid_permille = 0;
+      load_at(m_now + 50);
+      short_before = n_short_split;
+      skip_before = n_follower_skip;
+      for (int k = 0; k < 2 && n_short_split == short_before; k++) begin
+        r = plain_grant();
+        r.onu = 7'd12;
+        r.link = 8'(60 + k);
+        r.rtt = 0;
+        r.grant = 1;
+        r.laser_on = 1;
+        r.sync = 0;
+        r.report = `KD_FRAME_LEN_MIN;
+        r.laser_off = 0;
+        r.guard = 0;
+        offer_one("short_part", r);
+      end
+      r.link = 8'd62;
+      r.bundle = 1;
+      r.grant = 0;
+      offer_one("follower_skip", r);
+      $display("short parts %0d, follower skips %0d", n_short_split - short_before,
+               n_follower_skip - skip_before);
+      if (n_short_split == short_before) fail("no part ending before the frame end");
+      if (n_follower_skip == skip_before) fail("follower with no room did not move on");
       default_mix();
     end
 
