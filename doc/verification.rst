@@ -782,7 +782,11 @@ error and the count, and a failed bench exits with an error status.
        discovery windows over 210 frames and time loads, commits through the
        shadow and swap clock, a timer start and two time loads in the first
        clock of an epoch, commits raising and lowering ``MAP_LEAD`` so that
-       frame C is due in the first clock of the new epoch under one value only
+       frame C is due in the first clock of the new epoch under one value
+       only, and directed windows that reach with every seed a part ending
+       before its frame end, a follower with no room that moves on, a later
+       part moved to the spacing bound and a frame filled with
+       ``KD_MAP_DEPTH`` parts
      - parts against the placement rules, spacing bound from the reach
        E + T eight parts back, search within ``KD_TL_SEARCH_MAX``, order
        across loads, ``MAP_FULL`` moves, frame C of those starts against the
