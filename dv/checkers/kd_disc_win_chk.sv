@@ -82,9 +82,11 @@ module kd_disc_win_chk (
           open_valid_reg[g] && $stable(
           {open_start_reg[g*TW+:TW], open_end_tol_reg[g*TW+:TW], expire}
       ));
+      // The slot can take a new window in the clock after it is cleared, so the check ends at
+      // the first clock without the entry.
       a_entry_leaves :
       assert property (@(posedge clk) disable iff (!rst_n)
-          open_valid_reg[g] && passed |-> ##2 !open_valid_reg[g]);
+          open_valid_reg[g] && passed |-> ##[1:2] !open_valid_reg[g]);
       a_hit_open :
       assert property (@(posedge clk) disable iff (!rst_n)
           hit_reg[g] |-> $past(open_valid_reg[g]));
