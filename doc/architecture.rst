@@ -537,6 +537,12 @@ grid, so the search also starts again from step 1. A committed ``FRAME_LEN``
 reaches the grid at most once per commit and a frame closes at most once per
 ``FRAME_LEN``, so each restart happens at most once in a search.
 
+A follower that fails the frame test or moves on to SEI is not tested again
+when its search starts over. Every decision that starts the search again
+therefore leaves ``wr_frame`` no lower than the frame it was made on, or C
+once that frame has closed, until the part is handed over. A later part that
+waits for store room picks its start again and falls back to W.
+
 Map builder
 -----------
 

@@ -406,12 +406,33 @@ module kd_tl_part #(
 
   // The reported write frame covers every frame a window's searches have read, so no
   // length they depend on can change before the hand-over. It steps up with the
-  // search in the same clock, falls back to W between windows and when a search
-  // starts again, and catches up after a jump before the frame's length is read. A
-  // change that lands during the jumps is caught by the grid compare instead.
+  // search in the same clock, falls back to W between windows and parts, and catches
+  // up after a jump before the frame's length is read. A change that lands during the
+  // jumps is caught by the grid compare instead.
   reg  [TW-1:0] reported_reg;
+  reg  [TW-1:0] floor_reg;  // reported in the last decision that started the search again
+  reg           floor_valid_reg;
   wire [TW-1:0] q_past_reported = q_number_reg - reported_reg;
   wire jumped_past = ~q_past_reported[TW-1] & (q_past_reported != {TW{1'b0}});
+
+  // A search started again by a decision keeps the frames that decision read, up to
+  // the hand-over. A follower that failed the frame test or moved on to SEI is not
+  // tested again, so a length change to those frames would leave it placed against a
+  // grid that no longer holds. A restart from the jumps or from a close adds nothing to
+  // the floor, since the jumps may have caught up on a grid that has since moved. A
+  // later part that waits for room takes its start afresh, so it drops the floor.
+  wire [TW-1:0] c_past_floor = frame_c - floor_reg;
+  wire floor_closed = ~c_past_floor[TW-1] & (c_past_floor != {TW{1'b0}});
+  wire keep_floor = floor_valid_reg & ~floor_closed;
+  wire entry_at_c = floor_valid_reg | w_stale;
+
+  always @(posedge clk) begin
+    if (!rst_n) floor_valid_reg <= 1'b0;
+    else if (go | hand | (state_reg == PS_WAIT)) floor_valid_reg <= 1'b0;
+    else if (decide & search_again) floor_valid_reg <= 1'b1;
+  end
+
+  always @(posedge clk) if (decide & search_again) floor_reg <= reported_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -421,7 +442,7 @@ module kd_tl_part #(
     end else if (~window_state) begin
       reported_reg <= q_number_reg;
     end else if (entry & ~entry_wait) begin
-      reported_reg <= w_stale ? frame_c : w_number_reg;
+      reported_reg <= keep_floor ? floor_reg : entry_at_c ? frame_c : w_number_reg;
     end else if (q_step & (q_number_reg == reported_reg)) begin
       reported_reg <= reported_reg + 1'b1;
     end else if ((state_reg == PS_STEP_A) & jumped_past) begin
