@@ -13,7 +13,8 @@ ranging, the burst monitor and the intake (DR-31 to DR-38). DR-39 to DR-42
 came from a code review of the integrated design and were fixed
 in the specification and the RTL. DR-43 to DR-46 were found by reading the
 RTL, and the RTL was fixed to the specification. DR-47 was found while
-writing the invariants of the kd_tl proof. Every fix is part
+writing the invariants of the kd_tl proof, and DR-48 by the kd_frame
+unit bench. Every fix is part
 of the architecture and the interface specification.
 
 .. list-table::
@@ -380,3 +381,18 @@ of the architecture and the interface specification.
        placement changes, because every start is at least ``t + RTT_i``.
      - kd_tl proof (no assumption on reclaims), kd_tl bench (phase
        ``reclaim_behind``), ``a_reclaim_aged``
+   * - DR-48
+     - A bundle follower's tail ends at ``0x279d23`` while ``FRAME_LEN``
+       commits of 59, 19 and 50 TQ land from frame ``0x105e`` on. Under the
+       19 TQ grid the tail ends on the start of frame ``0x1067``, so the
+       follower fails the frame test and its search starts again as a
+       leader. ``wr_frame`` fell back to W (``0x105d``), and the 50 TQ commit
+       then took the frames the test had read. Under the final grid the tail
+       ends inside frame ``0x1061``, so the window should have been a follower
+       at ``[0x279d23, 0x279d40)`` with ``RTT_lead``, but it was placed as a
+       leader at ``0x279d72`` with its own RTT.
+     - medium
+     - kd_tl_part keeps ``wr_frame`` at the frame of a decision that starts
+       the search again (or at C once that frame has closed) until the part
+       is handed over.
+     - kd_frame bench (seed 17, phase ``tiny_frames``)
