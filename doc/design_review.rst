@@ -395,4 +395,4 @@ of the architecture and the interface specification.
      - kd_tl_part keeps ``wr_frame`` at the frame of a decision that starts
        the search again (or at C once that frame has closed) until the part
        is handed over.
-     - kd_frame bench (seed 17, phase ``tiny_frames``)
+     - kd_frame bench at seed 17 (``unit:frame 17``, phase ``tiny_frames``)

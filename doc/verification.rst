@@ -205,8 +205,9 @@ Test plan
 ---------
 
 Each line of ``dv/tests.list`` is one run, ``<test> <seed>`` on the polling
-build or ``frame:<test> <seed>`` on the framed build, optionally followed by
-``xfail <reason>``. A line that carries ``xfail`` is a known issue. Its
+build, ``frame:<test> <seed>`` on the framed build or ``unit:<bench> <seed>``
+for a unit bench at a seed beyond the first, optionally followed by
+``xfail <reason>``. Every unit bench also runs once with seed 1. A line that carries ``xfail`` is a known issue. Its
 failure is listed and not counted. Every test with traffic runs the four
 invariants and ends with the counter and event comparison.
 

@@ -58,7 +58,7 @@ The test command is `make ci`, and `bash .ci/run` installs what CI needs and run
 | `make pnr` | lays out each unit on its own from one config and SDC (`syn/`), because the full design is past 40,000 cells (outside CI) |
 | `make gls` | synthesizes a reduced polling build, checks in Icarus that it leaves reset from X with every control output known, and runs one top-level test on the netlist (outside CI) |
 
-Simulation uses Verilator with `--assert`, random initial state and the bound checkers in `dv/checkers/`. A test passes when it prints exactly one line `TEST PASSED <name>` and exits with zero. Each line of `dv/tests.list` is `<test> <seed>` on the polling build or `frame:<test> <seed>` on the framed build, optionally followed by `xfail <reason>`, which marks a known issue whose failure is listed but not counted. `scripts/run_tests` runs `NPROC` tests at a time and fails a run longer than `TEST_TIMEOUT` (900 s).
+Simulation uses Verilator with `--assert`, random initial state and the bound checkers in `dv/checkers/`. A test passes when it prints exactly one line `TEST PASSED <name>` and exits with zero. Each line of `dv/tests.list` is `<test> <seed>` on the polling build or `frame:<test> <seed>` on the framed build, or `unit:<bench> <seed>` for a unit bench at a further seed, optionally followed by `xfail <reason>`, which marks a known issue whose failure is listed but not counted. `scripts/run_tests` runs `NPROC` tests at a time and fails a run longer than `TEST_TIMEOUT` (900 s).
 
 ## Measured results
 
