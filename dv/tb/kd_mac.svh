@@ -146,7 +146,8 @@ class kd_gate_sink;
   int unsigned         stall_permille;   // chance per clock that a stall starts
   int unsigned         stall_max = `KD_GATE_STALL_MAX;
   int unsigned         stall_left;
-  int                  stall_link = -1;  // stall once this link's GATE is presented
+  int                  stall_link = -1;  // stall once this link's record is presented
+  int                  stall_kind = `KD_GT_GATE;
   int unsigned         longest_stall;
   int unsigned         low_run;
   bit                  pending;
@@ -172,7 +173,7 @@ class kd_gate_sink;
       end
       // tvalid and tdata have settled since the rising edge, so the stall can
       // start in the very clock the GATE is presented.
-      if (stall_link >= 0 && bus.tvalid && bus.tdata[`KD_G_TYPE] == `KD_GT_GATE &&
+      if (stall_link >= 0 && bus.tvalid && bus.tdata[`KD_G_TYPE] == stall_kind &&
           bus.tdata[`KD_G_LINK] == stall_link) begin
         stall_left = stall_max;
         stall_link = -1;

@@ -396,8 +396,9 @@ class kd_test_base;
   endtask
 
   // Holds m_gate_tready low for the longest legal stall, from the clock in
-  // which the link's next GATE is presented.
-  function void stall_when_presented(int link);
+  // which the link's next record of that type is presented.
+  function void stall_when_presented(int link, int kind = `KD_GT_GATE);
+    env.sink.stall_kind = kind;
     env.sink.stall_link = link;
   endfunction
 

@@ -1439,6 +1439,143 @@ class kd_test_commit_at_register extends kd_test_disc_base;
   endtask
 endclass
 
+// COMMIT BEHIND A PLACED DISCOVERY WINDOW
+// No link is set up, so the intake stays idle and a commit lands as soon as
+// it is validated. Just after a discovery window has been placed, a commit
+// turns discovery off and raises RTT_MAX and GATE_LEAD. The polling build
+// holds that window's GATE at the output for the longest stall, and the
+// framed build keeps it in a map that leaves about MAP_LEAD later, so the
+// window leaves after the model has taken the new values. It must still be
+// judged with the values of its placement, and no window may follow it.
+class kd_test_commit_behind_disc extends kd_test_recovery;
+  localparam int unsigned PERIOD = 3000;
+  localparam int unsigned LEAD = 10_000;
+  localparam int unsigned RTT_MIN = 200;
+  localparam int unsigned RTT_MAX = 700;
+  localparam int unsigned SPREAD = 100;
+
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic set_values(bit [31:0] period, bit [31:0] rtt_max, bit [31:0] lead);
+    sw.set_param(`KD_GP_DISC_PERIOD, period);
+    sw.set_param(`KD_GP_RTT_MAX, rtt_max);
+    sw.set_param(`KD_GP_GATE_LEAD, lead);
+  endtask
+
+  // Waits until DISC_OPEN exceeds count, and returns the now of the read
+  // before the one that showed it.
+  task automatic wait_opened(bit [31:0] count, output bit [31:0] asked);
+    bit [31:0] value;
+    bit [31:0] give_up = env.tb.now + 4 * PERIOD;
+    do begin
+      asked = env.tb.now;
+      read_counter(`KD_C_DISC_OPEN, value);
+      if (tdiff(env.tb.now, give_up) > 0) begin
+        tb_error("no discovery window placed");
+        break;
+      end
+    end while (value <= count);
+  endtask
+
+  task automatic body();
+    bit framed = env.map_sink != null;
+    int unsigned grant = RTT_MAX - RTT_MIN + model.gp(`KD_GP_DISC_OH) + SPREAD;
+    int unsigned exercised = 0;
+    int shift = 0;
+
+    set_timing(RTT_MIN, RTT_MAX, LEAD, 64);
+    sw.set_param(`KD_GP_DISC_SPREAD, SPREAD);
+    // a long GATE_LEAD puts t + RTT inside an open frame
+    sw.set_param(`KD_GP_MAP_LEAD, 1000);
+    sw.set_param(`KD_GP_FRAME_LEN, 8192);
+    commit_ok();
+    enable();
+
+    for (int round = 0; round < 6 && exercised == 0 && !test_done; round++) begin
+      bit [31:0] opened;
+      bit [31:0] low;
+      bit [31:0] high;
+      bit [31:0] placed;
+      bit [31:0] give_up;
+      longint unsigned begun;
+      int unsigned duration;
+      int unsigned from = env.scoreboard.disc_windows;
+
+      // the first window follows the commit, the watched one a period later
+      set_values(PERIOD, RTT_MAX, LEAD);
+      read_counter(`KD_C_DISC_OPEN, opened);
+      begun = env.tb.cycle;
+      commit_ok();
+      duration = int'(env.tb.cycle - begun);
+      give_up = env.tb.now + 10 * PERIOD;
+      wait_opened(opened, low);
+      if (!framed)
+        while (env.scoreboard.disc_windows == from && tdiff(env.tb.now, give_up) < 0) env.clocks(5);
+
+      // the next values wait in shadow for the watched placement
+      set_values(0, RTT_MAX + 200, LEAD + 500);
+      if (framed) begin
+        // DISC_OPEN moves a few clocks after the placement
+        wait_opened(opened + 1, low);
+        low -= 8;
+        high = env.tb.now;
+      end else begin
+        // Validation outlasts the longest stall, so the commit is written
+        // before the placement and aimed at the middle of the stall.
+        bit [31:0] write_at = env.sink.presented + PERIOD + 12 + shift - duration * 3 / 16;
+        stall_when_presented(0, `KD_GT_DISC);
+        while (tdiff(env.tb.now, write_at) < 0) env.clocks(1);
+      end
+      commit_ok();
+      if (!framed) begin
+        bit held = env.sink.pending && env.sink.pending_data[`KD_G_TYPE] == `KD_GT_DISC;
+        env.sink.stall_link = -1;
+        if (!held) begin
+          // too late or too early, so the next round moves the write
+          give_up = env.tb.now + 2 * PERIOD;
+          while (tdiff(env.tb.now, give_up) < 0) env.clocks(100);
+          shift += (env.scoreboard.disc_windows == from + 2) ? -8 : 8;
+          tb_info($sformatf("round %0d: %0d windows, the watched one was not held across the commit", round,
+                            env.scoreboard.disc_windows - from));
+          continue;
+        end
+        high = env.sink.presented;
+        low = high - 64;
+      end
+      tb_info($sformatf("round %0d: window placed in [%0d, %0d], commit seen at %0d", round, low, high, env.tb.now));
+      if (env.scoreboard.disc_windows >= from + 2)
+        tb_error($sformatf("round %0d: the watched window left before the commit was seen", round));
+      while (env.scoreboard.disc_windows < from + 2 && tdiff(env.tb.now, give_up) < 0) env.clocks(20);
+      if (env.scoreboard.disc_windows != from + 2) begin
+        tb_error($sformatf("round %0d: %0d discovery windows sent, expected 2", round,
+                           env.scoreboard.disc_windows - from));
+        break;
+      end
+
+      // placed with the old values, so t + RTT uses the old GATE_LEAD
+      if (model.disc_e - model.disc_s != grant)
+        tb_error($sformatf("round %0d: discovery window of %0d TQ, %0d with the values of its placement", round,
+                           model.disc_e - model.disc_s, grant));
+      placed = model.disc_s - RTT_MIN - LEAD;
+      if (tdiff(placed, low) >= -2 && tdiff(placed, high) <= 2) exercised++;
+      else if (!framed)
+        tb_error($sformatf("round %0d: start %0d needs placement at %0d, outside [%0d, %0d]", round, model.disc_s,
+                           placed, low, high));
+      else
+        tb_info($sformatf("round %0d: window at %0d moved past t + RTT, not counted", round, model.disc_s));
+
+      // discovery is off
+      give_up = env.tb.now + 2 * PERIOD;
+      while (tdiff(env.tb.now, give_up) < 0) env.clocks(100);
+      if (env.scoreboard.disc_windows != from + 2) tb_error($sformatf("round %0d: window after discovery was turned off", round));
+    end
+    tb_info($sformatf("%0d windows placed by t + RTT and sent after the commit", exercised));
+    if (exercised == 0) tb_error("no watched window was placed by t + RTT");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_discovery(string name, kd_env env);
   case (name)
@@ -1452,6 +1589,7 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "disc_place_at_load":       begin kd_test_disc_place_at_load t = new(env); return t; end
     "disc_drop_sweep":          begin kd_test_disc_drop_sweep t = new(env); return t; end
     "commit_at_register":       begin kd_test_commit_at_register t = new(env); return t; end
+    "commit_behind_disc":       begin kd_test_commit_behind_disc t = new(env); return t; end
     default:                    return null;
   endcase
 endfunction
