@@ -125,7 +125,28 @@ within the outcomes that remain possible:
   ``m_gate`` transfer. When SEI or the bundle tail sets the start, the model
   predicts ``S`` exactly. When ``t + RTT`` sets it, the scoreboard checks
   that ``S - RTT - GATE_LEAD`` lies within the values ``now`` took in that
-  interval, and the model continues from the observed ``S``.
+  interval, with the ``GATE_LEAD`` of a value set of the window (below), and
+  the model continues from the observed ``S``.
+* Every window is judged with the global values of its placement clock, not
+  those active when it leaves or is checked. The model keeps the value sets
+  of the last 16 epochs, each with the span of ``now`` in which it can have
+  been active. A commit lands somewhere between its ``COMMIT`` write and the
+  status read that shows it, so a span runs from the write that made the set
+  to the read that showed the next commit land. A window's placement clock
+  lies between its request's intake and its GATE (in the framed build, its
+  map header), and no later than ``S - RTT - GATE_LEAD``. For a discovery
+  window the interval opens at the previous discovery GATE, or in the framed
+  build ``LOOKAHEAD + MAP_LEAD`` before its start. The window is judged with
+  the sets whose span meets that interval, each only with a placement clock
+  inside its own span. With one commit landing near the placement these are
+  exactly the sets of the epochs before and after it. ``GATE_LEAD`` and
+  ``LOOKAHEAD`` of the start check are taken this way for every window.
+* A discovery window keeps the sets whose ``DISC_PERIOD`` is not zero and
+  whose ``RTT_MIN``, ``RTT_MAX``, ``DISC_OH`` and ``DISC_SPREAD`` give its
+  length and, in the framed build, the RTT its entry carries. None left is
+  an error. Its open-table entry takes ``RTT_MAX`` and ``RX_TOLERANCE`` from
+  the first set kept. A leader's deadline still uses the ``MAC_MARGIN``
+  active when the window is checked.
 * Around a commit that changes ``RX_TOLERANCE`` both spacing bounds are kept.
   A cancelled window never reaches the model, so for the next eight
   placements its spacing bound is only a lower limit.
@@ -539,6 +560,18 @@ Discovery and ranging
    * - ``commit_in_disc``
      - six commits as a discovery GATE leaves, one changing ``DISC_PERIOD``
      - each lands within two cycles, no window moved or dropped
+   * - ``commit_behind_disc``, ``frame:commit_behind_disc``
+     - no link, so a commit lands once validated. Just after a discovery
+       window is placed, a commit sets ``DISC_PERIOD`` to 0 and raises
+       ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by 500 TQ. The polling build
+       holds the window's GATE for ``KD_GATE_STALL_MAX`` clocks, shorter than
+       a validation, so the commit is written before the placement and aimed
+       at the middle of the stall (a missed round moves it by 8 TQ). The
+       framed build sends the window's map about ``MAP_LEAD`` (1,000 TQ) later
+     - the window leaves after software has seen the commit land and is
+       judged with the values of its placement (length, RTT and
+       ``S - RTT_MIN - GATE_LEAD`` within the placement interval), and no
+       window follows it
    * - ``disc_overlap_windows``, ``disc_overlap_windows_256``
      - a ``DISC_PERIOD`` shorter than the polling cycle, eight discovering
        ONUs, REGISTER_REQs at every edge of the open windows, 14 pairs with a

@@ -219,7 +219,7 @@ class kd_axil_sw;
     int old_epoch = model.epoch;
     int unsigned polls = 0;
 
-    if (expected == `KD_CE_NONE) model.commit_begin();
+    if (expected == `KD_CE_NONE) model.commit_begin(tb.now);
     write(`KD_A_COMMIT, 1);
     do begin
       read(`KD_A_COMMIT_STAT, status);

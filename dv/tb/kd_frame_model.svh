@@ -315,7 +315,8 @@ class kd_frame_model;
   // moves the model timeline past it.
   function string place(kd_window w);
     kd_onu_entry_t o = (w.request != null) ? w.request.onu : model.onu_active[w.onu];
-    bit [31:0] lead = model.gp(`KD_GP_GATE_LEAD);
+    bit [31:0] lead = model.placed_low(w, `KD_GP_GATE_LEAD);
+    bit [31:0] lead_high = model.placed_high(w, `KD_GP_GATE_LEAD);
     bit [31:0] start = w.parts.size() > 0 ? w.parts[0].s : w.s;
     bit [31:0] now_high = w.now_high;
     bit [31:0] earliest;
@@ -340,7 +341,7 @@ class kd_frame_model;
     home = frame_of(start);
     if (home != null && tdiff(home.header_now, now_high) < 0) now_high = home.header_now;
     earliest = w.now_low + lead + w.rtt;
-    latest = now_high + lead + w.rtt;
+    latest = now_high + lead_high + w.rtt;
 
     if (w.bundle) begin
       if (!(candidate && tail_ok && tdiff(model.tail_end, earliest) >= 0))
@@ -374,13 +375,13 @@ class kd_frame_model;
         frame_moves++;
         w.start_by_sei = 1;
         if (tdiff(natural, start) < 0) full_passed(w, natural, start);
-      end else if (model.unseen_windows > 0 && tdiff(start - w.rtt - lead, now_high) > slack) begin
+      end else if (model.unseen_windows > 0 && tdiff(start - w.rtt - lead_high, now_high) > slack) begin
         // SEI after a time load also counts windows the load discarded
         model.unseen_windows--;
         w.start_by_sei = 1;
       end else begin
         bit [31:0] placed = start - w.rtt - lead;
-        if (tdiff(placed, w.now_low) >= -slack && tdiff(placed, now_high) <= slack) begin
+        if (model.placed_by_lead(w, start, now_high, slack)) begin
           // set by t + RTT
         end else if (!bound_sure && bounded && tdiff(start, floor) > 0 && tdiff(start, bound_high) <= 0) begin
           // RX_TOLERANCE changed around the placement
@@ -392,7 +393,7 @@ class kd_frame_model;
         end
       end
     end
-    if (error == "" && w.start_by_sei && tdiff(start - model.gp(`KD_GP_LOOKAHEAD), now_high) > slack)
+    if (error == "" && w.start_by_sei && tdiff(start - model.placed_high(w, `KD_GP_LOOKAHEAD), now_high) > slack)
       error = $sformatf("start %0d placed more than LOOKAHEAD ahead of %0d", start, now_high);
 
     if (error == "") begin

@@ -138,6 +138,27 @@ class kd_table_write;
   int              left;          // later requests that may still precede it
 endclass
 
+// Global values of one epoch and the span of now in which they can have
+// been active. A commit lands between its COMMIT write and the status read
+// that shows it, so both ends of the span are bounds, not clocks.
+class kd_value_set;
+  bit [31:0] p[`KD_NGP];
+  bit [31:0] from;
+  bit [31:0] to;
+  bit        open_from;   // active since reset or the last time load
+  bit        open_to;  // still active, or its commit is still pending
+
+  function kd_value_set copy();
+    kd_value_set c = new();
+    c.p = p;
+    c.from = from;
+    c.to = to;
+    c.open_from = open_from;
+    c.open_to = open_to;
+    return c;
+  endfunction
+endclass
+
 // One placed window as seen on m_gate
 class kd_window;
   int              kind;
@@ -162,6 +183,7 @@ class kd_window;
   bit              own_onu;        // a ranging window's frozen overheads
   kd_onu_entry_t   onu_entry;
   kd_request       request;
+  kd_value_set     sets[$];        // values of the epochs its placement clock can lie in
 
   // FRAMED BUILD
   kd_window        parts[$];      // map entries of the window, in order
@@ -317,6 +339,9 @@ class kd_ref_model;
 
   // COMMIT IN FLIGHT
   bit              commit_open;
+  bit [31:0]       commit_from;     // now before the COMMIT write
+  kd_value_set     epochs[$];       // value sets of the latest epochs, oldest first
+  int unsigned     epoch_pairs;     // windows judged with the values of two epochs
   int              commit_cycle;
   kd_request       commit_log[$];
   int              commit_cycles_max;
@@ -439,6 +464,7 @@ class kd_ref_model;
     regf.delete();
     range_sets.delete();
     landed = 0;
+    epochs_restart();
     foreach (count[i]) count[i] = 0;
     events.delete();
     two_cycle_misses = 0;
@@ -552,6 +578,7 @@ class kd_ref_model;
 
   // COMMIT LANDING
   function void apply_commit(bit [31:0] now);
+    kd_value_set next = new();
     gp_before = gp_active;
     onu_before = onu_active;
     landed = 1;
@@ -563,6 +590,13 @@ class kd_ref_model;
     end
     onu_active = onu_shadow;
     epoch = (epoch + 1) % 256;
+    epochs[$].to = now;
+    epochs[$].open_to = 0;
+    next.p = gp_active;
+    next.from = commit_from;
+    next.open_to = 1;
+    epochs.push_back(next);
+    if (epochs.size() > 16) void'(epochs.pop_front());
     bump(`KD_C_COMMIT);
     foreach (state[i]) begin
       if (link_active[i].enable && state[i] == `KD_ST_FREE) begin
@@ -575,6 +609,86 @@ class kd_ref_model;
       end
     end
     range_next(now);
+  endfunction
+
+  // VALUES BY EPOCH
+  function void epochs_restart();
+    kd_value_set active = new();
+    active.p = gp_active;
+    active.open_from = 1;
+    active.open_to = 1;
+    epochs.delete();
+    epochs.push_back(active);
+  endfunction
+
+  // Value sets that can have been active at some clock in [low, high], each
+  // with its span cut to that interval. A pending commit adds the shadow
+  // values from its write on. With one commit near the interval these are
+  // the sets of the two epochs around it.
+  function void sets_in(bit [31:0] low, bit [31:0] high, ref kd_value_set sets[$]);
+    kd_value_set all[$] = epochs;
+    sets.delete();
+    if (commit_open) begin
+      kd_value_set pending = new();
+      pending.p = gp_shadow;
+      pending.from = commit_from;
+      pending.open_to = 1;
+      all.push_back(pending);
+    end
+    foreach (all[i]) begin
+      kd_value_set cut;
+      if (!all[i].open_from && tdiff(all[i].from, high) > 0) continue;
+      if (!all[i].open_to && tdiff(all[i].to, low) < 0) continue;
+      cut = all[i].copy();
+      if (all[i].open_from || tdiff(all[i].from, low) < 0) cut.from = low;
+      if (all[i].open_to || tdiff(all[i].to, high) > 0) cut.to = high;
+      cut.open_from = 0;
+      cut.open_to = 0;
+      sets.push_back(cut);
+    end
+    // an interval before the oldest set kept is judged with that set
+    if (sets.size() == 0) begin
+      kd_value_set oldest = all[0].copy();
+      oldest.from = low;
+      oldest.to = high;
+      oldest.open_from = 0;
+      oldest.open_to = 0;
+      sets.push_back(oldest);
+    end
+  endfunction
+
+  // The sets of window w's placement, taken from its intake and GATE unless
+  // the scoreboard has already chosen them.
+  function void placement_sets(kd_window w);
+    kd_value_set found[$];
+    if (w.sets.size() > 0) return;
+    sets_in(w.now_low - place_slack, w.now_high + place_slack, found);
+    w.sets = found;
+    if (found.size() > 1) epoch_pairs++;
+  endfunction
+
+  function bit [31:0] placed_low(kd_window w, int index);
+    placement_sets(w);
+    placed_low = w.sets[0].p[index];
+    foreach (w.sets[i]) if (w.sets[i].p[index] < placed_low) placed_low = w.sets[i].p[index];
+  endfunction
+
+  function bit [31:0] placed_high(kd_window w, int index);
+    placement_sets(w);
+    placed_high = w.sets[0].p[index];
+    foreach (w.sets[i]) if (w.sets[i].p[index] > placed_high) placed_high = w.sets[i].p[index];
+  endfunction
+
+  // Whether start s can have been set by t + RTT, with the GATE_LEAD of one
+  // set and a placement clock inside that set's span and before high.
+  function bit placed_by_lead(kd_window w, bit [31:0] s, bit [31:0] high, int slack);
+    placement_sets(w);
+    foreach (w.sets[i]) begin
+      bit [31:0] placed = s - w.rtt - w.sets[i].p[`KD_GP_GATE_LEAD];
+      bit [31:0] latest = (tdiff(w.sets[i].to, high) < 0) ? w.sets[i].to : high;
+      if (tdiff(placed, w.sets[i].from) >= -slack && tdiff(placed, latest) <= slack) return 1;
+    end
+    return 0;
   endfunction
 
   function void drain_check(int link);
@@ -591,9 +705,10 @@ class kd_ref_model;
   // written, and software sees the landing a few clocks later. The model
   // keeps the requests accepted in between and, at the landing, moves the
   // ones from the opening request on to the new epoch.
-  function void commit_begin();
+  function void commit_begin(bit [31:0] now);
     release_abandon("commit");
     commit_open = 1;
+    commit_from = now;
     commit_cycle = cycle;
     commit_log.delete();
   endfunction
@@ -757,6 +872,9 @@ class kd_ref_model;
     spacing_loose = 0;
     unseen_windows = 1;
     disc_last_now = now;
+    // spans before the load are on the old time base
+    epochs_restart();
+    commit_from = now;
     // every load fails a ranging attempt that has started, also one that keeps now
     if (range_link >= 0 && (range_register_seen || range_window_valid))
       range_failed(now);
@@ -1390,9 +1508,10 @@ class kd_ref_model;
   function string place(kd_window w);
     kd_onu_entry_t o = (w.request != null) ? w.request.onu : w.own_onu ? w.onu_entry : onu_active[w.onu];
     int slack = place_slack;
-    bit [31:0] lead = gp(`KD_GP_GATE_LEAD);
+    bit [31:0] lead = placed_low(w, `KD_GP_GATE_LEAD);
+    bit [31:0] lead_high = placed_high(w, `KD_GP_GATE_LEAD);
     bit [31:0] earliest = w.now_low + lead + w.rtt;
-    bit [31:0] latest = w.now_high + lead + w.rtt;
+    bit [31:0] latest = w.now_high + lead_high + w.rtt;
     bit [31:0] bound;
     bit [31:0] bound_high;
     bit bound_sure;
@@ -1433,7 +1552,7 @@ class kd_ref_model;
         error = $sformatf("start %0d before SEI %0d", w.s, sei);
       else if (bounded && tdiff(w.s, bound) < 0)
         error = $sformatf("start %0d before the spacing bound %0d (reach %0d)", w.s, bound, spacing_reach_low[0]);
-      else if (unseen_windows > 0 && tdiff(w.s, floor) > 0 && tdiff(w.s - w.rtt - lead, w.now_high) > slack) begin
+      else if (unseen_windows > 0 && tdiff(w.s, floor) > 0 && tdiff(w.s - w.rtt - lead_high, w.now_high) > slack) begin
         // space left by a cancelled window that was not reclaimed
         unseen_windows--;
         sei = w.s;
@@ -1446,7 +1565,7 @@ class kd_ref_model;
         timeline_set = 1;
       else begin
         bit [31:0] placed = w.s - w.rtt - lead;
-        if (tdiff(placed, w.now_low) >= -slack && tdiff(placed, w.now_high) <= slack) begin
+        if (placed_by_lead(w, w.s, w.now_high, slack)) begin
           // set by t + RTT
         end else if (!bound_sure && tdiff(w.s, floor) > 0 &&
                      (spacing_loose > 0 || (bounded && tdiff(w.s, bound_high) <= 0))) begin
@@ -1465,7 +1584,7 @@ class kd_ref_model;
     w.start_by_sei = timeline_set;
     if (error == "" && w.length != expected_length)
       error = $sformatf("length %0d, expected %0d (grant %0d)", w.length, expected_length, w.grant);
-    if (error == "" && timeline_set && tdiff(w.s - gp(`KD_GP_LOOKAHEAD), w.now_high) > slack)
+    if (error == "" && timeline_set && tdiff(w.s - placed_high(w, `KD_GP_LOOKAHEAD), w.now_high) > slack)
       error = $sformatf("start %0d placed more than LOOKAHEAD ahead of %0d", w.s, w.now_high);
 
     sei = w.e + o.laser_off + o.guard;
@@ -1511,13 +1630,13 @@ class kd_ref_model;
 
   // A window seen on m_gate was placed no later than now, and every window
   // still in the table now was in it then, so the table must have had room.
-  function void disc_place(bit [31:0] s, bit [31:0] e, bit [31:0] now);
+  function void disc_place(bit [31:0] s, bit [31:0] e, bit [31:0] now, bit [31:0] tolerance, bit [31:0] rtt_max);
     disc_expire(now);
     if (disc_open_s.size() >= disc_open_depth)
       tb_error($sformatf("discovery window at %0d placed while %0d windows were open", s, disc_open_s.size()));
     disc_open_s.push_back(s);
-    disc_open_e.push_back(e + gp(`KD_GP_RX_TOL));
-    disc_open_leave.push_back(e + gp(`KD_GP_RX_TOL) + gp(`KD_GP_RTT_MAX));
+    disc_open_e.push_back(e + tolerance);
+    disc_open_leave.push_back(e + tolerance + rtt_max);
     if (disc_open_s.size() > disc_open_max) disc_open_max = disc_open_s.size();
   endfunction
 

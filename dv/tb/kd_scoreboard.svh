@@ -67,6 +67,7 @@ class kd_scoreboard;
   longint unsigned   entry_latency_sum;
   int unsigned       map_latency_count;
   int unsigned       stale_entries;
+  bit [31:0]         disc_entry_rtt;   // RTT the discovery entry carries
   bit [127:0]        map_ranging[$];   // ranging entries, taken after the map's REGISTER
   bit [31:0]         map_ranging_presented[$];
   longint unsigned   map_ranging_clock[$];
@@ -195,7 +196,7 @@ class kd_scoreboard;
     gates_seen++;
     model.bump(`KD_C_GATE_SENT);
     if (kind == `KD_GT_DISC) begin
-      if (model.gp(`KD_GP_DISC_PERIOD) == 0) tb_error("discovery GATE with discovery windows off");
+      kd_value_set chosen;
       if (link != 0 || onu != 0 || record[`KD_G_LLID] != `KD_LLID_BCAST || record[`KD_G_SERIAL] != 0 ||
           record[`KD_G_BUNDLE])
         tb_error($sformatf("%s: discovery GATE fields 0x%032x", where, record));
@@ -205,19 +206,22 @@ class kd_scoreboard;
       window.onu = 0;
       window.start = record[`KD_G_START];
       window.length = record[`KD_G_LENGTH];
-      window.rtt = model.gp(`KD_GP_RTT_MIN);
-      window.grant = model.gp(`KD_GP_RTT_MAX) - model.gp(`KD_GP_RTT_MIN) + model.gp(`KD_GP_DISC_OH) +
-          model.gp(`KD_GP_DISC_SPREAD);
+      window.presented = presented;
+      window.now_high = (frames != null) ? map_header_now : now;
+      // a framed window may be placed up to LOOKAHEAD ahead, long before its map leaves
+      window.now_low = (frames != null) ? window.start + disc_entry_rtt - kept_high(`KD_GP_LOOKAHEAD) -
+                                          kept_high(`KD_GP_MAP_LEAD) : model.disc_last_now;
+      disc_values(window);
+      chosen = window.sets[0];
+      window.rtt = chosen.p[`KD_GP_RTT_MIN];
+      window.grant = disc_grant(chosen);
       window.s = window.start + window.rtt;
       window.e = window.s + window.length;
-      window.presented = presented;
-      window.now_low = model.disc_last_now;
-      window.now_high = now;
       window.cycle = -1;
       model.disc_valid = 1;
       model.disc_s = window.s;
       model.disc_e = window.e;
-      model.disc_place(window.s, window.e, now);
+      model.disc_place(window.s, window.e, now, chosen.p[`KD_GP_RX_TOL], chosen.p[`KD_GP_RTT_MAX]);
       model.disc_last_now = now;
       model.bump(`KD_C_DISC_OPEN);
       disc_windows++;
@@ -347,6 +351,51 @@ class kd_scoreboard;
     bmon.add(window);
   endfunction
 
+  // DISCOVERY VALUES
+  // A discovery window takes DISC_PERIOD, RTT_MIN, RTT_MAX, DISC_OH and
+  // DISC_SPREAD from its placement clock, which lies in [now_low, now_high]
+  // and, because t + RTT is the earliest start, no later than
+  // S - RTT_MIN - GATE_LEAD. Of the epochs that can hold that clock, those
+  // whose values give the window's length, and its RTT in the framed build,
+  // stay as its sets. Their spans are cut to the placement bound.
+  function int unsigned disc_grant(kd_value_set v);
+    return v.p[`KD_GP_RTT_MAX] - v.p[`KD_GP_RTT_MIN] + v.p[`KD_GP_DISC_OH] + v.p[`KD_GP_DISC_SPREAD];
+  endfunction
+
+  function void disc_values(kd_window w);
+    kd_value_set sets[$];
+    bit any_on = 0;
+    int slack = model.place_slack;
+    model.sets_in(w.now_low - slack, w.now_high + slack, sets);
+    foreach (sets[i]) begin
+      kd_value_set v = sets[i];
+      bit [31:0] rtt = v.p[`KD_GP_RTT_MIN];
+      bit [31:0] latest = w.start - v.p[`KD_GP_GATE_LEAD];
+      if (v.p[`KD_GP_DISC_PERIOD] == 0) continue;
+      any_on = 1;
+      if (w.length != disc_grant(v)) continue;
+      if (frames != null && rtt != disc_entry_rtt) continue;
+      if (tdiff(latest, v.from) < -slack) continue;
+      if (w.sets.size() > 0 && w.sets[0].p[`KD_GP_RTT_MIN] != rtt) continue;
+      if (tdiff(latest, v.to) < 0) v.to = latest;
+      w.sets.push_back(v);
+    end
+    if (w.sets.size() > 1) model.epoch_pairs++;
+    if (w.sets.size() > 0) return;
+    if (!any_on) tb_error("discovery GATE with discovery windows off");
+    else tb_error($sformatf("discovery window at %0d of %0d TQ, RTT %0d, fits the values of no epoch in [%0d, %0d]",
+                            w.start, w.length, frames != null ? disc_entry_rtt : sets[$].p[`KD_GP_RTT_MIN], w.now_low,
+                            w.now_high));
+    w.sets.push_back(sets[$]);
+  endfunction
+
+  // Highest value of a parameter over the epochs the model keeps
+  function bit [31:0] kept_high(int index);
+    bit [31:0] high = model.commit_open ? model.gp_shadow[index] : 0;
+    foreach (model.epochs[i]) if (model.epochs[i].p[index] > high) high = model.epochs[i].p[index];
+    return high;
+  endfunction
+
   // m_map HANDSHAKE
   function void map(bit [127:0] record, bit last, bit [31:0] presented, longint unsigned clock_presented,
                     bit [31:0] now, longint unsigned clock);
@@ -435,17 +484,17 @@ class kd_scoreboard;
     end
 
     // the other entries are checked as the m_gate records they replace
-    if ((kind == `KD_GT_DISC || kind == `KD_GT_RANGE) && record[`KD_M_RTT] != model.gp(`KD_GP_RTT_MIN))
+    // a discovery entry's RTT is checked with the values of its placement
+    if (kind == `KD_GT_RANGE && record[`KD_M_RTT] != model.gp(`KD_GP_RTT_MIN))
       tb_error($sformatf("type %0d entry carries RTT %0d, RTT_MIN is %0d", kind, record[`KD_M_RTT],
                          model.gp(`KD_GP_RTT_MIN)));
+    disc_entry_rtt = record[`KD_M_RTT];
     translated = record;
     translated[123:121] = 0;
     if (kind != `KD_GT_REGISTER && kind != `KD_GT_DEREGISTER) begin
-      translated[`KD_G_START] = start - model.gp(`KD_GP_RTT_MIN);
+      translated[`KD_G_START] = start - (kind == `KD_GT_DISC ? disc_entry_rtt : model.gp(`KD_GP_RTT_MIN));
       translated[`KD_G_LENGTH] = record[`KD_M_STOP] - start;
     end
-    // a discovery window may be placed up to LOOKAHEAD ahead, long before its map leaves
-    if (kind == `KD_GT_DISC) model.disc_last_now = start - model.gp(`KD_GP_LOOKAHEAD) - model.gp(`KD_GP_MAP_LEAD);
     if (kind == `KD_GT_RANGE) begin
       map_ranging.push_back(translated);
       map_ranging_presented.push_back(presented);

@@ -1571,7 +1571,8 @@ class kd_test_commit_behind_disc extends kd_test_recovery;
       while (tdiff(env.tb.now, give_up) < 0) env.clocks(100);
       if (env.scoreboard.disc_windows != from + 2) tb_error($sformatf("round %0d: window after discovery was turned off", round));
     end
-    tb_info($sformatf("%0d windows placed by t + RTT and sent after the commit", exercised));
+    tb_info($sformatf("%0d windows placed by t + RTT and sent after the commit, %0d judged with two value sets",
+                      exercised, model.epoch_pairs));
     if (exercised == 0) tb_error("no watched window was placed by t + RTT");
   endtask
 endclass
