@@ -566,7 +566,7 @@ Discovery and ranging
        ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by 500 TQ. The polling build
        holds the window's GATE for ``KD_GATE_STALL_MAX`` clocks, shorter than
        a validation, so the commit is written before the placement and aimed
-       at the middle of the stall (a missed round moves it by 8 TQ). The
+       into the stall (a missed round moves it by 4 TQ). The
        framed build sends the window's map about ``MAP_LEAD`` (1,000 TQ) later
      - the window leaves after software has seen the commit land and is
        judged with the values of its placement (length, RTT and

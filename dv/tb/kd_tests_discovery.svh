@@ -1523,8 +1523,8 @@ class kd_test_commit_behind_disc extends kd_test_recovery;
         high = env.tb.now;
       end else begin
         // Validation outlasts the longest stall, so the commit is written
-        // before the placement and aimed at the middle of the stall.
-        bit [31:0] write_at = env.sink.presented + PERIOD + 12 + shift - duration * 3 / 16;
+        // before the placement and aimed into the stall.
+        bit [31:0] write_at = env.sink.presented + PERIOD + 20 + shift - duration * 3 / 16;
         stall_when_presented(0, `KD_GT_DISC);
         while (tdiff(env.tb.now, write_at) < 0) env.clocks(1);
       end
@@ -1536,7 +1536,7 @@ class kd_test_commit_behind_disc extends kd_test_recovery;
           // too late or too early, so the next round moves the write
           give_up = env.tb.now + 2 * PERIOD;
           while (tdiff(env.tb.now, give_up) < 0) env.clocks(100);
-          shift += (env.scoreboard.disc_windows == from + 2) ? -8 : 8;
+          shift += (env.scoreboard.disc_windows == from + 2) ? -4 : 4;
           tb_info($sformatf("round %0d: %0d windows, the watched one was not held across the commit", round,
                             env.scoreboard.disc_windows - from));
           continue;
