@@ -1448,7 +1448,7 @@ endclass
 // window leaves after the model has taken the new values. It must still be
 // judged with the values of its placement, and no window may follow it.
 class kd_test_commit_behind_disc extends kd_test_recovery;
-  localparam int unsigned PERIOD = 3000;
+  localparam int unsigned PERIOD = 2000;
   localparam int unsigned LEAD = 10_000;
   localparam int unsigned RTT_MIN = 200;
   localparam int unsigned RTT_MAX = 700;
@@ -1533,9 +1533,8 @@ class kd_test_commit_behind_disc extends kd_test_recovery;
         bit held = env.sink.pending && env.sink.pending_data[`KD_G_TYPE] == `KD_GT_DISC;
         env.sink.stall_link = -1;
         if (!held) begin
-          // too late or too early, so the next round moves the write
-          give_up = env.tb.now + 2 * PERIOD;
-          while (tdiff(env.tb.now, give_up) < 0) env.clocks(100);
+          // Sent before the commit was seen, or not placed before it landed,
+          // so the next round moves the write.
           shift += (env.scoreboard.disc_windows == from + 2) ? -4 : 4;
           tb_info($sformatf("round %0d: %0d windows, the watched one was not held across the commit", round,
                             env.scoreboard.disc_windows - from));
