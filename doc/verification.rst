@@ -566,8 +566,8 @@ Discovery and ranging
        ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by 500 TQ. The polling build
        holds the window's GATE for ``KD_GATE_STALL_MAX`` clocks, shorter than
        a validation, so the commit is written before the placement and aimed
-       into the stall (a missed round moves it by 4 TQ). The
-       framed build sends the window's map about ``MAP_LEAD`` (1,000 TQ) later
+       into the stall (a missed round moves it by 4 TQ). The framed build
+       sends the window's map about ``MAP_LEAD`` (1,000 TQ) later
      - the window leaves after software has seen the commit land and is
        judged with the values of its placement (length, RTT and
        ``S - RTT_MIN - GATE_LEAD`` within the placement interval), and no
