@@ -84,10 +84,13 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | framed build, same at 256 links, `MAP_LEAD` 240 TQ | reported, no target | header mean 14,139 and max 25,223 clocks, entry mean 14,199 and max 25,255 clocks | `make test` (`frame:steady_256`) |
 | block's own utilization (`UTIL_GRANTED` over `UTIL_INTERVAL`) against the scoreboard | equal within one window per interval end | 58.68% against 58.68% (limited), 95.69% against 95.69% (P2) | `make test` (`util_limited`, `util_p2`) |
 | per-link granted, used and wasted counters after traffic with faults | equal to the model | equal on 24 links, granted = used + wasted on every link | `make test` (`stat_counters`, `stat_read_clear`) |
-| worst setup slack, slow corner, full polling build before placement, RTL before the last changes to kd_rpt, kd_tl, kd_bmon, kd_disc and kd_cfg | no negative slack at 3.0 ns | +0.498 ns (input `mpcp_load` to kd_stat's utilization end register), +1.061 ns register to register, +0.822 ns to outputs, 802,943 cells, 40 macros, 111,184 µm² | `make synth` |
-| worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +1.090 ns register to register, +0.874 ns to outputs, 748,070 cells, 54 macros, 109,599 µm² | `make synth SYN_TOP=kd_top_frame` |
+| worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing and the write-frame floor of kd_tl_part | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
+| worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +0.771 ns register to register (kd_fair slot operation to its table source register), +0.896 ns to outputs, 761,993 cells, 58 macros, 111,281 µm² | `make synth SYN_TOP=kd_top_frame` |
 | layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,123 nets routed, 0 violations, setup +554.9 ps (WC) and +863.1 ps (BC), hold +67.4 ps (WC) and +42.0 ps (BC), 2,936 cells, 370.0 µm² | `make pnr PNR_UNITS=kd_frame` |
 | layout of kd_cfg, 128 links, 64 ONUs, RTL before the commit defer input | as above | 12,471 nets routed, 0 violations, setup +268.9 ps (WC) and +729.0 ps (BC), hold +24.5 ps (WC) and +32.2 ps (BC), 11,220 cells, 1,406.4 µm² | `make pnr PNR_UNITS=kd_cfg` |
+| layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
+| layout of kd_gq, 16 entries | as above | 27,294 nets routed, 0 violations, setup +555.4 ps (WC) and +966.1 ps (BC), hold +62.1 ps (WC) and +34.0 ps (BC), 27,126 cells, 3,895.6 µm² | `make pnr PNR_UNITS=kd_gq` |
+| layout of kd_stat, 128 links | as above | 11,627 nets routed, 0 violations, setup +941.9 ps (WC) and +1,570.5 ps (BC), hold +62.0 ps (WC) and +16.6 ps (BC), 11,256 cells, 6 macros, 3,211.9 µm² | `make pnr PNR_UNITS=kd_stat` |
 | gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, RTL before the last changes | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed in Verilator, 368,241 cells and 28 macros | `make gls` |
 
 The limited-mode and P2 sweeps of the reference paper's section IV.C, measured by `knee_limited` and `knee_p2` in `make test`, against the paper's equations (19) and (23) at the carried load of links 2 to 16:
