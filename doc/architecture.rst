@@ -1270,7 +1270,10 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth`` synthesizes one top at full size (256 links, 128 ONUs) and
-times it at the slow corner before placement. Cells are standard cells
+times it at the slow corner before placement. The figures below are from RTL
+before the frame-timer start sum, the placement-clock ``RTT_MAX`` of
+discovery windows, the reclaim ageing and the write-frame floor of
+kd_tl_part, which add a few registers and multiplexers to kd_frame and kd_tl. Cells are standard cells
 without the RAM macros, and the area is that of cells and macros together.
 
 .. list-table::
@@ -1280,26 +1283,26 @@ without the RAM macros, and the area is that of cells and macros together.
      - kd_top_poll
      - kd_top_frame
    * - cells
-     - 802,943
-     - 748,070
+     - 807,878
+     - 761,993
    * - RAM macros
-     - 40
-     - 54
+     - 44
+     - 58
    * - area (um2)
-     - 111,183.6 (macros 12,259.1)
-     - 109,599.4 (macros 16,191.6)
+     - 113,037.1 (macros 13,382.7)
+     - 111,280.7 (macros 17,315.2)
    * - worst setup slack (ps)
-     - 498.0, ``mpcp_load`` to kd_stat's utilization end register
-     - 556.1, ``mpcp_load`` to kd_stat's utilization end register
+     - 500.8, ``mpcp_load`` to kd_stat's utilization end register
+     - 555.6, ``mpcp_load`` to kd_stat's utilization end register
    * - register to register (ps)
-     - 1,060.8, kd_stat's use bank (``add_old_reg``) to ``snap_data``
-     - 1,089.9, kd_tl's ``now`` to kd_frame's frame number register
+     - 961.6, kd_bmon's list tail to its collision register
+     - 770.5, kd_fair's slot operation to its table source register
    * - to an output (ps)
-     - 821.8, ``mpcp_load`` to ``s_burst_tready``
-     - 874.3, ``mpcp_load`` to ``s_burst_tready``
+     - 845.4, ``mpcp_load`` to ``s_burst_tready``
+     - 895.7, ``mpcp_load`` to ``s_burst_tready``
    * - CPU time and peak memory
-     - 5,295 s, 3.2 GB
-     - 4,784 s, 3.1 GB
+     - 2,825 s, 3.2 GB
+     - 2,461 s, 3.0 GB
 
 The flow flattens the design, so unit sizes come from
 ``make synth SYN_TOP=<unit>``, which synthesizes one unit alone at full size
