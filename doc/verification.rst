@@ -965,7 +965,8 @@ other than an xfail run fails, a passing run left no data, or a waiver no
 longer matches its line or waives a point that was hit. A unit below 90% is marked but does not fail the
 target on its own.
 
-The last ``make ci`` gave these figures per unit (``make coverage``):
+The ``make test`` run of the present commit gave these figures per unit
+(``make coverage COV_REUSE=1``):
 
 ==========  ================  ================  ======
 unit        lines             branches          waived
@@ -973,12 +974,12 @@ unit        lines             branches          waived
 kd_alloc    75/75 100.0%      94/96 97.9%       0
 kd_bmon     87/87 100.0%      106/107 99.1%     0
 kd_cfg      121/121 100.0%    130/131 99.2%     0
-kd_core     0/0               10/10 100.0%      0
+kd_core     0/0 100.0%        10/10 100.0%      0
 kd_ctx      94/94 100.0%      75/75 100.0%      0
-kd_disc     148/158 93.7%     198/205 96.6%     1
+kd_disc     146/158 92.4%     198/205 96.6%     1
 kd_fair     436/436 100.0%    390/392 99.5%     18
 kd_fifo     4/4 100.0%        14/14 100.0%      0
-kd_frame    11/11 100.0%      16/16 100.0%      0
+kd_frame    12/12 100.0%      18/18 100.0%      0
 kd_gq       25/25 100.0%      28/28 100.0%      0
 kd_map      83/83 100.0%      64/64 100.0%      0
 kd_ram      3/3 100.0%        12/12 100.0%      0
@@ -986,8 +987,8 @@ kd_reg      180/180 100.0%    167/168 99.4%     0
 kd_rpt      144/146 98.6%     144/145 99.3%     0
 kd_rr       5/5 100.0%        4/4 100.0%        0
 kd_stat     31/31 100.0%      62/62 100.0%      0
-kd_tl       233/233 100.0%    290/293 99.0%     0
-all         1680/1692 99.3%   1804/1822 99.0%   19
+kd_tl       237/237 100.0%    299/301 99.3%     0
+all         1683/1697 99.2%   1815/1832 99.1%   19
 ==========  ================  ================  ======
 
 Exclusions
@@ -1465,38 +1466,45 @@ fails all its tests, xfail or not. Build options stay at
 ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, because ``-O2`` cost several
 times the build for a few percent of run time.
 
-The last ``bash .ci/run`` ran on a clean clone with an empty HOME, with
-``TEST_TIMEOUT=3000`` because the shared machine was loaded by layout runs,
-and with the compiler cache of a cancelled run of the commit before it:
+The last ``bash .ci/run`` ran on a clean clone with an empty HOME, pinned
+to two cores with ``taskset -c 0,1`` (so ``NPROC`` was 2), while layout runs
+held the other six cores. It ran the commit before the write-frame floor of
+kd_tl_part, the ``unit:frame 17`` line and the scoreboard's placement epochs:
 
 =========================================  =====================================
 target                                     result
 =========================================  =====================================
-``make test``                              100 passed, 0 failed, 1 xfail
-                                           (``frame:time_load_presented``)
-``make coverage``                          lines 99.3%, branches 99.0%, 98 of
+``make test``                              99 passed, 0 failed, 2 xfail
+                                           (``frame:time_load_presented``,
+                                           ``restart_latency``)
+``make coverage``                          failed, because two waivers named
+                                           lines that had moved. With the
+                                           waivers moved, the same data gives
+                                           lines 99.2%, branches 99.1%, 98 of
                                            100 cover points hit, 2 waived
 ``make lint``, ``make elab``               passed
-``make formal``                            kd_gq proved by k-induction, kd_tl
-                                           bounded at 16 steps, both covers
-                                           reached
+``make formal``                            kd_gq and kd_tl proved by
+                                           k-induction, both covers reached
 ``make mutants``                           38 rows: 37 killed, m029 waived
 =========================================  =====================================
 
-Seconds per target of that run, on eight cores (lint, elab and formal ran
-beside test and coverage):
+Seconds per target of that run (lint, elab and formal ran beside test and
+coverage):
 
 ==========  ======  ======
 target      wall    CPU
 ==========  ======  ======
-test        2,716   10,918
-coverage    5       5
-lint        243     64
-elab        330     91
-formal      732     229
-mutants     1,156   5,065
-ci          3,876   16,372
+test        3,703   7,357
+coverage    3       3
+lint        94      39
+elab        135     51
+formal      287     207
+mutants     1,241   1,735
+ci          4,946   9,392
 ==========  ======  ======
 
-At 16,372 CPU seconds a two-core machine would need well over the 90-minute
-limit, so the CI budget is a known issue.
+At 4,946 s the run stays within the 90-minute limit for two cores. The
+commits after it were run with ``make test`` on eight shared cores (every
+test of the list, the unit benches and the new lines), ``make lint``,
+``make elab`` and ``make formal``, and the coverage report was judged again
+on that data.

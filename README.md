@@ -91,7 +91,10 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
 | layout of kd_gq, 16 entries | as above | 27,294 nets routed, 0 violations, setup +555.4 ps (WC) and +966.1 ps (BC), hold +62.1 ps (WC) and +34.0 ps (BC), 27,126 cells, 3,895.6 µm² | `make pnr PNR_UNITS=kd_gq` |
 | layout of kd_stat, 128 links | as above | 11,627 nets routed, 0 violations, setup +941.9 ps (WC) and +1,570.5 ps (BC), hold +62.0 ps (WC) and +16.6 ps (BC), 11,256 cells, 6 macros, 3,211.9 µm² | `make pnr PNR_UNITS=kd_stat` |
-| gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, RTL before the last changes | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed in Verilator, 368,241 cells and 28 macros | `make gls` |
+| layout of kd_tl, default parameters, RTL before the placement-clock `RTT_MAX` and the reclaim ageing | as above | 21,112 nets routed, 0 violations, setup +766.4 ps (WC) and +966.5 ps (BC), hold +62.8 ps (WC) and +29.5 ps (BC), 20,415 cells, 2,664.2 µm² | `make pnr PNR_UNITS=kd_tl` |
+| layout of kd_disc, 128 links, RTL before the open-window table took its tolerance and `RTT_MAX` from the placement | as above | 19,303 nets routed, 0 violations, setup +300.4 ps (WC) and +749.0 ps (BC), hold +41.8 ps (WC) and +30.1 ps (BC), 18,015 cells, 2,283.5 µm² | `make pnr PNR_UNITS=kd_disc` |
+| layout of kd_rpt, 32 links | as above | 32,108 nets routed, 0 violations, setup +504.7 ps (WC) and +900.8 ps (BC), hold +77.0 ps (WC) and +28.5 ps (BC), 31,239 cells, 4,123.4 µm² | `make pnr PNR_UNITS=kd_rpt` |
+| gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, same RTL as the whole-build synthesis | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed on the netlist in Verilator | `make gls` |
 
 The limited-mode and P2 sweeps of the reference paper's section IV.C, measured by `knee_limited` and `knee_p2` in `make test`, against the paper's equations (19) and (23) at the carried load of links 2 to 16:
 
@@ -134,18 +137,19 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI misses its time limits. The last `bash .ci/run` took 3,876 s wall and 16,372 CPU s (`make test` 10,918, `make mutants` 5,065) on eight cores shared with layout runs, so it misses the 30-minute aim, and a two-core machine would need about 140 minutes against the 90-minute limit. Most of `make test` is in the 256-link tests and the framed tests, which range one link a frame as the specification requires, and `make mutants` rebuilds the whole testbench for each row.
-- In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link and these modes read the level. Limited mode meets it at every commit size.
-- After a restart, a REPORT that waits in the intake for the re-polls of unserved links, and every REPORT behind it, misses the 96-clock target. With a RETIRE pending on each of 256 weighted links, `restart_latency` measures up to 3,017 clocks during the release of the RETIREs and 290 clocks for the REPORTs queued at the MAC meanwhile, and stays xfail.
-- A variant that sent the re-derivation table requests back to back (103 clocks for 16 links, 581 for 256) failed `ledger_binds_tiered` and `reconfig_weighted`, and a later variant built to reproduce it passed both, so the cause of those failures is not known.
-- `frame:time_load_presented` is xfail after three attempts, because its stimulus found no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`, so that case of DR-21 is shown only in the kd_frame bench.
-- Two cover points are waived in `dv/coverage_waivers.txt`: `c_place_at_load`, which the ports cannot reach, and `c_window_deferred`, which `disc_drop_sweep` and `disc_overlap_windows` do not reach and which is not shown unreachable (only a REPORT decided four clocks late after a window re-read could meet it).
-- `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound, and its shift check reads 0.0034 against 0.004.
-- `make pnr` has passed only kd_frame and kd_cfg, both on earlier RTL. kd_map (128-window store), continued from the clock-tree result of a `make pnr` run with global routing offered a fifth of the M2 tracks, routed every net with no violation and met setup at both corners, but missed hold at BC by 12.2 ps on the address pins of one register-file macro; the 25 ps hold margin set for that has not been run. kd_tl stopped at 2,316 violations in its second detailed-route iteration, kd_gq has not reached detailed routing in three attempts, and kd_reg, kd_ctx, kd_rpt, kd_fair, kd_alloc, kd_disc, kd_bmon and kd_stat were not run again, because one detailed route takes about 6.5 GB and two hours on the shared machine (architecture notes, Layout).
-- Both whole builds were synthesized before the last changes to kd_rpt, kd_tl, kd_bmon, kd_disc and kd_cfg and meet 3.0 ns only before placement, because neither has been placed. The units changed since were synthesized alone (unit sizes above).
-- `make gls` was last run before the last RTL changes, and it runs one test and the reset check on a netlist of 32 links and 16 ONUs with its cells rewritten as assignments, because the full netlist and the vendor cell models exceed the memory of the Verilator and Icarus builds.
-- After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, and the link continues through the window's RETIRE re-poll, as the specification states.
-- A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline with `IRQ_STATUS.DEADLINE` (`bmon_list_full`).
+- The last `bash .ci/run` (clean clone, empty HOME, `NPROC=2` under `taskset -c 0,1`, commit before the write-frame floor and the scoreboard's placement epochs) took 4,946 s wall and 9,392 CPU s, within the 90-minute limit for two cores, but failed `make coverage` because two waivers of `dv/coverage_waivers.txt` named lines that had moved. With the waivers moved, the same data passes (lines 99.2%, branches 99.1%, 98 of 100 cover points hit, 2 waived), and `make test` and `make coverage` of the present commit pass (102 passed, 2 xfail, lines 99.2%, branches 99.1%). The 30-minute aim on eight cores was not measured on an idle machine.
+- In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link. Limited mode meets it at every commit size.
+- After a restart with a RETIRE pending on each of 256 links, REPORTs wait behind the re-polls of unserved links and miss the 96-clock target (3,017 clocks during the release, 290 just after it, in `restart_latency`, xfail), because the specification serves those re-polls first.
+- A variant that sent the re-derivation table requests back to back failed `ledger_binds_tiered` and `reconfig_weighted`, and a rebuilt variant passed both, so the cause is not known. The product does not use that variant.
+- `frame:time_load_presented` is xfail after three attempts, because its stimulus finds no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`. That case of DR-21 is shown only in the kd_frame bench.
+- `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
+- `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
+- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc and kd_rpt (kd_tl and kd_disc on RTL before this round's small changes to them), and kd_frame and kd_cfg on earlier RTL with the older route settings. kd_ctx missed hold in both attempts (best: WNS -44.4 ps after 6,268 hold buffers with a 10 um macro halo), because its clock insertion delay of about 590 ps in the core its six RAM macros set exceeds the 150 ps minimum input delay of the SDC. kd_bmon, kd_reg and kd_alloc did not finish within the session, and kd_fair was not run, because its route needs about 18 GB.
+- Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing and the write-frame floor, because neither whole build is placed.
+- `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
+- After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
+- A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline (`bmon_list_full`).
 - The 48-bit statistics counters saturate only in the kd_stat bench, because the top-level tests cannot reach 2^48 quanta.
 - The reference model checks a few grants within two outcomes, because it cannot see some internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and it keeps cancelled GATEs out of its expected-window list.
-- The reference model takes the intake order of the re-polls released by an enable, and of the REPORTs taken between them, from the window starts. A release that begins with a request in flight, or that a fall of `CTRL.ENABLE`, a time load, a commit, an ONU block, a zeroing table request or a cancelled GATE cuts short, is checked in the model's own order with every re-poll first, which is exact only while those re-polls carry no demand.
+- A re-poll release that a fall of `CTRL.ENABLE`, a time load, a commit, an ONU block, a zeroing table request or a cancelled GATE cuts short is checked in the model's own order with every re-poll first, which is exact only while those re-polls carry no demand.
+- The scoreboard accepts the values of every epoch that overlaps a window's placement interval, so two commits inside one interval widen the check. A leader's deadline uses the `MAC_MARGIN` active at the check, and a ranging map entry's RTT is compared with the `RTT_MIN` active when the entry leaves.
