@@ -1432,7 +1432,12 @@ arrives late and its hold time is 50 ps, and repair without margin on
 estimated wiring left kd_map 12 ps short at BC after routing. kd_frame and
 kd_cfg keep the settings they passed with.
 
-Two units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps:
+These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
+0 DRC violations each. kd_tl and kd_disc ran on RTL before the placement-clock
+``RTT_MAX``, the reclaim ageing and the open-window changes of this round,
+and kd_frame and kd_cfg on earlier RTL with the platform's M2 capacity and
+no hold margin. Area and the cell count include the RAM macros' area but
+not their count (kd_map 4, kd_stat 6 macros).
 
 .. list-table::
    :header-rows: 1
@@ -1442,17 +1447,69 @@ Two units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps:
      - cells
      - area (um2)
      - routed nets
-     - DRC
      - setup WC
      - setup BC
      - hold WC
      - hold BC
+   * - kd_map
+     - ``STORE`` 128
+     - 17,762
+     - 3,484.6
+     - 18,211
+     - 676.6
+     - 926.6
+     - 69.7
+     - 26.8
+   * - kd_gq
+     - ``DEPTH`` 16
+     - 27,126
+     - 3,895.6
+     - 27,294
+     - 555.4
+     - 966.1
+     - 62.1
+     - 34.0
+   * - kd_stat
+     - ``NLINK`` 128
+     - 11,256
+     - 3,211.9
+     - 11,627
+     - 941.9
+     - 1,570.5
+     - 62.0
+     - 16.6
+   * - kd_tl
+     - default
+     - 20,415
+     - 2,664.2
+     - 21,112
+     - 766.4
+     - 966.5
+     - 62.8
+     - 29.5
+   * - kd_disc
+     - ``NLINK`` 128
+     - 18,015
+     - 2,283.5
+     - 19,303
+     - 300.4
+     - 749.0
+     - 41.8
+     - 30.1
+   * - kd_rpt
+     - ``NLINK`` 32
+     - 31,239
+     - 4,123.4
+     - 32,108
+     - 504.7
+     - 900.8
+     - 77.0
+     - 28.5
    * - kd_frame
      - default
      - 2,936
      - 370.0
      - 3,123
-     - 0
      - 554.9
      - 863.1
      - 67.4
@@ -1462,57 +1519,44 @@ Two units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps:
      - 11,220
      - 1,406.4
      - 12,471
-     - 0
      - 268.9
      - 729.0
      - 24.5
      - 32.2
 
-Cells and area count standard cells after routing, without fill and tap
-cells. The other units have not passed. The furthest stage each reached is:
+Cells count standard cells after routing, without fill and tap cells.
+The other units have not passed:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - parameters
-     - furthest stage
-   * - kd_disc
-     - ``NLINK`` 128
-     - global route without overflow, 2,049 violations in the second
-       detailed-route iteration when stopped
-   * - kd_tl
-     - default
-     - pins on M3, M5 and M7 and the M2 adjustment: 3,225 violations after
-       the first detailed-route iteration, 2,316 at half of the second when
-       stopped for memory
-   * - kd_gq
-     - ``DEPTH`` 16
-     - global route without overflow (M2 demand a third of the unadjusted
-       run), not taken into detailed routing
-   * - kd_map
-     - ``STORE`` 128
-     - with the M2 adjustment, continued from the clock-tree result of a
-       ``make pnr`` run: 17,607 nets routed, 0 violations, setup +727.0 ps
-       (WC) and +949.2 ps (BC), hold +41.5 ps (WC) and -12.2 ps (BC) on the
-       address pins of one register-file macro, 17,158 cells, 3,440.6 um2.
-       The hold margin above was set after this run and has not been run
+     - result
    * - kd_ctx
      - ``NLINK`` 64, ``NONU`` 32, ``KD_RAM_FLOP_BITS`` 1024
-     - global route with 41 congested spots, most beside the RAM macros
-   * - kd_stat
-     - ``NLINK`` 128
-     - 2,257 violations after the first detailed-route iteration, pins on M4
-       and M5
-   * - kd_rpt, kd_bmon, kd_reg, kd_alloc
-     - as in ``syn/synth.mk``
-     - synthesis at the layout size
+     - hold missed in both attempts. The clock insertion delay is about
+       590 ps at WC in the core that the six RAM macros set, against the
+       SDC's 150 ps minimum input delay, so every input-to-flop path starts
+       about 310 ps short. Hold repair stopped at the resizer's buffer limit
+       after 6,268 buffers with WNS -44.4 ps (10 um macro halo), and with the
+       default halo detailed placement failed beside the macro pins
+   * - kd_bmon
+     - ``NLINK`` 32, ``DEPTH`` 64
+     - global route without overflow, 5,252 violations after the first
+       detailed-route iteration, not finished within the session
+   * - kd_alloc
+     - ``NLINK`` 32
+     - global route without overflow, not taken into detailed routing
+   * - kd_reg
+     - ``NLINK`` 32, ``NONU`` 16
+     - not run past synthesis
    * - kd_fair
      - ``NLINK`` 16
-     - not run
+     - not run, because its route needs about 18 GB
 
-Detailed routing of a unit of about 15,000 cells (kd_map, kd_tl) needs about
-6.5 GB and close to two hours on the shared machine, so only one unit fits in
-detailed routing at a time within the memory left to layout runs. kd_reg and kd_alloc stay near 36,000
-cells at 32 links and kd_fair near 60,000 at its smallest table of 16
+Detailed routing of a unit of 20,000 to 30,000 cells needs 7 to 10 GB and
+30 to 70 minutes with three threads on the shared machine, so two routes at
+a time fit the memory beside other work. kd_reg and kd_alloc stay near
+36,000 cells at 32 links and kd_fair near 60,000 at its smallest table of 16
 entries, because most of their logic does not follow the link count.
