@@ -1429,15 +1429,15 @@ same kd_map placement this cut the violations after the first iteration from
 3,445 to 2,616 and the route then converged to zero. Hold is repaired with a
 25 ps margin (``HOLD_SLACK_MARGIN``), because the clock pin of a RAM macro
 arrives late and its hold time is 50 ps, and repair without margin on
-estimated wiring left kd_map 12 ps short at BC after routing. kd_frame and
-kd_cfg keep the settings they passed with.
+estimated wiring left kd_map 12 ps short at BC after routing. kd_cfg keeps
+the settings it passed with until it passes with the shared ones.
 
 These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
-0 DRC violations each. kd_tl and kd_disc ran on RTL before the placement-clock
-``RTT_MAX``, the reclaim ageing and the open-window changes of this round,
-and kd_frame and kd_cfg on earlier RTL with the platform's M2 capacity and
-no hold margin. Area and the cell count include the RAM macros' area but
-not their count (kd_map 4, kd_stat 6 macros).
+0 DRC violations each. kd_tl, kd_disc and kd_frame ran on RTL before the
+placement-clock ``RTT_MAX``, the reclaim ageing, the open-window changes and
+the swap-clock start sum of this round, and kd_cfg on earlier RTL with the
+platform's M2 capacity and no hold margin. The area includes the RAM macros
+(kd_map 4, kd_stat 6, kd_bmon 3), and the cell count does not.
 
 .. list-table::
    :header-rows: 1
@@ -1505,15 +1505,24 @@ not their count (kd_map 4, kd_stat 6 macros).
      - 900.8
      - 77.0
      - 28.5
+   * - kd_bmon
+     - ``NLINK`` 32, ``DEPTH`` 64
+     - 33,398
+     - 5,144.6
+     - 34,000
+     - 570.1
+     - 880.6
+     - 76.0
+     - 29.0
    * - kd_frame
      - default
      - 2,936
      - 370.0
      - 3,123
-     - 554.9
-     - 863.1
-     - 67.4
-     - 42.0
+     - 558.9
+     - 866.1
+     - 66.7
+     - 41.8
    * - kd_cfg
      - ``NLINK`` 128, ``NONU`` 64
      - 11,220
@@ -1541,10 +1550,6 @@ The other units have not passed:
        about 310 ps short. Hold repair stopped at the resizer's buffer limit
        after 6,268 buffers with WNS -44.4 ps (10 um macro halo), and with the
        default halo detailed placement failed beside the macro pins
-   * - kd_bmon
-     - ``NLINK`` 32, ``DEPTH`` 64
-     - global route without overflow, 5,252 violations after the first
-       detailed-route iteration, not finished within the session
    * - kd_alloc
      - ``NLINK`` 32
      - global route without overflow, not taken into detailed routing

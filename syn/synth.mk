@@ -48,10 +48,9 @@ PNR_PINS_VER_kd_tl   = M3 M5 M7
 PNR_PINS_VER_kd_rpt  = M3 M5 M7
 
 # SETTINGS OF THE PASSED UNITS
-# kd_frame and kd_cfg keep the platform's M2 capacity for global routing and the hold repair
-# at zero, which they passed with, until they are laid out again with the shared settings.
+# kd_cfg keeps the platform's M2 capacity for global routing and the hold repair at zero,
+# which it passed with, until it passes with the shared settings.
 PNR_PASSED_VARS    = KD_M2_ADJUSTMENT=0.25 HOLD_SLACK_MARGIN=0
-PNR_VARS_kd_frame  = $(PNR_PASSED_VARS)
 PNR_VARS_kd_cfg    = $(PNR_PASSED_VARS)
 
 # The flow's own make must not see this Makefile's flags or overrides.

@@ -86,7 +86,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | per-link granted, used and wasted counters after traffic with faults | equal to the model | equal on 24 links, granted = used + wasted on every link | `make test` (`stat_counters`, `stat_read_clear`) |
 | worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing and the write-frame floor of kd_tl_part | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
 | worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +0.771 ns register to register (kd_fair slot operation to its table source register), +0.896 ns to outputs, 761,993 cells, 58 macros, 111,281 µm² | `make synth SYN_TOP=kd_top_frame` |
-| layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,123 nets routed, 0 violations, setup +554.9 ps (WC) and +863.1 ps (BC), hold +67.4 ps (WC) and +42.0 ps (BC), 2,936 cells, 370.0 µm² | `make pnr PNR_UNITS=kd_frame` |
+| layout of kd_frame, default parameters, RTL before the start sum and close taken from the shadow registers in the swap clock | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,123 nets routed, 0 violations, setup +558.9 ps (WC) and +866.1 ps (BC), hold +66.7 ps (WC) and +41.8 ps (BC), 2,936 cells, 370.0 µm² | `make pnr PNR_UNITS=kd_frame` |
 | layout of kd_cfg, 128 links, 64 ONUs, RTL before the commit defer input | as above | 12,471 nets routed, 0 violations, setup +268.9 ps (WC) and +729.0 ps (BC), hold +24.5 ps (WC) and +32.2 ps (BC), 11,220 cells, 1,406.4 µm² | `make pnr PNR_UNITS=kd_cfg` |
 | layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
 | layout of kd_gq, 16 entries | as above | 27,294 nets routed, 0 violations, setup +555.4 ps (WC) and +966.1 ps (BC), hold +62.1 ps (WC) and +34.0 ps (BC), 27,126 cells, 3,895.6 µm² | `make pnr PNR_UNITS=kd_gq` |
@@ -94,6 +94,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | layout of kd_tl, default parameters, RTL before the placement-clock `RTT_MAX` and the reclaim ageing | as above | 21,112 nets routed, 0 violations, setup +766.4 ps (WC) and +966.5 ps (BC), hold +62.8 ps (WC) and +29.5 ps (BC), 20,415 cells, 2,664.2 µm² | `make pnr PNR_UNITS=kd_tl` |
 | layout of kd_disc, 128 links, RTL before the open-window table took its tolerance and `RTT_MAX` from the placement | as above | 19,303 nets routed, 0 violations, setup +300.4 ps (WC) and +749.0 ps (BC), hold +41.8 ps (WC) and +30.1 ps (BC), 18,015 cells, 2,283.5 µm² | `make pnr PNR_UNITS=kd_disc` |
 | layout of kd_rpt, 32 links | as above | 32,108 nets routed, 0 violations, setup +504.7 ps (WC) and +900.8 ps (BC), hold +77.0 ps (WC) and +28.5 ps (BC), 31,239 cells, 4,123.4 µm² | `make pnr PNR_UNITS=kd_rpt` |
+| layout of kd_bmon, 32 links, 64-window list | as above | 34,000 nets routed, 0 violations, setup +570.1 ps (WC) and +880.6 ps (BC), hold +76.0 ps (WC) and +29.0 ps (BC), 33,398 cells, 3 macros, 5,144.6 µm² | `make pnr PNR_UNITS=kd_bmon` |
 | gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, same RTL as the whole-build synthesis | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed on the netlist in Verilator | `make gls` |
 
 The limited-mode and P2 sweeps of the reference paper's section IV.C, measured by `knee_limited` and `knee_p2` in `make test`, against the paper's equations (19) and (23) at the carried load of links 2 to 16:
@@ -144,7 +145,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus finds no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`. That case of DR-21 is shown only in the kd_frame bench.
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
-- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc and kd_rpt (kd_tl and kd_disc on RTL before this round's small changes to them), and kd_frame and kd_cfg on earlier RTL with the older route settings. kd_ctx missed hold in both attempts (best: WNS -44.4 ps after 6,268 hold buffers with a 10 um macro halo), because its clock insertion delay of about 590 ps in the core its six RAM macros set exceeds the 150 ps minimum input delay of the SDC. kd_bmon, kd_reg and kd_alloc did not finish within the session, and kd_fair was not run, because its route needs about 18 GB.
+- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc, kd_rpt, kd_bmon and kd_frame (kd_tl, kd_disc and kd_frame on RTL before this round's small changes to them), and kd_cfg on earlier RTL with the older route settings. kd_ctx missed hold in both attempts (best: WNS -44.4 ps after 6,268 hold buffers with a 10 um macro halo), because its clock insertion delay of about 590 ps in the core its six RAM macros set exceeds the 150 ps minimum input delay of the SDC. kd_reg and kd_alloc did not finish within the session, and kd_fair was not run, because its route needs about 18 GB.
 - Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing and the write-frame floor, because neither whole build is placed.
 - `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
