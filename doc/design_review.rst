@@ -69,7 +69,7 @@ of the architecture and the interface specification.
      - high
      - Every link has a base ``max(F + a, MIN_GRANT)``, the ledger reserves
        unserved bases, BASE_SUM checks ``max(F + A, MIN_GRANT)``.
-     - ``min_grant``, ``regmap``, ``ledger_binds``, ``ledger_binds_tiered``
+     - ``min_grant``, ``regmap``, ``ledger_binds_tiered`` (which runs the checks of ``ledger_binds``)
    * - DR-7
      - A serial binary search in kd_fair took about 50 clocks, took an
        operation every 33, and read a changing table.
