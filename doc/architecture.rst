@@ -1397,7 +1397,7 @@ same kd_map placement this cut the violations after the first iteration from
 25 ps margin (``HOLD_SLACK_MARGIN``), because the clock pin of a RAM macro
 arrives late and its hold time is 50 ps, and repair without margin on
 estimated wiring left kd_map 12 ps short at BC after routing. kd_frame and
-kd_cfg keep the settings they passed with.
+kd_cfg, first laid out without either setting, pass with both.
 
 Two units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps:
 

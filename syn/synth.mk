@@ -47,13 +47,6 @@ PNR_PINS_VER_kd_disc = M3 M5 M7
 PNR_PINS_VER_kd_tl   = M3 M5 M7
 PNR_PINS_VER_kd_rpt  = M3 M5 M7
 
-# SETTINGS OF THE PASSED UNITS
-# kd_frame and kd_cfg keep the platform's M2 capacity for global routing and the hold repair
-# at zero, which they passed with, until they are laid out again with the shared settings.
-PNR_PASSED_VARS    = KD_M2_ADJUSTMENT=0.25 HOLD_SLACK_MARGIN=0
-PNR_VARS_kd_frame  = $(PNR_PASSED_VARS)
-PNR_VARS_kd_cfg    = $(PNR_PASSED_VARS)
-
 # The flow's own make must not see this Makefile's flags or overrides.
 syn_flow = cd $(SYN_WORK) && env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS TMPDIR=/tmp \
            make -f $(FLOW_HOME)/Makefile \
