@@ -1429,14 +1429,13 @@ same kd_map placement this cut the violations after the first iteration from
 3,445 to 2,616 and the route then converged to zero. Hold is repaired with a
 25 ps margin (``HOLD_SLACK_MARGIN``), because the clock pin of a RAM macro
 arrives late and its hold time is 50 ps, and repair without margin on
-estimated wiring left kd_map 12 ps short at BC after routing. kd_cfg keeps
-the settings it passed with until it passes with the shared ones.
+estimated wiring left kd_map 12 ps short at BC after routing. kd_frame and
+kd_cfg, first laid out without either setting, pass with both.
 
 These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
-0 DRC violations each. kd_tl, kd_disc and kd_frame ran on RTL before the
-placement-clock ``RTT_MAX``, the reclaim ageing, the open-window changes and
-the swap-clock start sum of this round, and kd_cfg on earlier RTL with the
-platform's M2 capacity and no hold margin. The area includes the RAM macros
+0 DRC violations each. kd_tl, kd_disc and kd_frame ran on RTL before
+the placement-clock ``RTT_MAX``, the reclaim ageing, the open-window changes
+and the swap-clock start sum of this round. The area includes the RAM macros
 (kd_map 4, kd_stat 6, kd_bmon 3), and the cell count does not.
 
 .. list-table::
@@ -1525,13 +1524,13 @@ platform's M2 capacity and no hold margin. The area includes the RAM macros
      - 41.8
    * - kd_cfg
      - ``NLINK`` 128, ``NONU`` 64
-     - 11,220
-     - 1,406.4
-     - 12,471
-     - 268.9
-     - 729.0
-     - 24.5
-     - 32.2
+     - 12,024
+     - 1,463.1
+     - 13,270
+     - 317.6
+     - 748.6
+     - 53.4
+     - 30.5
 
 Cells count standard cells after routing, without fill and tap cells.
 The other units have not passed:
