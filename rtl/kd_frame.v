@@ -36,16 +36,16 @@ module kd_frame (
   wire [TW-1:0] frame_len = `KD_GP(params, `KD_GP_FRAME_LEN, 32);
   wire [TW-1:0] map_lead = `KD_GP(params, `KD_GP_MAP_LEAD, 32);
 
-  wire [TW-1:0] shadow_len = `KD_GP(gp_shadow, `KD_GP_FRAME_LEN, 32);
-  wire [TW-1:0] shadow_lead = `KD_GP(gp_shadow, `KD_GP_MAP_LEAD, 32);
+  // In the swap clock the values of the next clock come from the shadow, which the new epoch's
+  // bank receives at the same edge, so a start, time load or close in the first clock of the
+  // new epoch uses the new values.
+  wire [TW-1:0] next_len = commit_swap ? `KD_GP(gp_shadow, `KD_GP_FRAME_LEN, 32) : frame_len;
+  wire [TW-1:0] next_lead = commit_swap ? `KD_GP(gp_shadow, `KD_GP_MAP_LEAD, 32) : map_lead;
 
+  // The sum is registered to keep a second adder off the start path.
   reg [TW-1:0] first_offset_reg;  // MAP_LEAD + FRAME_LEN of the epoch in the next clock
 
-  // The sum is registered to keep a second adder off the start path. In the swap clock it is
-  // taken from the shadow, which the new epoch's bank receives at the same edge, so a start
-  // or time load in the first clock of the new epoch uses the new sum.
-  always @(posedge clk)
-    first_offset_reg <= commit_swap ? shadow_lead + shadow_len : map_lead + frame_len;
+  always @(posedge clk) first_offset_reg <= next_lead + next_len;
 
   // TIMER STATE
   reg run_reg;
@@ -115,9 +115,7 @@ module kd_frame (
     end
   end
 
-  // MAP_LEAD is taken from the shadow in the swap clock for the same reason as the start
-  // sum, so a close in the first clock of the new epoch compares with the new value.
-  always @(posedge clk) close_at_reg <= start_reg - (commit_swap ? shadow_lead : map_lead);
+  always @(posedge clk) close_at_reg <= start_reg - next_lead;
 
   // OUTPUTS
   assign ft_run = run_reg;
