@@ -88,15 +88,23 @@ synth:
 	@$(if $(filter 1,$(SYN_HIER)),awk -f syn/module_stat.awk $(syn_stat) | tee -a $(SYN_WORK)/$(syn_name)_synth.rpt)
 
 # LAYOUT OF ONE UNIT
+# PNR_STOP=grt ends a run after global routing, so that the detailed routes of large units,
+# which need 7 to 12 GB each, can be started one at a time. PNR_RESUME=1 goes on from the last
+# finished stage instead of starting clean, and is only for a run of the same RTL and settings,
+# because the flow does not see edits to included files.
+PNR_STOP   ?= finish
+PNR_RESUME ?= 0
+
 define pnr_unit
-{ echo "pnr: $(1) with $(or $(PNR_PARAMS_$(1)),default parameters)$(if $(PNR_DEFINES_$(1)), and $(PNR_DEFINES_$(1)))"; \
+{ echo "pnr: $(1) with $(or $(PNR_PARAMS_$(1)),default parameters)$(if $(PNR_DEFINES_$(1)), and $(PNR_DEFINES_$(1)))$(if $(filter 1,$(PNR_RESUME)), resumed)"; \
   rm -f $(SYN_WORK)/$(1)_pnr.rpt; \
-  $(call syn_flow,$(1)) FLOW_VARIANT=reduced clean_all > $(SYN_WORK)/$(1)_pnr.log 2>&1; \
+  $(if $(filter 1,$(PNR_RESUME)),,$(call syn_flow,$(1)) FLOW_VARIANT=reduced clean_all > $(SYN_WORK)/$(1)_pnr.log 2>&1;) \
   $(call syn_flow,$(1)) FLOW_VARIANT=reduced "VERILOG_TOP_PARAMS=$(PNR_PARAMS_$(1))" \
     "VERILOG_DEFINES=-DKD_ASAP7 $(PNR_DEFINES_$(1))" \
     $(if $(PNR_PINS_VER_$(1)),"KD_PIN_LAYERS_VER=$(PNR_PINS_VER_$(1))") \
-    $(PNR_VARS_$(1)) finish \
+    $(PNR_VARS_$(1)) $(PNR_STOP) \
     >> $(SYN_WORK)/$(1)_pnr.log 2>&1 && \
+  $(if $(filter-out finish,$(PNR_STOP)),{ echo "pnr: $(1) stopped after $(PNR_STOP)"; false; } && \)
   $(call syn_report,$(1)) FLOW_VARIANT=reduced KD_STAGE=final \
     KD_REPORT=$(SYN_WORK)/$(1)_pnr.rpt >> $(SYN_WORK)/$(1)_pnr.log 2>&1; \
   grep -E "^(worst|cells|macros|area|routed|unrouted|drc|result)" $(SYN_WORK)/$(1)_pnr.rpt 2> /dev/null; \
