@@ -104,7 +104,7 @@ define pnr_unit
     $(if $(PNR_PINS_VER_$(1)),"KD_PIN_LAYERS_VER=$(PNR_PINS_VER_$(1))") \
     $(PNR_VARS_$(1)) $(PNR_STOP) \
     >> $(SYN_WORK)/$(1)_pnr.log 2>&1 && \
-  $(if $(filter-out finish,$(PNR_STOP)),{ echo "pnr: $(1) stopped after $(PNR_STOP)"; false; } && \)
+  $(if $(filter-out finish,$(PNR_STOP)),{ echo "pnr: $(1) stopped after $(PNR_STOP)"; false; } &&) \
   $(call syn_report,$(1)) FLOW_VARIANT=reduced KD_STAGE=final \
     KD_REPORT=$(SYN_WORK)/$(1)_pnr.rpt >> $(SYN_WORK)/$(1)_pnr.log 2>&1; \
   grep -E "^(worst|cells|macros|area|routed|unrouted|drc|result)" $(SYN_WORK)/$(1)_pnr.rpt 2> /dev/null; \
