@@ -1216,6 +1216,12 @@ its link only against the back-half stages and the other table requests in
 the front stages. Every other request keeps the rule of one request per link
 between the table reads and the dynamic word write.
 
+The table requests cannot start before the swap, because requests of the old
+epoch ahead of the held request may still be in the level table and the new
+values can be read only after the swap. Only the choice of links, made during
+validation, overlaps the wait for the cycle boundary, so the first table
+request leaves in the second clock after the swap.
+
 In normal traffic a commit lands at the first cycle boundary after
 validation, well within the two polling cycles that the requirements allow.
 The price is the hold of the commit-point request while kd_fair takes the

@@ -33,7 +33,8 @@ until the first rising edge of ``clk`` at which ``rst_n`` is sampled high.
 
 After reset:
 
-* every register holds its reset value, ``CTRL.ENABLE`` is 0 and the epoch is 0,
+* every register holds its reset value, and ``CTRL.ENABLE`` and the epoch
+  are 0,
 * the local time ``now`` is 0,
 * every link is FREE with no token, no pending re-poll and serial 0,
 * no ONU is blocked, every counter is 0, both FIFOs are empty,
@@ -103,18 +104,17 @@ Ports
 The polling-build top ``kd_top_poll`` has the parameters ``NLINK`` (256),
 ``NONU`` (128) and ``GQ_DEPTH`` (32), and has no ``m_map`` port. The
 framed-build top ``kd_top_frame`` has ``NLINK`` and ``NONU`` and has no
-``m_gate`` port. The shipped values are the ones
-specified here. Smaller values serve the layout runs only, and ``NLINK`` must
-then be a multiple of 16.
+``m_gate`` port. The values in parentheses are the shipped ones. Smaller
+values serve the layout runs only, and ``NLINK`` must then be a multiple of 16.
 
 The streams follow AXI4-Stream. A record whose ``tvalid`` is high keeps its
 data until ``tready`` is seen high, and ``tvalid`` never falls without a
 transfer.
 
 The MAC may hold ``m_gate_tready`` or ``m_map_tready`` low for at most
-``KD_GATE_STALL_MAX`` (128) clocks in a row. The register ``MAC_MARGIN`` must cover that time plus
-the MAC's own framing delay, because a GATE record that is already presented
-is never withdrawn, even when its transmit deadline passes.
+``KD_GATE_STALL_MAX`` (128) clocks in a row. ``MAC_MARGIN`` must cover that
+time plus the MAC's own framing delay, because a GATE record that is already
+presented is never withdrawn, even when its transmit deadline passes.
 
 Records
 -------
@@ -407,9 +407,7 @@ awaiting the window it names, and then replaces the window entry. When both
 are set in one clock, CANCEL wins. ONU unblock, time load and setting
 ``CTRL.ENABLE`` set the START bit of every link at once, and the acceptance
 rule drops those that do not apply. When a link has both entries pending,
-the window entry is served first. A dropped START is not counted. A re-poll
-never changes the stored RTT. A RETIRE or START that goes to allocation sets
-the stored demand to zero, and a CANCEL leaves it.
+the window entry is served first. A re-poll never changes the stored RTT.
 
 The intake issues pending re-polls only while ``CTRL.ENABLE`` is 1. A
 re-poll issued before ``CTRL.ENABLE`` falls is decided as usual, and one left
@@ -424,8 +422,8 @@ grant) and a write of ``CTRL.ENABLE = 0`` with response clock ``b``:
 * if ``b >= s + 3`` and the intake holds no other request in clocks ``s``
   to ``s + 2`` (no REPORT in its input register or on its way to allocation,
   no other pending re-poll, no table request and no commit in progress), the
-  entry is issued in clock ``s + 2`` and decided, so an accepted RETIRE or
-  CANCEL moves ``REPOLL``,
+  entry is issued in clock ``s + 2`` and decided, and an accepted RETIRE or
+  CANCEL counts in ``REPOLL``,
 * if ``b >= s + 3`` and the intake is busy, the entry is issued in turn
   (Intake) and can still be left pending.
 
@@ -442,11 +440,9 @@ links round-robin. A REPORT whose link is already served in the current
 polling cycle, and which would therefore open a new one, waits in the input
 register while ``CTRL.ENABLE`` is 1 and any active link that is not yet
 served has a pending re-poll. A cycle therefore never opens ahead of a
-re-poll that can be served. Without this rule, the 256 re-polls released
-together by the rise of ``CTRL.ENABLE`` after every window has retired would
-take several cycles to serve, because REPORTs of the first links served keep
-opening new ones. The wait ends when ``CTRL.ENABLE`` falls, because pending
-re-polls are not served then.
+re-poll that can be served, which matters when the rise of ``CTRL.ENABLE``
+releases the re-polls of every link together. The wait ends when
+``CTRL.ENABLE`` falls, because pending re-polls are not served then.
 
 Records on ``s_rpt`` are handled by type. A REGISTER_REQ or REGISTER_ACK goes
 to discovery and ranging. A record of any other type, or a REPORT whose link
@@ -458,9 +454,8 @@ transferred while it is 1 is checked and decided as below, also when
 ``CTRL.ENABLE`` falls while the REPORT waits in the input register or in the
 stages behind it. A transfer in the response clock of a write of ``CTRL``
 (Re-polls) or later is judged with the written value, and a transfer before
-that clock with the previous value. The B handshake cannot come before the
-response clock, so every transfer from the handshake on sees the written
-value.
+that clock with the previous value. Every transfer from the B handshake on
+therefore sees the written value.
 
 A REPORT is checked in this order, and the first failing check drops it and
 increments the named counter:
@@ -485,30 +480,29 @@ increments the named counter:
 The state, token and window checks use the link's state in the clock in
 which the intake decides the REPORT, not in the clock in which it read the
 link's tables. The awaiting bit and the outstanding window are taken together
-from that state, and the counter follows it: a link that is not awaiting gives
-``DROP_TOKEN``, and an awaiting link whose window does not contain the receive
-time gives ``DROP_WINDOW``. A window counts from the clock in which it is
-placed. When a window is placed between the table read and the decision, the
-intake reads the window again before it decides, which delays that REPORT by
-4 clocks. Every REPORT whose ``s_rpt`` transfer comes after the
-window's GATE record (or map entry) was first presented is therefore judged
-against that window.
+from that state. A link that is not awaiting gives ``DROP_TOKEN``, and an
+awaiting link whose window does not contain the receive time gives
+``DROP_WINDOW``. A window counts from the clock in which it is placed. A
+REPORT whose link gets a window between the table read and the decision is
+decided 4 clocks later than usual. Every REPORT whose ``s_rpt`` transfer
+comes after the window's GATE record (or map entry) was first presented is
+therefore judged against that window.
 
 The window check uses the ``RX_TOLERANCE`` active in the clock in which the
 intake decides the REPORT, not the window's tolerance ``T`` (Burst
-monitoring). It does not depend on the window spacing. After a commit that
-lowers ``RX_TOLERANCE``, a REPORT that arrives near the edge of a window
-placed before the commit can thus be dropped as ``DROP_WINDOW`` while the
-burst monitor judges its burst on time with the old ``T``. The link then
-continues through the RETIRE re-poll of that window.
+monitoring), and it does not depend on the window spacing. After a commit
+that lowers ``RX_TOLERANCE``, a REPORT near the edge of a window placed before
+the commit can be dropped as ``DROP_WINDOW`` while the burst monitor judges
+its burst on time with the old ``T``. The link then continues through the
+RETIRE re-poll of that window.
 
 A re-poll is checked the same way with the table of the previous section.
 A RETIRE or CANCEL for a link that is not ACTIVE, DRAINING or QUARANTINED is
 dropped as ``DROP_STATE``, and one whose token rule fails as ``DROP_STALE``.
 A RETIRE or CANCEL for a DRAINING or QUARANTINED link, or for an ACTIVE link
 whose ONU is blocked, closes its token without a grant, so the link restarts
-cleanly with the START that follows its unblock or its reranging. A START for a
-link that is not active, or whose token rule fails, is dropped without being
+cleanly with the START that follows its unblock or its reranging. A START for
+a link that is not active, or whose token rule fails, is dropped without being
 counted.
 
 The queue length in bytes converts to quanta as
@@ -524,9 +518,9 @@ Polling cycle
 The intake keeps a served bit per link and a 16-bit cycle number. A request
 that is accepted and goes to allocation opens a new cycle if its link's
 served bit is set: the cycle number increments, every served bit clears and
-the link's bit is set. Otherwise it sets its link's served bit. The request released at a commit
-point always opens a new cycle, even when its re-check drains or drops it, so
-no polling cycle spans two epochs. Each request
+the link's bit is set. Otherwise it sets its link's served bit. The request
+released at a commit point always opens a new cycle, even when its re-check
+drains or drops it, so no polling cycle spans two epochs. Each request
 carries its cycle number, whether it opened the cycle, the epoch current when
 it was accepted, and the number of active links other than its own whose
 served bit is clear after its own update.
@@ -636,12 +630,12 @@ is subtracted from ``U``.
 A grant of zero still opens a window for the REPORT, which is the minimum
 report grant.
 
-The commit checks below make the ledger non-binding in steady state: in
-limited mode the sum of ``max(GMAX, MIN_GRANT)`` over enabled links is at most
-``B``, and in the other modes the level is computed over ``B`` less every base.
-In weighted and tiered modes the carries can still lift the shares of one
-cycle above ``X`` by less than 1 TQ per link, so the ledger may trim the
-last grants of a cycle by that much. The reserve keeps every base whole.
+The commit checks keep the ledger from binding in steady state. In limited
+mode the sum of ``max(GMAX, MIN_GRANT)`` over enabled links is at most ``B``,
+and in the other modes the level is computed over ``B`` less every base. In
+weighted and tiered modes the carries can still lift the shares of one cycle
+above ``X`` by less than 1 TQ per link, so the ledger may trim the last grants
+of a cycle by that much. The reserve keeps every base whole.
 
 Bundling. A grant is a bundle candidate when the previous grant that left
 allocation went to the same ONU.
@@ -659,12 +653,11 @@ registers ``laser_on``, ``sync``, ``report`` (r), ``laser_off`` and ``guard``
 * ``E = S + laser_on + sync + G + report``,
 * ``SEI = E + laser_off + guard``.
 
-``GATE_LEAD`` turns the rule of Table I of the reference paper into
-hardware: ``now`` in the paper's rule is the earliest time the GATE can leave
-the OLT. The placement clock is the clock in which the timeline takes the
-request, or the clock in which it takes it up again after a lookahead wait or
-a time load. A leader counts as presented if its GATE entered the output
-register in or before that clock.
+``t`` stands for ``now`` in the rule of Table I of the reference paper, which
+is the earliest time the GATE can leave the OLT. The placement clock is the
+clock in which the timeline takes the request, or the clock in which it takes
+it up again after a lookahead wait or a time load. A leader counts as presented
+if its GATE entered the output register in or before that clock.
 
 Spacing bound. Every window is judged by the burst monitor with the
 ``RX_TOLERANCE`` active in its placement clock, its tolerance ``T``, which
@@ -683,8 +676,7 @@ longer held, takes its ``E + T``. Every placed window of every type
 counts, and in the framed build every part of a split window counts as a
 window of its own, because each part is its own list entry. A window that is
 later cancelled stays counted, and a reclaim does not remove the reclaimed
-window's reach, so the bound after a reclaim can only be stricter than the
-list needs. With ``R_old`` the reach of the oldest of the eight,
+window's reach. With ``R_old`` the reach of the oldest of the eight,
 
 * ``B = R_old + RX_TOLERANCE + 1``, compared wrap-safe,
 
@@ -694,11 +686,11 @@ no bound, and the rules below read as if ``B`` were absent. Every window
 (leader, follower, ranging, discovery) and every part of a split window
 starts at or after ``B``.
 
-With ``T_m`` the tolerance of window ``m``, the window eight or more
+With ``T_m`` the tolerance of window ``m``, every window ``m`` eight or more
 places after window ``n`` of the list therefore has ``S_m - T_m`` later than
-``E_n + T_n``: no receive time up to ``E_n + T_n`` lies in the span
-``[S_m - T_m, E_m + T_m]`` of window ``m``. This is what the burst
-monitor needs (Burst monitoring), and it holds for every mix of values, so
+``E_n + T_n``, so no receive time up to ``E_n + T_n`` lies in the span
+``[S_m - T_m, E_m + T_m]`` of window ``m``. The burst monitor relies on this
+spacing rule (Burst monitoring). It holds for every mix of tolerances, so
 windows placed before and after a commit that raises or lowers
 ``RX_TOLERANCE`` keep it without waiting for any window to retire. With one
 value throughout, ``B`` is ``E_old + 2 * RX_TOLERANCE + 1``.
@@ -741,9 +733,9 @@ own deadline too, so a stall that lets the leader leave at its deadline does
 not cancel the follower alone.
 
 Lookahead. When the timeline set the start (``S = SEI`` or ``S = B`` for a
-leader or ``S = E_tail`` for a follower, rather than ``t + RTT_i``) and ``S - now``
-exceeds ``LOOKAHEAD``, the grant waits until time has advanced far enough.
-A start set by ``t + RTT_i`` never waits.
+leader or ``S = E_tail`` for a follower, rather than ``t + RTT_i``) and
+``S - now`` exceeds ``LOOKAHEAD``, the grant waits until time has advanced far
+enough. A start set by ``t + RTT_i`` never waits.
 
 SEI follows ``now``. Whenever SEI is earlier than ``now`` it is set to
 ``now``. The tail (the last window's ONU, end and bundle leader) is forgotten
@@ -767,28 +759,33 @@ the last window, so a later cancellation of the window before it leaves idle
 time.
 
 Time load. A clock with ``mpcp_load`` high sets ``now`` to
-``mpcp_load_time`` and restarts polling. SEI keeps its distance ahead of
-``now``: it becomes ``mpcp_load_time + max(0, SEI - now)``, where SEI and
-``now`` are the values from before the load and the difference is taken as a
-signed number. The tail, the saved state and the reaches held for the spacing
-bound are forgotten, every GATE record not yet presented is
-discarded without a cancellation, every link's awaiting token is cleared, the
-burst monitor forgets its expected windows without counting misses, and every
-link gets a START re-poll. Requests already accepted (busy links) are placed
-on the new timeline, including a window that the timeline had placed but not
-yet announced to the burst monitor at the load, which is placed again. A
-window already announced is dropped with the queue, and its link restarts
-through its START re-poll. REGISTER and DEREGISTER records are not GATE
-records and stay queued in their order, each taking the new ``now`` as its
-deadline. ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is
-set. A record already presented on ``m_gate`` still leaves.
+``mpcp_load_time`` and restarts polling. SEI becomes
+``mpcp_load_time + max(0, SEI - now)``, with SEI and ``now`` from before the
+load and the difference taken as a signed number, so SEI keeps its distance
+ahead of ``now``. At the load:
+
+* the tail, the saved state and the reaches held for the spacing bound are
+  forgotten,
+* every GATE record not yet presented is discarded without a cancellation,
+  and a record already presented on ``m_gate`` still leaves,
+* REGISTER and DEREGISTER records stay queued in their order, each taking the
+  new ``now`` as its deadline,
+* every link's awaiting token is cleared, and every link gets a START
+  re-poll,
+* the burst monitor forgets its expected windows without counting misses,
+* ``TIME_LOAD`` increments and ``IRQ_STATUS.TIME_LOAD`` is set.
+
+Requests already accepted (busy links) are placed on the new timeline,
+including a window that the timeline had placed but not yet announced to the
+burst monitor at the load, which is placed again. A window already announced
+is dropped with the queue, and its link restarts through its START re-poll.
 
 Because SEI is carried, every window placed before a load stays earlier in
 physical time than every window placed after it, in both builds. This holds
 for every type of window (GATE, ranging, discovery), whether it was presented,
 discarded or placed again after the load, and for every part of a split
 window. A load that moves time backwards by less than the old SEI's distance
-ahead thus costs no overlap with the bursts already on their way.
+ahead therefore causes no overlap with the bursts already on their way.
 
 Ranging and discovery windows are placed by the same rule as leaders, with
 the round-trip time and grant given in their sections below. REGISTER and
@@ -804,11 +801,11 @@ its deadline is earlier than ``now``, it is cancelled instead: it is never
 sent, ``GATE_CANCEL`` increments, ``IRQ_STATUS.DEADLINE`` is set, the timeline
 is told to reclaim it, the ledger is credited with its grant if its cycle is
 current, the burst monitor marks its window cancelled, and the link gets a
-CANCEL re-poll with the window's serial. REGISTER and DEREGISTER records have
-a deadline of the ``now`` at which the timeline took them and are never
-cancelled. Deadlines of records that have left need not rise, because a
-record placed later with a longer RTT can have an earlier deadline than one
-already sent. A full queue stops the timeline. ``GATE_SENT`` counts records that leave.
+CANCEL re-poll with the window's serial. REGISTER and DEREGISTER records have a
+deadline of the ``now`` at which the timeline took them and are never
+cancelled. Deadlines of records that have left need not rise, because a record
+placed later with a longer RTT can have an earlier deadline than one already
+sent. A full queue stops the timeline. ``GATE_SENT`` counts records that leave.
 
 Frames and maps (framed build)
 ------------------------------
@@ -888,23 +885,23 @@ Every part thus ends where its data ends, and its data quanta are
 last data quanta but has no room for the report ends before ``X``, and the
 last part then carries only the report.
 
-A first part that does not fit as the last part and would carry no data
-quantum (``d`` is zero or ``X - S <= h``) starts at ``X`` instead, as a
-leader. A follower moved this way starts at SEI when SEI is later. A later
-part that starts at ``B``, not on a frame start, does not fit as the last
-part and would carry no data quantum starts at ``X`` instead in the same way, with ``h = laser_on + sync``. A part that starts on a frame start
-and would still carry no data quantum becomes the last part, however long it
-is, so that placement always ends. Every part passes step 3 for its own
-frame, and a part moved by step 3 starts at the next frame start with
-``h = laser_on + sync``. A follower moved by step 3 starts at SEI instead
-when SEI is later, so that its tail keeps its laser-off and guard time. A
-later part whose start is before ``F_C`` (its frame closed before the part
-was placed and its map is on its way) starts at ``F_C`` as a continued part.
-Every move in this section is to a later start, so every part keeps the
-bound it was given. SEI becomes the last part's end plus
-``laser_off + guard``. Each split window counts one ``FRAME_SPLIT``, and its
-parts carry the more and continued flags. The link's window for the REPORT
-check runs from the first part's start to the last part's end.
+A first part that does not fit as the last part and would carry no data quantum
+(``d`` is zero or ``X - S <= h``) starts at ``X`` instead, as a leader. A
+follower moved this way starts at SEI when SEI is later. A later part that
+starts at ``B``, not on a frame start, does not fit as the last part and would
+carry no data quantum starts at ``X`` instead in the same way, with
+``h = laser_on + sync``. A part that starts on a frame start and would still
+carry no data quantum becomes the last part, however long it is, so that
+placement always ends. Every part passes step 3 for its own frame, and a part
+moved by step 3 starts at the next frame start with ``h = laser_on + sync``. A
+follower moved by step 3 starts at SEI instead when SEI is later, so that its
+tail keeps its laser-off and guard time. A later part whose start is before
+``F_C`` (its frame closed before the part was placed and its map is on its way)
+starts at ``F_C`` as a continued part. Every move in this section is to a later
+start, so every part keeps the bound it was given. SEI becomes the last part's
+end plus ``laser_off + guard``. Each split window counts one ``FRAME_SPLIT``,
+and its parts carry the more and continued flags. The link's window for the
+REPORT check runs from the first part's start to the last part's end.
 
 SEI moves up as each part is handed to the map builder, to that part's end
 plus ``laser_off + guard``, so that a time load in the middle of a split
@@ -931,8 +928,7 @@ of the last part handed over, or from C when that frame has closed. From the
 clock in which a part enters the search to the decision on its frame takes at
 most ``KD_TL_SEARCH_MAX`` (100) clocks, whatever the distance in frames. The
 search starts again, once for each, when the frame under test closes or a
-committed ``FRAME_LEN`` change reaches the frame grid during the search. The
-polling build has no frame search.
+committed ``FRAME_LEN`` change reaches the frame grid during the search.
 
 Nothing is cancelled in this build and the timeline never reclaims a window,
 because there is no deadline per window and every window placed is sent in
@@ -964,22 +960,18 @@ clock in which the header is presented and with the ``RTT_MAX`` and
 ``MAC_MARGIN`` of the close. An ONU leaves idle a window that it can no
 longer reach, and the burst monitor retires that window as missed.
 
-A time load discards every window not yet in a map of which a record has
-been presented, and every closed map of which no record has been presented,
-without counting anything. A map whose header was presented is still sent
-whole. REGISTER and DEREGISTER records in the queue are kept and go with the
-next map, and so are those a discarded map held, in their order, because a
-lost DEREGISTER leaves its ONU holding the LLID. The burst monitor forgets the discarded windows as in the polling
-build. Windows placed after the load start at or after the SEI carried
-through it (Grant timeline), so they never meet a window of a map sent before
-the load.
+A time load discards every window not yet in a map of which a record has been
+presented, and every closed map of which no record has been presented, without
+counting anything. A map whose header was presented is still sent whole.
+REGISTER and DEREGISTER records in the queue are kept and go with the next map,
+and so are those a discarded map held, in their order, because a lost
+DEREGISTER leaves its ONU holding the LLID. The burst monitor forgets the
+discarded windows as in the polling build. Windows placed after the load start
+at or after the SEI carried through it (Grant timeline), so they never meet a
+window of a map sent before the load.
 
-In the framed build a commit also fails when ``MAP_LEAD`` is less than
-``RTT_MAX + MAC_MARGIN + 16`` (cause 11, ``KD_CE_MAP_LEAD``), the 16 TQ
-covering a late close, or ``FRAME_LEN`` is below ``KD_FRAME_LEN_MIN`` (1024,
-cause 12, ``KD_CE_FRAME_LEN``). These two checks come after LOOKAHEAD in the
-order of validation, MAP_LEAD first, so a commit that fails an earlier check
-reports the earlier cause. The polling build never reports them.
+The framed build adds two causes to commit validation (Configuration and
+commit).
 
 Registration and ranging
 ------------------------
@@ -1014,14 +1006,15 @@ the timeline, or in the clock in which the timeline takes it, holds none.
 A REGISTER_ACK for the link is valid when its LLID matches, its NACK bit is
 clear, its receive time lies in ``[S, E + RX_TOLERANCE]`` of the ranging
 window and ``m = receive time - timestamp`` lies in
-``[RTT_MIN, RTT_MAX]``. This check uses the frozen ``RX_TOLERANCE`` of the
-attempt. The burst monitor judges the ranging window's segment with the
-window's ``T`` (Burst monitoring), which differs from the frozen value
-when a commit lands between the REGISTER record and the placement of the
-ranging window. A ranging link is not ACTIVE, so that judgement changes no
-miss count. The link's RTT becomes ``m``, its last demand zero,
-it becomes ACTIVE, a RANGED event is queued (info: ``m``), ``RANGE_OK``
-increments, and the link gets a START re-poll.
+``[RTT_MIN, RTT_MAX]``. On a valid REGISTER_ACK the link's RTT becomes ``m``,
+its last demand zero, it becomes ACTIVE, a RANGED event is queued (info:
+``m``), ``RANGE_OK`` increments, and the link gets a START re-poll.
+
+The REGISTER_ACK check uses the frozen ``RX_TOLERANCE`` of the attempt. The
+burst monitor judges the ranging window's segment with the window's ``T``
+(Burst monitoring), which differs from the frozen value when a commit lands
+between the REGISTER record and the placement of the ranging window. A
+ranging link is not ACTIVE, so that judgement changes no miss count.
 
 An attempt fails on an invalid REGISTER_ACK or when ``now`` passes
 ``E + MISS_TIMEOUT`` without one. The next attempt starts after a random
@@ -1035,13 +1028,11 @@ FIFO with its MAC address, the measured ``receive time - timestamp``
 saturated to 16 bits, and its receive time. When the FIFO is full the entry
 is lost, ``REGF_OVF`` increments and ``IRQ_STATUS.OVERFLOW`` is set.
 
-When a drain completes, a DEREGISTER record is sent for the link. While
-``CTRL.ENABLE`` is 0, a link whose drain has finished stays DRAINING until
-its DEREGISTER can be sent. When
-ranging gives up, a DEREGISTER record is sent for the link before it becomes
-FREE, so an ONU that did register but whose REGISTER_ACK was lost releases
-the LLID. A waiting DEREGISTER is sent before any new ranging attempt starts,
-so a link's DEREGISTER always leaves before its next REGISTER.
+When ranging gives up, a DEREGISTER record is sent for the link before it
+becomes FREE, so an ONU that did register but whose REGISTER_ACK was lost
+releases the LLID. A waiting DEREGISTER is sent before any new ranging
+attempt starts, so a link's DEREGISTER always leaves before its next
+REGISTER.
 
 A REGISTER_ACK that arrives before the ranging window has been placed is
 ignored. A time load fails the current attempt, also a load of the value
@@ -1050,9 +1041,6 @@ ignored. A time load fails the current attempt, also a load of the value
 already on their way finish. Software must not give an LLID to another ONU
 within the MPCP registration timeout of the ONU that last held it, because a
 lost DEREGISTER leaves that ONU holding the LLID until it times out.
-
-Discovery windows, collision handling and reranging after quarantine are
-specified in their own sections below.
 
 Configuration and commit
 ------------------------
@@ -1114,8 +1102,16 @@ in which case it is ignored. The commit proceeds as follows.
           ``laser_on + sync + report + laser_off + guard``, plus, when
           ``DISC_PERIOD`` is not zero, ``RTT_MAX - RTT_MIN + DISC_OH +
           DISC_SPREAD``
+      * - MAP_LEAD
+        - 11
+        - framed build and ``MAP_LEAD < RTT_MAX + MAC_MARGIN + 16``, the
+          16 TQ covering a late close (``KD_CE_MAP_LEAD``)
+      * - FRAME_LEN
+        - 12
+        - framed build and ``FRAME_LEN`` below ``KD_FRAME_LEN_MIN`` (1024)
+          (``KD_CE_FRAME_LEN``)
 
-   All sums are exact.
+   All sums are exact. The polling build never reports causes 11 and 12.
 
 #. The commit is pending until the intake reaches a cycle boundary. The
    intake holds the next request that would open a new cycle, or it is idle
@@ -1158,10 +1154,9 @@ reads 1 until the write is done.
 A removed link drains. A DRAINING link takes no new grant. Its REPORT or
 re-poll closes its token. Once it holds no token, no request and no pending
 re-poll, it becomes FREE, a DRAIN_DONE event is queued, ``DRAIN_DONE``
-increments and a DEREGISTER record is sent.
-
-Software unblocks an ONU by writing its index to ``ONU_UNBLOCK``. Every link
-then gets a START re-poll, which restarts the links of that ONU.
+increments and a DEREGISTER record is sent. While ``CTRL.ENABLE`` is 0, a
+link whose drain has finished stays DRAINING until its DEREGISTER can be
+sent.
 
 Burst monitoring
 ----------------
@@ -1257,17 +1252,13 @@ Some cases need a closer rule:
   ``T`` early or late for one of them is still counted early or
   late.
 * A window whose span holds ``bs`` is always among the windows judged,
-  because the timeline keeps the spacing rule (Grant timeline, Spacing
-  bound): for every window ``n`` of the list, every window ``m`` eight or
-  more places after it has ``S_m - T_m`` later than ``E_n + T_n``, so no
-  segment within reach of the cursor window lies in the span of a window
-  eight or more places after it. This holds across commits that raise or
-  lower ``RX_TOLERANCE``, with windows of both values in the list.
-* Within that bound, windows closer together than their ``T`` do not
-  disturb each other. When one of them is missing, a segment that is on time for another is
-  judged against that window (``BURST_OK``, the miss count clears), and the
-  missing window retires with ``BURST_MISS`` and one miss. Neither raises a
-  rogue alarm.
+  because of the spacing rule (Grant timeline, Spacing bound), also with
+  windows of two tolerances in the list.
+* Within that bound, windows closer together than their ``T`` do not disturb
+  each other. When one of them is missing, a segment that is on time for
+  another is judged against that window (``BURST_OK``, the miss count clears),
+  and the missing window retires with ``BURST_MISS`` and one miss. Neither
+  raises a rogue alarm.
 * A link index that is not below the number of links counts as undecoded.
 * After a time load, a segment that matches no window and begins before the
   start of the first window placed after the load is ignored, because it
@@ -1277,26 +1268,26 @@ Some cases need a closer rule:
   counting anything. ``s_burst_tready`` is low in the clock of the load and
   the clock after it.
 
-Retirement. A window retires when ``now`` passes ``E + MISS_TIMEOUT``.
-Windows retire in list order, one at a time between segments, so when many
-short windows end together a retirement can come some tens of clocks late,
-and a segment taken in that time is judged before it. A GATE window that was not cancelled gives its
-link a RETIRE re-poll with the window's serial, whatever its outcome. When the
-link no longer awaits that window (its REPORT was accepted), the re-poll is not
-stored, as stated under Re-polls, so it is neither served nor counted. A GATE window
-that no segment matched counts ``BURST_MISS`` and one miss. Ranging and
-discovery windows retire without a re-poll or a miss, because the ranging
-unit times out its own windows. A cancelled window retires silently.
+Retirement. A window retires when ``now`` passes ``E + MISS_TIMEOUT``. Windows
+retire in list order, one at a time between segments, so when many short
+windows end together a retirement can come some tens of clocks late, and a
+segment taken in that time is judged before it. A GATE window that was not
+cancelled gives its link a RETIRE re-poll with the window's serial, whatever
+its outcome. When the link no longer awaits that window (its REPORT was
+accepted), the re-poll is not stored (Re-polls), so it is neither served nor
+counted. A GATE window that no segment matched counts ``BURST_MISS`` and one
+miss. Ranging and discovery windows retire without a re-poll or a miss, because
+the ranging unit times out its own windows. A cancelled window retires
+silently.
 
-Misses. Each link has an 8-bit miss count, cleared when the link enters
-ACTIVE and by every on-time segment. Each miss increments it, saturating.
-When a miss makes it exceed ``MISS_LIMIT`` while the link is ACTIVE, the
-link becomes QUARANTINED, ``MISS_QUAR`` increments, a MISS_QUAR event is
-queued (info: the miss count) and ``IRQ_STATUS.QUARANTINE`` is set. With
+Misses. Each link has an 8-bit miss count, cleared when the link enters ACTIVE
+and by every on-time segment. Each miss increments it, saturating. When a miss
+makes it exceed ``MISS_LIMIT`` while the link is ACTIVE, the link becomes
+QUARANTINED, ``MISS_QUAR`` increments, a MISS_QUAR event is queued (info: the
+miss count) and ``IRQ_STATUS.QUARANTINE`` is set. The link's token then
+closes through its RETIRE re-poll, and the ranging unit reranges it. With
 ``MISS_LIMIT`` at 255 the count stays at 255 and never exceeds it, so misses
-never quarantine the link. The
-link's token then closes through its RETIRE re-poll, and the ranging unit
-reranges it.
+never quarantine the link.
 
 Blocking. A blocked ONU gets no grant. The intake treats its links as not
 active, so their REPORTs are dropped as ``DROP_STATE`` and their windows
@@ -1307,10 +1298,6 @@ presented still leaves. Software clears the block by writing
 ``ONU_UNBLOCK``, and every link then gets a START re-poll. When a rogue alarm
 blocks an ONU in the clock in which software unblocks it, the ONU stays
 blocked.
-
-Window use. When a GATE window is matched, its used and wasted quanta go to
-the statistics unit, and a GATE window that retires unmatched and not
-cancelled sends its whole grant as wasted, as stated under Statistics.
 
 Discovery
 ---------
@@ -1355,16 +1342,16 @@ finds a free entry, and no commit check bounds ``DISC_PERIOD`` against the
 table.
 
 A REGISTER_REQ whose receive time is earlier than its timestamp is dropped as
-``DROP_MALF``, because its round-trip time would be negative. This check
-comes first. Otherwise the REGISTER_REQ is taken when its receive time lies
-in ``[S, E + RX_TOLERANCE]`` of any window in the table, and while
-``DISC_PERIOD`` is zero it is always taken. A REGISTER_REQ that is not taken
-is dropped as ``DROP_WINDOW``, also when the table is empty. A window is
-seen by every REGISTER_REQ whose ``s_rpt`` transfer comes while ``now`` is at least 4 TQ before its
-``E + RX_TOLERANCE + RTT_MAX``, and by none whose transfer comes 8 clocks or
-more after ``now`` has passed it. Every REGISTER_REQ counts ``REG_REQ``. A
-taken REGISTER_REQ is pushed into the registration FIFO as stated under
-Registration and ranging.
+``DROP_MALF``, because its round-trip time would be negative. This check comes
+first. Otherwise the REGISTER_REQ is taken when its receive time lies in
+``[S, E + RX_TOLERANCE]`` of any window in the table, and while ``DISC_PERIOD``
+is zero it is always taken. A REGISTER_REQ that is not taken is dropped as
+``DROP_WINDOW``, also when the table is empty. A window is seen by every
+REGISTER_REQ whose ``s_rpt`` transfer comes while ``now`` is at least 4 TQ
+before its ``E + RX_TOLERANCE + RTT_MAX``, and by none whose transfer comes 8
+clocks or more after ``now`` has passed it. Every REGISTER_REQ counts
+``REG_REQ``. A taken REGISTER_REQ is pushed into the registration FIFO as
+stated under Registration and ranging.
 
 Two ONUs that answer one discovery window can collide. The receiver then
 reports a segment with status collision or errored, the burst monitor counts
@@ -1372,14 +1359,13 @@ reports a segment with status collision or errored, the burst monitor counts
 ``k * DISC_PERIOD`` TQ later than it would have, with ``k`` from 1 to 4 taken
 from two bits of the 16-bit LFSR. Only the first collision reported after a
 request counts. If the next request has already started when it is reported,
-the request after it is delayed instead. ONUs apply their own random skip
-count, so every ONU registers after a few windows.
+the request after it is delayed instead.
 
 A commit that lands while a discovery window is placed neither moves nor
 drops it, nor changes its entry in the table, and the window period
-continues from the previous request. When
-the commit changes ``DISC_PERIOD``, the next window is requested the new
-period after the previous request.
+continues from the previous request. When the commit changes
+``DISC_PERIOD``, the next window is requested the new period after the
+previous request.
 
 Reranging
 ---------
@@ -2102,28 +2088,26 @@ Requests that meet
 Latency and throughput
 ----------------------
 
-The target is the one of the requirements: with 256 active links, each
-REPORT yields its GATE record within 96 clocks, and the design sustains one
-REPORT every 32 clocks. The latency runs from the REPORT's ``s_rpt``
-transfer to the first clock in which its GATE record is presented on
-``m_gate``, in every mode, with REPORTs arriving at one every 32 clocks on
-average and at most two within any 16 clocks. The intake accepts a record at
-least every 16 clocks, and the level table accepts a granting request at
-least every 24 clocks.
+With 256 active links, each REPORT yields its GATE record within 96 clocks, and
+the block sustains one REPORT every 32 clocks. The latency runs from the
+REPORT's ``s_rpt`` transfer to the first clock in which its GATE record is
+presented on ``m_gate``, in every mode, with REPORTs arriving at one every 32
+clocks on average and at most two within any 16 clocks. The intake accepts a
+record at least every 16 clocks, and the level table accepts a granting request
+at least every 24 clocks.
 
-Two things hold a GATE by design, and a GATE delayed by them is outside the
-figure:
+A GATE delayed by either of these is outside the figure:
 
 * backpressure on ``m_gate`` (``m_gate_tready`` low),
 * a grant held by the lookahead limit.
 
-Two cases miss the figure. The first is a restart: a REPORT that waits in
-the intake for the re-polls of unserved links (Intake), and every REPORT
-behind it, can take longer than 96 clocks. The second is a commit in weighted
-or tiered mode that changes more than a few keys, because the held request and
-the REPORTs behind it wait for the table requests as follows. In limited mode
-the target holds for REPORTs that arrive during a commit, whatever the number
-of keys the commit changes.
+Two cases miss the figure. After a restart, a REPORT that waits in the
+intake for the re-polls of unserved links (Intake), and every REPORT behind
+it, can take longer than 96 clocks. In weighted or tiered mode, a commit that
+changes more than a few keys holds the commit-point request and the REPORTs
+behind it while the table requests are sent, as described below. In limited
+mode the target holds for REPORTs that arrive during a commit, whatever the
+number of keys the commit changes.
 
 At a commit point in weighted or tiered mode, the held request waits while
 the intake sends the commit's table requests, one for each of the ``n``
@@ -2137,24 +2121,16 @@ into a pipeline that is otherwise idle, so its GATE follows its ``s_rpt``
 transfer by the normal latency plus the wait for the cycle boundary and the
 hold, which exceeds 96 clocks for ``n`` above about 6.
 
-The table requests can only follow the commit. Requests of the old epoch
-ahead of the held request may still be in the level table, and the new values
-can be read only once the commit has landed. What overlaps the wait for the
-cycle boundary is the choice of the ``n`` links, which is made during
-validation, so the first table request leaves in the second clock after the
-commit lands.
-
-``s_rpt`` backpressure during a hold is as follows. The intake goes on
-taking REPORTs and re-polls behind the held request, in the usual order,
-until four requests (the held one included) wait between its table reads and
-its decision. The next REPORT then stays in the input register and
-``s_rpt_tready`` is low until the held request has been released and the
-request behind it decided. Records that the intake drops at once (malformed
-records, and REPORTs transferred while ``CTRL.ENABLE`` is 0) and REGISTER_REQ or
-REGISTER_ACK records are taken as usual while the input register is free.
-When the commit lands on an idle intake (Configuration and commit), no
-request is issued from the hold until the release, so a REPORT that arrives
-then waits in the input register with ``s_rpt_tready`` low.
+During a hold the intake goes on taking REPORTs and re-polls behind the held
+request, in the usual order, until four requests (the held one included) wait
+between its table reads and its decision. The next REPORT then stays in the
+input register and ``s_rpt_tready`` is low until the held request has been
+released and the request behind it decided. Records that the intake drops at
+once (malformed records, and REPORTs transferred while ``CTRL.ENABLE`` is 0)
+and REGISTER_REQ or REGISTER_ACK records are taken as usual while the input
+register is free. When the commit lands on an idle intake (Configuration and
+commit), no request is issued from the hold until the release, so a REPORT that
+arrives then waits in the input register with ``s_rpt_tready`` low.
 
 These figures are for the polling build. In the framed build a window leaves
 with its frame's map, so the time from a REPORT to its map entry depends on
