@@ -282,9 +282,9 @@ can take, so neither decision gets an adder. The ring is kept as follows:
   it is 2^30 TQ behind, long before its difference could wrap.
 
 The bound ``B`` is registered every clock as the oldest entry plus the
-``RX_TOLERANCE`` latched with the snapshot of ``now`` plus one. It is folded into SEI
-in the reach step, which also decides whether the tail still reaches ``B``,
-so the start step keeps its one compare against ``t + RTT_i`` and the
+``RX_TOLERANCE`` latched with the snapshot of ``now`` plus one. It is folded
+into SEI in the reach step, which also decides whether the tail still reaches
+``B``, so the start step keeps its one compare against ``t + RTT_i`` and the
 placement path gets no deeper. A window is written to the ring at least two
 clocks before the next reach step, so ``B`` is always settled there.
 
@@ -292,9 +292,9 @@ SEI and the tail follow ``now`` only in idle clocks, and a request can be
 taken in the very clock that reclaims the window before it. The reclaim
 therefore restores the saved SEI and tail aged in its own clock, SEI no
 earlier than ``now`` and the tail dropped if it ends before
-``now + GATE_LEAD``, with the same compares the idle ageing uses. Without
-this a run of such requests let SEI fall behind ``now`` by the time each
-was held, until its signed compares wrapped. The ageing changes no
+``now + GATE_LEAD``, with the same compares the idle ageing uses. Without the
+ageing, a run of such requests would let SEI fall behind ``now`` by the time
+each was held, until its signed compares wrapped. The ageing changes no
 placement. Every start is at least ``t + RTT_i``, which is not before
 ``now`` of the reclaim clock, so an SEI behind that ``now`` loses the
 maximum either way, and the tail is dropped by the rule that forgets it in
@@ -428,17 +428,17 @@ updates the tail when the last part has been announced.
 Frame timer
 ~~~~~~~~~~~
 
-kd_frame holds C, ``F_C``, the two lengths of the grid and the frame
-``CHANGE`` from which the second length applies. The close time
-``F_C - MAP_LEAD`` is registered, and a start after an enable or a time load
-adds the registered sum ``MAP_LEAD + FRAME_LEN`` to ``now``. In the swap
-clock of a commit both are formed from the shadow registers, which the new
-epoch's bank receives at the same edge, so a close or a start in the first
-clock of the new epoch already uses the new values. We offer ``close_valid`` only while
-``close_hold`` is low, and the frame closes when kd_map's ``close_ready`` is
-also high. A close or a restart blocks the next close for one clock while the close time
-is recomputed, so two closes are at least two clocks apart. A new
-``FRAME_LEN`` is taken in a clock without a close:
+kd_frame holds C, ``F_C``, the two lengths of the grid and the frame ``CHANGE``
+from which the second length applies. The close time ``F_C - MAP_LEAD`` is
+registered, and a start after an enable or a time load adds the registered sum
+``MAP_LEAD + FRAME_LEN`` to ``now``. In the swap clock of a commit both are
+formed from the shadow registers, which the new epoch's bank receives at the
+same edge, so a close or a start in the first clock of the new epoch already
+uses the new values. We offer ``close_valid`` only while ``close_hold`` is low,
+and the frame closes when kd_map's ``close_ready`` is also high. A close or a
+restart blocks the next close for one clock while the close time is recomputed,
+so two closes are at least two clocks apart. A new ``FRAME_LEN`` is taken in a
+clock without a close:
 
 * frames after kd_tl's ``wr_frame`` get it when no change is pending, or
   when the pending change has not reached a frame holding a window,
@@ -675,20 +675,20 @@ takes it. kd_tl gives a discovery window the placement ``now`` as its
 deadline, and kd_gq never cancels it.
 
 kd_disc_win also keeps a table of the ``KD_DISC_OPEN`` (8) discovery windows
-whose REGISTER_REQs can still arrive. A discovery window on ``pw`` is
-written one clock later into the lowest free entry with ``S``,
-``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, each sum in its own
-stage. Both values are those kd_tl latched in the placement clock: the
-tolerance is the record's own (``KD_PW_TOL``), and ``RTT_MAX`` comes beside
-the record on ``pw_rtt_max``, because ``pw`` takes the record several clocks
-after the placement and a commit can land in between. ``RTT_MAX`` is kept
-out of ``KD_PW_`` because only this table reads it and kd_bmon stores every
-record in its list. Every entry compares its expiry with ``now`` and leaves two clocks
-after ``now`` passes it. A time load clears the table, and a window written
-in the same clock wins. A request holds an entry from its start until its
-window is written (``pending_reg``, at most two: one in kd_tl and one
-offered), and a request starts only while the entries and the pending
-requests leave one free. A placed window therefore always finds an entry.
+whose REGISTER_REQs can still arrive. A discovery window on ``pw`` is written
+one clock later into the lowest free entry with ``S``, ``E + RX_TOLERANCE`` and
+``E + RX_TOLERANCE + RTT_MAX``, each sum in its own stage. Both are the values
+kd_tl latched in the placement clock. The tolerance is the record's own
+(``KD_PW_TOL``), and ``RTT_MAX`` comes beside the record on ``pw_rtt_max``,
+because ``pw`` takes the record several clocks after the placement and a commit
+can land in between. ``RTT_MAX`` is kept out of ``KD_PW_`` because only this
+table reads it and kd_bmon stores every record in its list. Every entry
+compares its expiry with ``now`` and leaves two clocks after ``now`` passes it.
+A time load clears the table, and a window written in the same clock wins. A
+request holds an entry from its start until its window is written
+(``pending_reg``, at most two: one in kd_tl and one offered), and a request
+starts only while the entries and the pending requests leave one free. A placed
+window therefore always finds an entry.
 
 kd_disc_rec sends the receive time of a REGISTER_REQ to the table in the
 clock after its transfer. Each entry compares it with its two bounds, one
@@ -707,9 +707,8 @@ kd_cfg validates the shadow set through its own kd_ctx port, then asks kd_rpt
 for a cycle boundary (``commit_req``). kd_rpt holds the first request that
 would open a new cycle and raises ``commit_hold``. kd_cfg swaps when no
 request of the previous epoch is left and kd_disc raises no ``swap_defer``,
-then releases the held request, which
-is checked again against the new state. The sequence is given under Epochs
-and banks.
+then releases the held request, which is checked again against the new
+state. The sequence is given under Epochs and banks.
 
 A link disabled by a commit enters DRAINING. Its REPORT or re-poll closes the
 token without a grant. kd_cfg looks for a DRAINING link with no token, no
@@ -728,12 +727,16 @@ so the fields of one read come from clocks a few apart.
 Re-polls
 ~~~~~~~~
 
-kd_rpt keeps one pending entry per link (reason and serial), and a new set
-replaces the old entry. CANCEL comes from kd_gq, START from kd_disc (link
-ranged), kd_cfg (ONU unblock, every link at once), kd_tl (time load) and a
-0 to 1 change of ``CTRL.ENABLE``. RETIRE comes from kd_bmon. The acceptance
-rule drops entries that no longer apply, which is why a broadcast START is
-safe.
+kd_rpt_pend keeps two pending entries per link, a window entry (RETIRE or
+CANCEL with its serial) and a START bit. A RETIRE or CANCEL is compared with
+the link's awaiting bit and serial as it arrives and is stored only when it
+names the outstanding window, because a stale one would overwrite the live
+entry of a later window. CANCEL comes from kd_gq and RETIRE from kd_bmon.
+START comes from kd_disc (link ranged), kd_cfg (ONU unblock, every link at
+once), kd_tl (time load) and a 0 to 1 change of ``CTRL.ENABLE``. The
+acceptance rule drops entries that no longer apply, which is why a broadcast
+START is safe. The pick is round-robin over the links with an entry, and the
+window entry of a link goes ahead of its START.
 
 Time load
 ~~~~~~~~~
@@ -1208,13 +1211,13 @@ every slot like any other request, so a table request and a REPORT for one
 link reach kd_alloc in issue order and the level table stays right for a
 later change of mode.
 
-Outside limited mode a re-derivation request may pass a request of its own
-link that waits behind the held request. That request has not been decided, has not touched the
-token or the dynamic word, and is decided only after the release, so it still
-reaches kd_alloc after the table request. The re-derivation therefore checks
-its link only against the back-half stages and the other table requests in
-the front stages. Every other request keeps the rule of one request per link
-between the table reads and the dynamic word write.
+Outside limited mode a re-derivation request may pass a request of its own link
+that waits behind the held request. That request has not been decided, has not
+touched the token or the dynamic word, and is decided only after the release,
+so it still reaches kd_alloc after the table request. The re-derivation
+therefore checks its link only against the back-half stages and the other table
+requests in the front stages. Every other request keeps the rule of one request
+per link between the table reads and the dynamic word write.
 
 The table requests cannot start before the swap, because requests of the old
 epoch ahead of the held request may still be in the level table and the new
@@ -1266,7 +1269,7 @@ output has a maximum delay of 30% of the clock and a separate minimum delay
 (150 ps on inputs, -50 ps on outputs). The minimum input delay holds the
 clock-to-output time and the clock insertion delay of the launching flop,
 because with the clock-to-output time alone the hold repair of
-input-to-register paths ran into the resizer's buffer limit. Before
+input-to-register paths runs into the resizer's buffer limit. Before
 placement ``rst_n`` reaches every flop on one unbuffered net, so reset paths
 are left out of timing until the floorplan step has buffered them, and
 synthesis figures time data pins only. Setup is timed at the slow corner
