@@ -82,14 +82,12 @@ non-zero on failure.
 Reference model
 ~~~~~~~~~~~~~~~
 
-The model keeps the level table as the specification describes it: a live
-entry per link, written by every granting request in intake order and by the
-table requests of the intake, with the carry and the stored demand of each
-link. The scoreboard reads each grant back from the GATE length as the GATE
-leaves, in every mode, and compares it with the model. A commit is seen by
-software a few clocks after its commit point, so the model keeps a copy of
-the table at every request that could be the commit point and, once the
-commit has landed, re-derives the live entries with the new values and
+The model keeps the level table, the carries and the stored demands as the
+specification describes them. The scoreboard reads each grant back from the
+GATE length as the GATE leaves, in every mode, and compares it with the model.
+A commit is seen by software a few clocks after its commit point, so the model
+keeps a copy of the table at every request that could be the commit point and,
+once the commit has landed, re-derives the live entries with the new values and
 replays the requests from that point.
 
 A few internal orders are not visible at the ports, and the model then checks
@@ -103,20 +101,20 @@ within the outcomes that remain possible:
   the intake takes REPORTs between them at points the ports do not show. The
   model logs every request from the rise until each released re-poll, and
   every request taken before the last of them, has shown its GATE, and
-  holds their grant checks. Windows are placed in intake order and start at
-  or after SEI, so the starts give that order. The model checks it against
-  the intake rules and then allocates the logged requests again, in that
-  order, from the table, carries, served bits and ledger of the rise. The
-  released re-polls must follow link order from some link on, because the
-  specification leaves open where the round-robin resumes, and a START
-  behind a dropped window entry may come anywhere. REPORTs must keep their
-  ``s_rpt`` order, and no REPORT of a served link may precede the released
-  re-poll of an active link that is not served. A rise with a request in
-  flight, or a fall, time load, commit, block, zeroing table request or
-  cancelled GATE before the log closes, leaves the logged requests checked
-  in the model's own order (all re-polls first), which is exact only while
-  the released re-polls carry no demand. The statistics model keeps the
-  cycle openings of the model's own order.
+  holds their grant checks until then. Windows are placed in intake order
+  and start at or after SEI, so the window starts give the intake order. The
+  model checks that order against the intake rules and then allocates the
+  logged requests again, in that order, from the table, carries, served bits
+  and ledger of the rise. The released re-polls must follow link order from
+  some link on, because the specification leaves open where the round-robin
+  resumes, and a START behind a dropped window entry may come anywhere.
+  REPORTs must keep their ``s_rpt`` order, and no REPORT of a served link may
+  precede the released re-poll of an active link that is not served. A rise
+  with a request in flight, or a fall, time load, commit, block, zeroing
+  table request or cancelled GATE before the log closes, leaves the logged
+  requests checked in the model's own order (all re-polls first), which is
+  exact only while the released re-polls carry no demand. The statistics
+  model keeps the cycle openings of the model's own order.
 * A CANCEL is learned only when the link's next GATE carries a later serial.
   Its grant is checked against ``[base, base + D]`` under the ledger cap, and
   the link's carry becomes a range that each observed grant narrows until it
@@ -204,11 +202,11 @@ polling build and on map entries in the framed build:
    request has its window bounds the map.
 #. No link outside the active state is ever granted.
 
-The scoreboard also checks the spacing bound on every window and part in
-start order (its ``S - T`` is later than the reach eight places before it,
-each ``T`` the ``RX_TOLERANCE`` of its placement, taken at the lowest value
-that can apply around a commit), and that the windows on both sides of a time load
-keep their order in physical time.
+The scoreboard also checks the spacing bound on every window and part in start
+order (its ``S - T`` is later than the reach eight places before it, each ``T``
+the ``RX_TOLERANCE`` of its placement, taken at the lowest value that can apply
+around a commit), and that the windows on both sides of a time load keep their
+order in physical time.
 
 Checkers
 ~~~~~~~~
@@ -228,9 +226,10 @@ Test plan
 Each line of ``dv/tests.list`` is one run, ``<test> <seed>`` on the polling
 build, ``frame:<test> <seed>`` on the framed build or ``unit:<bench> <seed>``
 for a unit bench at a seed beyond the first, optionally followed by
-``xfail <reason>``. Every unit bench also runs once with seed 1. A line that carries ``xfail`` is a known issue. Its
-failure is listed and not counted. Every test with traffic runs the four
-invariants and ends with the counter and event comparison.
+``xfail <reason>``. Every unit bench also runs once with seed 1. A line that
+carries ``xfail`` is a known issue, and its failure is listed and not
+counted. Every test with traffic runs the four invariants and ends with the
+counter and event comparison.
 
 Registers, bring-up and steady state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -263,12 +262,11 @@ Registers, bring-up and steady state
      - every GATE against the model, ledger never binds after the first
        cycle, at least 32 windows checked after the bring-up
    * - ``steady_256``
-     - 256 links on 128 ONUs, two links an ONU, overheads of 1 and 2 TQ,
-       brought up with every REPORT lost, no drift and ``GATE_LEAD`` 72
-       while ranging, ``GMAX`` and ``B`` divided by 8 so the traffic phase
-       holds about five polling cycles
-     - bundles every cycle, shared guard, no miss or overlap, at least 1,000
-       windows and one bundle follower checked after the bring-up
+     - 256 links two an ONU, overheads of 1 and 2 TQ, ``GMAX`` and ``B``
+       divided by 8 (about five cycles), ranged at ``GATE_LEAD`` 72 without
+       drift and with every REPORT lost
+     - bundles every cycle, shared guard, no miss or overlap, 1,000 windows
+       and a follower or more checked after the bring-up
    * - ``bundle``
      - 8 links two per ONU, backlogged and on-off
      - at least 15 followers
@@ -296,17 +294,14 @@ Allocation
      - cause LIMITED_SUM, then no link starved and every full grant ``GMAX``
    * - ``ledger_binds``
      - 256 links, ``B`` 3906, 56 backlogged and 200 idle with ``MIN_GRANT``
-       4, then the idle ones bursty
+       4, then the idle ones bursty (run by ``ledger_binds_tiered`` only)
      - no grant cut below its base, the ledger binds at least three times
-       with the unserved reserve in force. Not in the list, because
-       ``ledger_binds_tiered`` runs its phases and checks
+       with the unserved reserve in force
    * - ``ledger_binds_tiered``
-     - the phases of ``ledger_binds`` with ``MIN_GRANT`` set by a commit
-       after the bring-up, then tiered mode with F and A set so that bases
-       grow after the backlogged links took the excess
-     - the checks of ``ledger_binds``, then the ledger binds at least three
-       times with an assured part in the reserve (cover
-       ``c_ledger_binds_tiered_assured``)
+     - ``ledger_binds`` with ``MIN_GRANT`` set by a commit, then tiered mode
+       with F and A that grow the bases after the excess is taken
+     - the checks of ``ledger_binds``, then at least three binds with an
+       assured part in the reserve (``c_ledger_binds_tiered_assured``)
    * - ``fair_weighted``, ``fair_tiered``
      - 32 links with weights 1 to 64, on-off sources, time scale 128
      - each share over 64 cycles against the weighted max-min allocation,
@@ -327,10 +322,10 @@ Allocation
        old-epoch request was in flight per commit
    * - ``commit_rederive``
      - 256 live links, commits of one weight, 16 weights, ``MIN_GRANT``,
-       ``GMAX`` alone, 16 unchanged entries, F and A of four links with
-       weighted mode, then tiered mode
+       ``GMAX`` alone, 16 unchanged entries, F and A of four links in
+       weighted, then tiered mode
      - one table request per changed key (1, 16, 256, 0, 0, 0 and 4) between
-       swap and release, within the hold the specification states
+       swap and release, within the specified hold
    * - ``table_zero``
      - six links, a drift quarantine and a removal by commit
      - exactly one zeroing table request each, none for other links
@@ -340,9 +335,8 @@ Allocation
    * - ``commit_latency``
      - 256 active links at one REPORT every 32 clocks in each mode, commits
        of 1, 16 and 256 entries, one parameter, and the mode
-     - the longest ``s_rpt`` to ``m_gate`` latency around each commit, at
-       most 96 clocks for every commit into limited mode and 96 clocks plus
-       the stated hold for its key count in weighted and tiered mode
+     - latency around each commit at most 96 clocks into limited mode, and
+       96 clocks plus the specified hold in weighted and tiered mode
 
 Timeline and corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -398,11 +392,11 @@ Timeline and corner cases
      - queued GATEs dropped, every link granted within two cycles,
        ``TIME_LOAD`` and its interrupt
    * - ``time_load_presented``, ``frame:time_load_presented``
-     - eight backlogged links and discovery, three loads (back, forward, same
-       value) with ranging, discovery and GATE windows in flight, and in the
-       framed run a ``FRAME_LEN`` shortened before the second load
-     - no window after a load starts before the end of a window sent before
-       it, on the new time base (DR-21). The framed line is xfail
+     - eight backlogged links and discovery, loads back, forward and to the
+       same value with every window type in flight (framed: ``FRAME_LEN``
+       shortened before the second load)
+     - no window after a load starts before the end of one sent before it,
+       on the new time base (DR-21), the framed line xfail
    * - ``overlap_twice``
      - SEI forced back to ``now`` in two placements, 8 backlogged links
      - both windows moved behind their predecessors, ``OVERLAP`` 2, two
@@ -442,44 +436,32 @@ Intake
    * - ``two_ends``
      - a held commit-point REPORT, six REPORTs behind it, four drifting
        REPORTs 28 to 38 clocks later
-     - new-epoch grants, the four links quarantined with their zeroing
-       requests and reranged, a grant and a table request of one epoch
-       ending in one clock (cover ``c_two_ends``)
+     - new-epoch grants, four links quarantined, zeroed and reranged, a grant
+       and a table request of one epoch ending in one clock (``c_two_ends``)
    * - ``cycle_repoll``
      - one link with five lost REPORTs, so RETIREs open cycles
      - the four cycle figures within the model's range after 14 openings
    * - ``restart_repolls``
-     - 256 links in weighted mode, all windows retired while disabled, then
-       256 RETIREs released with traffic starting
+     - 256 weighted links, every window retired while disabled, then 256
+       RETIREs released as traffic starts
      - every active link granted within two of the intake's own cycles
    * - ``restart_latency``
-     - as ``restart_repolls`` with silent links and ``MIN_GRANT`` 3, so a
-       pair of idle windows takes 12 TQ and the REPORTs come one every 32
-       clocks from the first windows of the release
-     - ``s_rpt`` to ``m_gate`` at most 96 clocks during the release and after
-       it, the REPORT rate held, and the maximum and mean printed for the
-       REPORTs taken during the release, those up to the last one above 96
-       clocks, and the rest (xfail, figures under Measured results)
+     - ``restart_repolls`` with silent links and ``MIN_GRANT`` 3 (12 TQ a
+       pair of idle windows), REPORTs one every 32 clocks from the release
+     - ``s_rpt`` to ``m_gate`` at most 96 clocks during and after the
+       release, the REPORT rate held (xfail, see below)
    * - ``restart_order``
-     - 24 weighted links with backlogged sources. In three rounds 16 links
-       lose one REPORT and hold a RETIRE at the enable, which zeroes their
-       table entries, and the other links' REPORTs wait at the MAC from the
-       clock after a cycle opens
-     - the REPORTs taken between the RETIREs, every grant against the
-       model's replay in the order of the window starts, the order against
-       the intake rules, and at least one grant per run that the order
-       changes
+     - 24 weighted backlogged links, three rounds in which 16 lose a REPORT
+       and hold a RETIRE at the enable while the others' REPORTs wait
+     - every grant against the model's replay in window-start order, that
+       order against the intake rules, at least one grant a run that the
+       order changes
    * - ``enable_fall``
-     - no REPORT held at the MAC around the disabling writes. Link 0 polled
-       by its retirements gets writes of ``CTRL.ENABLE = 0`` whose response
-       clock ``b`` falls 3 clocks before to 12 clocks after the clock ``s``
-       of its RETIRE entry. Then 64 weighted links get one released RETIRE
-       each and the enable falls after 1, 5 or 9 REPORTs, with at least 16
-       re-polls still pending
-     - the RETIRE left pending for ``b <= s + 2`` and granted for
-       ``b >= s + 3``, REPORTs transferred before the response clock granted
-       and later ones ``DROP_DISABLE``, ``RPT_ACCEPT``, ``DROP_DISABLE`` and
-       ``REPOLL`` against the model
+     - writes of ``CTRL.ENABLE = 0`` with response clock ``b`` from
+       ``s - 3`` to ``s + 12`` of a RETIRE set in ``s``, then falls amid
+       released re-polls
+     - the RETIRE pending for ``b <= s + 2`` and granted for ``b >= s + 3``,
+       REPORTs judged on the enable of their transfer
    * - ``drop_token_window``, ``frame:drop_token_window``
      - copies of a REPORT, one byte longer, 0 to 128 clocks after it
      - each counts once as ``DROP_TOKEN`` or ``DROP_WINDOW``, the outcome
@@ -489,6 +471,21 @@ Intake
        the window
      - granted again after ``E + MISS_TIMEOUT`` within one cycle, no miss,
        then ``DROP_WINDOW``, quarantine and reranging
+
+``restart_latency`` prints the maximum and mean latency of the REPORTs taken
+during the release, of those up to the last one above 96 clocks, and of the
+rest. Its figures are in the README under Measured results.
+
+In ``restart_order`` the other links' REPORTs wait at the MAC from the clock
+after a cycle opens, and the 16 RETIREs zero their links' table entries. The
+test also checks the REPORTs taken between the RETIREs.
+
+``enable_fall`` holds no REPORT at the MAC around the disabling writes, and
+link 0 is polled by its retirements for the sweep of ``b``. Then 64 weighted
+links get one released RETIRE each, and the enable falls after 1, 5 or 9
+REPORTs with at least 16 re-polls still pending. REPORTs transferred before
+the response clock must be granted and later ones count ``DROP_DISABLE``.
+``RPT_ACCEPT``, ``DROP_DISABLE`` and ``REPOLL`` are compared with the model.
 
 Burst monitoring and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -562,41 +559,24 @@ Discovery and ranging
      - six commits as a discovery GATE leaves, one changing ``DISC_PERIOD``
      - each lands within two cycles, no window moved or dropped
    * - ``commit_behind_disc``, ``frame:commit_behind_disc``
-     - no link, so a commit lands once validated. Just after a discovery
-       window is placed, a commit sets ``DISC_PERIOD`` to 0 and raises
-       ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by 500 TQ. The polling build
-       holds the window's GATE for ``KD_GATE_STALL_MAX`` clocks, shorter than
-       a validation, so the commit is written before the placement and aimed
-       into the stall (a missed round moves it by 4 TQ). The framed build
-       sends the window's map about ``MAP_LEAD`` (1,000 TQ) later
-     - the window leaves after software has seen the commit land and is
-       judged with the values of its placement (length, RTT and
-       ``S - RTT_MIN - GATE_LEAD`` within the placement interval), and no
-       window follows it
+     - with no link, a commit just after a discovery window is placed sets
+       ``DISC_PERIOD`` to 0 and raises ``RTT_MAX`` and ``GATE_LEAD``
+     - the window leaves after the commit is seen, is judged with the values
+       of its placement, and no window follows it
    * - ``disc_overlap_windows``, ``disc_overlap_windows_256``
-     - a ``DISC_PERIOD`` shorter than the polling cycle, eight discovering
-       ONUs, REGISTER_REQs at every edge of the open windows, 14 pairs with a
-       REPORT outside its window
-     - every edge judged as specified, a request taken by an older window,
-       gaps of at most five periods and 500 TQ, two ``DROP_WINDOW`` per pair.
-       The 256-link run uses a period of 3,500 TQ, below the shortest polling
-       cycle its links can have (3,674 TQ with every link bundled, 4,864 TQ
-       with none; the bring-up leaves windows in ranging order, so seed 302
-       bundles 74 links and gives 4,346 TQ, as the model's cycle openings do)
+     - ``DISC_PERIOD`` below the polling cycle, eight discovering ONUs,
+       REGISTER_REQs at every window edge, 14 pairs with a REPORT outside
+     - every edge as specified, a request taken by an older window, gaps of
+       at most five periods and 500 TQ, two ``DROP_WINDOW`` per pair
    * - ``commit_at_register``
-     - 40 silent links and one ranged link whose ONU leaves its ranging GATEs
-       unanswered. Commits that change the ranged ONU's overheads,
-       ``RX_TOLERANCE``, ``RTT_MIN`` and ``RTT_MAX`` land clock by clock across
-       the next attempt's ONU word read, REGISTER record and ranging request,
-       and in two trials while the GATE queue is held full so the REGISTER
-       record waits for the timeline
-     - every ranging window against the value set of its REGISTER, the four
-       invariants, the link ranged at the end (cover ``c_commit_before_range``,
-       ``c_onu_read_again``)
+     - one ranged link whose ONU ignores its ranging GATEs, and commits
+       landing clock by clock across the start of its next attempt
+     - every ranging window against the values of its REGISTER, the link
+       ranged at the end (``c_commit_before_range``, ``c_onu_read_again``)
    * - ``disc_drop_sweep``
-     - twelve silent links, a REGISTER_REQ outside every open discovery window
-       and a train of six REPORTs outside their windows, 0 to 6 clocks apart
-       in both orders
+     - a REGISTER_REQ outside every discovery window and a train of six
+       REPORTs outside theirs, 0 to 6 clocks apart, both orders, 12 silent
+       links
      - seven ``DROP_WINDOW`` per train and ``REG_REQ`` against the model
    * - ``commit_in_ranging``
      - commits stepping ``RTT_MAX``, ``RX_TOLERANCE``, ``MISS_TIMEOUT`` and
@@ -612,6 +592,27 @@ Discovery and ranging
    * - ``disc_place_at_load``
      - 24 time loads one clock apart across a discovery window falling due
      - REGISTER_REQs judged against windows sent after the load only
+
+``commit_behind_disc`` raises ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by
+500 TQ, and a commit lands once validated because no link is active. The
+polling build holds the window's GATE for ``KD_GATE_STALL_MAX`` clocks,
+which is shorter than a validation, so the commit is written before the
+placement and aimed into the stall (a missed round moves it by 4 TQ). The
+framed build sends the window's map about ``MAP_LEAD`` (1,000 TQ) later. The
+placement check covers the length, the RTT and ``S - RTT_MIN - GATE_LEAD``
+within the placement interval.
+
+``disc_overlap_windows_256`` uses a period of 3,500 TQ, below the shortest
+polling cycle its links can have (3,674 TQ with every link bundled, 4,864 TQ
+with none). Its bring-up leaves windows in ranging order, so seed 302 bundles
+74 links and gives 4,346 TQ, as the model's cycle openings do.
+
+``commit_at_register`` runs 40 silent links beside the ranged one. Its
+commits change the ranged ONU's overheads, ``RX_TOLERANCE``, ``RTT_MIN`` and
+``RTT_MAX`` and land across the attempt's ONU word read, REGISTER record and
+ranging request, in two trials while the GATE queue is held full so that
+the REGISTER record waits for the timeline. The four invariants are checked
+throughout.
 
 Spacing bound
 ~~~~~~~~~~~~~
@@ -629,17 +630,16 @@ Spacing bound
      - ``BURST_OK`` equal to bursts sent, ``BURST_MISS`` to those lost, no
        rogue alarm, the bound ends a bundle in each run
    * - ``bmon_spacing_raise``
-     - as ``bmon_spacing``, then ``RX_TOLERANCE`` raised from 8 to 12 under
-       traffic and later lowered back, each segment moved up to its own
-       window's ``T`` while windows of both values are listed. Right after the
-       raise one old window is lost and the old window eight places later is
-       sent exactly 8 TQ early
-     - ``BURST_OK`` equal to the segments sent, ``BURST_MISS`` to the one
-       lost, no rogue alarm, no blocked ONU, the other burst counters against
-       the model (fails on a burst monitor that judges with the active value)
+     - ``bmon_spacing`` with ``RX_TOLERANCE`` raised from 8 to 12 under
+       traffic and lowered back, segments moved up to their own window's ``T``
+     - ``BURST_OK`` and ``BURST_MISS`` as sent and lost, no rogue alarm or
+       block, the other burst counters against the model
 
 ``bmon_spacing`` also runs with all 254 free links on ONU 0 when
-``+SPACING_LINKS=254`` is given.
+``+SPACING_LINKS=254`` is given. In ``bmon_spacing_raise`` windows of both
+tolerances are listed together. Right after the raise one old window is lost
+and the old window eight places later is sent exactly 8 TQ early, so the test
+fails on a burst monitor that judges with the active value.
 
 Statistics
 ~~~~~~~~~~
@@ -732,20 +732,21 @@ Framed build
      - report time 400 TQ, ``GMAX`` 600 TQ, frames of 2048 TQ
      - a part that ends where its data ends, exact grants
    * - ``frame:long_window``
-     - 256 links ranged one a frame in frames of ``KD_FRAME_LEN_MIN`` at the
-       smallest ``MAP_LEAD``. The idle links first get 1 TQ discovery windows
-       every 100 TQ, then one REPORT every 32 clocks and a discovery window
-       over 128 frames
-     - a map of 256 windows, a window moved past a full map, ``MAP_FULL``
-       within the model's bounds, then no ``s_rpt`` wait over 16 clocks before
-       and after the window, over ``KD_TL_SEARCH_MAX + 16`` once placed, no
-       drop, no late map
+     - 256 links ranged in frames of ``KD_FRAME_LEN_MIN``, 1 TQ discovery
+       windows, then traffic and a discovery window over 128 frames
+     - a full map, ``MAP_FULL`` within the model's bounds, the ``s_rpt``
+       waits around the long window, no drop, no late map
 
 Ranging serves one link at a time and its REGISTER record waits for the next
 map, so a framed bring-up ranges at most one link a frame. The 256-link runs
 use frames of ``KD_FRAME_LEN_MIN`` with ``MAP_LEAD`` at its minimum, and their
 bring-up still takes about 1.4 million clocks. The full-map checks therefore
 run in ``frame:long_window`` on its own bring-up, before its traffic starts.
+During that bring-up the idle links get 1 TQ discovery windows every 100 TQ,
+and the test checks a map of 256 windows and a window moved past a full map.
+Its traffic is one REPORT every 32 clocks. No ``s_rpt`` wait may exceed 16
+clocks before and after the long window, or ``KD_TL_SEARCH_MAX + 16`` once it
+is placed.
 
 Unit benches
 ~~~~~~~~~~~~
@@ -769,12 +770,7 @@ error and the count, and a failed bench exits with an error status.
      - grants, followers, cancels, presentations and time loads, with SEI
        forced back in two placements in a row
      - every window against a scalar model, SEI carried through each load
-       (DR-21), reclaim, a reclaim of a saved SEI behind ``now`` (DR-47),
-       lookahead hold, wrap, the overlap guard twice, the
-       tolerance each window carries and the bound after a raise, a lower and
-       a lower to 0 and back (``spacing_tolerance_change``), the ``RTT_MAX``
-       beside each record from the same clock as its tolerance, under banks
-       with different values
+       (DR-21), reclaims, lookahead hold, wrap, the overlap guard twice
    * - ``gq``
      - records with random deadlines, stalls across the head's deadline,
        flushes
@@ -787,45 +783,24 @@ error and the count, and a failed bench exits with an error status.
        another
    * - ``bmon``
      - close windows, crowds of three to eight short windows, 300 misses,
-       a full list of 2,000 windows, time loads and quarantine
-     - every outcome and the matched cache slot, counters, RETIREs by serial,
-       used and wasted quanta, miss counts (DR-33 to DR-35), every window
-       judged with its own tolerance across a raise, a lower and a lower to 0
-       and back (``tolerance_*`` phases, cover ``c_judged_mixed_tolerance``)
+       a full list of 2,000 windows, time loads, quarantine, tolerance changes
+     - every outcome and cache slot, counters, RETIREs by serial, used and
+       wasted quanta, miss counts (DR-33 to DR-35), per-window tolerance
    * - ``disc_win``
      - discovery requests against periods, collisions, commits and time
-       loads, with the bench placing windows up to 1,500 clocks late and
-       taking their records one to three clocks after the placement, commits
-       changing ``RX_TOLERANCE`` or ``RTT_MAX`` between placement and take
+       loads, windows placed up to 1,500 clocks late
      - no early request, the collision factor, a full table holds requests,
-       every REGISTER_REQ hits exactly inside ``[S, E + RX_TOLERANCE]`` with
-       the tolerance of the placement clock (DR-44), every entry leaves with
-       the ``RTT_MAX`` of the placement clock, probed halfway between the
-       expiries of the two values (DR-45)
+       open-window bounds from the placement clock (DR-44, DR-45)
    * - ``disc_range``
-     - one link ranged over and over, random commits with other RTT bounds
-       and ONU words, long grant stalls that keep REGISTER records waiting,
-       bank picks one to four clocks after a read's grant
-     - every ranging request carries the RTT bounds and ONU word of the
-       epoch of its REGISTER take, at most one commit lands while a record
-       waits, ``swap_defer`` exactly from the clock after such a commit to
-       the return of the read after the take; fails unless every case was
-       seen
+     - one link ranged over and over, random commits, long grant stalls that
+       keep REGISTER records waiting
+     - every ranging request on the values of its REGISTER take, at most one
+       commit during a wait, ``swap_defer`` exactly as specified
    * - ``frame``
      - the frame timer and kd_tl's framed placement with grid changes,
-       discovery windows over 210 frames and time loads, commits through the
-       shadow and swap clock, a timer start and two time loads in the first
-       clock of an epoch, commits raising and lowering ``MAP_LEAD`` so that
-       frame C is due in the first clock of the new epoch under one value
-       only, and directed windows that reach with every seed a part ending
-       before its frame end, a follower with no room that moves on, a later
-       part moved to the spacing bound and a frame filled with
-       ``KD_MAP_DEPTH`` parts
-     - parts against the placement rules, spacing bound from the reach
-       E + T eight parts back, search within ``KD_TL_SEARCH_MAX``, order
-       across loads, ``MAP_FULL`` moves, frame C of those starts against the
-       new ``MAP_LEAD + FRAME_LEN`` (DR-43), every close against the values
-       active in its clock (DR-46)
+       discovery windows over 210 frames, time loads and commits
+     - parts against the placement rules, spacing bound, search within
+       ``KD_TL_SEARCH_MAX``, order across loads, ``MAP_FULL`` moves
    * - ``map``
      - parts up to 150 frames ahead, full store, close and message queues,
        stalls, time loads, wraps
@@ -834,6 +809,41 @@ error and the count, and a failed bench exits with an error status.
      - updates at one per clock from both streams with snapshots, saturation,
        cycle openings, utilization intervals of 50 TQ
      - counters, cycle figures and utilization sums against the bench model
+
+The kd_tl bench also checks a reclaim of a saved SEI behind ``now`` (DR-47),
+the tolerance each window carries and the bound after a raise, a lower and a
+lower to 0 and back (``spacing_tolerance_change``), and that the ``RTT_MAX``
+beside each record comes from the same clock as its tolerance, under banks
+with different values.
+
+The kd_bmon bench judges every window with its own tolerance across a raise,
+a lower and a lower to 0 and back (``tolerance_*`` phases, cover
+``c_judged_mixed_tolerance``).
+
+The kd_disc_win bench takes the placed-window records one to three clocks
+after the placement, with commits changing ``RX_TOLERANCE`` or ``RTT_MAX``
+between placement and take. Every REGISTER_REQ must hit exactly inside
+``[S, E + RX_TOLERANCE]`` with the tolerance of the placement clock (DR-44),
+and every entry must leave with the ``RTT_MAX`` of the placement clock,
+probed halfway between the expiries of the two values (DR-45).
+
+The kd_disc_range bench commits other RTT bounds and ONU words, and picks the
+bank one to four clocks after a read's grant. Every ranging request must
+carry the RTT bounds and ONU word of the epoch of its REGISTER take, and
+``swap_defer`` must be high exactly from the clock after a commit during the
+wait to the return of the read after the take. The bench fails unless every
+case was seen.
+
+The kd_frame bench commits through the shadow and swap clock, starts the
+timer and makes two time loads in the first clock of an epoch, and commits
+raising and lowering ``MAP_LEAD`` so that frame C is due in the first clock
+of the new epoch under one value only. Directed windows reach with every
+seed a part ending before its frame end, a follower with no room that moves
+on, a later part moved to the spacing bound and a frame filled with
+``KD_MAP_DEPTH`` parts. The spacing bound is checked from the reach
+``E + T`` eight parts back. Frame C of the timer starts must begin at the new
+``MAP_LEAD + FRAME_LEN`` (DR-43), and every close must use the values active
+in its clock (DR-46).
 
 Performance tests
 -----------------
@@ -958,12 +968,12 @@ out of the testbench and the checkers, while the cover properties stay.
 * Branches are every arm of an ``if`` (an ``if`` without ``else`` has an
   empty ``else`` arm), every arm of a ``?:`` and every case item.
 
-Points of every instance, of both builds and of the unit benches add up to
-one count. The target fails when the lines or the branches of all RTL files
-together are below 90%, a cover property is neither hit nor waived, a run
-other than an xfail run fails, a passing run left no data, or a waiver no
-longer matches its line or waives a point that was hit. A unit below 90% is marked but does not fail the
-target on its own.
+Points of every instance, of both builds and of the unit benches add up to one
+count. The target fails when the lines or the branches of all RTL files
+together are below 90%, a cover property is neither hit nor waived, a run other
+than an xfail run fails, a passing run left no data, or a waiver no longer
+matches its line or waives a point that was hit. A unit below 90% is marked but
+does not fail the target on its own.
 
 The ``make test`` run of the present commit gave these figures per unit
 (``make coverage COV_REUSE=1``):
@@ -1013,9 +1023,6 @@ code. The waivers are:
   so no plain strobe lands in the one clock in which the drop is owed. Only a
   REPORT decided four clocks late after a window re-read could, and no test
   drives one, so this waiver is a known issue.
-
-``c_commit_before_range`` and ``c_onu_read_again`` of kd_disc are reached by
-``commit_at_register`` and are no longer waived.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1125,9 +1132,9 @@ Timeline
 The harness keeps the last two announced windows, rolls the last one back
 when a cancel names it while the timeline is idle, and forgets both at a time
 load or once the later one ends 2^30 TQ behind ``now``. The proof is by
-k-induction at depth 1 with Bitwuzla, so it is unbounded. Yices did not
-finish the induction step (stopped after 5 minutes at depth 1 and 12 at
-depth 4), and ``abc pdr`` and boolector were stopped unfinished.
+k-induction at depth 1 with Bitwuzla, so it is unbounded. The induction step
+needs Bitwuzla, because Yices (stopped after 5 minutes at depth 1 and 12 at
+depth 4), ``abc pdr`` and Boolector did not finish it.
 
 Times are compared as signed distances, which hold only while every time the
 timeline and the harness keep lies within 2^31 TQ of ``now``. The harness
@@ -1164,10 +1171,10 @@ The assumptions leave out:
   any clock with any time),
 * a request held for 2^27 TQ or more.
 
-A reclaim restores SEI and the tail aged in its own clock (Timeline in the
-architecture notes), so a request taken in that clock holds no time earlier
-than ``now`` at its take, as any other request does. The proof needs no
-assumption on reclaims.
+A reclaim restores SEI and the tail aged in its own clock (Kaltern-DBA
+architecture, Timeline), so a request taken in that clock holds no time
+earlier than ``now`` at its take, as any other request does. The proof needs
+no assumption on reclaims.
 
 Properties
 ~~~~~~~~~~
@@ -1261,15 +1268,18 @@ before. The kd_tl induction step takes most of it. Without the reclaim
 assumption (DR-47) it took 160 CPU s, against 180 CPU s for the harness and
 RTL before, run side by side under the same load.
 
-``make formal`` on a faulty copy of each unit fails as it should. kd_gq
-inserting a new record ahead of equal deadlines fails the prove task at step
-5. kd_tl starting a leader at ``t + RTT_i`` without looking at SEI, and kd_tl
-restoring SEI at a reclaim to the end of the restored tail without its
-laser-off and guard, each fail the induction step of the prove task. The
-RTL before DR-47, which restored the saved SEI without ageing it, fails the
-induction step within 5 CPU s at the invariant that SEI is not before the
-time its request was taken, and it fails ``a_reclaim_aged`` in the kd_tl
-bench.
+``make formal`` fails on these faulty copies of the units:
+
+* kd_gq inserting a new record ahead of equal deadlines fails the prove task
+  at step 5,
+* kd_tl starting a leader at ``t + RTT_i`` without looking at SEI fails the
+  induction step,
+* kd_tl restoring SEI at a reclaim to the end of the restored tail without
+  its laser-off and guard fails the induction step,
+* kd_tl restoring the saved SEI at a reclaim without ageing it (DR-47) fails
+  the induction step within 5 CPU s at the invariant that SEI is not before
+  the time its request was taken, and fails ``a_reclaim_aged`` in the kd_tl
+  bench.
 
 Protocol models
 ---------------
@@ -1351,9 +1361,7 @@ table was committed before any run. A row leaves only if it does not build or
 its line is gone, and later draws only add rows. A survivor gets a new test
 or is shown equivalent with eqy or mcy, and at most two rows may be waived,
 each with a reason. A second draw added two rows each for kd_rpt, kd_bmon,
-kd_tl and kd_disc (m034 to m041) after the discovery-window table, the
-ranging defer, the window cache, the frame search, the spacing ring and the
-intake's re-poll wait had landed.
+kd_tl and kd_disc (m034 to m041).
 
 ``make mutants`` applies each row of the units in ``MUTANT_UNITS`` to a copy
 of ``rtl/`` and runs its test on a build without coverage
@@ -1405,13 +1413,11 @@ and 436 CPU s more to build those benches from a cold cache. Most of what is
 left is the verilation of kd_tb for each of its 17 rows (19 CPU s each) and
 the four full builds above.
 
-m007 changes the event code of kd_disc_range. The kd_disc_range bench kills it
-in its first checks, so the row moved there from ``link_add`` 1.
-
-m038 breaks the move-on decision of kd_tl_part, which only the framed
-timeline uses. The kd_tl bench builds kd_tl with ``FRAMED=0`` and passed with
-it, so the row runs on the kd_frame bench, where the checker
-``a_hold_bounded`` fails.
+m007 changes the event code of kd_disc_range and runs on the kd_disc_range
+bench, which kills it in its first checks. m038 breaks the move-on decision
+of kd_tl_part, which only the framed timeline uses, so it runs on the
+kd_frame bench (where the checker ``a_hold_bounded`` fails) and not on the
+kd_tl bench, which builds kd_tl with ``FRAMED=0``.
 
 Gate-level check
 ----------------
@@ -1423,7 +1429,7 @@ is set to 512, an eighth like the link and ONU counts, so every array that is
 a macro at full size stays a macro. ``dv/gls/kd_gls_assign`` then rewrites
 every combinational cell as a continuous assignment composed from the
 primitives of its ASAP7 model and every flop as an always block, because
-Verilator's build of the cell instances went past 3.2 GB. The macros keep
+Verilator's build of the cell instances needs more than 3.2 GB. The macros keep
 their behavioural models (``dv/gls/kd_gls_macros.v``).
 
 * In Icarus (``dv/gls/kd_gls_reset_tb.v``) every flop and RAM starts
