@@ -1,21 +1,14 @@
 Kaltern-DBA design review
 =========================
 
-The plan was reviewed before any design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-only faults they could show with a failing case, and the plan was fixed for
-each. They also recomputed the target figures from the plan's formulas and
-found them consistent (limited 58.6%, P2 95.8%, limited-mode rho_th 0.338).
-A second review of the fixed plan and the specification found DR-11 to DR-16.
-The statistics unit and the framed build went through the same review before
-their RTL was written (DR-17 to DR-30), and so did the later changes to
-ranging, the burst monitor and the intake (DR-31 to DR-38). DR-39 to DR-42
-came from a code review of the integrated design and were fixed
-in the specification and the RTL. DR-43 to DR-46 were found by reading the
-RTL, and the RTL was fixed to the specification. DR-47 was found while
-writing the invariants of the kd_tl proof, and DR-48 by the kd_frame
-unit bench. Every fix is part
-of the architecture and the interface specification.
+The plan, and every later change to the architecture, was reviewed before
+its RTL by reviewers who had only the requirements and the plan. They worked
+concrete cases through it and reported only faults they could show with a
+failing case. They also recomputed the target figures from the plan's
+formulas and found them consistent (limited 58.6%, P2 95.8%, limited-mode
+rho_th 0.338). Later rows come from code review of the integrated design,
+the kd_tl proof and the unit benches. Every fix is part of the architecture
+and the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -69,7 +62,8 @@ of the architecture and the interface specification.
      - high
      - Every link has a base ``max(F + a, MIN_GRANT)``, the ledger reserves
        unserved bases, BASE_SUM checks ``max(F + A, MIN_GRANT)``.
-     - ``min_grant``, ``regmap``, ``ledger_binds_tiered`` (which runs the checks of ``ledger_binds``)
+     - ``min_grant``, ``regmap``, ``ledger_binds_tiered`` (which runs the
+       checks of ``ledger_binds``)
    * - DR-7
      - A serial binary search in kd_fair took about 50 clocks, took an
        operation every 33, and read a changing table.
@@ -149,8 +143,8 @@ of the architecture and the interface specification.
      - A start set by ``now + GATE_LEAD + RTT`` never falls in the next two
        frames, so the timeline waits for ever.
      - high
-     - The two-frame limit is gone, and such a start never takes the
-       lookahead hold.
+     - Windows are placed up to ``LOOKAHEAD`` ahead (DR-17), and such a
+       start never takes the lookahead hold.
      - kd_frame bench
    * - DR-19
      - A stalling MAC makes a map outlast a frame, and three closes fall due
@@ -382,15 +376,14 @@ of the architecture and the interface specification.
      - kd_tl proof (no assumption on reclaims), kd_tl bench (phase
        ``reclaim_behind``), ``a_reclaim_aged``
    * - DR-48
-     - A bundle follower's tail ends at ``0x279d23`` while ``FRAME_LEN``
-       commits of 59, 19 and 50 TQ land from frame ``0x105e`` on. Under the
-       19 TQ grid the tail ends on the start of frame ``0x1067``, so the
-       follower fails the frame test and its search starts again as a
-       leader. ``wr_frame`` fell back to W (``0x105d``), and the 50 TQ commit
-       then took the frames the test had read. Under the final grid the tail
-       ends inside frame ``0x1061``, so the window should have been a follower
-       at ``[0x279d23, 0x279d40)`` with ``RTT_lead``, but it was placed as a
-       leader at ``0x279d72`` with its own RTT.
+     - A follower's tail ends at ``0x279d23`` while ``FRAME_LEN`` commits of
+       59, 19 and 50 TQ land from frame ``0x105e`` on. Under the 19 TQ grid
+       the tail ends on the start of frame ``0x1067``, so the search starts
+       again as a leader and ``wr_frame`` falls back to W (``0x105d``). The
+       50 TQ commit then takes the frames the test had read, and the window
+       is placed as a leader at ``0x279d72`` with its own RTT, though under
+       the final grid the tail ends inside frame ``0x1061`` and the window
+       belongs at ``[0x279d23, 0x279d40)`` with ``RTT_lead``.
      - medium
      - kd_tl_part keeps ``wr_frame`` at the frame of a decision that starts
        the search again (or at C once that frame has closed) until the part
