@@ -27,7 +27,8 @@ reset, ``rst_n``. There is no other clock domain.
 While ``rst_n`` is low, and in the first clock after it rises, no port
 accepts a transfer: ``s_rpt_tready``, ``s_burst_tready``,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and
-``m_gate_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
+``m_gate_tvalid`` (polling build), ``m_map_tvalid`` (framed build),
+``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
 From the second clock after reset every port works, and ``now`` stays 0
 until the first rising edge of ``clk`` at which ``rst_n`` is sampled high.
 
@@ -356,8 +357,7 @@ is ignored if the link is no longer in it.
 Grant token
 -----------
 
-Every active link holds exactly one grant token. The token is one of two
-things:
+A link holds at most one grant token. The token is one of two things:
 
 * *busy*: a request for the link has been accepted at the intake and its
   window has not been placed yet,
@@ -370,10 +370,15 @@ and the link's serial becomes that value. Ranging and discovery windows leave
 the serial alone, and a link keeps its serial when it is removed and added
 again. The first GATE after reset therefore carries serial 1.
 
-The token closes when the intake accepts the REPORT that ends the window, or
-when it accepts a re-poll for the window (retirement or cancellation), and in
-no other way except a time load. A request that would need a token the link
-does not have is dropped. This rule makes grants neither lost nor duplicated.
+The token closes when the intake accepts the REPORT that ends the window,
+when it drops that REPORT for drift (Intake, check 6), or when it accepts a
+re-poll for the window (retirement or cancellation). A time load also clears
+every awaiting token. A token closes in no other way. A request that would
+need a token the link does not have is dropped.
+
+An active link can be left without a token after ranging, an unblock or a
+time load. The START re-poll that each of these sets gives it a token again
+(Re-polls). Grants are therefore neither lost nor duplicated.
 
 Re-polls
 --------
@@ -1023,10 +1028,11 @@ backoff of ``0`` to ``2^BACKOFF - 1`` TQ from a 16-bit LFSR. After
 event is queued and ``RANGE_FAIL`` increments. A REGISTER_ACK for a link
 that is not being ranged is ignored.
 
-Every REGISTER_REQ is counted (``REG_REQ``) and pushed into the registration
-FIFO with its MAC address, the measured ``receive time - timestamp``
-saturated to 16 bits, and its receive time. When the FIFO is full the entry
-is lost, ``REGF_OVF`` increments and ``IRQ_STATUS.OVERFLOW`` is set.
+A REGISTER_REQ that discovery takes (Discovery) is pushed into the
+registration FIFO with its MAC address, the measured
+``receive time - timestamp`` saturated to 16 bits, and its receive time.
+When the FIFO is full the entry is lost, ``REGF_OVF`` increments and
+``IRQ_STATUS.OVERFLOW`` is set.
 
 When ranging gives up, a DEREGISTER record is sent for the link before it
 becomes FREE, so an ONU that did register but whose REGISTER_ACK was lost
@@ -1323,19 +1329,20 @@ wrap-safe time compare valid.
 
 Open windows. The ranging unit keeps every discovery window whose
 REGISTER_REQs can still arrive in a table of ``KD_DISC_OPEN`` (8) entries. A
-window enters the table within 2 clocks of the clock in which the timeline
-places it (its placed-window record is taken), with its ``S``,
-``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, both parameters
-being those active in the placement clock, so ``RX_TOLERANCE`` here is the
-window's tolerance ``T`` (Grant timeline, Spacing bound). The entry leaves
-when ``now`` passes ``E + RX_TOLERANCE + RTT_MAX`` (wrap-safe compare), at
-most 4 clocks after ``now`` has passed it, and a commit that lands meanwhile
-does not change it. A time load empties the table, also a load of the value
-``now`` already holds.
+window enters the table within 2 clocks of the clock in which it enters the
+burst monitor's expected-window list (Burst monitoring), which can come
+several clocks after its placement clock (Grant timeline). The entry holds
+``S``, ``E + RX_TOLERANCE`` and ``E + RX_TOLERANCE + RTT_MAX``, both
+parameters being those active in the placement clock, so ``RX_TOLERANCE``
+here is the window's tolerance ``T`` (Grant timeline, Spacing bound). The
+entry leaves when ``now`` passes ``E + RX_TOLERANCE + RTT_MAX`` (wrap-safe
+compare), at most 4 clocks after ``now`` has passed it, and a commit that
+lands meanwhile does not change it. A time load empties the table, also a
+load of the value ``now`` already holds.
 
 A discovery request counts against the table from the clock in which it
-starts until its window is placed. A request that falls due while the
-entries and the request in flight fill the table waits until an entry
+starts until its window enters the table. A request that falls due while
+the entries and the request in flight fill the table waits until an entry
 leaves, and the next period is then counted from the clock in which the
 timeline takes it, as for any request. A placed window therefore always
 finds a free entry, and no commit check bounds ``DISC_PERIOD`` against the
@@ -1958,10 +1965,11 @@ Counters
      - demands saturated to 24 bits
    * - 10
      - GATE_SENT
-     - m_gate records sent
+     - records sent on ``m_gate``, or entries sent on ``m_map`` (framed
+       build)
    * - 11
      - GATE_CANCEL
-     - GATEs cancelled at their deadline
+     - records cancelled in the GATE queue, late or of a blocked ONU
    * - 12
      - OVERLAP
      - overlap guard faults
