@@ -1245,19 +1245,24 @@ unit                               latency (clocks)  new operation at least
 =================================  ================  ======================
 kd_rpt, record to request          12                every 16 clocks
 kd_alloc, besides kd_fair          12                every 16 clocks
-kd_fair, update and level          36                every 16 clocks
+kd_fair, update and level          36                every 18 clocks
 kd_tl                              12                every 16 clocks
 kd_gq to ``m_gate``                6                 every 16 clocks
 margin                             18
 total, REPORT to GATE              96
 =================================  ================  ======================
 
-The requirement is one REPORT every 32 clocks, so every unit has at least a
-factor of 1.3 in hand. kd_fair runs one operation at a time (update, then a
-multiway search of about 16 clocks), and its one divide per operation
-overlaps the next update. Fan-out from kd_fair to its 256 entries is
-registered and replicated. In limited mode the grant does not wait for
-kd_fair, so the path is shorter than the table shows.
+The requirement is one REPORT every 32 clocks, so the units that take a new
+operation every 16 clocks have a factor of 2 in hand. kd_fair takes a new
+operation 16 to 18 clocks after a search operation, as measured by its
+bench. The specification bounds the level table at one granting request
+every 24 clocks (Latency and throughput), and that bound is what the bench
+checks. kd_fair therefore has a factor of 1.33 (32/24) in hand at the
+specified bound and of 1.78 (32/18) as built. It runs one operation at a
+time (update, then a multiway search of about 16 clocks), and its one divide
+per operation overlaps the next update. Fan-out from kd_fair to its 256
+entries is registered and replicated. In limited mode the grant does not
+wait for kd_fair, so the path is shorter than the table shows.
 
 Physical design
 ---------------
