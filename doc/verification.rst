@@ -805,12 +805,25 @@ error and the count, and a failed bench exits with an error status.
    * - ``disc_range``
      - one link ranged over and over, random commits with other RTT bounds
        and ONU words, long grant stalls that keep REGISTER records waiting,
-       bank picks one to four clocks after a read's grant
+       bank picks one to four clocks after a read's grant. Then 20 directed
+       cases, each after a reset, with the bench placing the ranging windows:
+       REGISTER_ACKs at the edges of ``[S, E + RX_TOLERANCE]`` and
+       ``[RTT_MIN, RTT_MAX]``, invalid, early and foreign ones, a time-out
+       with backoff, lowered ``RX_TOLERANCE`` and ``MISS_TIMEOUT`` after the
+       take, time loads in an attempt and in a backoff, 16 attempts,
+       ``CTRL.ENABLE`` at 0 around an ACK, a give-up and a reranging start, a
+       link leaving RANGING at seven steps of an attempt, and QUARANTINED
+       links held by a token, a request or a re-poll
      - every ranging request carries the RTT bounds and ONU word of the
        epoch of its REGISTER take, at most one commit lands while a record
        waits, ``swap_defer`` exactly from the clock after such a commit to
-       the return of the read after the take; fails unless every case was
-       seen
+       the return of the read after the take, and the random phase fails
+       unless every case was seen. The directed cases check the dynamic word,
+       state writes, START re-poll, events and ``RANGE_OK`` and
+       ``RANGE_FAIL`` strobes of each outcome, the DEREGISTER before FREE,
+       ``1 + RANGE_RETRIES`` attempts, no retry before ``E + MISS_TIMEOUT``
+       plus the backoff, nothing more for a link that left RANGING, and
+       reranging lowest index first, never while disabled or held
    * - ``frame``
      - the frame timer and kd_tl's framed placement with grid changes,
        discovery windows over 210 frames and time loads, commits through the

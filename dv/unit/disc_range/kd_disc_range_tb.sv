@@ -1,4 +1,4 @@
-// Unit testbench of kd_disc_range against the values a ranging attempt must freeze at its REGISTER record.
+// Unit testbench of kd_disc_range under random commits and directed ranging cases.
 `include "kd_defs.vh"
 
 /* verilator lint_off UNUSEDSIGNAL */
@@ -7,9 +7,14 @@ module kd_disc_range_tb;
 
   localparam int NLINK = `KD_NLINK;
   localparam int LINK = 5;
-  localparam logic [`KD_ONU_W-1:0] ONU = 7'd37;
-  localparam logic [`KD_LLID_W-1:0] LLID = 15'h105;
   localparam int ATTEMPTS = 4000;
+
+  typedef enum {
+    AT_ONCE,
+    AT_ONU_READ,
+    AT_DYN_WRITE,
+    AT_DEREGISTER
+  } change_e;
 
   logic clk;
   logic rst_n = 0;
@@ -23,6 +28,28 @@ module kd_disc_range_tb;
   logic aux_rvalid = 0;
   logic [`KD_AUX_DW-1:0] aux_rdata = '0;
   logic [NLINK*`KD_ST_W-1:0] st_vec;
+  logic evt_ready;
+
+  // DIRECTED CASE INPUTS
+  // Driven by the case tasks only, with nonblocking assignments.
+  bit directed = 0;
+  logic ctrl_enable = 1'b1;
+  logic [15:0] random_value = 16'h0000;
+  logic [15:0] rx_tolerance = 16'd40;
+  logic [15:0] miss_timeout = 16'd400;
+  logic [3:0] range_retries = 4'd3;
+  logic [4:0] backoff_log2 = 5'd0;
+  logic [NLINK-1:0] await_vec = '0;
+  logic [NLINK-1:0] busy_vec = '0;
+  logic [NLINK-1:0] pending_vec = '0;
+  logic ack_valid = 1'b0;
+  logic [`KD_LINK_W-1:0] ack_link = '0;
+  logic [`KD_LLID_W-1:0] ack_llid = '0;
+  logic ack_nack = 1'b0;
+  logic [31:0] ack_rx = '0;
+  logic [31:0] ack_meas = '0;
+  logic pw_valid = 1'b0;
+  logic [`KD_PW_W-1:0] pw_data = '0;
 
   wire uses_port;
   wire swap_defer;
@@ -60,6 +87,15 @@ module kd_disc_range_tb;
     return {e, 8'h5a, 16'(e * 13), 16'(e * 29 + 1), 16'(e ^ 8'ha5), 16'(e + 3)};
   endfunction
 
+  // LINK ENTRIES
+  function automatic logic [`KD_LLID_W-1:0] llid_of(logic [`KD_LINK_W-1:0] link);
+    return 15'h100 + 15'(link);
+  endfunction
+
+  function automatic logic [`KD_ONU_W-1:0] onu_of(logic [`KD_LINK_W-1:0] link);
+    return 7'(32 + link);
+  endfunction
+
   kd_disc_range #(
       .NLINK(NLINK)
   ) dut (
@@ -68,32 +104,32 @@ module kd_disc_range_tb;
       .now           (now),
       .time_jump     (time_jump),
       .commit_swap   (commit_swap),
-      .ctrl_enable   (1'b1),
-      .random        (16'h0000),
+      .ctrl_enable   (ctrl_enable),
+      .random        (random_value),
       .rtt_min       (rtt_min_of(epoch)),
       .rtt_max       (rtt_max_of(epoch)),
-      .rx_tolerance  (16'd40),
-      .miss_timeout  (16'd400),
-      .range_retries (4'd3),
-      .backoff_log2  (5'd0),
+      .rx_tolerance  (rx_tolerance),
+      .miss_timeout  (miss_timeout),
+      .range_retries (range_retries),
+      .backoff_log2  (backoff_log2),
       .st_vec        (st_vec),
-      .await_vec     ({NLINK{1'b0}}),
-      .busy_vec      ({NLINK{1'b0}}),
-      .pending_vec   ({NLINK{1'b0}}),
-      .ack_valid     (1'b0),
-      .ack_link      ('0),
-      .ack_llid      ('0),
-      .ack_nack      (1'b0),
-      .ack_rx        ('0),
-      .ack_meas      ('0),
+      .await_vec     (await_vec),
+      .busy_vec      (busy_vec),
+      .pending_vec   (pending_vec),
+      .ack_valid     (ack_valid),
+      .ack_link      (ack_link),
+      .ack_llid      (ack_llid),
+      .ack_nack      (ack_nack),
+      .ack_rx        (ack_rx),
+      .ack_meas      (ack_meas),
       .port_free     (port_free),
       .uses_port     (uses_port),
       .swap_defer    (swap_defer),
       .grant_valid   (grant_valid),
       .grant_ready   (grant_ready),
       .grant_data    (grant_data),
-      .pw_valid      (1'b0),
-      .pw_data       ('0),
+      .pw_valid      (pw_valid),
+      .pw_data       (pw_data),
       .aux_valid     (aux_valid),
       .aux_ready     (aux_ready),
       .aux_tgt       (aux_tgt),
@@ -110,7 +146,7 @@ module kd_disc_range_tb;
       .rp_start_valid(rp_start_valid),
       .rp_start_link (rp_start_link),
       .evt_valid     (evt_valid),
-      .evt_ready     (1'b1),
+      .evt_ready     (evt_ready),
       .evt_data      (evt_data),
       .range_ok      (range_ok),
       .range_fail    (range_fail)
@@ -121,10 +157,12 @@ module kd_disc_range_tb;
 
   `include "kd_unit_util.svh"
 
-  // The link under test stays RANGING, so the unit ranges it again after every give-up.
+  // In the random phase the link under test stays RANGING, so the unit ranges it again after
+  // every give-up.
+  logic [`KD_ST_W-1:0] link_state[NLINK];
+
   always_comb begin
-    st_vec = '0;
-    st_vec[LINK*`KD_ST_W+:`KD_ST_W] = `KD_ST_RANGING;
+    for (int l = 0; l < NLINK; l++) st_vec[l*`KD_ST_W+:`KD_ST_W] = link_state[l];
   end
 
   // STIMULUS KNOBS
@@ -132,6 +170,8 @@ module kd_disc_range_tb;
   int stall_pct = 20;  // chance that an offered REGISTER meets a long stall
   int commit_permille = 30;  // chance per clock that software asks for a commit
   int swap_pct = 60;  // chance per clock that a pending commit reaches its boundary
+  int port_free_pct = 80;
+  bit jump_after_range = 1;  // a time load follows every ranging request
 
   // CONTEXT PORT MODEL
   // One request at a time. The bank of an ONU read is picked one to four clocks after
@@ -143,12 +183,17 @@ module kd_disc_range_tb;
   logic [`KD_TGT_W-1:0] read_tgt;
   logic [`KD_LINK_W-1:0] read_index;
   logic [`KD_AUX_DW-1:0] read_word;
+  logic [`KD_LINK_W-1:0] entry_link;  // link of the last link entry read
+  int n_dyn_writes;
+  logic [`KD_LINK_W-1:0] dyn_index;
+  logic [`KD_AUX_DW-1:0] dyn_word;
 
   always @(posedge clk) begin
     aux_rvalid <= 1'b0;
     if (!rst_n) begin
       read_open <= 0;
       aux_ready <= 1'b0;
+      n_dyn_writes <= 0;
     end else begin
       if (aux_valid && aux_ready) begin
         aux_ready <= 1'b0;
@@ -158,6 +203,12 @@ module kd_disc_range_tb;
           read_wait <= $urandom_range(4, 1);
           read_tgt <= aux_tgt;
           read_index <= aux_index;
+          if (aux_tgt == `KD_TGT_LINKCFG) entry_link <= aux_index;
+        end else begin
+          n_dyn_writes <= n_dyn_writes + 1;
+          dyn_index <= aux_index;
+          dyn_word <= aux_wdata;
+          if (aux_tgt != `KD_TGT_DYN) fail($sformatf("context write to target %0d", aux_tgt));
         end
       end else if (!read_open) begin
         aux_ready <= $urandom_range(99, 0) < 70;
@@ -172,10 +223,12 @@ module kd_disc_range_tb;
           read_word   <= '0;
           if (read_tgt == `KD_TGT_ONU) begin
             read_word[`KD_OP_W-1:0] <= onu_word_of(epoch);
-            if (read_index != {1'b0, ONU}) fail($sformatf("ONU read of entry %0d", read_index));
+            if (read_index != {1'b0, onu_of(entry_link)}) begin
+              fail($sformatf("ONU read of entry %0d for link %0d", read_index, entry_link));
+            end
           end else begin
-            read_word[`KD_LC_LLID] <= LLID;
-            read_word[`KD_LC_ONU]  <= ONU;
+            read_word[`KD_LC_LLID] <= llid_of(read_index);
+            read_word[`KD_LC_ONU]  <= onu_of(read_index);
           end
         end
       end
@@ -226,6 +279,9 @@ module kd_disc_range_tb;
 
   // GRANT PORT AND ATTEMPT CHECKS
   wire [`KD_GT_W-1:0] grant_type = grant_data[`KD_GR_TYPE];
+  wire [`KD_LINK_W-1:0] grant_link = grant_data[`KD_GR_LINK];
+  wire [`KD_LLID_W-1:0] entry_llid = llid_of(grant_link);
+  wire [`KD_ONU_W-1:0] entry_onu = onu_of(grant_link);
   wire register_offered = grant_valid && grant_type == `KD_GT_REGISTER;
   wire grant_take = grant_valid && grant_ready;
 
@@ -244,6 +300,8 @@ module kd_disc_range_tb;
   int n_take_commits;  // commit in the clock of the take
   int onu_reads_this_attempt;
   bit [31:0] clocks;
+  int jump_count;  // time loads asked for by a directed case
+  int jumps_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -257,10 +315,11 @@ module kd_disc_range_tb;
       time_jump <= 1'b0;
       port_free <= 1'b0;
       onu_reads_this_attempt <= 0;
+      jumps_done <= jump_count;
     end else begin
       clocks <= clocks + 1;
       now <= now + 1;
-      port_free <= $urandom_range(99, 0) < 80;
+      port_free <= $urandom_range(99, 0) < port_free_pct;
 
       // Ready of the next clock
       if (stall > 0) begin
@@ -305,8 +364,8 @@ module kd_disc_range_tb;
         if (landed_in_wait) n_rereads++;
         landed_in_wait <= 0;
         landed_count   <= 0;
-        if (grant_data[`KD_GR_LINK] != 8'(LINK) || grant_data[`KD_GR_LLID] != LLID ||
-            grant_data[`KD_GR_ONU] != ONU) begin
+        if (grant_data[`KD_GR_LLID] != entry_llid || grant_data[`KD_GR_ONU] != entry_onu ||
+            (!directed && grant_link != 8'(LINK))) begin
           fail("REGISTER record names another link, LLID or ONU");
         end
       end
@@ -335,7 +394,7 @@ module kd_disc_range_tb;
                "ranging ONU word %h, expected that of epoch %0d", grant_data[`KD_GR_OP], take_epoch
                ));
         end
-        jump_in <= $urandom_range(6, 2);
+        if (jump_after_range) jump_in <= $urandom_range(6, 2);
       end
 
       // A time load fails the attempt once its ranging request is out
@@ -344,13 +403,616 @@ module kd_disc_range_tb;
         jump_in <= jump_in - 1;
         if (jump_in == 1) time_jump <= 1'b1;
       end
+      if (jump_count != jumps_done) begin
+        time_jump  <= 1'b1;
+        jumps_done <= jump_count;
+      end
 
-      if (evt_valid && evt_data[31:28] != `KD_EVC_RANGE_FAIL) fail("event other than RANGE_FAIL");
-      if (st_wr_valid && (st_wr_link != 8'(LINK) || st_wr_to != `KD_ST_FREE)) begin
+      if (!directed && evt_valid && evt_data[31:28] != `KD_EVC_RANGE_FAIL) begin
+        fail("event other than RANGE_FAIL");
+      end
+      if (!directed && st_wr_valid && (st_wr_link != 8'(LINK) || st_wr_to != `KD_ST_FREE)) begin
         fail("state write other than the give-up of the link");
       end
     end
   end
+
+  // LINK STATES AND OUTPUT MONITOR
+  // A state write takes effect only while the link is in the state it names, and a commit in
+  // the same clock wins, as in kd_ctx. Every event is stalled for one clock before it is taken.
+  string case_name = "random";
+  int change_count;  // state changes asked for by a directed case
+  int change_done;
+  logic [`KD_LINK_W-1:0] change_link;
+  logic [`KD_ST_W-1:0] change_to;
+  change_e change_when;
+
+  wire change_due = change_when == AT_ONCE ||
+      (change_when == AT_ONU_READ && aux_valid && aux_ready && aux_tgt == `KD_TGT_ONU) ||
+      (change_when == AT_DYN_WRITE && aux_valid && aux_ready && aux_write) ||
+      (change_when == AT_DEREGISTER && grant_take && grant_type == `KD_GT_DEREGISTER);
+  wire link_held = await_vec[st_wr_link] || busy_vec[st_wr_link] || pending_vec[st_wr_link];
+
+  bit offer_open;
+  bit evt_held;
+  logic [31:0] held_event;
+  int n_offers;  // REGISTER records offered, each counted once
+  int n_takes;  // REGISTER records taken
+  int n_range_takes;
+  int n_deregs;
+  int n_writes;  // state writes that took effect
+  int n_events;
+  int n_ok;
+  int n_fail;
+  int n_starts;
+  logic [31:0] offer_now;
+  logic [`KD_LINK_W-1:0] offer_link;
+  logic [`KD_GR_W-1:0] range_record;
+  logic [`KD_GR_W-1:0] dereg_record;
+  logic [31:0] dereg_clock;
+  logic [`KD_LINK_W-1:0] write_link;
+  logic [`KD_ST_W-1:0] write_to;
+  logic [`KD_LINK_W-1:0] free_link;
+  logic [31:0] free_clock;
+  logic [31:0] last_event;
+  logic [`KD_LINK_W-1:0] start_link;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l < NLINK; l++) link_state[l] <= `KD_ST_FREE;
+      if (!directed) link_state[LINK] <= `KD_ST_RANGING;
+      evt_ready <= 1'b0;
+      evt_held <= 0;
+      offer_open <= 0;
+      n_offers <= 0;
+      n_takes <= 0;
+      n_range_takes <= 0;
+      n_deregs <= 0;
+      n_writes <= 0;
+      n_events <= 0;
+      n_ok <= 0;
+      n_fail <= 0;
+      n_starts <= 0;
+    end else begin
+      // State writes
+      if (directed && st_wr_valid && link_state[st_wr_link] == st_wr_from) begin
+        link_state[st_wr_link] <= st_wr_to;
+        n_writes <= n_writes + 1;
+        write_link <= st_wr_link;
+        write_to <= st_wr_to;
+        if (st_wr_to == `KD_ST_FREE) begin
+          free_link  <= st_wr_link;
+          free_clock <= clocks;
+        end
+      end
+      if (directed && st_wr_valid && st_wr_from == `KD_ST_QUARANTINED &&
+          (!ctrl_enable || link_held || link_state[st_wr_link] != `KD_ST_QUARANTINED)) begin
+        fail($sformatf(
+             "%s: reranging of link %0d while disabled, held or not QUARANTINED",
+             case_name,
+             st_wr_link
+             ));
+      end
+      if (change_count != change_done && change_due) begin
+        link_state[change_link] <= change_to;
+        change_done <= change_count;
+      end
+
+      // Grant records
+      if (register_offered && !offer_open) begin
+        n_offers   <= n_offers + 1;
+        offer_now  <= now;
+        offer_link <= grant_link;
+      end
+      offer_open <= register_offered && !grant_ready;
+      if (grant_take && grant_type == `KD_GT_REGISTER) n_takes <= n_takes + 1;
+      if (grant_take && grant_type == `KD_GT_RANGE) begin
+        n_range_takes <= n_range_takes + 1;
+        range_record  <= grant_data;
+      end
+      if (grant_take && grant_type == `KD_GT_DEREGISTER) begin
+        n_deregs <= n_deregs + 1;
+        dereg_record <= grant_data;
+        dereg_clock <= clocks;
+      end
+
+      // Events
+      evt_ready <= evt_valid && !evt_ready;
+      if (evt_held && (!evt_valid || evt_data != held_event)) begin
+        fail($sformatf("%s: event withdrawn or changed while stalled", case_name));
+      end
+      evt_held   <= evt_valid && !evt_ready;
+      held_event <= evt_data;
+      if (evt_valid && evt_ready) begin
+        n_events   <= n_events + 1;
+        last_event <= evt_data;
+      end
+
+      if (range_ok) n_ok <= n_ok + 1;
+      if (range_fail) n_fail <= n_fail + 1;
+      if (rp_start_valid) begin
+        n_starts   <= n_starts + 1;
+        start_link <= rp_start_link;
+      end
+    end
+  end
+
+  // DIRECTED CASE HELPERS
+  typedef enum {
+    K_OFFERS,
+    K_RANGES,
+    K_WRITES,
+    K_EVENTS,
+    K_CHANGES
+  } count_e;
+
+  logic [31:0] win_start;
+  logic [31:0] win_end;
+  int mark_offers;
+  int mark_deregs;
+  int mark_writes;
+  int mark_events;
+  int mark_dyn;
+  int mark_ok;
+  int mark_fail;
+  int mark_starts;
+
+  function automatic void case_fail(string why);
+    fail({case_name, ": ", why});
+  endfunction
+
+  function automatic int count_of(count_e kind);
+    case (kind)
+      K_OFFERS: return n_offers;
+      K_RANGES: return n_range_takes;
+      K_WRITES: return n_writes;
+      K_EVENTS: return n_events;
+      default:  return change_done == change_count ? 1 : 0;
+    endcase
+  endfunction
+
+  task automatic await_count(count_e kind, int target, int limit, string what);
+    for (int waited = 0; waited < limit && count_of(kind) < target; waited++) @(posedge clk);
+    if (count_of(kind) < target) case_fail($sformatf("%s not seen within %0d clocks", what, limit));
+  endtask
+
+  // New case: the unit is reset with every link FREE and the given retries and backoff.
+  task automatic begin_case(string name, logic [3:0] retries, logic [4:0] backoff,
+                            logic [15:0] draw);
+    case_name = name;
+    rst_n <= 1'b0;
+    ctrl_enable <= 1'b1;
+    range_retries <= retries;
+    backoff_log2 <= backoff;
+    random_value <= draw;
+    rx_tolerance <= 16'd40;
+    miss_timeout <= 16'd400;
+    await_vec <= '0;
+    busy_vec <= '0;
+    pending_vec <= '0;
+    port_free_pct <= 100;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // A state change as a commit makes it, either at once or in the clock after the named step
+  task automatic change_state(logic [`KD_LINK_W-1:0] link, logic [`KD_ST_W-1:0] state,
+                              change_e when);
+    change_link <= link;
+    change_to <= state;
+    change_when <= when;
+    change_count <= change_count + 1;
+    @(posedge clk);
+    if (when == AT_ONCE) await_count(K_CHANGES, 1, 4, "state change");
+  endtask
+
+  task automatic time_load();
+    jump_count <= jump_count + 1;
+    @(posedge clk);
+  endtask
+
+  // Timeline stand-in: the ranging request of the given attempt is placed two clocks after
+  // its take, 200 TQ ahead, with E - S equal to its grant plus 64 TQ of ONU overheads.
+  task automatic place_window(int attempt);
+    logic [`KD_PW_W-1:0] word = '0;
+    await_count(K_RANGES, attempt, 400, $sformatf("ranging request of attempt %0d", attempt));
+    repeat (2) @(posedge clk);
+    win_start = now + 200;
+    win_end = win_start + 32'(range_record[`KD_GR_GRANT]) + 64;
+    word[`KD_PW_TYPE] = `KD_GT_RANGE;
+    word[`KD_PW_LINK] = range_record[`KD_GR_LINK];
+    word[`KD_PW_ONU] = range_record[`KD_GR_ONU];
+    word[`KD_PW_SERIAL] = range_record[`KD_GR_SERIAL];
+    word[`KD_PW_START] = win_start;
+    word[`KD_PW_END] = win_end;
+    word[`KD_PW_GRANT] = range_record[`KD_GR_GRANT];
+    word[`KD_PW_TOL] = rx_tolerance;
+    pw_data  <= word;
+    pw_valid <= 1'b1;
+    @(posedge clk);
+    pw_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic send_ack(logic [`KD_LINK_W-1:0] link, logic [`KD_LLID_W-1:0] llid, logic nack,
+                          logic [31:0] rx, logic [31:0] meas);
+    ack_link <= link;
+    ack_llid <= llid;
+    ack_nack <= nack;
+    ack_rx <= rx;
+    ack_meas <= meas;
+    ack_valid <= 1'b1;
+    @(posedge clk);
+    ack_valid <= 1'b0;
+  endtask
+
+  task automatic mark();
+    mark_offers = n_offers;
+    mark_deregs = n_deregs;
+    mark_writes = n_writes;
+    mark_events = n_events;
+    mark_dyn = n_dyn_writes;
+    mark_ok = n_ok;
+    mark_fail = n_fail;
+    mark_starts = n_starts;
+  endtask
+
+  // Outcome of a valid REGISTER_ACK since the mark
+  task automatic expect_ranged(logic [`KD_LINK_W-1:0] link, logic [15:0] rtt);
+    await_count(K_EVENTS, mark_events + 1, 200, $sformatf("RANGED event of link %0d", link));
+    @(posedge clk);
+    if (last_event != {`KD_EVC_RANGED, 4'd0, rtt, link}) begin
+      case_fail($sformatf(
+                "event %h, expected RANGED of link %0d with RTT %0d", last_event, link, rtt));
+    end
+    if (n_dyn_writes != mark_dyn + 1 || dyn_index != link || dyn_word[`KD_LD_RTT] != rtt ||
+        dyn_word[`KD_LD_DEMAND] != '0 || !dyn_word[`KD_LD_RTTVALID]) begin
+      case_fail($sformatf(
+                "dynamic word of link %0d: %0d writes, entry %0d, word %h",
+                link,
+                n_dyn_writes - mark_dyn,
+                dyn_index,
+                dyn_word[`KD_LD_W-1:0]
+                ));
+    end
+    if (link_state[link] != `KD_ST_ACTIVE) begin
+      case_fail($sformatf("link %0d in state %0d after ranging", link, link_state[link]));
+    end
+    if (n_ok != mark_ok + 1 || n_fail != mark_fail) case_fail("RANGE_OK or RANGE_FAIL miscounted");
+    if (n_starts != mark_starts + 1 || start_link != link)
+      case_fail("no START re-poll for the link");
+  endtask
+
+  // Outcome of the last failed attempt since the mark, after the given number of REGISTER takes
+  task automatic expect_give_up(logic [`KD_LINK_W-1:0] link, int takes, int limit);
+    logic [`KD_LLID_W-1:0] llid = llid_of(link);
+    logic [ `KD_ONU_W-1:0] onu = onu_of(link);
+    await_count(K_EVENTS, mark_events + 1, limit, $sformatf("RANGE_FAIL event of link %0d", link));
+    @(posedge clk);
+    if (last_event != {`KD_EVC_RANGE_FAIL, 4'd0, 16'd0, link}) begin
+      case_fail($sformatf("event %h, expected RANGE_FAIL of link %0d", last_event, link));
+    end
+    if (n_deregs != mark_deregs + 1) begin
+      case_fail($sformatf("%0d DEREGISTER records for link %0d", n_deregs - mark_deregs, link));
+    end
+    if (dereg_record[`KD_GR_LINK] != link || dereg_record[`KD_GR_LLID] != llid ||
+        dereg_record[`KD_GR_ONU] != onu) begin
+      case_fail($sformatf("DEREGISTER record %h for link %0d", dereg_record, link));
+    end
+    if (link_state[link] != `KD_ST_FREE || free_link != link || free_clock <= dereg_clock) begin
+      case_fail($sformatf("link %0d not FREE after its DEREGISTER", link));
+    end
+    if (n_fail != mark_fail + 1 || n_ok != mark_ok) case_fail("RANGE_FAIL or RANGE_OK miscounted");
+    if (n_takes != takes)
+      case_fail($sformatf("%0d REGISTER records, expected %0d", n_takes, takes));
+  endtask
+
+  // Nothing of a ranging attempt for the given number of clocks after the mark
+  task automatic expect_quiet(int clocks_quiet, string why);
+    repeat (clocks_quiet) @(posedge clk);
+    if (n_offers != mark_offers) case_fail({"REGISTER record ", why});
+    if (n_writes != mark_writes) case_fail({"state write ", why});
+    if (n_events != mark_events) case_fail({"event ", why});
+    if (n_dyn_writes != mark_dyn) case_fail({"dynamic word written ", why});
+    if (n_ok != mark_ok || n_fail != mark_fail) case_fail({"RANGE_OK or RANGE_FAIL ", why});
+  endtask
+
+  // The next attempt's REGISTER record is offered within the limit, and not before the given time
+  task automatic expect_retry(int attempt, logic [31:0] not_before, int limit, string why);
+    await_count(K_OFFERS, attempt, limit, $sformatf("REGISTER record of attempt %0d", attempt));
+    @(posedge clk);
+    if ($signed(offer_now - not_before) < 0) begin
+      case_fail($sformatf(
+                "attempt %0d offered at %0d, before %0d (%s)", attempt, offer_now, not_before, why
+                ));
+    end
+  endtask
+
+  // DIRECTED CASES
+  // RTT_MIN is 100 and RTT_MAX 900 in these cases, as the epoch stays 0.
+  task automatic case_ranged(string name, logic [31:0] rx_offset, logic [31:0] rtt, bit from_end);
+    begin_case(name, 4'd3, 5'd0, 16'h0);
+    change_state(8'(LINK), `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    mark();
+    send_ack(8'(LINK), llid_of(8'(LINK)), 1'b0, (from_end ? win_end : win_start) + rx_offset, rtt);
+    expect_ranged(8'(LINK), 16'(rtt));
+    if (n_takes != 1) case_fail($sformatf("%0d REGISTER records, expected 1", n_takes));
+  endtask
+
+  // Every invalid REGISTER_ACK fails its attempt long before the time-out, and the last attempt
+  // takes a valid one.
+  task automatic case_ack_rejected();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("ack_rejected", 4'd15, 5'd0, 16'h0);
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    for (int attempt = 1; attempt <= 8; attempt++) begin
+      place_window(attempt);
+      mark();
+      case (attempt)
+        1: send_ack(link, llid_of(link), 1'b0, win_start - 1, 500);
+        2: send_ack(link, llid_of(link), 1'b0, win_end + 41, 500);
+        3: send_ack(link, llid_of(link), 1'b0, win_start + 10, 99);
+        4: send_ack(link, llid_of(link), 1'b0, win_start + 10, 901);
+        5: send_ack(link, llid_of(link), 1'b0, win_start + 10, 32'h0001_01f4);
+        6: send_ack(link, llid_of(link) + 1'b1, 1'b0, win_start + 10, 500);
+        7: send_ack(link, llid_of(link), 1'b1, win_start + 10, 500);
+        default: begin
+          // an invalid REGISTER_ACK fails the attempt even when a valid one follows
+          send_ack(link, llid_of(link), 1'b1, win_start + 10, 500);
+          send_ack(link, llid_of(link), 1'b0, win_start + 10, 500);
+        end
+      endcase
+      expect_retry(attempt + 1, now, 100, "invalid REGISTER_ACK");
+      if (n_events != mark_events || n_ok != mark_ok)
+        case_fail("invalid REGISTER_ACK completed ranging");
+    end
+    place_window(9);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_end, 612);
+    expect_ranged(link, 16'd612);
+  endtask
+
+  // A REGISTER_ACK before the placement and one for another link change nothing.
+  task automatic case_ack_ignored();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("ack_ignored", 4'd0, 5'd0, 16'h0);
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    await_count(K_RANGES, 1, 400, "ranging request");
+    send_ack(link, llid_of(link), 1'b1, now + 250, 300);
+    place_window(1);
+    mark();
+    send_ack(link + 1'b1, llid_of(link), 1'b1, win_start + 20, 301);
+    repeat (20) @(posedge clk);
+    send_ack(link, llid_of(link), 1'b0, win_start + 20, 640);
+    expect_ranged(link, 16'd640);
+  endtask
+
+  // The first attempt times out once now passes E + MISS_TIMEOUT, and the second waits the
+  // backoff (0x02e5 & 63 = 37 TQ). The second attempt freezes RX_TOLERANCE 40 and MISS_TIMEOUT
+  // 300, so a REGISTER_ACK 30 TQ after E that arrives 4 TQ before E + 300 completes it although
+  // both values are lowered after its REGISTER record was taken.
+  task automatic case_timeout_and_frozen();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    logic [31:0] expiry;
+    begin_case("timeout_and_frozen", 4'd1, 5'd6, 16'h02e5);
+    miss_timeout <= 16'd300;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    expiry = win_end + 300;
+    expect_retry(2, expiry + 1 + 37, 32'(expiry - now) + 37 + 64, "time-out and backoff");
+    await_count(K_RANGES, 2, 400, "ranging request of attempt 2");
+    rx_tolerance <= 16'd10;
+    miss_timeout <= 16'd50;
+    place_window(2);
+    while ($signed(now - (win_end + 296)) < 0) @(posedge clk);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_end + 30, 777);
+    expect_ranged(link, 16'd777);
+  endtask
+
+  // RX_TOLERANCE 10 frozen at the REGISTER record rejects a REGISTER_ACK 30 TQ after E, although
+  // 40 is active when it arrives, and with no retry the link is given up.
+  task automatic case_frozen_low_tolerance();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("frozen_low_tolerance", 4'd0, 5'd0, 16'h0);
+    rx_tolerance <= 16'd10;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    await_count(K_RANGES, 1, 400, "ranging request");
+    rx_tolerance <= 16'd40;
+    place_window(1);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_end + 30, 500);
+    expect_give_up(link, 1, 100);
+  endtask
+
+  // A time load fails an attempt and ends a backoff of 65,535 TQ, and the link is given up after
+  // 1 + RANGE_RETRIES attempts.
+  task automatic case_load_in_backoff();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("load_in_backoff", 4'd1, 5'd16, 16'hffff);
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    await_count(K_RANGES, 1, 400, "ranging request");
+    time_load();
+    repeat (30) @(posedge clk);
+    if (n_offers != 1) case_fail("retry before the backoff ended");
+    time_load();
+    expect_retry(2, 32'(now), 64, "time load in the backoff");
+    await_count(K_RANGES, 2, 400, "ranging request of attempt 2");
+    mark();
+    time_load();
+    expect_give_up(link, 2, 100);
+  endtask
+
+  task automatic case_retries_max();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("retries_max", 4'd15, 5'd0, 16'h0);
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    for (int attempt = 1; attempt <= 16; attempt++) begin
+      await_count(K_RANGES, attempt, 400, $sformatf("ranging request of attempt %0d", attempt));
+      if (attempt == 16) mark();
+      time_load();
+    end
+    expect_give_up(link, 16, 100);
+  endtask
+
+  // No DEREGISTER starts while CTRL.ENABLE is 0, and it leaves once the bit is set again.
+  task automatic case_disabled_give_up();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("disabled_give_up", 4'd0, 5'd0, 16'h0);
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    await_count(K_RANGES, 1, 400, "ranging request");
+    mark();
+    ctrl_enable <= 1'b0;
+    time_load();
+    repeat (60) @(posedge clk);
+    if (n_deregs != 0 || n_events != mark_events) case_fail("give-up while CTRL.ENABLE is 0");
+    ctrl_enable <= 1'b1;
+    expect_give_up(link, 1, 100);
+  endtask
+
+  // A valid REGISTER_ACK judged while CTRL.ENABLE is 0 completes ranging once the bit is set,
+  // and an invalid one that follows it while the unit waits does not undo it.
+  task automatic case_ranged_after_disable();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("ranged_after_disable", 4'd0, 5'd0, 16'h0);
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    mark();
+    ctrl_enable <= 1'b0;
+    send_ack(link, llid_of(link), 1'b0, win_start + 5, 250);
+    repeat (10) @(posedge clk);
+    send_ack(link, llid_of(link), 1'b1, win_start + 5, 260);
+    repeat (20) @(posedge clk);
+    ctrl_enable <= 1'b1;
+    expect_ranged(link, 16'd250);
+  endtask
+
+  // The link leaves RANGING (a commit disables it) at one step of an attempt. The ranging unit
+  // then makes no further record, state write, event or count for it, and a REGISTER_ACK for it
+  // is ignored.
+  task automatic case_leave_ranging(string step);
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case({"leave_in_", step}, step == "dereg_wait" || step == "deregister" ? 4'd0 : 4'd1,
+               5'd16, 16'hffff);
+    if (step == "start") port_free_pct <= 0;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    case (step)
+      "start": begin
+        repeat (10) @(posedge clk);
+        mark();
+        change_state(link, `KD_ST_DRAINING, AT_ONCE);
+        port_free_pct <= 100;
+      end
+      "onu_read": begin
+        mark();
+        change_state(link, `KD_ST_DRAINING, AT_ONU_READ);
+        await_count(K_CHANGES, 1, 100, "ONU read");
+      end
+      "wait": begin
+        place_window(1);
+        mark();
+        change_state(link, `KD_ST_DRAINING, AT_ONCE);
+        send_ack(link, llid_of(link), 1'b0, win_start + 5, 250);
+      end
+      "dyn_write": begin
+        place_window(1);
+        change_state(link, `KD_ST_DRAINING, AT_DYN_WRITE);
+        send_ack(link, llid_of(link), 1'b0, win_start + 5, 250);
+        await_count(K_CHANGES, 1, 100, "dynamic word write");
+        mark();
+      end
+      "backoff": begin
+        await_count(K_RANGES, 1, 400, "ranging request");
+        time_load();
+        repeat (10) @(posedge clk);
+        mark();
+        change_state(link, `KD_ST_DRAINING, AT_ONCE);
+        time_load();
+      end
+      "dereg_wait": begin
+        await_count(K_RANGES, 1, 400, "ranging request");
+        ctrl_enable <= 1'b0;
+        time_load();
+        repeat (10) @(posedge clk);
+        mark();
+        change_state(link, `KD_ST_DRAINING, AT_ONCE);
+        ctrl_enable <= 1'b1;
+      end
+      default: begin
+        change_state(link, `KD_ST_DRAINING, AT_DEREGISTER);
+        await_count(K_RANGES, 1, 400, "ranging request");
+        time_load();
+        await_count(K_CHANGES, 1, 100, "DEREGISTER record");
+        mark();
+      end
+    endcase
+    expect_quiet(150, "for a link that left RANGING");
+    if (link_state[link] != `KD_ST_DRAINING) case_fail("link left DRAINING");
+  endtask
+
+  // QUARANTINED links 3, 4 and 6 hold a request, a token and a re-poll, link 9 holds none and
+  // link 12 is RANGING. Link 9 is served first, then each other link once
+  // it is free to go, lowest index first.
+  task automatic case_rerange();
+    begin_case("rerange", 4'd0, 5'd0, 16'h0);
+    ctrl_enable <= 1'b0;
+    busy_vec[3] <= 1'b1;
+    await_vec[4] <= 1'b1;
+    pending_vec[6] <= 1'b1;
+    change_state(8'd3, `KD_ST_QUARANTINED, AT_ONCE);
+    change_state(8'd4, `KD_ST_QUARANTINED, AT_ONCE);
+    change_state(8'd6, `KD_ST_QUARANTINED, AT_ONCE);
+    change_state(8'd9, `KD_ST_QUARANTINED, AT_ONCE);
+    change_state(8'd12, `KD_ST_RANGING, AT_ONCE);
+    mark();
+    ctrl_enable <= 1'b1;
+    await_count(K_WRITES, mark_writes + 1, 50, "reranging state write");
+    if (write_link != 9 || write_to != `KD_ST_RANGING) case_fail("link 9 not reranged first");
+    place_window(1);
+    if (offer_link != 9) case_fail("REGISTER record of link 9 missing");
+    mark();
+    busy_vec[3] <= 1'b0;
+    send_ack(8'd9, llid_of(8'd9), 1'b0, win_start + 7, 421);
+    expect_ranged(8'd9, 16'd421);
+    await_count(K_WRITES, mark_writes + 2, 50, "reranging state write of link 3");
+    if (write_link != 3 || write_to != `KD_ST_RANGING) case_fail("link 3 not reranged next");
+    await_count(K_RANGES, 2, 400, "ranging request of link 3");
+    if (offer_link != 3) case_fail("REGISTER record of link 3 missing");
+    mark();
+    time_load();
+    expect_give_up(8'd3, 2, 100);
+
+    await_count(K_OFFERS, 3, 100, "REGISTER record of link 12");
+    if (offer_link != 12) case_fail($sformatf("link %0d served before link 12", offer_link));
+    pending_vec[6] <= 1'b0;
+    await_vec[4]   <= 1'b0;
+    await_count(K_RANGES, 3, 400, "ranging request of link 12");
+    mark();
+    time_load();
+    expect_give_up(8'd12, 3, 100);
+    await_count(K_WRITES, mark_writes + 2, 100, "reranging state write of link 4");
+    if (write_link != 4 || write_to != `KD_ST_RANGING)
+      case_fail("link 4 not reranged after link 12");
+  endtask
+
+  // An enable pulse of one clock lets the unit take a QUARANTINED link, which must not be
+  // moved to RANGING once CTRL.ENABLE is 0 again.
+  task automatic case_rerange_enable_pulse();
+    begin_case("rerange_enable_pulse", 4'd0, 5'd0, 16'h0);
+    ctrl_enable <= 1'b0;
+    change_state(8'd9, `KD_ST_QUARANTINED, AT_ONCE);
+    repeat (4) @(posedge clk);
+    mark();
+    ctrl_enable <= 1'b1;
+    @(posedge clk);
+    ctrl_enable <= 1'b0;
+    expect_quiet(40, "while CTRL.ENABLE is 0");
+    ctrl_enable <= 1'b1;
+    await_count(K_WRITES, mark_writes + 1, 50, "reranging state write");
+    if (write_link != 9 || write_to != `KD_ST_RANGING) case_fail("link 9 not reranged");
+  endtask
 
   int seed;
 
@@ -369,6 +1031,33 @@ module kd_disc_range_tb;
     if (n_early_rereads == 0) fail("no commit overtook an ONU read before the offer");
     if (n_take_commits == 0) fail("no commit in the clock of a take");
     if (n_deferred == 0) fail("no commit was held");
+
+    directed = 1;
+    commit_permille = 0;
+    stall_pct = 0;
+    ready_pct = 60;
+    jump_after_range = 0;
+    case_ranged("ranged", 100, 517, 0);
+    case_ranged("ack_at_start_rtt_min", 0, 100, 0);
+    case_ranged("ack_at_end_rtt_max", 40, 900, 1);
+    case_ack_rejected();
+    case_ack_ignored();
+    case_timeout_and_frozen();
+    case_frozen_low_tolerance();
+    case_load_in_backoff();
+    case_retries_max();
+    case_disabled_give_up();
+    case_ranged_after_disable();
+    case_leave_ranging("start");
+    case_leave_ranging("onu_read");
+    case_leave_ranging("wait");
+    case_leave_ranging("dyn_write");
+    case_leave_ranging("backoff");
+    case_leave_ranging("dereg_wait");
+    case_leave_ranging("deregister");
+    case_rerange();
+    case_rerange_enable_pulse();
+    $display("directed cases done at clock %0d", clocks);
     finish_unit("kd_disc_range_unit");
   end
 
