@@ -1023,7 +1023,8 @@ ranging link is not ACTIVE, so that judgement changes no miss count.
 
 An attempt fails on an invalid REGISTER_ACK or when ``now`` passes
 ``E + MISS_TIMEOUT`` without one. The next attempt starts after a random
-backoff of ``0`` to ``2^BACKOFF - 1`` TQ from a 16-bit LFSR. After
+backoff of ``0`` to ``2^BACKOFF - 1`` TQ from a 16-bit LFSR, at most
+65,535 TQ for ``BACKOFF`` above 16. After
 ``1 + RANGE_RETRIES`` failed attempts the link becomes FREE, a RANGE_FAIL
 event is queued and ``RANGE_FAIL`` increments. A REGISTER_ACK for a link
 that is not being ranged is ignored.
@@ -1041,8 +1042,11 @@ attempt starts, so a link's DEREGISTER always leaves before its next
 REGISTER.
 
 A REGISTER_ACK that arrives before the ranging window has been placed is
-ignored. A time load fails the current attempt, also a load of the value
-``now`` already holds, and ends a backoff. The attempt is then retried. While
+ignored. A time load fails the current attempt once the timeline has taken
+its REGISTER record, also a load of the value ``now`` already holds, and ends
+a backoff. The attempt is then retried. An attempt whose REGISTER record has
+not been taken goes on, because its window will be placed on the new time
+base. While
 ``CTRL.ENABLE`` is 0 no attempt, retry or DEREGISTER starts, and records
 already on their way finish. Software must not give an LLID to another ONU
 within the MPCP registration timeout of the ONU that last held it, because a

@@ -792,10 +792,13 @@ error and the count, and a failed bench exits with an error status.
      - no early request, the collision factor, a full table holds requests,
        open-window bounds from the placement clock (DR-44, DR-45)
    * - ``disc_range``
-     - one link ranged over and over, random commits, long grant stalls that
-       keep REGISTER records waiting
-     - every ranging request on the values of its REGISTER take, at most one
-       commit during a wait, ``swap_defer`` exactly as specified
+     - one link ranged over and over with random commits and long grant
+       stalls, then 20 directed cases after resets: ACKs at the window and RTT
+       edges, invalid and foreign ACKs, time-outs, time loads, 16 attempts,
+       ``CTRL.ENABLE`` at 0, a link leaving RANGING at seven steps, reranging
+     - ranging requests on the values of their REGISTER take, at most one
+       commit during a wait, ``swap_defer`` as specified, and each outcome's
+       dynamic word, state writes, re-poll, event, counters and DEREGISTER
    * - ``frame``
      - the frame timer and kd_tl's framed placement with grid changes,
        discovery windows over 210 frames, time loads and commits
