@@ -534,6 +534,15 @@ Burst monitoring and recovery
      - ``MISS_LIMIT`` 255, ``MISS_TIMEOUT`` 8 TQ and 300 misses in a row,
        then the limit at 254
      - ACTIVE at a saturated count, then quarantine with count 255
+   * - ``burst_drop``
+     - records of types 0, 2 and 15 in a muted window of link 1, then
+       segments past every window with ``CTRL.ENABLE`` at 0
+     - ``BURST_DROP`` 3 and the window a miss, then ``BURST_DROP`` for every
+       record while disabled and no rogue alarm
+   * - ``bmon_second_segment``
+     - a copy of an on-time segment of link 2 just after the original
+     - a rogue alarm that blocks ONU 2, link 2's amounts counted once. The
+       line is xfail
    * - ``event_overflow``
      - RANGED, quarantine, rogue and drain events raised close together past
        the 32-entry FIFO, none read
@@ -604,6 +613,14 @@ Discovery and ranging
        drift
      - every attempt judged on the values of its REGISTER, an early ACK
        while disabled ignored
+   * - ``range_ack_edges``
+     - REGISTER_ACKs 1 TQ outside each bound of the check (LLID,
+       ``[S, E + RX_TOLERANCE]``, ``[RTT_MIN, RTT_MAX]``), an ACK of a link
+       waiting its turn, then ACKs at ``E + RX_TOLERANCE`` with ``RTT_MAX``
+       and at ``S`` with ``RTT_MIN``
+     - each refused ACK ends its attempt before the time-out, the waiting
+       link's ACK ignored, both links ACTIVE with exactly those RTTs and on
+       time
    * - ``disable_in_ranging``
      - REBIND commits, a RANGING and a QUARANTINED link disabled while
        another is ranged

@@ -1576,6 +1576,147 @@ class kd_test_commit_behind_disc extends kd_test_recovery;
   endtask
 endclass
 
+// REGISTER_ACKS AT THE EDGES OF THEIR CHECK
+// Links 8 and 9 are added on ONUs that leave their ranging GATEs to the
+// test. Link 8 is ranged first, and each of its attempts gets one
+// REGISTER_ACK just outside one bound of the check: a foreign LLID, a
+// receive time 1 TQ before S or 1 TQ after E + RX_TOLERANCE, and a measured
+// RTT 1 TQ above RTT_MAX or below RTT_MIN. Each must end its attempt, so the
+// next REGISTER comes before the attempt could have timed out. In the last
+// attempt an ACK of link 9, which is not being ranged, is ignored, and the
+// ACK at E + RX_TOLERANCE with an RTT of RTT_MAX ranges link 8. Link 9 is
+// then answered at S with an RTT of RTT_MIN. Both ONUs sit at those RTTs,
+// so their bursts must be on time.
+class kd_test_range_ack_edges extends kd_test_disc_base;
+  localparam int FAR = 8;
+  localparam int NEAR = 9;
+  localparam int unsigned RTT_MIN = 100;
+  localparam int unsigned RTT_MAX = 300;
+  localparam int unsigned TIMEOUT = 600;
+  int unsigned windows[int];  // ranging GATEs per link
+
+  function new(kd_env env);
+    super.new(env);
+    watchdog_cycles = 400_000;
+  endfunction
+
+  function kd_upstream ack(int link, int llid, bit [31:0] receive, bit [31:0] rtt);
+    kd_upstream item = new();
+    item.record = 0;
+    item.record[`KD_R_TYPE] = `KD_RT_REG_ACK;
+    item.record[`KD_R_LINK] = 8'(link);
+    item.record[`KD_R_LLID] = 15'(llid);
+    item.record[`KD_R_TSTAMP] = receive - rtt;
+    item.record[`KD_R_RXTIME] = receive;
+    item.injected = 1;
+    return item;
+  endfunction
+
+  // The MAC reports a REGISTER_ACK once its receive time has passed.
+  task automatic send_at(kd_upstream item);
+    while (tdiff(env.tb.now, item.record[`KD_R_RXTIME]) < 0) env.clocks(1);
+    env.mac.raw.push_back(item);
+    while (env.mac.raw.size() > 0) env.clocks(1);
+  endtask
+
+  task automatic ranging_window(int link, output bit [31:0] s, output bit [31:0] e);
+    longint unsigned waited = 0;
+    while (!(model.range_link == link && model.range_window_valid) && waited < 30_000) begin
+      env.clocks(1);
+      waited++;
+    end
+    if (waited >= 30_000) tb_error($sformatf("no ranging GATE for link %0d", link));
+    s = model.range_s;
+    e = model.range_e;
+    if (windows.exists(link)) windows[link]++;
+    else windows[link] = 1;
+  endtask
+
+  task automatic refused(string label, int llid, bit [31:0] receive_offset, bit from_end, bit [31:0] rtt);
+    bit [31:0] s;
+    bit [31:0] e;
+    bit [31:0] receive;
+    ranging_window(FAR, s, e);
+    receive = (from_end ? e : s) + receive_offset;
+    send_at(ack(FAR, llid, receive, rtt));
+    while (model.range_window_valid && tdiff(env.tb.now, e + TIMEOUT + 200) < 0) env.clocks(1);
+    while (!model.range_register_seen && tdiff(env.tb.now, e + TIMEOUT + 200) < 0) env.clocks(1);
+    if (model.range_link != FAR || model.range_window_valid || !model.range_register_seen)
+      tb_error($sformatf("%s: no new attempt for link %0d after the REGISTER_ACK", label, FAR));
+    else if (tdiff(env.tb.now, e + TIMEOUT) >= 0)
+      tb_error($sformatf("%s: next REGISTER at %0d, after the time-out at %0d", label, env.tb.now, e + TIMEOUT));
+    else
+      tb_info($sformatf("%s: next REGISTER %0d TQ after the ACK", label, tdiff(env.tb.now, receive)));
+  endtask
+
+  task automatic check_ranged(int link, int unsigned rtt);
+    bit [31:0] words[4];
+    bit [31:0] status;
+    bit [31:0] dynamic;
+    bit [31:0] word = event_word(`KD_EVC_RANGED, link);
+    sw.read_link(link, 1, words, status, dynamic);
+    if (status[2:0] != `KD_ST_ACTIVE || status[31:16] != rtt || !dynamic[31])
+      tb_error($sformatf("link %0d: LINK_STATUS state %0d RTT %0d valid %0d, expected ACTIVE with RTT %0d", link,
+                         status[2:0], status[31:16], dynamic[31], rtt));
+    if (word == 0) tb_error($sformatf("no RANGED event for link %0d", link));
+    else if (word[`KD_EV_INFO] != rtt)
+      tb_error($sformatf("RANGED event of link %0d carries RTT %0d, expected %0d", link, word[`KD_EV_INFO], rtt));
+  endtask
+
+  task automatic body();
+    bit [31:0] s;
+    bit [31:0] e;
+    int tolerance;
+
+    sw.set_param(`KD_GP_RETRIES, 5);
+    sw.set_param(`KD_GP_MISS_TMO, TIMEOUT);
+    set_timing(RTT_MIN, RTT_MAX, 128, 64);
+    for (int k = 0; k < 2; k++) begin
+      int link = k ? NEAR : FAR;
+      kd_source source = new(rand_stream(test_seed, 1000 + link), KD_SRC_ON_OFF);
+      kd_onu onu = env.onu(link, k ? RTT_MIN : RTT_MAX, onu_params);
+      onu.range_mute = 1;
+      onu.add_link(link, 15'h100 + link, source);
+      sw.write_onu(link, onu_params);
+      sw.write_link(link, link_entry(link, link));
+    end
+    enable();
+    commit_ok();
+    tolerance = model.gp(`KD_GP_RX_TOL);
+
+    // one bound broken per attempt
+    refused("foreign LLID", 'h100 + NEAR, RTT_MIN, 0, RTT_MAX);
+    refused("received before S", 'h100 + FAR, -1, 0, RTT_MAX);
+    refused("received after E + RX_TOLERANCE", 'h100 + FAR, tolerance + 1, 1, RTT_MAX);
+    refused("RTT above RTT_MAX", 'h100 + FAR, RTT_MIN, 0, RTT_MAX + 1);
+    refused("RTT below RTT_MIN", 'h100 + FAR, RTT_MIN, 0, RTT_MIN - 1);
+
+    // an ACK of a waiting link, then the last valid moment
+    ranging_window(FAR, s, e);
+    send_at(ack(NEAR, 'h100 + NEAR, s + RTT_MIN, RTT_MIN));
+    send_at(ack(FAR, 'h100 + FAR, e + tolerance, RTT_MAX));
+    wait_state(FAR, `KD_ST_ACTIVE, 20_000, "ACK at E + RX_TOLERANCE");
+
+    // the first valid moment
+    ranging_window(NEAR, s, e);
+    send_at(ack(NEAR, 'h100 + NEAR, s, RTT_MIN));
+    wait_state(NEAR, `KD_ST_ACTIVE, 20_000, "ACK at S");
+
+    wait_gates(FAR, 3, 100_000);
+    wait_gates(NEAR, 3, 100_000);
+    env.clocks(2_000);
+    if (windows[FAR] != 6 || windows[NEAR] != 1)
+      tb_error($sformatf("%0d ranging windows for link 8 and %0d for link 9, expected 6 and 1", windows[FAR],
+                         windows[NEAR]));
+    check_ranged(FAR, RTT_MAX);
+    check_ranged(NEAR, RTT_MIN);
+    expect_counter(`KD_C_RANGE_OK, 2, "after both rangings");
+    expect_counter(`KD_C_RANGE_FAIL, 0, "after both rangings");
+    expect_counter(`KD_C_BURST_EARLY, 0, "bursts at the ranged RTTs");
+    expect_counter(`KD_C_BURST_LATE, 0, "bursts at the ranged RTTs");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_discovery(string name, kd_env env);
   case (name)
@@ -1590,6 +1731,7 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "disc_drop_sweep":          begin kd_test_disc_drop_sweep t = new(env); return t; end
     "commit_at_register":       begin kd_test_commit_at_register t = new(env); return t; end
     "commit_behind_disc":       begin kd_test_commit_behind_disc t = new(env); return t; end
+    "range_ack_edges":          begin kd_test_range_ack_edges t = new(env); return t; end
     default:                    return null;
   endcase
 endfunction

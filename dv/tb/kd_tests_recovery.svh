@@ -764,6 +764,167 @@ class kd_test_event_overflow extends kd_test_recovery;
   endtask
 endclass
 
+// RECORDS THE BURST MONITOR DOES NOT JUDGE
+// A muted window of link 1 gets three records of other types where its
+// segment would be. They count BURST_DROP and match nothing, so the window
+// retires as a miss. Then, with CTRL.ENABLE at 0, every record counts
+// BURST_DROP, and two segments of link 1 past every window raise no alarm.
+class kd_test_burst_drop extends kd_test_recovery;
+  function new(kd_env env);
+    super.new(env);
+    links = 3;
+    gmax = 300;
+    watchdog_cycles = 600_000;
+  endfunction
+
+  function kd_upstream record_at(int kind, int link, bit [31:0] start, bit [31:0] length);
+    kd_upstream item = new();
+    item.arrival = start;
+    item.burst_end = start + length;
+    item.injected = 1;
+    item.record = 0;
+    item.record[`KD_B_TYPE] = 4'(kind);
+    item.record[`KD_B_LINK] = 8'(link);
+    item.record[`KD_B_START] = start;
+    item.record[`KD_B_END] = start + length;
+    return item;
+  endfunction
+
+  task automatic wait_until(bit [31:0] time_tq);
+    while (tdiff(env.tb.now, time_tq) < 0) env.clocks(20);
+  endtask
+
+  task automatic body();
+    int kinds[3] = '{0, 2, 15};
+    bit [31:0] s;
+    bit [31:0] e;
+    bit [31:0] drops;
+    bit [31:0] drops_before;
+    bit [127:0] blocked;
+    int unsigned misses;
+    int unsigned dropped_from;
+
+    sw.set_param(`KD_GP_MISS_TMO, 400);
+    start_traffic();
+    env.clocks(5_000);
+
+    // other record types where a segment was due
+    read_counter(`KD_C_BURST_DROP, drops_before);
+    misses = model.count[`KD_C_BURST_MISS];
+    env.onus[1].mute_windows = 1;
+    next_window(1, s, e);
+    foreach (kinds[k]) env.mac.push_burst(record_at(kinds[k], 1, s, e - s));
+    wait_until(e + model.gp(`KD_GP_MISS_TMO) + 50);
+    read_counter(`KD_C_BURST_DROP, drops);
+    if (drops != drops_before + 3)
+      tb_error($sformatf("BURST_DROP moved by %0d for three records of other types", drops - drops_before));
+    if (model.count[`KD_C_BURST_MISS] != misses + 1) tb_error("the model did not count the muted window as a miss");
+    expect_counter(`KD_C_BURST_MISS, misses + 1, "window with records of other types");
+    expect_counter(`KD_C_BURST_OK, model.count[`KD_C_BURST_OK], "window with records of other types");
+    wait_gates(1, 2, 100_000);
+
+    // every record dropped while disabled
+    env.mac.hold = 1;
+    env.mac.burst_hold = 1;
+    env.clocks(4);
+    sw.write(`KD_A_CTRL, 0);
+    env.clocks(4);
+    env.mac.hold = 0;
+    env.mac.burst_hold = 0;
+    env.clocks(3_000);
+    read_counter(`KD_C_BURST_DROP, drops_before);
+    dropped_from = env.scoreboard.bmon.dropped;
+    s = tmax(env.scoreboard.bmon.latest_end(), env.tb.now) + 100;
+    env.mac.push_burst(record_at(`KD_BT_BURST, 1, s, 8));
+    env.mac.push_burst(record_at(`KD_BT_BURST, 1, s + 20, 8));
+    while (env.mac.bursts.size() > 0) env.clocks(20);
+    env.clocks(100);
+    read_counter(`KD_C_BURST_DROP, drops);
+    if (env.scoreboard.bmon.dropped - dropped_from < 2) tb_error("the model judged a segment while disabled");
+    if (drops - drops_before != env.scoreboard.bmon.dropped - dropped_from)
+      tb_error($sformatf("BURST_DROP moved by %0d while disabled, %0d records sent", drops - drops_before,
+                         env.scoreboard.bmon.dropped - dropped_from));
+    expect_counter(`KD_C_ROGUE, 0, "segments while disabled");
+    read_blocked(blocked);
+    if (blocked != 0) tb_error($sformatf("ONU_BLOCKED reads 0x%032x after segments while disabled", blocked));
+  endtask
+endclass
+
+// SECOND SEGMENT FOR A MATCHED WINDOW
+// A copy of an on-time segment of link 2 follows the original. The window is
+// matched already, so the copy has no own window and overlaps none. It must
+// raise a rogue alarm that blocks ONU 2, and link 2's amounts must count the
+// segment once.
+class kd_test_bmon_second_segment extends kd_test_recovery;
+  function new(kd_env env);
+    super.new(env);
+    links = 3;
+    gmax = 300;
+    watchdog_cycles = 600_000;
+  endfunction
+
+  function kd_upstream copy_of_segment(int link);
+    foreach (env.mac.bursts[i]) begin
+      kd_upstream original = env.mac.bursts[i];
+      if (!original.injected && original.record[`KD_B_LINK] == link) begin
+        kd_upstream item = new();
+        item.arrival = original.arrival;
+        item.burst_end = original.burst_end;
+        item.record = original.record;
+        item.injected = 1;
+        return item;
+      end
+    end
+    return null;
+  endfunction
+
+  task automatic body();
+    bit [31:0] s;
+    bit [31:0] e;
+    bit [127:0] blocked;
+    longint unsigned values[3];
+    kd_upstream copy;
+
+    sw.set_param(`KD_GP_MISS_TMO, 400);
+    start_traffic();
+    env.onus[2].drift_permille = 0;
+    env.clocks(5_000);
+
+    next_window(2, s, e);
+    copy = copy_of_segment(2);
+    if (copy == null) begin
+      tb_error("no segment of link 2 on its way");
+      return;
+    end
+    env.mac.push_burst(copy);
+    while (tdiff(env.tb.now, copy.burst_end + 50) < 0) env.clocks(20);
+    expect_counter(`KD_C_ROGUE, 1, "second segment for a matched window");
+    expect_counter(`KD_C_BURST_OK, model.count[`KD_C_BURST_OK], "second segment for a matched window");
+    read_blocked(blocked);
+    if (blocked != (128'd1 << 2)) tb_error($sformatf("ONU_BLOCKED reads 0x%032x, expected ONU 2", blocked));
+
+    // every window of the blocked ONU retires before its amounts are read
+    for (int waited = 0; env.scoreboard.bmon.list.find_first_index(x) with (x.link == 2).size() > 0; waited += 50) begin
+      if (waited > 50_000) begin
+        tb_error("windows of link 2 still listed while ONU 2 is blocked");
+        return;
+      end
+      env.clocks(50);
+    end
+    env.clocks(100);
+    sw.stat_read(2, 0, values);
+    if (values[0] != model.stat.granted[2] || values[1] != model.stat.used[2] || values[2] != model.stat.wasted[2])
+      tb_error($sformatf("link 2 granted %0d used %0d wasted %0d, model %0d %0d %0d", values[0], values[1], values[2],
+                         model.stat.granted[2], model.stat.used[2], model.stat.wasted[2]));
+    if (values[0] != values[1] + values[2])
+      tb_error($sformatf("link 2 granted %0d, used %0d plus wasted %0d", values[0], values[1], values[2]));
+    if (!saw_event(`KD_EVC_ROGUE, 2)) tb_error("no ROGUE event naming ONU 2");
+    sw.write(`KD_A_ONU_UNBLOCK, 2);
+    model.unblock(2, env.tb.now);
+    wait_gates(2, 2, 100_000);
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_recovery(string name, kd_env env);
   case (name)
@@ -775,6 +936,8 @@ function automatic kd_test_base create_test_recovery(string name, kd_env env);
     "bmon_reclaim":    begin kd_test_bmon_reclaim t = new(env); return t; end
     "commit_in_disc":  begin kd_test_commit_in_disc t = new(env); return t; end
     "event_overflow":  begin kd_test_event_overflow t = new(env); return t; end
+    "burst_drop":      begin kd_test_burst_drop t = new(env); return t; end
+    "bmon_second_segment": begin kd_test_bmon_second_segment t = new(env); return t; end
     default: begin
       kd_test_base t = create_test_stat(name, env);
       if (t == null) t = create_test_fault(name, env);
