@@ -489,6 +489,20 @@ Intake
        the window
      - granted again after ``E + MISS_TIMEOUT`` within one cycle, no miss,
        then ``DROP_WINDOW``, quarantine and reranging
+   * - ``report_edges``
+     - REPORT copies one TQ outside and exactly on both ends of the window
+       at ``RX_TOLERANCE`` 13, then at 5 after a commit with the window out
+     - ``DROP_WINDOW`` with the token kept outside, granted on the edge
+   * - ``drift_edges``
+     - REPORTs measuring exactly ``DRIFT_LIMIT`` (11) above and below the
+       stored RTT, then 12 below and above
+     - accepted with the new RTT in ``LINK_STATUS``, then ``DROP_DRIFT``,
+       the QUARANTINE event and interrupt, and reranging
+   * - ``queue_convert``
+     - queue lengths across a rounding step and saturation at
+       ``QUANTA_SCALE`` 3277, 65536 and 131071, then a lost REPORT
+     - each demand in ``LINK_DYN`` against the test's own conversion,
+       ``QUEUE_SAT``, and a zero demand after the RETIRE
 
 Burst monitoring and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -56,6 +56,45 @@ class kd_test_intake extends kd_test_base;
     env.mac.burst_hold = 0;
   endtask
 
+  // Sends a copy of the record ahead of every queued REPORT.
+  function void send_record(bit [127:0] record);
+    kd_upstream item = new();
+    item.record = record;
+    env.mac.raw.push_back(item);
+  endfunction
+
+  // Returns once every record a test sent has passed s_rpt and been decided.
+  task automatic wait_sent();
+    while (env.mac.raw.size() > 0 || env.rpt_bus.tvalid) env.clocks(1);
+    env.clocks(40);
+  endtask
+
+  task automatic expect_counter(int index, bit [31:0] expected, string label);
+    bit [31:0] value;
+    read_counter(index, value);
+    if (value != expected) tb_error($sformatf("%s: counter %0d reads %0d, expected %0d", label, index, value, expected));
+    if (model.count[index] != expected)
+      tb_error($sformatf("%s: model counts %0d on counter %0d, expected %0d", label, model.count[index], index, expected));
+  endtask
+
+  // Waits for a GATE of the link beyond the count taken before its request.
+  task automatic wait_next_gate(int link, int unsigned gates, string label);
+    for (int waited = 0; env.scoreboard.gates_per_link[link] == gates && waited < 50_000; waited += 10) env.clocks(10);
+    if (env.scoreboard.gates_per_link[link] == gates) tb_error($sformatf("%s: no GATE for link %0d", label, link));
+  endtask
+
+  // Reads LINK_STATUS of a link that awaits the REPORT of its last GATE.
+  task automatic expect_awaiting(int link, int unsigned serial, int unsigned rtt, string label,
+                                 output bit [31:0] dynamic);
+    bit [31:0] words[4];
+    bit [31:0] status;
+    sw.read_link(link, 1, words, status, dynamic);
+    if (status[2:0] != `KD_ST_ACTIVE || status[3] || !status[4] || status[5] || status[15:8] != serial[7:0] ||
+        status[31:16] != rtt[15:0])
+      tb_error($sformatf("%s: LINK_STATUS of link %0d reads 0x%08x, expected state %0d, awaiting, serial %0d, RTT %0d",
+                         label, link, status, `KD_ST_ACTIVE, serial, rtt));
+  endtask
+
   task automatic check_counter(int index, string label);
     bit [31:0] value;
     read_counter(index, value);
@@ -881,6 +920,351 @@ class kd_test_enable_fall extends kd_test_intake;
   endtask
 endclass
 
+// REPORT AT THE WINDOW EDGES
+// Copies of link 0's REPORT carry receive times one TQ outside both ends of
+// [S - RX_TOLERANCE, E + RX_TOLERANCE], then one exactly on an end, each with
+// the measured RTT of the REPORT it copies. The two outside count
+// DROP_WINDOW and leave the token, and the one on the edge is accepted and
+// grants the next window. RX_TOLERANCE is 13 rather than its reset value.
+// Last, a commit made while the block is disabled lowers RX_TOLERANCE to 5
+// with a window of the old value out, and that window's REPORT is then
+// judged with 5.
+class kd_test_report_edges extends kd_test_intake;
+  localparam int TOLERANCE = 13;
+  localparam int LOWERED = 5;
+
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int zero[$] = '{0};
+
+    set_timing(40, 400, 64, 32);
+    sw.set_param(`KD_GP_GMAX, 200);
+    sw.set_param(`KD_GP_RX_TOL, TOLERANCE);
+    sw.set_param(`KD_GP_MISS_TMO, 3000);
+    setup_links(2, 1, 100, 300, KD_SRC_ON_OFF);
+    enable();
+    commit_ok();
+    wait_active(2, 2_000_000);
+    env.clocks(2_000);
+
+    for (int round = 0; round < 4; round++) begin
+      kd_upstream report;
+      bit [127:0] record;
+      bit [31:0] measured;
+      bit [31:0] low;
+      bit [31:0] high;
+      bit [31:0] dynamic;
+      int unsigned serial;
+      int unsigned gates;
+      int unsigned windows_from = model.count[`KD_C_DROP_WINDOW];
+      int unsigned accepted_from = model.count[`KD_C_RPT_ACCEPT];
+      string label = $sformatf("round %0d", round);
+
+      hold_awaiting(zero);
+      report = take_report(0);
+      if (report == null) return;
+      record = report.record;
+      measured = record[`KD_R_RXTIME] - record[`KD_R_TSTAMP];
+      low = model.window_s[0] - TOLERANCE;
+      high = model.window_e[0] + TOLERANCE;
+      serial = model.serial[0];
+
+      // one TQ outside each end
+      record[`KD_R_RXTIME] = low - 1;
+      record[`KD_R_TSTAMP] = low - 1 - measured;
+      send_record(record);
+      record[`KD_R_RXTIME] = high + 1;
+      record[`KD_R_TSTAMP] = high + 1 - measured;
+      send_record(record);
+      wait_sent();
+      expect_counter(`KD_C_DROP_WINDOW, windows_from + 2, {label, ", outside"});
+      expect_counter(`KD_C_RPT_ACCEPT, accepted_from, {label, ", outside"});
+      expect_awaiting(0, serial, measured, {label, ", outside"}, dynamic);
+
+      // on the edge
+      record[`KD_R_RXTIME] = (round % 2) ? high : low;
+      record[`KD_R_TSTAMP] = record[`KD_R_RXTIME] - measured;
+      gates = env.scoreboard.gates_per_link[0];
+      send_record(record);
+      wait_sent();
+      expect_counter(`KD_C_RPT_ACCEPT, accepted_from + 1, {label, ", on the edge"});
+      expect_counter(`KD_C_DROP_WINDOW, windows_from + 2, {label, ", on the edge"});
+      wait_next_gate(0, gates, {label, ", on the edge"});
+      if (model.serial[0] != (serial + 1) % 256)
+        tb_error($sformatf("%s: GATE serial %0d, expected %0d", label, model.serial[0], (serial + 1) % 256));
+      tb_info($sformatf("%s: window [%0d, %0d] dropped at %0d and %0d, accepted at %0d", label, low, high, low - 1,
+                        high + 1, (round % 2) ? high : low));
+      env.mac.hold = 0;
+      env.clocks(500);
+    end
+
+    // tolerance lowered with the window out
+    begin
+      kd_upstream report;
+      bit [127:0] record;
+      bit [31:0] measured;
+      bit [31:0] start;
+      bit [31:0] stop;
+      bit [31:0] dynamic;
+      int unsigned serial;
+      int unsigned gates;
+      int unsigned windows_from;
+      int unsigned accepted_from;
+
+      hold_awaiting(zero);
+      report = take_report(0);
+      if (report == null) return;
+      record = report.record;
+      measured = record[`KD_R_RXTIME] - record[`KD_R_TSTAMP];
+      start = model.window_s[0];
+      stop = model.window_e[0];
+      serial = model.serial[0];
+      disable_intake();
+      sw.set_param(`KD_GP_RX_TOL, LOWERED);
+      commit_ok();
+      enable();
+      env.clocks(100);
+      windows_from = model.count[`KD_C_DROP_WINDOW];
+      accepted_from = model.count[`KD_C_RPT_ACCEPT];
+
+      record[`KD_R_RXTIME] = start - TOLERANCE;
+      record[`KD_R_TSTAMP] = record[`KD_R_RXTIME] - measured;
+      send_record(record);
+      record[`KD_R_RXTIME] = stop + LOWERED + 1;
+      record[`KD_R_TSTAMP] = record[`KD_R_RXTIME] - measured;
+      send_record(record);
+      wait_sent();
+      expect_counter(`KD_C_DROP_WINDOW, windows_from + 2, "lowered tolerance, outside");
+      expect_counter(`KD_C_RPT_ACCEPT, accepted_from, "lowered tolerance, outside");
+      expect_awaiting(0, serial, measured, "lowered tolerance, outside", dynamic);
+
+      record[`KD_R_RXTIME] = start - LOWERED;
+      record[`KD_R_TSTAMP] = record[`KD_R_RXTIME] - measured;
+      gates = env.scoreboard.gates_per_link[0];
+      send_record(record);
+      wait_sent();
+      expect_counter(`KD_C_RPT_ACCEPT, accepted_from + 1, "lowered tolerance, on the edge");
+      wait_next_gate(0, gates, "lowered tolerance, on the edge");
+      tb_info($sformatf("lowered tolerance: window [%0d, %0d) dropped at %0d and %0d, accepted at %0d",
+                        start, stop, start - TOLERANCE,
+                        stop + LOWERED + 1, start - LOWERED));
+      env.mac.hold = 0;
+      env.clocks(500);
+    end
+  endtask
+endclass
+
+// DRIFT LIMIT EDGES
+// Link 0's REPORT is sent with a measured RTT exactly DRIFT_LIMIT above the
+// stored one, and the next exactly DRIFT_LIMIT below the new value. Both are
+// accepted and the stored RTT takes each measured value, and the ONU's RTT
+// follows each step so that its next burst stays on time. REPORTs
+// DRIFT_LIMIT + 1 below and then above the stored RTT quarantine the link,
+// each with its QUARANTINE event, and the link is reranged after each.
+// DRIFT_LIMIT is 11 rather than its reset value.
+class kd_test_drift_edges extends kd_test_intake;
+  localparam int LIMIT = 11;
+
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    int zero[$] = '{0};
+    int steps[4] = '{LIMIT, -LIMIT, -LIMIT - 1, LIMIT + 1};
+    kd_onu onu;
+
+    set_timing(40, 400, 64, 32);
+    sw.set_param(`KD_GP_GMAX, 200);
+    sw.set_param(`KD_GP_DRIFT_LIMIT, LIMIT);
+    setup_links(2, 1, 100, 300, KD_SRC_ON_OFF);
+    onu = env.onus[0];
+    enable();
+    commit_ok();
+    wait_active(2, 2_000_000);
+    env.clocks(2_000);
+
+    foreach (steps[k]) begin
+      kd_upstream report;
+      bit [127:0] record;
+      bit [31:0] measured;
+      bit [31:0] dynamic;
+      bit [31:0] event_word;
+      int unsigned serial;
+      int unsigned gates;
+      int unsigned quarantines = sw.irq_seen[`KD_IRQ_QUARANTINE];
+      int unsigned accepted_from = model.count[`KD_C_RPT_ACCEPT];
+      int unsigned drifts_from = model.count[`KD_C_DROP_DRIFT];
+      bit quarantine = steps[k] > LIMIT || steps[k] < -LIMIT;
+      string label = $sformatf("step %0d", steps[k]);
+
+      hold_awaiting(zero);
+      report = take_report(0);
+      if (report == null) return;
+      record = report.record;
+      measured = record[`KD_R_RXTIME] - record[`KD_R_TSTAMP] + steps[k];
+      record[`KD_R_TSTAMP] = record[`KD_R_RXTIME] - measured;
+      serial = model.serial[0];
+      gates = env.scoreboard.gates_per_link[0];
+      if (!quarantine) begin
+        onu.rtt = measured;
+        onu.rtt_nominal = measured;
+      end
+      send_record(record);
+      wait_sent();
+
+      if (!quarantine) begin
+        expect_counter(`KD_C_RPT_ACCEPT, accepted_from + 1, label);
+        expect_counter(`KD_C_DROP_DRIFT, drifts_from, label);
+        wait_next_gate(0, gates, label);
+        expect_awaiting(0, (serial + 1) % 256, measured, label, dynamic);
+        tb_info($sformatf("%s: accepted, stored RTT %0d", label, measured));
+      end else begin
+        bit [31:0] words[4];
+        bit [31:0] status;
+        int found[$];
+        expect_counter(`KD_C_RPT_ACCEPT, accepted_from, label);
+        expect_counter(`KD_C_DROP_DRIFT, drifts_from + 1, label);
+        sw.read_link(0, 1, words, status, dynamic);
+        if (status[2:0] != `KD_ST_QUARANTINED && status[2:0] != `KD_ST_RANGING)
+          tb_error($sformatf("%s: link 0 in state %0d after the drift", label, status[2:0]));
+
+        // reranged at the ONU's own RTT
+        env.mac.hold = 0;
+        for (int waited = 0; model.state[0] != `KD_ST_ACTIVE && waited < 400_000; waited += 50) env.clocks(50);
+        if (model.state[0] != `KD_ST_ACTIVE) begin
+          tb_error($sformatf("%s: link 0 not reranged", label));
+          return;
+        end
+        env.clocks(200);
+        event_word = {`KD_EVC_QUARANTINE, 4'd0, measured[15:0], 8'd0};
+        found = sw.events_popped.find_first_index(e) with (e == event_word);
+        if (found.size() == 0) tb_error($sformatf("%s: no QUARANTINE event 0x%08x", label, event_word));
+        if (sw.irq_seen[`KD_IRQ_QUARANTINE] == quarantines) tb_error($sformatf("%s: IRQ_STATUS.QUARANTINE not set", label));
+        sw.read_link(0, 1, words, status, dynamic);
+        if (status[31:16] != onu.rtt) tb_error($sformatf("%s: reranged to RTT %0d, ONU RTT %0d", label, status[31:16], onu.rtt));
+        tb_info($sformatf("%s: quarantined at a measured RTT of %0d, reranged to %0d", label, measured, status[31:16]));
+      end
+      env.mac.hold = 0;
+      env.clocks(500);
+    end
+  endtask
+endclass
+
+// QUEUE LENGTH CONVERSION
+// Link 0's REPORTs carry chosen queue lengths under three values of
+// QUANTA_SCALE, on both sides of a rounding step and of saturation. Each
+// demand is worked out here as ceil(bytes * QUANTA_SCALE / 2^16), saturated
+// to 2^24 - 1, and must read back in LINK_DYN while the link awaits the
+// window it was granted, with QUEUE_SAT counting each saturation. One
+// product lies just above 2^48, where a product kept to 48 bits would give a
+// demand of 2. Last, a lost REPORT leaves the link to its RETIRE, which must
+// clear the stored demand.
+class kd_test_queue_convert extends kd_test_intake;
+  function new(kd_env env);
+    super.new(env);
+    model.retire_wait = 1;
+  endfunction
+
+  task automatic body();
+    int zero[$] = '{0};
+    int unsigned scales[9] = '{3277, 3277, 3277, 3277, 65536, 65536, 131071, 131071, 131071};
+    bit [31:0] lengths[9] = '{0, 20, 65536, 65537, 32'h00ff_ffff, 32'h0100_0000, 256, 32'h8000_4001,
+                              32'hffff_ffff};
+    int unsigned scale = 3277;
+    int unsigned saturated = 0;
+
+    set_timing(40, 400, 64, 32);
+    sw.set_param(`KD_GP_GMAX, 200);
+    setup_links(2, 1, 100, 300, KD_SRC_ON_OFF);
+    enable();
+    commit_ok();
+    wait_active(2, 2_000_000);
+    env.clocks(2_000);
+
+    foreach (lengths[k]) begin
+      kd_upstream report;
+      bit [127:0] record;
+      bit [31:0] measured;
+      bit [31:0] dynamic;
+      longint unsigned demand;
+      int unsigned serial;
+      int unsigned gates;
+      string label = $sformatf("%0d bytes at scale %0d", lengths[k], scales[k]);
+
+      // The reference model keeps the demand it converted at s_rpt for a
+      // REPORT held at a commit point, where the block converts with the new
+      // QUANTA_SCALE, so each commit lands with the block disabled and no
+      // REPORT at the intake.
+      if (scales[k] != scale) begin
+        scale = scales[k];
+        env.mac.hold = 1;
+        disable_intake();
+        sw.set_param(`KD_GP_QSCALE, scale);
+        commit_ok();
+        enable();
+        env.mac.hold = 0;
+      end
+      demand = (longint'(lengths[k]) * scale + 65535) >> 16;
+      if (demand > 24'hff_ffff) begin
+        demand = 24'hff_ffff;
+        saturated++;
+      end
+
+      hold_awaiting(zero);
+      report = take_report(0);
+      if (report == null) return;
+      record = report.record;
+      record[`KD_R_QBYTES] = lengths[k];
+      measured = record[`KD_R_RXTIME] - record[`KD_R_TSTAMP];
+      serial = model.serial[0];
+      gates = env.scoreboard.gates_per_link[0];
+      send_record(record);
+      wait_sent();
+      wait_next_gate(0, gates, label);
+
+      expect_awaiting(0, (serial + 1) % 256, measured, label, dynamic);
+      if (dynamic[23:0] != demand[23:0] || !dynamic[31])
+        tb_error($sformatf("%s: LINK_DYN reads 0x%08x, expected demand %0d with the RTT valid", label, dynamic, demand));
+      expect_counter(`KD_C_QUEUE_SAT, saturated, label);
+      tb_info($sformatf("%s: demand %0d, %0d saturated", label, demand, saturated));
+      env.mac.hold = 0;
+      env.clocks(500);
+    end
+
+    // the RETIRE of a window whose REPORT is lost clears the demand
+    begin
+      kd_upstream report;
+      bit [31:0] measured;
+      bit [31:0] dynamic;
+      int unsigned serial;
+      int unsigned gates;
+
+      hold_awaiting(zero);
+      report = take_report(0);
+      if (report == null) return;
+      measured = report.record[`KD_R_RXTIME] - report.record[`KD_R_TSTAMP];
+      serial = model.serial[0];
+      gates = env.scoreboard.gates_per_link[0];
+      env.mac.hold = 0;
+      for (int waited = 0; env.scoreboard.gates_per_link[0] == gates && waited < 100_000; waited++) @(negedge env.tb.clk);
+      env.mac.hold = 1;
+      if (env.scoreboard.gates_per_link[0] == gates) begin
+        tb_error("no GATE after the lost REPORT");
+        return;
+      end
+      expect_awaiting(0, (serial + 1) % 256, measured, "RETIRE", dynamic);
+      if (dynamic[23:0] != 0) tb_error($sformatf("RETIRE: LINK_DYN reads 0x%08x, expected demand 0", dynamic));
+      tb_info($sformatf("RETIRE: demand %0d", dynamic[23:0]));
+      env.mac.hold = 0;
+      env.clocks(500);
+    end
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_intake(string name, kd_env env);
   case (name)
@@ -892,6 +1276,9 @@ function automatic kd_test_base create_test_intake(string name, kd_env env);
     "restart_latency": begin kd_test_restart_latency t = new(env); return t; end
     "restart_order":   begin kd_test_restart_order t = new(env); return t; end
     "enable_fall":  begin kd_test_enable_fall t = new(env); return t; end
+    "report_edges": begin kd_test_report_edges t = new(env); return t; end
+    "drift_edges":  begin kd_test_drift_edges t = new(env); return t; end
+    "queue_convert": begin kd_test_queue_convert t = new(env); return t; end
     default:        return null;
   endcase
 endfunction
