@@ -39,6 +39,15 @@ PNR_PARAMS_kd_stat  = NLINK 128
 # 24,495 cells to 82,415.
 PNR_DEFINES_kd_ctx = -DKD_RAM_FLOP_BITS=1024
 
+# KD_CTX FLOORPLAN
+# The six macros of kd_ctx are placed by hand and its clock pin is fixed at the middle of the
+# right edge. The macros set a core 168 um wide, in which the macro placer left every macro
+# clock pin on the die edge and the pin placer put clk in a corner, so the clock arrived up to
+# 490 ps late at WC and hold repair ran out of buffers. With both fixed the latency is 384 ps
+# and hold closes at CTS with 3,118 buffers.
+PNR_VARS_kd_ctx = MACRO_PLACEMENT_TCL=$(CURDIR)/syn/kd_ctx_macros.tcl \
+                  IO_CONSTRAINTS=$(CURDIR)/syn/kd_ctx_pins.tcl
+
 # VERTICAL PIN LAYERS
 # A pin-limited core is mostly empty, yet detailed routing time grows with its area. Such a unit
 # also takes vertical pins on M3, which cuts its core side by a third (kd_tl from 121.8 um to
