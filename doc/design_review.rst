@@ -389,3 +389,28 @@ and the interface specification.
        the search again (or at C once that frame has closed) until the part
        is handed over.
      - kd_frame bench at seed 17 (``unit:frame 17``, phase ``tiny_frames``)
+   * - DR-49
+     - A copy of an on-time segment of link 2 arrives after the original has
+       matched the window. The specification said a later segment is judged
+       as if the window were not there, which the testbench model read as
+       leaving the window out of the overlap rule too. The copy then overlapped
+       no window, and the model raised a rogue alarm and blocked ONU 2, while
+       kd_bmon ignored the copy.
+     - low
+     - The specification keeps kd_bmon's rule. A matched window is no own
+       window of a later segment but still counts for the overlap rule, so a
+       segment inside time granted to its own ONU harms no other ONU and is
+       ignored, and one over other ONUs' windows alone is a rogue. The model
+       follows the text.
+     - ``bmon_second_segment``
+   * - DR-50
+     - A segment with status collision or errored arrives in its own GATE
+       window. The outcome table judged it on time, early or late, while the
+       sentence after the table said such a segment outside a discovery
+       window is ignored. kd_bmon and the testbench model both judge it.
+     - low
+     - The specification states that the status counts only in a discovery
+       window and for the rogue row, so a damaged segment is judged by time
+       against its own window, as it still shows that the ONU answered its
+       GATE. No RTL change.
+     - kd_bmon bench (phase ``damaged``)

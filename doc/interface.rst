@@ -1236,12 +1236,23 @@ window:
      - ignored
      - none
 
-A segment from a link of the window's own ONU that is not the window's link,
-and a segment with status collision or errored outside a discovery window,
-are ignored. A window is matched by its first on-time, early or late
-segment, and a later segment for it is judged as if the window were not
-there. A bundle follower is matched by its own segment, which carries the
-continuation flag.
+A segment with no own window that lies in a window of another link of its
+ONU is ignored. The status of a segment matters only in a discovery window
+and in the rogue row of the table. A segment with status collision or
+errored is judged on time, early or late against its own window like a good
+one, because it still shows that the ONU answered its GATE. With no own
+window and outside a discovery window it is ignored, unless its source is
+undecoded.
+
+A window is matched by its first on-time, early or late segment. From then
+on it is no longer an own window of any segment, but it still counts as a
+window judged for the overlap rule. A later segment of its link is therefore
+judged against another own window of the link when one is among the windows
+judged. Otherwise it is ignored when it overlaps the matched window, even
+when it overlaps a window of another ONU too, because it stays inside time
+granted to its own ONU. With status good it is a rogue when it overlaps only
+windows of other ONUs, or no window. A bundle follower is matched by its own
+segment, which carries the continuation flag.
 
 Some cases need a closer rule:
 

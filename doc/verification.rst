@@ -537,9 +537,10 @@ Burst monitoring and recovery
      - ``BURST_DROP`` 3 and the window a miss, then ``BURST_DROP`` for every
        record while disabled and no rogue alarm
    * - ``bmon_second_segment``
-     - a copy of an on-time segment of link 2 just after the original
-     - a rogue alarm that blocks ONU 2, link 2's amounts counted once. The
-       line is xfail
+     - a copy of an on-time segment of link 2 just after the original, then
+       a segment of link 2 inside a window of another ONU
+     - the copy ignored with no rogue alarm, block or count (DR-49), then a
+       rogue alarm that blocks ONU 2, link 2's amounts counted once
    * - ``event_overflow``
      - RANGED, quarantine, rogue and drain events raised close together past
        the 32-entry FIFO, none read
@@ -800,9 +801,12 @@ error and the count, and a failed bench exits with an error status.
        another
    * - ``bmon``
      - close windows, crowds of three to eight short windows, 300 misses,
-       a full list of 2,000 windows, time loads, quarantine, tolerance changes
+       a full list of 2,000 windows, time loads, quarantine, tolerance
+       changes, 300 segments with status collision or errored in their own
+       windows
      - every outcome and cache slot, counters, RETIREs by serial, used and
-       wasted quanta, miss counts (DR-33 to DR-35), per-window tolerance
+       wasted quanta, miss counts (DR-33 to DR-35), per-window tolerance,
+       damaged segments judged by time (DR-50)
    * - ``disc_win``
      - discovery requests against periods, collisions, commits and time
        loads, windows placed up to 1,500 clocks late

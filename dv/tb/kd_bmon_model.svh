@@ -217,10 +217,11 @@ class kd_bmon_model;
     if (!good) return;
 
     // rogue: no own window among those judged and no overlap with its own ONU
+    // A matched window is no own window but still counts as overlapped, so a
+    // second segment inside its link's matched window is ignored.
     onu = model.link_active[link].onu;
     foreach (judged[k]) begin
       kd_expected x = list[judged[k]];
-      if (x.link == link && x.matched) continue;
       if (tdiff(bs, x.e) < 0 && tdiff(be, x.s) > 0) begin
         any_overlap = 1;
         if (x.kind != `KD_GT_DISC && x.onu == onu) own_overlap = 1;

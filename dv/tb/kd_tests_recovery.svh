@@ -103,6 +103,19 @@ class kd_test_recovery extends kd_test_base;
     s = model.window_s[link];
     e = model.window_e[link];
   endtask
+
+  function kd_upstream record_at(int kind, int link, bit [31:0] start, bit [31:0] length);
+    kd_upstream item = new();
+    item.arrival = start;
+    item.burst_end = start + length;
+    item.injected = 1;
+    item.record = 0;
+    item.record[`KD_B_TYPE] = 4'(kind);
+    item.record[`KD_B_LINK] = 8'(link);
+    item.record[`KD_B_START] = start;
+    item.record[`KD_B_END] = start + length;
+    return item;
+  endfunction
 endclass
 
 // REPORT LOST AFTER AN ON-TIME BURST
@@ -777,19 +790,6 @@ class kd_test_burst_drop extends kd_test_recovery;
     watchdog_cycles = 600_000;
   endfunction
 
-  function kd_upstream record_at(int kind, int link, bit [31:0] start, bit [31:0] length);
-    kd_upstream item = new();
-    item.arrival = start;
-    item.burst_end = start + length;
-    item.injected = 1;
-    item.record = 0;
-    item.record[`KD_B_TYPE] = 4'(kind);
-    item.record[`KD_B_LINK] = 8'(link);
-    item.record[`KD_B_START] = start;
-    item.record[`KD_B_END] = start + length;
-    return item;
-  endfunction
-
   task automatic wait_until(bit [31:0] time_tq);
     while (tdiff(env.tb.now, time_tq) < 0) env.clocks(20);
   endtask
@@ -851,11 +851,15 @@ class kd_test_burst_drop extends kd_test_recovery;
 endclass
 
 // SECOND SEGMENT FOR A MATCHED WINDOW
-// A copy of an on-time segment of link 2 follows the original. The window is
-// matched already, so the copy has no own window and overlaps none. It must
-// raise a rogue alarm that blocks ONU 2, and link 2's amounts must count the
-// segment once.
+// A copy of an on-time segment of link 2 follows the original. The matched
+// window is no own window of the copy but still overlaps it, so the copy is
+// ignored. A later segment of link 2 inside a window of another ONU overlaps
+// windows of other ONUs only, and it must raise a rogue alarm that blocks
+// ONU 2. Link 2's amounts must count its segments once.
 class kd_test_bmon_second_segment extends kd_test_recovery;
+  localparam int LINK = 2;
+  localparam int LENGTH = 8;
+
   function new(kd_env env);
     super.new(env);
     links = 3;
@@ -878,33 +882,85 @@ class kd_test_bmon_second_segment extends kd_test_recovery;
     return null;
   endfunction
 
+  // A GATE window of another ONU that starts 200 TQ or more ahead, with a
+  // segment start in its middle more than its tolerance from both ends. No
+  // window of ONU 2 may follow it or have a span that holds that start, so
+  // the segment has no own window among the windows judged.
+  function bit foreign_start(output bit [31:0] start);
+    kd_expected list[$] = env.scoreboard.bmon.list;
+    int onu = model.link_active[LINK].onu;
+    for (int i = 0; i + 1 < list.size(); i++) begin
+      kd_expected x = list[i];
+      bit clear;
+      if (x.kind != `KD_GT_GATE || x.onu == onu || list[i+1].onu == onu) continue;
+      if (tdiff(x.s, env.tb.now) < 200 || tdiff(x.e, x.s) < 2 * x.tol + 2 * LENGTH + 8) continue;
+      start = x.s + (x.e - x.s) / 2 - LENGTH / 2;
+      clear = 1;
+      foreach (list[k])
+        if (list[k].onu == onu && tdiff(start, list[k].s - list[k].tol) >= 0 &&
+            tdiff(start, list[k].e + list[k].tol) <= 0)
+          clear = 0;
+      if (clear) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic body();
     bit [31:0] s;
     bit [31:0] e;
+    bit [31:0] start;
     bit [127:0] blocked;
     longint unsigned values[3];
+    int unsigned model_rogues;
+    int waited;
     kd_upstream copy;
+    kd_upstream stray;
 
     sw.set_param(`KD_GP_MISS_TMO, 400);
     start_traffic();
-    env.onus[2].drift_permille = 0;
+    env.onus[LINK].drift_permille = 0;
     env.clocks(5_000);
 
-    next_window(2, s, e);
-    copy = copy_of_segment(2);
+    // copy of an on-time segment
+    model_rogues = env.scoreboard.bmon.rogues;
+    next_window(LINK, s, e);
+    copy = copy_of_segment(LINK);
     if (copy == null) begin
       tb_error("no segment of link 2 on its way");
       return;
     end
     env.mac.push_burst(copy);
     while (tdiff(env.tb.now, copy.burst_end + 50) < 0) env.clocks(20);
-    expect_counter(`KD_C_ROGUE, 1, "second segment for a matched window");
+    if (env.mac.bursts.find_first_index(x) with (x == copy).size() != 0) tb_error("the copy was not sent");
+    if (env.scoreboard.bmon.rogues != model_rogues) tb_error("the model judged the copy a rogue");
+    expect_counter(`KD_C_ROGUE, 0, "second segment for a matched window");
     expect_counter(`KD_C_BURST_OK, model.count[`KD_C_BURST_OK], "second segment for a matched window");
+    expect_counter(`KD_C_BURST_EARLY, model.count[`KD_C_BURST_EARLY], "second segment for a matched window");
+    expect_counter(`KD_C_BURST_LATE, model.count[`KD_C_BURST_LATE], "second segment for a matched window");
+    read_blocked(blocked);
+    if (blocked != 0) tb_error($sformatf("ONU_BLOCKED reads 0x%032x after the copy", blocked));
+
+    // later segment of link 2 inside another ONU's window
+    for (waited = 0; !foreign_start(start); waited += 20) begin
+      if (waited > 50_000) begin
+        tb_error("no window of another ONU found for the stray segment");
+        return;
+      end
+      env.clocks(20);
+    end
+    stray = record_at(`KD_BT_BURST, LINK, start, LENGTH);
+    env.mac.push_burst(stray);
+    while (env.scoreboard.bmon.rogues == model_rogues && tdiff(env.tb.now, stray.burst_end + 1_000) < 0) env.clocks(10);
+    if (env.scoreboard.bmon.rogues != model_rogues + 1) tb_error("the model did not judge the stray segment a rogue");
+    env.clocks(300);
+    expect_counter(`KD_C_ROGUE, 1, "segment of link 2 over another ONU's window");
+    expect_counter(`KD_C_BURST_EARLY, model.count[`KD_C_BURST_EARLY], "segment of link 2 over another ONU's window");
+    expect_counter(`KD_C_BURST_LATE, model.count[`KD_C_BURST_LATE], "segment of link 2 over another ONU's window");
     read_blocked(blocked);
     if (blocked != (128'd1 << 2)) tb_error($sformatf("ONU_BLOCKED reads 0x%032x, expected ONU 2", blocked));
 
     // every window of the blocked ONU retires before its amounts are read
-    for (int waited = 0; env.scoreboard.bmon.list.find_first_index(x) with (x.link == 2).size() > 0; waited += 50) begin
+    for (waited = 0; env.scoreboard.bmon.list.find_first_index(x) with (x.link == LINK).size() > 0; waited += 50) begin
       if (waited > 50_000) begin
         tb_error("windows of link 2 still listed while ONU 2 is blocked");
         return;
@@ -912,16 +968,17 @@ class kd_test_bmon_second_segment extends kd_test_recovery;
       env.clocks(50);
     end
     env.clocks(100);
-    sw.stat_read(2, 0, values);
-    if (values[0] != model.stat.granted[2] || values[1] != model.stat.used[2] || values[2] != model.stat.wasted[2])
+    sw.stat_read(LINK, 0, values);
+    if (values[0] != model.stat.granted[LINK] || values[1] != model.stat.used[LINK] ||
+        values[2] != model.stat.wasted[LINK])
       tb_error($sformatf("link 2 granted %0d used %0d wasted %0d, model %0d %0d %0d", values[0], values[1], values[2],
-                         model.stat.granted[2], model.stat.used[2], model.stat.wasted[2]));
+                         model.stat.granted[LINK], model.stat.used[LINK], model.stat.wasted[LINK]));
     if (values[0] != values[1] + values[2])
       tb_error($sformatf("link 2 granted %0d, used %0d plus wasted %0d", values[0], values[1], values[2]));
     if (!saw_event(`KD_EVC_ROGUE, 2)) tb_error("no ROGUE event naming ONU 2");
     sw.write(`KD_A_ONU_UNBLOCK, 2);
     model.unblock(2, env.tb.now);
-    wait_gates(2, 2, 100_000);
+    wait_gates(LINK, 2, 100_000);
   endtask
 endclass
 

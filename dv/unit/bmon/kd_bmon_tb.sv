@@ -17,9 +17,10 @@ typedef enum int {
   SEG_ROGUE,      // a link of another ONU sends inside the window
   SEG_UNKNOWN,    // an undecoded source sends inside the window
   SEG_SIBLING,    // the other link of the window's ONU sends inside it
-  SEG_COLLISION,  // the window's link sends with a bad status
+  SEG_COLLISION,  // the other link of the window's ONU sends with a bad status
   SEG_PROMPT,     // on time and not before S, for short windows
-  SEG_EXACT       // at S exactly
+  SEG_EXACT,      // at S exactly
+  SEG_DAMAGED     // the window's link sends with a bad status, on time, early or late
 } seg_kind_t;
 
 class kd_bmon_window;
@@ -467,6 +468,16 @@ module kd_bmon_tb;
     int other;
     g.due = w.e + 2;
     g.owner = w;
+    if (w.plan == SEG_DAMAGED) begin
+      case ($urandom_range(2, 0))
+        0: bs = w.s + tq_t'($urandom_range(2 * TOL, 0) - TOL);
+        1: bs = w.s - tq_t'(TOL + 1 + $urandom_range(3, 0));
+        default: bs = w.s + tq_t'(TOL + 1 + $urandom_range(3, 0));
+      endcase
+      g.record = segment(w.link, bs, w.e, 0, $urandom_range(1, 0) ? `KD_BS_COLLISION : `KD_BS_ERROR);
+      due.push_back(g);
+      return;
+    end
     case (w.plan)
       SEG_ONTIME: bs = w.s + tq_t'($urandom_range(2 * TOL, 0) - TOL);
       SEG_PROMPT: bs = w.s + tq_t'($urandom_range(TOL, 0));
@@ -506,7 +517,8 @@ module kd_bmon_tb;
       w.tol = TOL;
       w.grant = $urandom_range(1000, 0);
       w.more = $urandom_range(99, 0) < more_pct;
-      if (mix == 3) w.plan = SEG_EXACT;
+      if (mix == 4) w.plan = SEG_DAMAGED;
+      else if (mix == 3) w.plan = SEG_EXACT;
       else if (mix == 0) w.plan = SEG_PROMPT;
       else if (mix != 1 || roll < 50) w.plan = SEG_ONTIME;
       else if (roll < 58) w.plan = SEG_EARLY;
@@ -963,6 +975,33 @@ module kd_bmon_tb;
       $display("segments ignored after the load %0d", model.stale_ignored - stale_before);
     end
 
+    // Every window's own link sends with status collision or errored, on time, early or late.
+    // Each segment matches its window, so every window counts exactly one of BURST_OK,
+    // BURST_EARLY and BURST_LATE, and none is missed or rogue.
+    if (only == "" || only == "damaged") begin
+      int judged_before;
+      int ok_before;
+      int off_before;
+      int miss_before;
+      int rogue_before;
+      judged_before = seen[`KD_C_BURST_OK] + seen[`KD_C_BURST_EARLY] + seen[`KD_C_BURST_LATE];
+      ok_before = seen[`KD_C_BURST_OK];
+      off_before = seen[`KD_C_BURST_EARLY] + seen[`KD_C_BURST_LATE];
+      miss_before = seen[`KD_C_BURST_MISS];
+      rogue_before = seen[`KD_C_ROGUE];
+      run_phase("damaged", 300, 192, 255, 20, 60, 4);
+      compare("damaged");
+      if (seen[`KD_C_BURST_OK] + seen[`KD_C_BURST_EARLY] + seen[`KD_C_BURST_LATE] - judged_before != 300)
+        fail($sformatf("damaged: %0d segments judged by time for 300 windows",
+                       seen[`KD_C_BURST_OK] + seen[`KD_C_BURST_EARLY] + seen[`KD_C_BURST_LATE] -
+                       judged_before));
+      if (seen[`KD_C_BURST_OK] == ok_before) fail("damaged: no segment on time");
+      if (seen[`KD_C_BURST_EARLY] + seen[`KD_C_BURST_LATE] == off_before)
+        fail("damaged: no segment early or late");
+      if (seen[`KD_C_BURST_MISS] != miss_before) fail("damaged: window missed");
+      if (seen[`KD_C_ROGUE] != rogue_before) fail("damaged: rogue alarm");
+    end
+
     // Link 64 misses every window and is quarantined once.
     if (only == "" || only == "quarantine") begin
       run_phase("quarantine", 200, 64, 71, 20, 40, 2);
@@ -1044,9 +1083,10 @@ module kd_bmon_tb;
       $display("full list: %0d clocks waiting", full_waits);
     end
 
-    $display("plans: ontime %0d early %0d late %0d none %0d rogue %0d unknown %0d sibling %0d collision %0d",
+    $display("plans: ontime %0d early %0d late %0d none %0d rogue %0d unknown %0d sibling %0d collision %0d damaged %0d",
              planned[SEG_ONTIME], planned[SEG_EARLY], planned[SEG_LATE], planned[SEG_NONE],
-             planned[SEG_ROGUE], planned[SEG_UNKNOWN], planned[SEG_SIBLING], planned[SEG_COLLISION]);
+             planned[SEG_ROGUE], planned[SEG_UNKNOWN], planned[SEG_SIBLING], planned[SEG_COLLISION],
+             planned[SEG_DAMAGED]);
     $display("cancels %0d reclaims %0d ok %0d early %0d late %0d miss %0d rogue %0d quarantines %0d",
              n_cancel, n_reclaim, seen[`KD_C_BURST_OK], seen[`KD_C_BURST_EARLY],
              seen[`KD_C_BURST_LATE], seen[`KD_C_BURST_MISS], seen[`KD_C_ROGUE],
