@@ -88,7 +88,11 @@ GATE length as the GATE leaves, in every mode, and compares it with the model.
 A commit is seen by software a few clocks after its commit point, so the model
 keeps a copy of the table at every request that could be the commit point and,
 once the commit has landed, re-derives the live entries with the new values and
-replays the requests from that point.
+replays the requests from that point. A REPORT in the replay keeps its record,
+its window and the stored RTT and demand from before it, so it is decided again
+with the new ``RX_TOLERANCE``, ``DRIFT_LIMIT`` and ``QUANTA_SCALE``. A REPORT
+that the model dropped at ``s_rpt`` between the commit point and the landing is
+not decided again.
 
 A few internal orders are not visible at the ports, and the model then checks
 within the outcomes that remain possible:
@@ -482,9 +486,14 @@ Intake
        the QUARANTINE event and interrupt, and reranging
    * - ``queue_convert``
      - queue lengths across a rounding step and saturation at
-       ``QUANTA_SCALE`` 3277, 65536 and 131071, then a lost REPORT
-     - each demand in ``LINK_DYN`` against the test's own conversion,
-       ``QUEUE_SAT``, and a zero demand after the RETIRE
+       ``QUANTA_SCALE`` 3277, 65536 and 131071, each new scale committed on
+       a held commit-point REPORT, then commits lowering ``RX_TOLERANCE`` to
+       5 and ``DRIFT_LIMIT`` to 11 on held REPORTs that pass only the old
+       values, then a lost REPORT
+     - each demand in ``LINK_DYN`` against the test's own conversion with
+       the new scale for the held REPORT, ``QUEUE_SAT``, ``DROP_WINDOW``
+       with the token kept and ``DROP_DRIFT`` with quarantine at the
+       release, and a zero demand after the RETIRE
 
 ``restart_latency`` prints the maximum and mean latency of the REPORTs taken
 during the release, of those up to the last one above 96 clocks, and of the

@@ -100,6 +100,13 @@ class kd_request;
   int                pending_old;   // earlier requests whose GATE had not left
   bit                served_at[`KD_NLINK];
 
+  // REPORT AS DECIDED AT s_rpt
+  bit [127:0]        record;
+  bit [31:0]         window_s;
+  bit [31:0]         window_e;
+  int unsigned       rtt_before;
+  int unsigned       demand_before;
+
   // RE-POLL NEXT TO A FALL OF CTRL.ENABLE
   bit [31:0]         issue_by;      // latest now at which the intake can have issued it
   bit                uncertain;     // may have been left pending by the fall
@@ -754,6 +761,11 @@ class kd_ref_model;
       kd_request r = commit_log[i];
       r.epoch = epoch;
       r.onu = onu_active[link_active[r.link].onu];
+      if (r.kind == `KD_KIND_REPORT && !decide_again(r, i, now)) begin
+        cycle_sum[r.cycle] -= r.grant;
+        r.grant = 0;
+        continue;
+      end
       if (state[r.link] == `KD_ST_DRAINING && inflight[r.link] == r) begin
         // the held request is checked again and closes the token instead
         cycle_sum[r.cycle] -= r.grant;
@@ -917,6 +929,8 @@ class kd_ref_model;
     bit [31:0] receive = record[`KD_R_RXTIME];
     bit [31:0] measured = receive - stamp;
     int tolerance = gp(`KD_GP_RX_TOL);
+    int unsigned rtt_before;
+    int unsigned demand_before;
     longint unsigned quanta;
 
     request = null;
@@ -976,8 +990,10 @@ class kd_ref_model;
       return `KD_C_DROP_DRIFT;
     end
 
+    rtt_before = rtt[link];
+    demand_before = demand[link];
     rtt[link] = (measured > 32'hffff) ? 32'hffff : measured;
-    quanta = (longint'(record[`KD_R_QBYTES]) * gp(`KD_GP_QSCALE) + 65535) >> 16;
+    quanta = quanta_of(record[`KD_R_QBYTES], gp(`KD_GP_QSCALE));
     if (quanta > 24'hff_ffff) begin
       quanta = 24'hff_ffff;
       bump(`KD_C_QUEUE_SAT);
@@ -986,7 +1002,95 @@ class kd_ref_model;
     awaiting[link] = 0;
     bump(`KD_C_RPT_ACCEPT);
     request = accept(link, `KD_KIND_REPORT, now, clock);
+    request.record = record;
+    request.window_s = window_s[link];
+    request.window_e = window_e[link];
+    request.rtt_before = rtt_before;
+    request.demand_before = demand_before;
+    // the commit-point table requests see the demand from before this REPORT
+    if (request.saved != null) request.saved.stored[link] = demand_before;
     return `KD_C_RPT_ACCEPT;
+  endfunction
+
+  function longint unsigned quanta_of(bit [31:0] bytes, bit [31:0] scale);
+    return (longint'(bytes) * scale + 65535) >> 16;
+  endfunction
+
+  // RELEASE OF A HELD REPORT
+  // A REPORT accepted at s_rpt under the old values is decided again with the
+  // new ones: window, DRAINING, drift, then conversion. The LLID and token
+  // need no second check, because a commit that rebinds a link that is not
+  // FREE fails and a commit leaves the token alone. Returns 0 when the REPORT
+  // is dropped and gives no grant.
+  function bit decide_again(kd_request r, int index, bit [31:0] now);
+    int link = r.link;
+    bit [31:0] stamp = r.record[`KD_R_TSTAMP];
+    bit [31:0] receive = r.record[`KD_R_RXTIME];
+    bit [31:0] measured = receive - stamp;
+    int tolerance = gp(`KD_GP_RX_TOL);
+    bit owner = inflight[link] == r;
+    bit last = 1;
+    bit drifted;
+    longint unsigned old_quanta;
+    longint unsigned quanta;
+
+    for (int i = index + 1; i < commit_log.size(); i++) if (commit_log[i].link == link) last = 0;
+
+    if (tdiff(receive, r.window_s - tolerance) < 0 || tdiff(receive, r.window_e + tolerance) > 0) begin
+      tb_info($sformatf("link %0d REPORT at %0d leaves [%0d, %0d] at RX_TOLERANCE %0d after the commit",
+                        link, receive, r.window_s, r.window_e, tolerance));
+      if (r.seen) tb_error($sformatf("link %0d GATE for a REPORT that the release drops as DROP_WINDOW", link));
+      count[`KD_C_RPT_ACCEPT]--;
+      bump(`KD_C_DROP_WINDOW);
+      if (owner) begin
+        rtt[link] = r.rtt_before;
+        demand[link] = r.demand_before;
+        awaiting[link] = 1;
+        busy[link] = 0;
+        inflight[link] = null;
+      end
+      return 0;
+    end
+
+    if (state[link] == `KD_ST_DRAINING) begin
+      if (owner) begin
+        rtt[link] = r.rtt_before;
+        demand[link] = r.demand_before;
+      end
+      return 1;
+    end
+
+    drifted = ((measured > r.rtt_before) ? measured - r.rtt_before : r.rtt_before - measured) > gp(`KD_GP_DRIFT_LIMIT);
+    if (drifted) begin
+      tb_info($sformatf("link %0d REPORT measures %0d against RTT %0d, beyond DRIFT_LIMIT %0d after the commit",
+                        link, measured, r.rtt_before, gp(`KD_GP_DRIFT_LIMIT)));
+      if (r.seen) tb_error($sformatf("link %0d GATE for a REPORT that the release drops as DROP_DRIFT", link));
+      count[`KD_C_RPT_ACCEPT]--;
+      bump(`KD_C_DROP_DRIFT);
+      if (owner) begin
+        rtt[link] = r.rtt_before;
+        demand[link] = r.demand_before;
+        busy[link] = 0;
+        inflight[link] = null;
+        state[link] = `KD_ST_QUARANTINED;
+        awaiting[link] = 0;
+        push_event(`KD_EVC_QUARANTINE, measured[15:0], link);
+        range_next(now);
+        zero_entry(link);
+      end
+      return 0;
+    end
+
+    old_quanta = quanta_of(r.record[`KD_R_QBYTES], gp_before[`KD_GP_QSCALE]);
+    quanta = quanta_of(r.record[`KD_R_QBYTES], gp(`KD_GP_QSCALE));
+    if (old_quanta > 24'hff_ffff) count[`KD_C_QUEUE_SAT]--;
+    if (quanta > 24'hff_ffff) begin
+      quanta = 24'hff_ffff;
+      bump(`KD_C_QUEUE_SAT);
+    end
+    r.demand = quanta;
+    if (last) demand[link] = quanta;
+    return 1;
   endfunction
 
   // Re-polls take effect at the clock the model learns of them. The intake

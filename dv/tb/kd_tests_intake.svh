@@ -1161,24 +1161,77 @@ endclass
 // to 2^24 - 1, and must read back in LINK_DYN while the link awaits the
 // window it was granted, with QUEUE_SAT counting each saturation. One
 // product lies just above 2^48, where a product kept to 48 bits would give a
-// demand of 2. Last, a lost REPORT leaves the link to its RETIRE, which must
-// clear the stored demand.
+// demand of 2. Each new QUANTA_SCALE is committed while link 0's REPORT
+// waits at the commit point, and that REPORT's grant differs between the two
+// scales, so it must be converted with the new one. Then commits
+// that lower RX_TOLERANCE and DRIFT_LIMIT land on REPORTs that pass under the
+// old values and fail under the new. Last, a lost REPORT leaves the link to
+// its RETIRE, which must clear the stored demand.
 class kd_test_queue_convert extends kd_test_intake;
+  localparam int LOWERED_TOLERANCE = 5;
+  localparam int LOWERED_DRIFT = 11;
+
   function new(kd_env env);
     super.new(env);
     model.retire_wait = 1;
   endfunction
 
+  // Holds REPORTs from a clock in which link 0 awaits its window and is
+  // served, so its REPORT opens the next cycle, and takes that REPORT.
+  task automatic hold_opener(output kd_upstream report);
+    int zero[$] = '{0};
+    report = null;
+    for (int tries = 0; ; tries++) begin
+      if (tries > 4000) begin
+        tb_error("hold point never reached");
+        return;
+      end
+      env.clocks(1);
+      env.mac.hold = 1;
+      if (model.served[0] && model.awaiting[0]) break;
+      env.mac.hold = 0;
+      env.clocks(13);
+    end
+    wait_queued(zero);
+    wait_arrived(zero);
+    report = take_report(0);
+  endtask
+
+  // Starts the commit, checks that it waits, then sends the record so that
+  // the commit lands on it. The record goes 4000 clocks after the COMMIT
+  // write because one sent after 200 clocks was not held, and MISS_TIMEOUT is
+  // raised so that the window does not retire meanwhile.
+  task automatic commit_on(bit [127:0] record, string label);
+    commit_done = 0;
+    fork
+      begin
+        commit_ok();
+        commit_done = 1;
+      end
+    join_none
+    env.clocks(4000);
+    if (commit_done) tb_error($sformatf("%s: commit landed before link 0's REPORT", label));
+    send_record(record);
+    wait (commit_done);
+    if (model.hold_request == null)
+      tb_error($sformatf("%s: the commit landed with no request held", label));
+    else if (model.hold_request.link != 0 || model.hold_request.kind != `KD_KIND_REPORT)
+      tb_error($sformatf("%s: the commit landed on a %s of link %0d, not on link 0's REPORT", label,
+                         model.kind_name(model.hold_request.kind), model.hold_request.link));
+    wait_sent();
+  endtask
+
   task automatic body();
     int zero[$] = '{0};
-    int unsigned scales[9] = '{3277, 3277, 3277, 3277, 65536, 65536, 131071, 131071, 131071};
-    bit [31:0] lengths[9] = '{0, 20, 65536, 65537, 32'h00ff_ffff, 32'h0100_0000, 256, 32'h8000_4001,
-                              32'hffff_ffff};
+    int unsigned scales[11] = '{3277, 3277, 3277, 3277, 65536, 65536, 65536, 131071, 131071, 131071, 131071};
+    bit [31:0] lengths[11] = '{0, 20, 65536, 65537, 3960, 32'h00ff_ffff, 32'h0100_0000, 100, 256, 32'h8000_4001,
+                               32'hffff_ffff};
     int unsigned scale = 3277;
     int unsigned saturated = 0;
 
     set_timing(40, 400, 64, 32);
     sw.set_param(`KD_GP_GMAX, 200);
+    sw.set_param(`KD_GP_MISS_TMO, 3000);
     setup_links(2, 1, 100, 300, KD_SRC_ON_OFF);
     enable();
     commit_ok();
@@ -1195,35 +1248,27 @@ class kd_test_queue_convert extends kd_test_intake;
       int unsigned gates;
       string label = $sformatf("%0d bytes at scale %0d", lengths[k], scales[k]);
 
-      // The reference model keeps the demand it converted at s_rpt for a
-      // REPORT held at a commit point, where the block converts with the new
-      // QUANTA_SCALE, so each commit lands with the block disabled and no
-      // REPORT at the intake.
-      if (scales[k] != scale) begin
-        scale = scales[k];
-        env.mac.hold = 1;
-        disable_intake();
-        sw.set_param(`KD_GP_QSCALE, scale);
-        commit_ok();
-        enable();
-        env.mac.hold = 0;
-      end
-      demand = (longint'(lengths[k]) * scale + 65535) >> 16;
+      demand = (longint'(lengths[k]) * scales[k] + 65535) >> 16;
       if (demand > 24'hff_ffff) begin
         demand = 24'hff_ffff;
         saturated++;
       end
 
-      hold_awaiting(zero);
-      report = take_report(0);
+      hold_opener(report);
       if (report == null) return;
       record = report.record;
       record[`KD_R_QBYTES] = lengths[k];
       measured = record[`KD_R_RXTIME] - record[`KD_R_TSTAMP];
       serial = model.serial[0];
       gates = env.scoreboard.gates_per_link[0];
-      send_record(record);
-      wait_sent();
+      if (scales[k] != scale) begin
+        scale = scales[k];
+        sw.set_param(`KD_GP_QSCALE, scale);
+        commit_on(record, label);
+      end else begin
+        send_record(record);
+        wait_sent();
+      end
       wait_next_gate(0, gates, label);
 
       expect_awaiting(0, (serial + 1) % 256, measured, label, dynamic);
@@ -1232,6 +1277,84 @@ class kd_test_queue_convert extends kd_test_intake;
       expect_counter(`KD_C_QUEUE_SAT, saturated, label);
       tb_info($sformatf("%s: demand %0d, %0d saturated", label, demand, saturated));
       env.mac.hold = 0;
+      env.clocks(500);
+    end
+
+    // RX_TOLERANCE lowered under a REPORT on the old edge
+    begin
+      kd_upstream report;
+      bit [127:0] record;
+      bit [31:0] measured;
+      bit [31:0] dynamic;
+      int unsigned serial;
+      int unsigned gates;
+      int unsigned windows_from = model.count[`KD_C_DROP_WINDOW];
+      int unsigned accepted_from = model.count[`KD_C_RPT_ACCEPT];
+      bit [31:0] tolerance = model.gp(`KD_GP_RX_TOL);
+
+      hold_opener(report);
+      if (report == null) return;
+      record = report.record;
+      measured = record[`KD_R_RXTIME] - record[`KD_R_TSTAMP];
+      serial = model.serial[0];
+      record[`KD_R_RXTIME] = model.window_e[0] + tolerance;
+      record[`KD_R_TSTAMP] = record[`KD_R_RXTIME] - measured;
+      sw.set_param(`KD_GP_RX_TOL, LOWERED_TOLERANCE);
+      commit_on(record, "lowered tolerance");
+      expect_counter(`KD_C_DROP_WINDOW, windows_from + 1, "lowered tolerance");
+      expect_counter(`KD_C_RPT_ACCEPT, accepted_from, "lowered tolerance");
+      expect_awaiting(0, serial, measured, "lowered tolerance", dynamic);
+
+      // the REPORT as the ONU sent it is still taken
+      gates = env.scoreboard.gates_per_link[0];
+      send_record(report.record);
+      wait_sent();
+      expect_counter(`KD_C_RPT_ACCEPT, accepted_from + 1, "lowered tolerance, own REPORT");
+      wait_next_gate(0, gates, "lowered tolerance, own REPORT");
+      tb_info($sformatf("lowered tolerance: REPORT at E + %0d dropped at the release", tolerance));
+      env.mac.hold = 0;
+      env.clocks(500);
+    end
+
+    // DRIFT_LIMIT lowered under a REPORT within the old limit
+    begin
+      kd_upstream report;
+      bit [127:0] record;
+      bit [31:0] measured;
+      bit [31:0] dynamic;
+      bit [31:0] words[4];
+      bit [31:0] status;
+      bit [31:0] event_word;
+      int found[$];
+      int unsigned quarantines = sw.irq_seen[`KD_IRQ_QUARANTINE];
+      int unsigned drifts_from = model.count[`KD_C_DROP_DRIFT];
+      int unsigned accepted_from = model.count[`KD_C_RPT_ACCEPT];
+
+      hold_opener(report);
+      if (report == null) return;
+      record = report.record;
+      measured = record[`KD_R_RXTIME] - record[`KD_R_TSTAMP] + LOWERED_DRIFT + 1;
+      record[`KD_R_TSTAMP] = record[`KD_R_RXTIME] - measured;
+      sw.set_param(`KD_GP_DRIFT_LIMIT, LOWERED_DRIFT);
+      commit_on(record, "lowered drift limit");
+      expect_counter(`KD_C_DROP_DRIFT, drifts_from + 1, "lowered drift limit");
+      expect_counter(`KD_C_RPT_ACCEPT, accepted_from, "lowered drift limit");
+      sw.read_link(0, 1, words, status, dynamic);
+      if (status[2:0] != `KD_ST_QUARANTINED && status[2:0] != `KD_ST_RANGING)
+        tb_error($sformatf("lowered drift limit: link 0 in state %0d after the release", status[2:0]));
+
+      env.mac.hold = 0;
+      for (int waited = 0; model.state[0] != `KD_ST_ACTIVE && waited < 400_000; waited += 50) env.clocks(50);
+      if (model.state[0] != `KD_ST_ACTIVE) begin
+        tb_error("lowered drift limit: link 0 not reranged");
+        return;
+      end
+      env.clocks(200);
+      event_word = {`KD_EVC_QUARANTINE, 4'd0, measured[15:0], 8'd0};
+      found = sw.events_popped.find_first_index(e) with (e == event_word);
+      if (found.size() == 0) tb_error($sformatf("lowered drift limit: no QUARANTINE event 0x%08x", event_word));
+      if (sw.irq_seen[`KD_IRQ_QUARANTINE] == quarantines) tb_error("lowered drift limit: IRQ_STATUS.QUARANTINE not set");
+      tb_info($sformatf("lowered drift limit: REPORT measuring %0d quarantined at the release", measured));
       env.clocks(500);
     end
 
