@@ -762,7 +762,9 @@ two cache slots and every further slot whose span ``[S - T, E + T]`` holds
 the segment start. ``T`` is the tolerance each entry carries from its
 placement, so a commit that changes ``RX_TOLERANCE`` does not change how the
 windows already in the list are judged. The first
-own window on time wins, else the first own window. No loop searches the
+own window on time wins, else the first own window. The rogue test looks for
+an overlapped window of the segment's ONU, and a discovery window never
+counts as one, because its ONU field of 0 names no ONU. No loop searches the
 RAM. One read per clock refills the lowest cache slot that lost its entry,
 then the head, and when the cursor advances the cache shifts down by one
 slot instead of reading.

@@ -414,3 +414,14 @@ and the interface specification.
        against its own window, as it still shows that the ONU answered its
        GATE. No RTL change.
      - kd_bmon bench (phase ``damaged``)
+   * - DR-51
+     - A good segment of link 0 starts just before a discovery window and
+       runs into it, and no other window of ONU 0 is judged. The discovery
+       window carries ONU 0 in its record, and kd_bmon took it as a window
+       of the segment's own ONU, so the segment was ignored instead of
+       raising a rogue alarm and blocking ONU 0.
+     - medium
+     - A discovery window names no ONU, so kd_bmon registers its same-ONU
+       term as false for a discovery window, as the testbench model already
+       had it. The term gains one gate and no pipeline stage.
+     - kd_bmon bench (phase ``discovery``)

@@ -817,10 +817,11 @@ error and the count, and a failed bench exits with an error status.
      - close windows, crowds of three to eight short windows, 300 misses,
        a full list of 2,000 windows, time loads, quarantine, tolerance
        changes, 300 segments with status collision or errored in their own
-       windows
+       windows, segments of ONU 0 in and just before discovery windows
      - every outcome and cache slot, counters, RETIREs by serial, used and
        wasted quanta, miss counts (DR-33 to DR-35), per-window tolerance,
-       damaged segments judged by time (DR-50)
+       damaged segments judged by time (DR-50), rogue alarms, events and
+       blocks for segments over discovery windows (DR-51)
    * - ``disc_win``
      - discovery requests against periods, collisions, commits and time
        loads, windows placed up to 1,500 clocks late

@@ -351,7 +351,7 @@ module kd_bmon #(
           t_early_reg[w] <= early;
           t_late_reg[w] <= is_range ? (from_end > tol_pos_reg) : (from_start > tol_pos_reg);
           t_overlap_reg[w] <= judged & ~cancelled_reg & (from_end < 0) & (end_reach > 0);
-          t_same_onu_reg[w] <= same_onu_reg;
+          t_same_onu_reg[w] <= same_onu_reg & ~is_disc;  // a discovery window names no ONU
         end
       end
 

@@ -217,7 +217,8 @@ class kd_bmon_model;
     foreach (idx[k]) begin
       kd_bmon_window w;
       w = list[idx[k]];
-      if (!w.cancelled && $signed(bs - w.e) < 0 && $signed(be - w.s) > 0 && w.onu == onu_of(link))
+      if (!w.cancelled && w.kind != `KD_GT_DISC && $signed(bs - w.e) < 0 && $signed(be - w.s) > 0 &&
+          w.onu == onu_of(link))
         same_onu = 1;
     end
     if (!same_onu) begin
@@ -379,6 +380,7 @@ module kd_bmon_tb;
   int n_cancel = 0;
   int n_reclaim = 0;
   int blocks = 0;
+  int blocks_of[int];  // block pulses per ONU
   int beyond_two = 0;  // segments matched to a window past the first two
   int lead = 3000;  // TQ by which a window is placed ahead of its start
   int list_max = 0;
@@ -404,6 +406,8 @@ module kd_bmon_tb;
       if (block_valid) begin
         seen_blocked[block_onu] = 1;
         blocks++;
+        if (!blocks_of.exists(block_onu)) blocks_of[block_onu] = 0;
+        blocks_of[block_onu]++;
       end
       if (us_valid) begin
         automatic int l = us_data[`KD_US_LINK];
@@ -659,6 +663,50 @@ module kd_bmon_tb;
       foreach (group[i]) placed.push_back(group[i]);
       t = last_due + tq_t'($urandom_range(200, 100));
     end
+  endfunction
+
+  // One discovery window of 100 TQ at t, and one segment from link that starts offset TQ from
+  // its S and lasts length TQ. With sibling set, a GATE window of link 1 (ONU 0) that gets no
+  // segment ends 10 TQ before S.
+  function automatic void discovery_case(tq_t t, int link, int offset, int length,
+                                         bit [1:0] status, bit sibling);
+    kd_bmon_window d = new;
+    kd_bmon_segment g = new;
+    tq_t bs = t + tq_t'(offset);
+    if (sibling) begin
+      kd_bmon_window w = new;
+      w.kind = `KD_GT_GATE;
+      w.link = 1;
+      w.onu = 0;
+      serial[1]++;
+      w.serial = serial[1];
+      w.s = t - 40;
+      w.e = t - 10;
+      w.tol = TOL;
+      w.grant = 100;
+      w.plan = SEG_NONE;
+      placed.push_back(w);
+    end
+
+    d.kind = `KD_GT_DISC;
+    d.link = 0;
+    d.onu = 0;
+    d.serial = 0;
+    d.s = t;
+    d.e = t + 100;
+    d.tol = TOL;
+    d.grant = 0;
+    d.plan = SEG_NONE;
+    placed.push_back(d);
+
+    g.owner = d;
+    g.record = segment(link, bs, bs + tq_t'(length), 0, status);
+    g.due = bs + tq_t'(length) + 2;
+    due.push_back(g);
+  endfunction
+
+  function automatic int tally(int counts[int], int key);
+    return counts.exists(key) ? counts[key] : 0;
   endfunction
 
   int cancel_pct = 0;
@@ -1000,6 +1048,65 @@ module kd_bmon_tb;
         fail("damaged: no segment early or late");
       if (seen[`KD_C_BURST_MISS] != miss_before) fail("damaged: window missed");
       if (seen[`KD_C_ROGUE] != rogue_before) fail("damaged: rogue alarm");
+    end
+
+    // Segments of ONU 0 around discovery windows, which carry ONU 0 but name no ONU. A good
+    // segment that starts before S and runs into the window is a rogue, unless it also lies
+    // in a window of ONU 0's other link.
+    if (only == "" || only == "discovery") begin
+      int rogue_before;
+      int coll_before;
+      int miss_before;
+      int ok_before;
+      int late_before;
+      int blocks_before;
+      int onu0_before;
+      int onu5_before;
+      int event0_before;
+      int event5_before;
+      int event0;
+      int event5;
+      tq_t t;
+      event0 = {`KD_EVC_ROGUE, 20'd0, 8'd0};
+      event5 = {`KD_EVC_ROGUE, 20'd0, 8'd5};
+      rogue_before = seen[`KD_C_ROGUE];
+      coll_before = seen[`KD_C_DISC_COLL];
+      miss_before = seen[`KD_C_BURST_MISS];
+      ok_before = seen[`KD_C_BURST_OK];
+      late_before = seen[`KD_C_BURST_EARLY] + seen[`KD_C_BURST_LATE];
+      blocks_before = blocks;
+      onu0_before = tally(blocks_of, 0);
+      onu5_before = tally(blocks_of, 5);
+      event0_before = tally(seen_events, event0);
+      event5_before = tally(seen_events, event5);
+
+      close_built = 1;
+      t = now + 500;
+      discovery_case(t, 0, -5, 40, `KD_BS_OK, 0);  // rogue, ONU 0
+      discovery_case(t + 400, 1, -20, 30, `KD_BS_OK, 0);  // rogue, ONU 0
+      discovery_case(t + 800, 0, 10, 40, `KD_BS_OK, 0);  // in the window
+      discovery_case(t + 1200, 1, 3, 40, `KD_BS_COLLISION, 0);  // DISC_COLL
+      discovery_case(t + 1600, 0, -5, 40, `KD_BS_ERROR, 0);  // not good
+      discovery_case(t + 2000, 0, -20, 30, `KD_BS_OK, 1);  // in link 1's window
+      discovery_case(t + 2400, 10, -5, 40, `KD_BS_OK, 0);  // rogue, ONU 5
+      run_phase("discovery", 0, 0, 0, 0, 0, 0);
+      close_built = 0;
+      compare("discovery");
+
+      if (seen[`KD_C_ROGUE] - rogue_before != 3)
+        fail($sformatf("discovery: %0d rogue alarms, 3 expected", seen[`KD_C_ROGUE] - rogue_before));
+      if (tally(seen_events, event0) - event0_before != 2 ||
+          tally(seen_events, event5) - event5_before != 1)
+        fail("discovery: ROGUE events are not two for ONU 0 and one for ONU 5");
+      if (blocks - blocks_before != 3 || tally(blocks_of, 0) - onu0_before != 2 ||
+          tally(blocks_of, 5) - onu5_before != 1)
+        fail("discovery: blocks are not two of ONU 0 and one of ONU 5");
+      if (seen[`KD_C_DISC_COLL] - coll_before != 1)
+        fail($sformatf("discovery: %0d DISC_COLL, 1 expected", seen[`KD_C_DISC_COLL] - coll_before));
+      if (seen[`KD_C_BURST_MISS] - miss_before != 1) fail("discovery: link 1's window not missed once");
+      if (seen[`KD_C_BURST_OK] != ok_before ||
+          seen[`KD_C_BURST_EARLY] + seen[`KD_C_BURST_LATE] != late_before)
+        fail("discovery: a segment matched a discovery window");
     end
 
     // Link 64 misses every window and is quarantined once.
