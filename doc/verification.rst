@@ -90,7 +90,9 @@ leaves, in every mode, and compares it with the model. A commit is seen by
 software a few clocks after its commit point, so the model keeps a copy of
 the table at every request that could be the commit point and, once the
 commit has landed, re-derives the live entries with the new values and
-replays the requests from that point.
+replays the requests from that point. The commit point is taken as the last
+request that opened a cycle before the first ``COMMIT_STATUS`` read that
+shows the new epoch, because the held request is taken before the swap.
 
 A few internal orders are not visible at the ports, and the model then checks
 within the outcomes that remain possible:
@@ -129,32 +131,42 @@ within the outcomes that remain possible:
   the model continues from the observed ``S``.
 * Every window is judged with the global values of its placement clock, not
   those active when it leaves or is checked. The model keeps the value sets
-  of the last 16 epochs, each with the span of ``now`` in which it can have
-  been active. A commit lands somewhere between its ``COMMIT`` write and the
-  status read that shows it, so a span runs from the write that made the set
-  to the read that showed the next commit land. A window's placement clock
-  lies between its request's intake and its GATE (in the framed build, its
-  map header), and no later than ``S - RTT - GATE_LEAD``. For a discovery
-  window the interval opens at the previous discovery GATE, or in the framed
-  build ``LOOKAHEAD + MAP_LEAD`` before its start. The window is judged with
-  the sets whose span meets that interval, each only with a placement clock
-  inside its own span. With one commit landing near the placement these are
-  exactly the sets of the epochs before and after it. ``GATE_LEAD`` and
-  ``LOOKAHEAD`` of the start check are taken this way for every window.
+  of the last 64 epochs, each with its epoch number and the span of ``now``
+  in which it can have been active. Software polls ``COMMIT_STATUS`` until
+  the commit is done, and the swap clock lies between the last read that
+  shows the old epoch and the first that shows the new one. The old set's
+  span ends at the second of these reads and the new set's span starts at
+  the first. A window's placement clock lies between its request's intake
+  and its GATE (in the framed build, its map header), and no later than
+  ``S - RTT - GATE_LEAD``. For a discovery window the interval opens at the
+  previous discovery GATE, or in the framed build ``LOOKAHEAD + MAP_LEAD``
+  before its start. The window is judged with the sets whose span meets that
+  interval, each only with a placement clock inside its own span.
+* A commit waits until no request of an older epoch than the current one
+  remains before the timeline, so a GATE window is placed in its request's
+  epoch or in the next one. Only those two sets are kept for it, however
+  many commits land in its interval, and the set of the next epoch only when
+  its span meets the interval. ``GATE_LEAD``, ``LOOKAHEAD``, ``MAC_MARGIN``
+  and ``RX_TOLERANCE`` of the placement are taken from these sets for every
+  window.
+* No port shows the swap clock, so a window whose interval meets both spans
+  keeps both sets and passes with either.
 * A discovery window keeps the sets whose ``DISC_PERIOD`` is not zero and
   whose ``RTT_MIN``, ``RTT_MAX``, ``DISC_OH`` and ``DISC_SPREAD`` give its
   length and, in the framed build, the RTT its entry carries. None left is
   an error. Its open-table entry takes ``RTT_MAX`` and ``RX_TOLERANCE`` from
-  the first set kept. A leader's deadline still uses the ``MAC_MARGIN``
-  active when the window is checked.
-* Around a commit that changes ``RX_TOLERANCE`` both spacing bounds are kept.
-  A cancelled window never reaches the model, so for the next eight
+  the first set kept.
+* A leader's transmit deadline, which decides whether a follower may join
+  it, uses the ``MAC_MARGIN`` of the leader's own placement sets.
+* A cancelled window never reaches the model, so for the next eight
   placements its spacing bound is only a lower limit.
 * For ranging, the model takes the values of an attempt when its REGISTER is
-  presented. While a commit is pending, or within 100 TQ after software has
-  seen one land, both value sets are kept and the ranging window's length
-  picks one. A test whose commits leave two sets with one length fails as
-  unable to tell.
+  presented. The clock in which the timeline takes the REGISTER is not
+  visible, so while a commit is pending, or within 100 TQ after software has
+  seen one land, both value sets are kept. The ranging window's length and,
+  in the framed build, the RTT its map entry carries pick one, and that
+  entry must carry the ``RTT_MIN`` of the set picked. A test whose commits
+  leave two sets with one length and RTT fails as unable to tell.
 * The model carries SEI through a time load at its distance ahead of ``now``,
   and accepts one gap before the first window after the load, within
   ``LOOKAHEAD``, for the windows the load discarded.
@@ -181,8 +193,12 @@ checked. A header must carry the next number, start where the previous frame
 ends, and have a ``FRAME_LEN`` that was active at some time from
 ``LOOKAHEAD`` before the frame to its header. A header is presented no
 earlier than ``F_k - MAP_LEAD`` and, when the previous map left before that,
-at most ``KD_MAP_CLOSE_LAT`` (16) clocks after it. A header presented exactly
-1 TQ after ``F_k - RTT_MAX - MAC_MARGIN`` may count ``MAP_LATE`` either way.
+at most ``KD_MAP_CLOSE_LAT`` (16) clocks after it. The deadline
+``F_k - RTT_MAX - MAC_MARGIN`` takes the value sets whose span meets the time
+from ``F_k`` less the largest ``MAP_LEAD`` the frame can have had to its
+header, because the close lies in it. A header presented exactly 1 TQ after
+the deadline, or late under one of these sets and not under another, may
+count ``MAP_LATE`` either way.
 A window is checked once its last part has left: the parts' data must sum to
 the model's grant, and the model rebuilds the parts from the first start with
 the split rule. ``MAP_FULL`` must lie between the model's count and that

@@ -211,6 +211,20 @@ class kd_axil_sw;
   endtask
 
   // COMMIT
+  // The swap clock lies after the sampling of the last read that shows the
+  // old epoch and before the end of the first read that shows the new one.
+  task automatic status_read(int old_epoch, output bit [31:0] status);
+    bit [31:0] sampled_after = tb.now;
+    int unsigned loads = model.load_serial;
+    read(`KD_A_COMMIT_STAT, status);
+    if (!model.commit_open || model.load_serial != loads) return;
+    if (status[15:8] == 8'(old_epoch)) model.land_low = sampled_after;
+    else if (!model.land_seen) begin
+      model.land_high = tb.now;
+      model.land_seen = 1;
+    end
+  endtask
+
   // Returns the cause the block reported. The model predicts it from the
   // shadow set and takes the new values when the block reports the landing.
   task automatic commit(output int cause);
@@ -222,7 +236,7 @@ class kd_axil_sw;
     if (expected == `KD_CE_NONE) model.commit_begin(tb.now);
     write(`KD_A_COMMIT, 1);
     do begin
-      read(`KD_A_COMMIT_STAT, status);
+      status_read(old_epoch, status);
       if (++polls > commit_polls) begin
         tb_error("commit never completes");
         break;

@@ -8,9 +8,9 @@ class kd_frame;
   longint unsigned header_clock;
 endclass
 
-// A global parameter as software changed it. A commit lands somewhere
-// between its write and the status read that shows it, so each value is
-// known to be active from sure and may be active from may.
+// A global parameter as software changed it. A commit lands between the
+// status reads on either side of its swap clock, so each value is known to be
+// active from sure and may be active from may.
 class kd_param_step;
   bit [31:0] value;
   bit [31:0] may;
@@ -37,8 +37,6 @@ class kd_frame_model;
   bit              restarted;       // the next header is the first after a start or a load
   bit              any_header;
   int unsigned     last_number;
-  bit              commit_seen;
-  bit [31:0]       commit_from;
   longint unsigned map_done_clock;  // last record of the previous map left
   bit              map_done_valid;
   bit              restart_due;
@@ -76,7 +74,6 @@ class kd_frame_model;
     started = 0;
     restarted = 0;
     any_header = 0;
-    commit_seen = 0;
     map_done_valid = 0;
     restart_due = 0;
   endfunction
@@ -97,15 +94,10 @@ class kd_frame_model;
     if (!clock_at.exists(now)) clock_at[now] = clock;
     if (clock_at.size() > 400_000) clock_at.delete();
     last_now = now;
-    if (model.commit_open && !commit_seen) begin
-      commit_seen = 1;
-      commit_from = now;
-    end
-    if (!model.commit_open) commit_seen = 0;
     if (len_steps[$].value != model.gp(`KD_GP_FRAME_LEN))
-      len_steps.push_back(param_step(model.gp(`KD_GP_FRAME_LEN), commit_from, now));
+      len_steps.push_back(param_step(model.gp(`KD_GP_FRAME_LEN), model.land_low, now));
     if (lead_steps[$].value != model.gp(`KD_GP_MAP_LEAD))
-      lead_steps.push_back(param_step(model.gp(`KD_GP_MAP_LEAD), commit_from, now));
+      lead_steps.push_back(param_step(model.gp(`KD_GP_MAP_LEAD), model.land_low, now));
     if (!started && model.enable) begin
       // software sees the enable at its write response, a few clocks late
       started = 1;
@@ -174,9 +166,11 @@ class kd_frame_model;
     kd_frame f = new();
     bit [31:0] lengths[$];
     bit [31:0] leads[$];
-    bit [31:0] deadline;
     bit found = 0;
-    int late;
+    int late_low;
+    int late_high;
+    bit [31:0] lead_high = 0;
+    kd_value_set sets[$];
     string error = "";
 
     f.number = record[`KD_M_FRAME];
@@ -252,13 +246,18 @@ class kd_frame_model;
       error = $sformatf("header of frame %0d at clock %0d, now %0d, outside its close time (MAP_LEAD %p)", f.number,
                         clock, presented, leads);
 
-    // late map
-    deadline = f.start - model.gp(`KD_GP_RTT_MAX) - model.gp(`KD_GP_MAC_MARGIN);
-    late = tdiff(presented, deadline);
-    if (late > 1) begin
+    // late map, with RTT_MAX and MAC_MARGIN of the close
+    foreach (leads[j]) if (leads[j] > lead_high) lead_high = leads[j];
+    model.sets_in(f.start - lead_high - slack, presented, sets);
+    foreach (sets[i]) begin
+      int late = tdiff(presented, f.start - sets[i].p[`KD_GP_RTT_MAX] - sets[i].p[`KD_GP_MAC_MARGIN]);
+      if (i == 0 || late < late_low) late_low = late;
+      if (i == 0 || late > late_high) late_high = late;
+    end
+    if (late_low > 1) begin
       late_maps++;
       model.bump(`KD_C_MAP_LATE);
-    end else if (late == 1) begin
+    end else if (late_high >= 1) begin
       late_maybe++;
     end
 

@@ -139,10 +139,12 @@ class kd_table_write;
 endclass
 
 // Global values of one epoch and the span of now in which they can have
-// been active. A commit lands between its COMMIT write and the status read
-// that shows it, so both ends of the span are bounds, not clocks.
+// been active. A commit lands between the last COMMIT_STATUS read that shows
+// the old epoch and the first that shows the new one, so both ends of the
+// span are bounds, not clocks.
 class kd_value_set;
   bit [31:0] p[`KD_NGP];
+  int        epoch;
   bit [31:0] from;
   bit [31:0] to;
   bit        open_from;   // active since reset or the last time load
@@ -151,6 +153,7 @@ class kd_value_set;
   function kd_value_set copy();
     kd_value_set c = new();
     c.p = p;
+    c.epoch = epoch;
     c.from = from;
     c.to = to;
     c.open_from = open_from;
@@ -184,6 +187,7 @@ class kd_window;
   kd_onu_entry_t   onu_entry;
   kd_request       request;
   kd_value_set     sets[$];        // values of the epochs its placement clock can lie in
+  bit              sets_final;     // taken once no commit was pending
 
   // FRAMED BUILD
   kd_window        parts[$];      // map entries of the window, in order
@@ -274,7 +278,8 @@ class kd_ref_model;
   bit              tail_valid;
   int              tail_onu;
   bit [31:0]       tail_end;
-  bit [31:0]       leader_deadline;
+  bit [31:0]       leader_deadline;        // with the highest MAC_MARGIN of the leader's placement
+  bit [31:0]       leader_deadline_high;   // with the lowest
   bit [31:0]       leader_presented;
   bit              last_grant_valid;
   int              last_grant_onu;
@@ -339,7 +344,10 @@ class kd_ref_model;
 
   // COMMIT IN FLIGHT
   bit              commit_open;
-  bit [31:0]       commit_from;     // now before the COMMIT write
+  bit [31:0]       land_low;        // now before the last status read that showed the old epoch
+  bit [31:0]       land_high;       // now after the first that showed the new one
+  bit              land_seen;
+  int unsigned     load_serial;     // time loads so far, to discard bounds taken across one
   kd_value_set     epochs[$];       // value sets of the latest epochs, oldest first
   int unsigned     epoch_pairs;     // windows judged with the values of two epochs
   int              commit_cycle;
@@ -590,13 +598,16 @@ class kd_ref_model;
     end
     onu_active = onu_shadow;
     epoch = (epoch + 1) % 256;
-    epochs[$].to = now;
+    epochs[$].to = land_seen ? land_high : now;
     epochs[$].open_to = 0;
     next.p = gp_active;
-    next.from = commit_from;
+    next.epoch = epoch;
+    next.from = land_low;
     next.open_to = 1;
     epochs.push_back(next);
-    if (epochs.size() > 16) void'(epochs.pop_front());
+    // A window is checked only near its start, which can lie thousands of TQ
+    // after its placement, so the history covers many commits.
+    if (epochs.size() > 64) void'(epochs.pop_front());
     bump(`KD_C_COMMIT);
     foreach (state[i]) begin
       if (link_active[i].enable && state[i] == `KD_ST_FREE) begin
@@ -615,6 +626,7 @@ class kd_ref_model;
   function void epochs_restart();
     kd_value_set active = new();
     active.p = gp_active;
+    active.epoch = epoch;
     active.open_from = 1;
     active.open_to = 1;
     epochs.delete();
@@ -631,7 +643,8 @@ class kd_ref_model;
     if (commit_open) begin
       kd_value_set pending = new();
       pending.p = gp_shadow;
-      pending.from = commit_from;
+      pending.epoch = (epoch + 1) % 256;
+      pending.from = land_low;
       pending.open_to = 1;
       all.push_back(pending);
     end
@@ -658,13 +671,31 @@ class kd_ref_model;
   endfunction
 
   // The sets of window w's placement, taken from its intake and GATE unless
-  // the scoreboard has already chosen them.
+  // the scoreboard has already chosen them. A commit lands only once no
+  // request of an older epoch than the current one waits for the timeline,
+  // so a GATE window is placed in its request's epoch or the next one.
+  // Sets taken while a commit is pending are taken again once it has landed.
   function void placement_sets(kd_window w);
     kd_value_set found[$];
-    if (w.sets.size() > 0) return;
+    if (w.sets_final) return;
     sets_in(w.now_low - place_slack, w.now_high + place_slack, found);
+    if (w.request != null) begin
+      kd_value_set kept[$];
+      foreach (found[i])
+        if (found[i].epoch == w.request.epoch || found[i].epoch == (w.request.epoch + 1) % 256)
+          kept.push_back(found[i]);
+      if (kept.size() == 0) begin
+        string met = "";
+        foreach (found[i]) met = {met, $sformatf(" %0d [%0d, %0d]", found[i].epoch, found[i].from, found[i].to)};
+        tb_error($sformatf("window of link %0d: no value set of epoch %0d or the next meets [%0d, %0d], only%s",
+                           w.link, w.request.epoch, w.now_low, w.now_high, met));
+      end else begin
+        found = kept;
+      end
+    end
     w.sets = found;
-    if (found.size() > 1) epoch_pairs++;
+    w.sets_final = !commit_open;
+    if (w.sets_final && found.size() > 1) epoch_pairs++;
   endfunction
 
   function bit [31:0] placed_low(kd_window w, int index);
@@ -708,7 +739,8 @@ class kd_ref_model;
   function void commit_begin(bit [31:0] now);
     release_abandon("commit");
     commit_open = 1;
-    commit_from = now;
+    land_low = now;
+    land_seen = 0;
     commit_cycle = cycle;
     commit_log.delete();
   endfunction
@@ -725,8 +757,10 @@ class kd_ref_model;
     bit [31:0] old_gp[`KD_NGP] = gp_active;
     kd_table_state saved = null;
     commit_open = 0;
+    // The held request was taken before the swap, so a request that opened a
+    // cycle after the first read showing the new epoch is not the commit point.
     for (int i = commit_log.size() - 1; i >= 0; i--)
-      if (commit_log[i].new_cycle) begin
+      if (commit_log[i].new_cycle && (!land_seen || tdiff(commit_log[i].now_low, land_high) <= place_slack)) begin
         first = i;
         break;
       end
@@ -874,7 +908,9 @@ class kd_ref_model;
     disc_last_now = now;
     // spans before the load are on the old time base
     epochs_restart();
-    commit_from = now;
+    land_low = now;
+    land_seen = 0;
+    load_serial++;
     // every load fails a ranging attempt that has started, also one that keeps now
     if (range_link >= 0 && (range_register_seen || range_window_valid))
       range_failed(now);
@@ -1448,20 +1484,10 @@ class kd_ref_model;
   endfunction
 
   // SPACING BOUND
-  // RX_TOLERANCE of the placement clock, which lies between the request's
-  // intake and now. A commit that software has not yet seen land, or that
-  // landed after the intake, leaves two candidates.
+  // RX_TOLERANCE of the placement clock, from the window's placement sets
   function void spacing_tolerance(kd_window w, output int unsigned low, output int unsigned high);
-    low = gp(`KD_GP_RX_TOL);
-    high = low;
-    if (commit_open) begin
-      low = umin(low, gp_shadow[`KD_GP_RX_TOL]);
-      high = umax(high, gp_shadow[`KD_GP_RX_TOL]);
-    end
-    if (landed && tdiff(w.now_low, landed_now) <= place_slack) begin
-      low = umin(low, gp_before[`KD_GP_RX_TOL]);
-      high = umax(high, gp_before[`KD_GP_RX_TOL]);
-    end
+    low = placed_low(w, `KD_GP_RX_TOL);
+    high = placed_high(w, `KD_GP_RX_TOL);
   endfunction
 
   // Returns whether the model holds a bound for window w, and its lowest and
@@ -1521,7 +1547,7 @@ class kd_ref_model;
     bit tail_spaced = !bounded || tdiff(tail_end, bound) >= 0;
     bit tail_spaced_all = bound_sure && (!bounded || tdiff(tail_end, bound_high) >= 0);
     bit leader_any = tdiff(w.now_high, leader_presented) >= 0 ||
-                     tdiff(leader_deadline, w.now_low + `KD_TL_OUT_LAT_TQ) >= 0;
+                     tdiff(leader_deadline_high, w.now_low + `KD_TL_OUT_LAT_TQ) >= 0;
     bit leader_all = tdiff(w.now_low, leader_presented) >= 0 ||
                      tdiff(leader_deadline, w.now_high + `KD_TL_OUT_LAT_TQ) >= 0;
     bit reachable = candidate && tail_ok && tdiff(tail_end, earliest) >= 0 && leader_any;
@@ -1592,8 +1618,10 @@ class kd_ref_model;
     tail_onu = w.onu;
     tail_end = w.e;
     spacing_enter(w, w.e);
+    // the deadline takes the MAC_MARGIN of the leader's own placement
     if (!w.bundle) begin
-      leader_deadline = w.s - w.rtt - gp(`KD_GP_MAC_MARGIN);
+      leader_deadline = w.s - w.rtt - placed_high(w, `KD_GP_MAC_MARGIN);
+      leader_deadline_high = w.s - w.rtt - placed_low(w, `KD_GP_MAC_MARGIN);
       leader_presented = w.presented;
     end
     if (w.kind == `KD_GT_GATE) begin
@@ -1663,13 +1691,17 @@ class kd_ref_model;
     if (range_sets.size() > 1) range_ambiguous++;
   endfunction
 
-  // Keeps the sets that size the ranging window seen, and returns the one used.
-  function kd_range_set range_resolve(bit [31:0] length, int link);
+  // Keeps the sets that size the ranging window seen, and in the framed build
+  // give the RTT its map entry carries, and returns the one used.
+  function kd_range_set range_resolve(bit [31:0] length, int link, bit has_rtt = 0, bit [31:0] rtt = 0);
     kd_range_set kept[$];
     if (range_sets.size() == 0) range_sets.push_back(range_set(gp_active, onu_active[link_active[link].onu]));
-    foreach (range_sets[i]) if (range_sets[i].length() == length) kept.push_back(range_sets[i]);
+    foreach (range_sets[i])
+      if (range_sets[i].length() == length && (!has_rtt || range_sets[i].rtt_min == rtt)) kept.push_back(range_sets[i]);
     if (kept.size() == 0) begin
-      tb_error($sformatf("ranging window of link %0d is %0d TQ, expected %0d", link, length, range_sets[0].length()));
+      tb_error($sformatf("ranging window of link %0d is %0d TQ%s, expected %0d TQ%s", link, length,
+                         has_rtt ? $sformatf(" with RTT %0d", rtt) : "", range_sets[0].length(),
+                         has_rtt ? $sformatf(" with the frozen RTT_MIN %0d", range_sets[0].rtt_min) : ""));
       kept.push_back(range_sets[0]);
     end
     if (kept.size() > 1 && !kept[0].same(kept[1]))

@@ -280,7 +280,7 @@ class kd_scoreboard;
       end
       if (window.bundle) tb_error($sformatf("%s: ranging window marked as follower", where));
       begin
-        kd_range_set v = model.range_resolve(window.length, link);
+        kd_range_set v = model.range_resolve(window.length, link, frames != null, record[`KD_M_RTT]);
         window.rtt = v.rtt_min;
         window.grant = v.rtt_max - v.rtt_min;
         window.own_onu = 1;
@@ -380,6 +380,7 @@ class kd_scoreboard;
       if (tdiff(latest, v.to) < 0) v.to = latest;
       w.sets.push_back(v);
     end
+    w.sets_final = 1;
     if (w.sets.size() > 1) model.epoch_pairs++;
     if (w.sets.size() > 0) return;
     if (!any_on) tb_error("discovery GATE with discovery windows off");
@@ -483,16 +484,14 @@ class kd_scoreboard;
       return;
     end
 
-    // the other entries are checked as the m_gate records they replace
-    // a discovery entry's RTT is checked with the values of its placement
-    if (kind == `KD_GT_RANGE && record[`KD_M_RTT] != model.gp(`KD_GP_RTT_MIN))
-      tb_error($sformatf("type %0d entry carries RTT %0d, RTT_MIN is %0d", kind, record[`KD_M_RTT],
-                         model.gp(`KD_GP_RTT_MIN)));
-    disc_entry_rtt = record[`KD_M_RTT];
+    // The other entries are checked as the m_gate records they replace, each
+    // with the RTT it carries, which must be RTT_MIN of its own placement for a
+    // discovery window and of its attempt for a ranging window.
+    if (kind == `KD_GT_DISC) disc_entry_rtt = record[`KD_M_RTT];
     translated = record;
     translated[123:121] = 0;
     if (kind != `KD_GT_REGISTER && kind != `KD_GT_DEREGISTER) begin
-      translated[`KD_G_START] = start - (kind == `KD_GT_DISC ? disc_entry_rtt : model.gp(`KD_GP_RTT_MIN));
+      translated[`KD_G_START] = start - record[`KD_M_RTT];
       translated[`KD_G_LENGTH] = record[`KD_M_STOP] - start;
     end
     if (kind == `KD_GT_RANGE) begin

@@ -191,18 +191,6 @@ class kd_test_base;
     env.clocks(4);
     env.mac.burst_hold = 0;
 
-    // The model checks a window with the GATE_LEAD active when it checks
-    // it, so the lead changes back only once every window placed with the
-    // short one has been checked. A cancelled GATE stays in flight for the
-    // model, hence the limit.
-    if (ranging_lead != 0) begin
-      bit busy = 1;
-      for (int waited = 0; busy && waited < 20_000; waited += 10) begin
-        env.clocks(10);
-        busy = env.sink.pending || env.scoreboard.waiting.size() > 0;
-        foreach (model.inflight[i]) if (model.inflight[i] != null) busy = 1;
-      end
-    end
     sw.set_param(`KD_GP_MISS_TMO, timeout);
     if (ranging_lead != 0) begin
       sw.set_param(`KD_GP_GATE_LEAD, lead);

@@ -186,11 +186,10 @@ class kd_test_frame_wide extends kd_test_frame;
     if (full == 0) tb_error("MAP_FULL still 0 after the full maps");
     expect_traffic(2000);
 
-    // The scoreboard checks a discovery entry with the DISC_PERIOD and
-    // RTT_MIN active when its map leaves. Discovery is first put off by the
-    // longest period, and it is turned off with the RTT range put back only
-    // once the last discovery window placed has been presented.
-    sw.set_param(`KD_GP_DISC_PERIOD, 32'h7fff_ffff);
+    // discovery off and the RTT range of the bring-up back
+    sw.set_param(`KD_GP_DISC_PERIOD, 0);
+    sw.set_param(`KD_GP_RTT_MIN, 30);
+    sw.set_param(`KD_GP_RTT_MAX, 110);
     commit_ok();
     for (int i = 0; i < 100; i++) begin
       env.clocks(500);
@@ -199,10 +198,6 @@ class kd_test_frame_wide extends kd_test_frame;
     end
     if (opened != env.scoreboard.disc_windows)
       tb_error($sformatf("DISC_OPEN %0d, %0d discovery windows presented", opened, env.scoreboard.disc_windows));
-    sw.set_param(`KD_GP_DISC_PERIOD, 0);
-    sw.set_param(`KD_GP_RTT_MIN, 30);
-    sw.set_param(`KD_GP_RTT_MAX, 110);
-    commit_ok();
   endtask
 endclass
 
