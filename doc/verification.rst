@@ -149,8 +149,11 @@ within the outcomes that remain possible:
   its span meets the interval. ``GATE_LEAD``, ``LOOKAHEAD``, ``MAC_MARGIN``
   and ``RX_TOLERANCE`` of the placement are taken from these sets for every
   window.
-* No port shows the swap clock, so a window whose interval meets both spans
-  keeps both sets and passes with either.
+* No port shows the swap clock in these tests, because the interrupt
+  service leaves ``COMMIT`` out of ``IRQ_ENABLE``, so a window whose interval
+  meets both spans keeps both sets and passes with either. A discovery or
+  ranging window has no request whose epoch the model knows, so it keeps
+  every set whose span meets its interval.
 * A discovery window keeps the sets whose ``DISC_PERIOD`` is not zero and
   whose ``RTT_MIN``, ``RTT_MAX``, ``DISC_OH`` and ``DISC_SPREAD`` give its
   length and, in the framed build, the RTT its entry carries. None left is
