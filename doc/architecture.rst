@@ -1448,11 +1448,28 @@ arrives late and its hold time is 50 ps, and repair without margin on
 estimated wiring left kd_map 12 ps short at BC after routing. kd_frame and
 kd_cfg, first laid out without either setting, pass with both.
 
+kd_ctx has its six RAM tiles placed by hand in two rows
+(``syn/kd_ctx_macros.tcl``) and its clock pin fixed at the middle of the
+right edge (``syn/kd_ctx_pins.tcl``). The macros set a core 168 um wide, in
+which the macro placer left every macro clock pin on the die edge, where one
+unbuffered net reached five of them, and the pin placer put ``clk`` in a
+corner 145 um from the tree root. The clock then arrived up to 487 ps late at
+WC against the SDC's 150 ps minimum input delay, and hold repair ran out of
+buffers. With the tiles turned so that their pins face open core and their
+clock pins face the middle, the latency is 256 to 384 ps at WC, and hold
+closes at CTS with 3,118 buffers (+26.2 ps WC, +25.0 ps BC).
+
+Detailed routing needs far more memory than placement. kd_reg at 32 links
+peaked at 16.2 GB in its first iteration, so the large units are taken to
+global routing together (``PNR_STOP=grt``) and routed one or two at a time
+(``PNR_RESUME=1``).
+
 These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
-0 DRC violations each. kd_tl, kd_disc and kd_frame ran on RTL before
-the placement-clock ``RTT_MAX``, the reclaim ageing, the open-window changes
-and the swap-clock start sum of this round. The area includes the RAM macros
-(kd_map 4, kd_stat 6, kd_bmon 3), and the cell count does not.
+0 DRC violations each. kd_tl and kd_disc ran on RTL before the
+placement-clock ``RTT_MAX``, the reclaim ageing and the open-window changes
+(DR-44, DR-45, DR-47), and kd_bmon before discovery windows left its same-ONU
+term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
+3), and the cell count does not.
 
 .. list-table::
    :header-rows: 1
@@ -1531,13 +1548,13 @@ and the swap-clock start sum of this round. The area includes the RAM macros
      - 29.0
    * - kd_frame
      - default
-     - 2,936
-     - 370.0
-     - 3,123
-     - 558.9
-     - 866.1
-     - 66.7
-     - 41.8
+     - 3,214
+     - 395.5
+     - 3,466
+     - 490.8
+     - 842.4
+     - 78.2
+     - 42.4
    * - kd_cfg
      - ``NLINK`` 128, ``NONU`` 64
      - 12,024

@@ -86,7 +86,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | per-link granted, used and wasted counters after traffic with faults | equal to the model | equal on 24 links, granted = used + wasted on every link | `make test` (`stat_counters`, `stat_read_clear`) |
 | worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing and the write-frame floor of kd_tl_part | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
 | worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +0.771 ns register to register (kd_fair slot operation to its table source register), +0.896 ns to outputs, 761,993 cells, 58 macros, 111,281 µm² | `make synth SYN_TOP=kd_top_frame` |
-| layout of kd_frame, default parameters, RTL before the start sum and close taken from the shadow registers in the swap clock | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,123 nets routed, 0 violations, setup +558.9 ps (WC) and +866.1 ps (BC), hold +66.7 ps (WC) and +41.8 ps (BC), 2,936 cells, 370.0 µm² | `make pnr PNR_UNITS=kd_frame` |
+| layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,466 nets routed, 0 violations, setup +490.8 ps (WC) and +842.4 ps (BC), hold +78.2 ps (WC) and +42.4 ps (BC), 3,214 cells, 395.5 µm² | `make pnr PNR_UNITS=kd_frame` |
 | layout of kd_cfg, 128 links, 64 ONUs | as above | 13,270 nets routed, 0 violations, setup +317.6 ps (WC) and +748.6 ps (BC), hold +53.4 ps (WC) and +30.5 ps (BC), 12,024 cells, 1,463.1 µm² | `make pnr PNR_UNITS=kd_cfg` |
 | layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
 | layout of kd_gq, 16 entries | as above | 27,294 nets routed, 0 violations, setup +555.4 ps (WC) and +966.1 ps (BC), hold +62.1 ps (WC) and +34.0 ps (BC), 27,126 cells, 3,895.6 µm² | `make pnr PNR_UNITS=kd_gq` |
@@ -94,7 +94,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | layout of kd_tl, default parameters, RTL before the placement-clock `RTT_MAX` and the reclaim ageing | as above | 21,112 nets routed, 0 violations, setup +766.4 ps (WC) and +966.5 ps (BC), hold +62.8 ps (WC) and +29.5 ps (BC), 20,415 cells, 2,664.2 µm² | `make pnr PNR_UNITS=kd_tl` |
 | layout of kd_disc, 128 links, RTL before the open-window table took its tolerance and `RTT_MAX` from the placement | as above | 19,303 nets routed, 0 violations, setup +300.4 ps (WC) and +749.0 ps (BC), hold +41.8 ps (WC) and +30.1 ps (BC), 18,015 cells, 2,283.5 µm² | `make pnr PNR_UNITS=kd_disc` |
 | layout of kd_rpt, 32 links | as above | 32,108 nets routed, 0 violations, setup +504.7 ps (WC) and +900.8 ps (BC), hold +77.0 ps (WC) and +28.5 ps (BC), 31,239 cells, 4,123.4 µm² | `make pnr PNR_UNITS=kd_rpt` |
-| layout of kd_bmon, 32 links, 64-window list | as above | 34,000 nets routed, 0 violations, setup +570.1 ps (WC) and +880.6 ps (BC), hold +76.0 ps (WC) and +29.0 ps (BC), 33,398 cells, 3 macros, 5,144.6 µm² | `make pnr PNR_UNITS=kd_bmon` |
+| layout of kd_bmon, 32 links, 64-window list, RTL before discovery windows left the same-ONU term (DR-51) | as above | 34,000 nets routed, 0 violations, setup +570.1 ps (WC) and +880.6 ps (BC), hold +76.0 ps (WC) and +29.0 ps (BC), 33,398 cells, 3 macros, 5,144.6 µm² | `make pnr PNR_UNITS=kd_bmon` |
 | gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, same RTL as the whole-build synthesis | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed on the netlist in Verilator, 377,058 cells, 32 macros | `make gls` |
 
 The limited-mode and P2 sweeps of the reference paper's section IV.C, measured by `knee_limited` and `knee_p2` in `make test`, against the paper's equations (19) and (23) at the carried load of links 2 to 16:
@@ -153,4 +153,6 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - The 48-bit statistics counters saturate only in the kd_stat bench, because the top-level tests cannot reach 2^48 quanta.
 - The reference model checks a few grants within two outcomes, because it cannot see some internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and it keeps cancelled GATEs out of its expected-window list.
 - A re-poll release that a fall of `CTRL.ENABLE`, a time load, a commit, an ONU block, a zeroing table request or a cancelled GATE cuts short is checked in the model's own order with every re-poll first, which is exact only while those re-polls carry no demand.
-- The scoreboard accepts the values of every epoch that overlaps a window's placement interval, so two commits inside one interval widen the check. A leader's deadline uses the `MAC_MARGIN` active at the check, and a ranging map entry's RTT is compared with the `RTT_MIN` active when the entry leaves.
+- No port shows a commit's swap clock in the tests, so the scoreboard bounds it by the `COMMIT_STATUS` reads on either side and judges a window whose placement interval meets that bound with the values of both epochs. Discovery and ranging windows, whose requests carry no epoch the model knows, keep every epoch whose span meets their interval.
+- No test makes a leader's deadline decide a bundle, so the deadline check with the leader's placement `MAC_MARGIN` has not been seen to fail.
+- The reference model decides the request held at a commit again with the new values, but not a REPORT that it dropped at `s_rpt` between the commit point and the landing, which the block decides with the new values.
