@@ -1469,7 +1469,7 @@ These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
 placement-clock ``RTT_MAX``, the reclaim ageing and the open-window changes
 (DR-44, DR-45, DR-47), and kd_bmon before discovery windows left its same-ONU
 term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
-3), and the cell count does not.
+3, kd_ctx 6), and the cell count does not.
 
 .. list-table::
    :header-rows: 1
@@ -1555,6 +1555,15 @@ term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
      - 842.4
      - 78.2
      - 42.4
+   * - kd_ctx
+     - ``NLINK`` 64, ``NONU`` 32, ``KD_RAM_FLOP_BITS`` 1024
+     - 30,283
+     - 11,750.4
+     - 31,319
+     - 161.6
+     - 650.8
+     - 65.8
+     - 11.8
    * - kd_cfg
      - ``NLINK`` 128, ``NONU`` 64
      - 12,024
@@ -1574,26 +1583,23 @@ The other units have not passed:
    * - unit
      - parameters
      - result
-   * - kd_ctx
-     - ``NLINK`` 64, ``NONU`` 32, ``KD_RAM_FLOP_BITS`` 1024
-     - hold missed in both attempts. The clock insertion delay is about
-       590 ps at WC in the core that the six RAM macros set, against the
-       SDC's 150 ps minimum input delay, so every input-to-flop path starts
-       about 310 ps short. Hold repair stopped at the resizer's buffer limit
-       after 6,268 buffers with WNS -44.4 ps (10 um macro halo), and with the
-       default halo detailed placement failed beside the macro pins
-   * - kd_alloc
-     - ``NLINK`` 32
-     - global route without overflow, not taken into detailed routing
    * - kd_reg
      - ``NLINK`` 32, ``NONU`` 16
-     - not run past synthesis
+     - detailed routing stopped in its second iteration to free memory:
+       7,015 violations after the first (2,820 of them M2 end-of-line
+       keep-out), peak 16.2 GB. Its 3,714 pins set a 160 um core at 18.8%
+       utilization
+   * - kd_alloc
+     - ``NLINK`` 32
+     - global route without overflow and with hold met after its repair.
+       Detailed routing was stopped at its start, because beside kd_reg's
+       route it would have run out of memory
    * - kd_fair
      - ``NLINK`` 16
-     - not run, because its route needs about 18 GB
+     - global route done on a 139 um core. Not taken into detailed routing,
+       which needs more memory than was free beside the other routes
 
-Detailed routing of a unit of 20,000 to 30,000 cells needs 7 to 10 GB and
-30 to 70 minutes with three threads on the shared machine, so two routes at
-a time fit the memory beside other work. kd_reg and kd_alloc stay near
-36,000 cells at 32 links and kd_fair near 60,000 at its smallest table of 16
-entries, because most of their logic does not follow the link count.
+kd_reg and kd_alloc stay near 36,000 cells at 32 links and kd_fair near
+60,000 at its smallest table of 16 entries, because most of their logic does
+not follow the link count. Each of them needs a detailed route on its own,
+with nothing else large beside it.

@@ -84,9 +84,10 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | framed build, same at 256 links, `MAP_LEAD` 240 TQ | reported, no target | header mean 14,139 and max 25,223 clocks, entry mean 14,199 and max 25,255 clocks | `make test` (`frame:steady_256`) |
 | block's own utilization (`UTIL_GRANTED` over `UTIL_INTERVAL`) against the scoreboard | equal within one window per interval end | 58.68% against 58.68% (limited), 95.69% against 95.69% (P2) | `make test` (`util_limited`, `util_p2`) |
 | per-link granted, used and wasted counters after traffic with faults | equal to the model | equal on 24 links, granted = used + wasted on every link | `make test` (`stat_counters`, `stat_read_clear`) |
-| worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing and the write-frame floor of kd_tl_part | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
+| worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing, the write-frame floor of kd_tl_part and the discovery-window term of kd_bmon | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
 | worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +0.771 ns register to register (kd_fair slot operation to its table source register), +0.896 ns to outputs, 761,993 cells, 58 macros, 111,281 µm² | `make synth SYN_TOP=kd_top_frame` |
 | layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,466 nets routed, 0 violations, setup +490.8 ps (WC) and +842.4 ps (BC), hold +78.2 ps (WC) and +42.4 ps (BC), 3,214 cells, 395.5 µm² | `make pnr PNR_UNITS=kd_frame` |
+| layout of kd_ctx, 64 links, 32 ONUs, RAM flop limit 1,024 bits | as above | 31,319 nets routed, 0 violations, setup +161.6 ps (WC) and +650.8 ps (BC), hold +65.8 ps (WC) and +11.8 ps (BC), 30,283 cells, 6 macros, 11,750.4 µm² | `make pnr PNR_UNITS=kd_ctx` |
 | layout of kd_cfg, 128 links, 64 ONUs | as above | 13,270 nets routed, 0 violations, setup +317.6 ps (WC) and +748.6 ps (BC), hold +53.4 ps (WC) and +30.5 ps (BC), 12,024 cells, 1,463.1 µm² | `make pnr PNR_UNITS=kd_cfg` |
 | layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
 | layout of kd_gq, 16 entries | as above | 27,294 nets routed, 0 violations, setup +555.4 ps (WC) and +966.1 ps (BC), hold +62.1 ps (WC) and +34.0 ps (BC), 27,126 cells, 3,895.6 µm² | `make pnr PNR_UNITS=kd_gq` |
@@ -145,8 +146,8 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus finds no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`. That case of DR-21 is shown only in the kd_frame bench.
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
-- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc, kd_rpt, kd_bmon, kd_frame and kd_cfg (kd_tl, kd_disc and kd_frame on RTL before this round's small changes to them). kd_ctx missed hold in both attempts (best: WNS -44.4 ps after 6,268 hold buffers with a 10 um macro halo), because its clock insertion delay of about 590 ps in the core its six RAM macros set exceeds the 150 ps minimum input delay of the SDC. kd_reg and kd_alloc did not finish within the session, and kd_fair was not run, because its route needs about 18 GB.
-- Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing and the write-frame floor, because neither whole build is placed.
+- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc, kd_rpt, kd_bmon, kd_frame, kd_cfg and kd_ctx (kd_tl and kd_disc on RTL before DR-44, DR-45 and DR-47, kd_bmon before DR-51). kd_reg, kd_alloc and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB), and kd_alloc and kd_fair reached global routing only.
+- Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51), because neither whole build is placed.
 - `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline (`bmon_list_full`).
