@@ -1465,9 +1465,8 @@ global routing together (``PNR_STOP=grt``) and routed one or two at a time
 (``PNR_RESUME=1``).
 
 These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
-0 DRC violations each. kd_tl and kd_disc ran on RTL before the
-placement-clock ``RTT_MAX``, the reclaim ageing and the open-window changes
-(DR-44, DR-45, DR-47), and kd_bmon before discovery windows left its same-ONU
+0 DRC violations each. kd_tl ran on RTL before its placement-clock
+``RTT_MAX`` output and the reclaim ageing (DR-45, DR-47), and kd_bmon before discovery windows left its same-ONU
 term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
 3, kd_ctx 6), and the cell count does not.
 
@@ -1521,13 +1520,13 @@ term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
      - 29.5
    * - kd_disc
      - ``NLINK`` 128
-     - 18,015
-     - 2,283.5
-     - 19,303
-     - 300.4
-     - 749.0
-     - 41.8
-     - 30.1
+     - 17,742
+     - 2,266.3
+     - 19,056
+     - 355.4
+     - 784.0
+     - 33.0
+     - 31.3
    * - kd_rpt
      - ``NLINK`` 32
      - 31,239
