@@ -1465,9 +1465,8 @@ global routing together (``PNR_STOP=grt``) and routed one or two at a time
 (``PNR_RESUME=1``).
 
 These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
-0 DRC violations each. kd_tl ran on RTL before its placement-clock
-``RTT_MAX`` output and the reclaim ageing (DR-45, DR-47), and kd_bmon before discovery windows left its same-ONU
-term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
+0 DRC violations each. kd_bmon ran on RTL before discovery windows left
+its same-ONU term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
 3, kd_ctx 6), and the cell count does not.
 
 .. list-table::
@@ -1511,13 +1510,13 @@ term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
      - 16.6
    * - kd_tl
      - default
-     - 20,415
-     - 2,664.2
-     - 21,112
-     - 766.4
-     - 966.5
-     - 62.8
-     - 29.5
+     - 20,992
+     - 2,721.3
+     - 21,711
+     - 826.3
+     - 995.2
+     - 48.0
+     - 29.2
    * - kd_disc
      - ``NLINK`` 128
      - 17,742

@@ -92,7 +92,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
 | layout of kd_gq, 16 entries | as above | 27,294 nets routed, 0 violations, setup +555.4 ps (WC) and +966.1 ps (BC), hold +62.1 ps (WC) and +34.0 ps (BC), 27,126 cells, 3,895.6 µm² | `make pnr PNR_UNITS=kd_gq` |
 | layout of kd_stat, 128 links | as above | 11,627 nets routed, 0 violations, setup +941.9 ps (WC) and +1,570.5 ps (BC), hold +62.0 ps (WC) and +16.6 ps (BC), 11,256 cells, 6 macros, 3,211.9 µm² | `make pnr PNR_UNITS=kd_stat` |
-| layout of kd_tl, default parameters, RTL before the placement-clock `RTT_MAX` and the reclaim ageing | as above | 21,112 nets routed, 0 violations, setup +766.4 ps (WC) and +966.5 ps (BC), hold +62.8 ps (WC) and +29.5 ps (BC), 20,415 cells, 2,664.2 µm² | `make pnr PNR_UNITS=kd_tl` |
+| layout of kd_tl, default parameters | as above | 21,711 nets routed, 0 violations, setup +826.3 ps (WC) and +995.2 ps (BC), hold +48.0 ps (WC) and +29.2 ps (BC), 20,992 cells, 2,721.3 µm² | `make pnr PNR_UNITS=kd_tl` |
 | layout of kd_disc, 128 links | as above | 19,056 nets routed, 0 violations, setup +355.4 ps (WC) and +784.0 ps (BC), hold +33.0 ps (WC) and +31.3 ps (BC), 17,742 cells, 2,266.3 µm² | `make pnr PNR_UNITS=kd_disc` |
 | layout of kd_rpt, 32 links | as above | 32,108 nets routed, 0 violations, setup +504.7 ps (WC) and +900.8 ps (BC), hold +77.0 ps (WC) and +28.5 ps (BC), 31,239 cells, 4,123.4 µm² | `make pnr PNR_UNITS=kd_rpt` |
 | layout of kd_bmon, 32 links, 64-window list, RTL before discovery windows left the same-ONU term (DR-51) | as above | 34,000 nets routed, 0 violations, setup +570.1 ps (WC) and +880.6 ps (BC), hold +76.0 ps (WC) and +29.0 ps (BC), 33,398 cells, 3 macros, 5,144.6 µm² | `make pnr PNR_UNITS=kd_bmon` |
@@ -146,7 +146,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus finds no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`. That case of DR-21 is shown only in the kd_frame bench.
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
-- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc, kd_rpt, kd_bmon, kd_frame, kd_cfg and kd_ctx (kd_tl on RTL before DR-45 and DR-47, kd_bmon before DR-51). kd_reg, kd_alloc and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB), and kd_alloc and kd_fair reached global routing only.
+- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc, kd_rpt, kd_bmon, kd_frame, kd_cfg and kd_ctx (kd_bmon on RTL before DR-51). kd_reg, kd_alloc and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB), and kd_alloc and kd_fair reached global routing only.
 - Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51), because neither whole build is placed.
 - `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
