@@ -1042,8 +1042,8 @@ than an xfail run fails, a passing run left no data, or a waiver no longer
 matches its line or waives a point that was hit. A unit below 90% is marked but
 does not fail the target on its own.
 
-The ``make test`` run of the present commit gave these figures per unit
-(``make coverage COV_REUSE=1``):
+The last ``bash .ci/run`` (commit 9e27f8e, see Continuous integration) gave
+these figures per unit (``make coverage COV_REUSE=1``):
 
 ==========  ================  ================  ======
 unit        lines             branches          waived
@@ -1053,19 +1053,19 @@ kd_bmon     87/87 100.0%      106/107 99.1%     0
 kd_cfg      121/121 100.0%    130/131 99.2%     0
 kd_core     0/0 100.0%        10/10 100.0%      0
 kd_ctx      94/94 100.0%      75/75 100.0%      0
-kd_disc     146/158 92.4%     198/205 96.6%     1
+kd_disc     156/158 98.7%     205/205 100.0%    1
 kd_fair     436/436 100.0%    390/392 99.5%     18
 kd_fifo     4/4 100.0%        14/14 100.0%      0
-kd_frame    12/12 100.0%      18/18 100.0%      0
+kd_frame    11/11 100.0%      20/20 100.0%      0
 kd_gq       25/25 100.0%      28/28 100.0%      0
 kd_map      83/83 100.0%      64/64 100.0%      0
 kd_ram      3/3 100.0%        12/12 100.0%      0
 kd_reg      180/180 100.0%    167/168 99.4%     0
-kd_rpt      144/146 98.6%     144/145 99.3%     0
+kd_rpt      146/146 100.0%    145/145 100.0%    0
 kd_rr       5/5 100.0%        4/4 100.0%        0
 kd_stat     31/31 100.0%      62/62 100.0%      0
 kd_tl       237/237 100.0%    299/301 99.3%     0
-all         1683/1697 99.2%   1815/1832 99.1%   19
+all         1694/1696 99.9%   1825/1834 99.5%   19
 ==========  ================  ================  ======
 
 Exclusions
@@ -1540,21 +1540,19 @@ fails all its tests, xfail or not. Build options stay at
 times the build for a few percent of run time.
 
 The last ``bash .ci/run`` ran on a clean clone with an empty HOME, pinned
-to two cores with ``taskset -c 0,1`` (so ``NPROC`` was 2), while layout runs
-held the other six cores. It ran the commit before the write-frame floor of
-kd_tl_part, the ``unit:frame 17`` line and the scoreboard's placement epochs:
+to two cores with ``taskset -c 0,1`` (so ``NPROC`` was 2), while detailed
+routes held the other six cores. It ran commit 9e27f8e, which has the RTL,
+testbench and test list of the present commit:
 
 =========================================  =====================================
 target                                     result
 =========================================  =====================================
-``make test``                              99 passed, 0 failed, 2 xfail
+``make test``                              108 passed, 0 failed, 2 xfail
                                            (``frame:time_load_presented``,
                                            ``restart_latency``)
-``make coverage``                          failed, because two waivers named
-                                           lines that had moved. With the
-                                           waivers moved, the same data gives
-                                           lines 99.2%, branches 99.1%, 98 of
-                                           100 cover points hit, 2 waived
+``make coverage``                          passed: lines 99.9%, branches
+                                           99.5%, 98 of 100 cover points hit,
+                                           2 waived
 ``make lint``, ``make elab``               passed
 ``make formal``                            kd_gq and kd_tl proved by
                                            k-induction, both covers reached
@@ -1567,17 +1565,19 @@ coverage):
 ==========  ======  ======
 target      wall    CPU
 ==========  ======  ======
-test        3,703   7,357
-coverage    3       3
-lint        94      39
-elab        135     51
-formal      287     207
-mutants     1,241   1,735
-ci          4,946   9,392
+test        4,608   9,090
+coverage    5       4
+lint        112     42
+elab        163     65
+formal      429     274
+mutants     2,118   2,995
+ci          6,731   12,470
 ==========  ======  ======
 
-At 4,946 s the run stays within the 90-minute limit for two cores. The
-commits after it were run with ``make test`` on eight shared cores (every
-test of the list, the unit benches and the new lines), ``make lint``,
-``make elab`` and ``make formal``, and the coverage report was judged again
-on that data.
+At 6,731 s the run missed the 90-minute limit for two cores. The run before
+it, on 99 tests and beside layout runs as well, took 4,946 s wall and 9,392
+CPU s. ``early_late`` runs 114 s on the plain bench with the present
+testbench and 116 s with the testbench before the scoreboard's epoch bounds,
+so the scoreboard is not the cause. How much of the rest comes from the six
+new tests, the longer kd_disc_range and kd_bmon benches and the load of the
+routes beside the run has not been measured.

@@ -139,7 +139,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- The last `bash .ci/run` (clean clone, empty HOME, `NPROC=2` under `taskset -c 0,1`, commit before the write-frame floor and the scoreboard's placement epochs) took 4,946 s wall and 9,392 CPU s, within the 90-minute limit for two cores, but failed `make coverage` because two waivers of `dv/coverage_waivers.txt` named lines that had moved. With the waivers moved, the same data passes (lines 99.2%, branches 99.1%, 98 of 100 cover points hit, 2 waived), and `make test` and `make coverage` of the present commit pass (102 passed, 2 xfail, lines 99.2%, branches 99.1%). The 30-minute aim on eight cores was not measured on an idle machine.
+- CI misses its two-core limit: the last `bash .ci/run` (clean clone, empty HOME, `NPROC=2` under `taskset -c 0,1`, detailed routes on the other six cores, commit 9e27f8e with the present RTL and tests) took 6,731 s wall and 12,470 CPU s (test 9,090, mutants 2,995) against 90 minutes. It passed: `make test` 108 passed, 0 failed, 2 xfail, `make coverage` lines 99.9%, branches 99.5%, 98 of 100 cover points hit and 2 waived, lint, elab and formal, and 37 of 38 mutants killed with m029 waived. The 30-minute aim on eight cores was not measured on an idle machine.
 - In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link. Limited mode meets it at every commit size.
 - After a restart with a RETIRE pending on each of 256 links, REPORTs wait behind the re-polls of unserved links and miss the 96-clock target (3,017 clocks during the release, 290 just after it, in `restart_latency`, xfail), because the specification serves those re-polls first.
 - A variant that sent the re-derivation table requests back to back failed `ledger_binds_tiered` and `reconfig_weighted`, and a rebuilt variant passed both, so the cause is not known. The product does not use that variant.
