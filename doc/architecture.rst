@@ -1590,8 +1590,8 @@ The other units have not passed:
    * - kd_alloc
      - ``NLINK`` 32
      - global route without overflow and with hold met after its repair.
-       Detailed routing was stopped at its start, because beside kd_reg's
-       route it would have run out of memory
+       Detailed routing on its own left 5,830 violations after the first
+       iteration and had not finished when the session ended
    * - kd_fair
      - ``NLINK`` 16
      - global route done on a 139 um core. Not taken into detailed routing,
