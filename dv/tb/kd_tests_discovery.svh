@@ -21,6 +21,18 @@ class kd_test_disc_base extends kd_test_recovery;
     return item;
   endfunction
 
+  function kd_upstream register_ack(int link, int llid, bit [31:0] receive, bit [31:0] rtt);
+    kd_upstream item = new();
+    item.record = 0;
+    item.record[`KD_R_TYPE] = `KD_RT_REG_ACK;
+    item.record[`KD_R_LINK] = 8'(link);
+    item.record[`KD_R_LLID] = 15'(llid);
+    item.record[`KD_R_TSTAMP] = receive - rtt;
+    item.record[`KD_R_RXTIME] = receive;
+    item.injected = 1;
+    return item;
+  endfunction
+
   // Brings up count links, per_onu on each ONU, with traffic off, and
   // leaves the ranging bounds around their true RTTs.
   task automatic bring_up(int count, int per_onu, int unsigned rtt_min, int unsigned rtt_max,
@@ -1277,15 +1289,8 @@ class kd_test_commit_at_register extends kd_test_disc_base;
   endtask
 
   function kd_upstream nack();
-    kd_upstream item = new();
-    item.record = 0;
-    item.record[`KD_R_TYPE] = `KD_RT_REG_ACK;
+    kd_upstream item = register_ack(RANGED, 'h100 + RANGED, env.tb.now, 100);
     item.record[`KD_R_FLAG_NACK] = 1;
-    item.record[`KD_R_LINK] = 8'(RANGED);
-    item.record[`KD_R_LLID] = 15'h100 + 15'(RANGED);
-    item.record[`KD_R_TSTAMP] = env.tb.now - 100;
-    item.record[`KD_R_RXTIME] = env.tb.now;
-    item.injected = 1;
     return item;
   endfunction
 
@@ -1600,18 +1605,6 @@ class kd_test_range_ack_edges extends kd_test_disc_base;
     watchdog_cycles = 400_000;
   endfunction
 
-  function kd_upstream ack(int link, int llid, bit [31:0] receive, bit [31:0] rtt);
-    kd_upstream item = new();
-    item.record = 0;
-    item.record[`KD_R_TYPE] = `KD_RT_REG_ACK;
-    item.record[`KD_R_LINK] = 8'(link);
-    item.record[`KD_R_LLID] = 15'(llid);
-    item.record[`KD_R_TSTAMP] = receive - rtt;
-    item.record[`KD_R_RXTIME] = receive;
-    item.injected = 1;
-    return item;
-  endfunction
-
   // The MAC reports a REGISTER_ACK once its receive time has passed.
   task automatic send_at(kd_upstream item);
     while (tdiff(env.tb.now, item.record[`KD_R_RXTIME]) < 0) env.clocks(1);
@@ -1638,7 +1631,7 @@ class kd_test_range_ack_edges extends kd_test_disc_base;
     bit [31:0] receive;
     ranging_window(FAR, s, e);
     receive = (from_end ? e : s) + receive_offset;
-    send_at(ack(FAR, llid, receive, rtt));
+    send_at(register_ack(FAR, llid, receive, rtt));
     while (model.range_window_valid && tdiff(env.tb.now, e + TIMEOUT + 200) < 0) env.clocks(1);
     while (!model.range_register_seen && tdiff(env.tb.now, e + TIMEOUT + 200) < 0) env.clocks(1);
     if (model.range_link != FAR || model.range_window_valid || !model.range_register_seen)
@@ -1693,13 +1686,13 @@ class kd_test_range_ack_edges extends kd_test_disc_base;
 
     // an ACK of a waiting link, then the last valid moment
     ranging_window(FAR, s, e);
-    send_at(ack(NEAR, 'h100 + NEAR, s + RTT_MIN, RTT_MIN));
-    send_at(ack(FAR, 'h100 + FAR, e + tolerance, RTT_MAX));
+    send_at(register_ack(NEAR, 'h100 + NEAR, s + RTT_MIN, RTT_MIN));
+    send_at(register_ack(FAR, 'h100 + FAR, e + tolerance, RTT_MAX));
     wait_state(FAR, `KD_ST_ACTIVE, 20_000, "ACK at E + RX_TOLERANCE");
 
     // the first valid moment
     ranging_window(NEAR, s, e);
-    send_at(ack(NEAR, 'h100 + NEAR, s, RTT_MIN));
+    send_at(register_ack(NEAR, 'h100 + NEAR, s, RTT_MIN));
     wait_state(NEAR, `KD_ST_ACTIVE, 20_000, "ACK at S");
 
     wait_gates(FAR, 3, 100_000);
