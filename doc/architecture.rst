@@ -1068,8 +1068,7 @@ a few clocks.
      - kd_ctx
      - 2 banks x 256 x 128
      - one port per bank
-     - software through kd_reg, into the shadow bank (kd_cfg later writes
-       weight reciprocals)
+     - software through kd_reg, into the shadow bank
    * - ONU parameters
      - kd_ctx
      - 2 banks x 128 x 80

@@ -168,8 +168,8 @@
 #define KD_LE1_ENABLE          31u
 #define KD_LE2_A_MASK          0xffffffu
 #define KD_LE3_P_MASK          0xffffffu
-#define KD_LE_RECIP_SHIFT      24 /* words 2 and 3, written by hardware only */
-#define KD_LE_RECIP_MASK       (0xffu << KD_LE_RECIP_SHIFT)
+#define KD_LE_SW_SHIFT         24 /* words 2 and 3, reserved for software */
+#define KD_LE_SW_MASK          (0xffu << KD_LE_SW_SHIFT) /* read as written, ignored by the hardware */
 
 /* ONU ENTRY, ONU_DATA0 TO ONU_DATA2, all in TQ */
 #define KD_OE0_GUARD_SHIFT     0
