@@ -1150,9 +1150,11 @@ in which case it is ignored. The commit proceeds as follows.
    resumes issuing at the same point.
 
 Every request is computed entirely from the values of the epoch in which it
-was accepted: requests still in flight from before the commit use the old
-values, and the held request and every later one use the new values. A grant
-already in the GATE queue is still sent.
+was accepted, except ``RX_TOLERANCE``, whose value in the placement clock gives
+the window's tolerance ``T`` and the spacing bound (Grant timeline). Requests
+still in flight from before the commit use the old values, and the held
+request and every later one use the new values. A grant already in the GATE
+queue is still sent.
 
 While a commit is in progress, a write to a shadow register or a table write
 command is performed only after the commit has landed or failed, and its
