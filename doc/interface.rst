@@ -65,7 +65,9 @@ Ports
    * - ``mpcp_tick``
      - in
      - 1
-     - advances ``now`` by one time quantum in the clock it is high
+     - advances ``now`` by one time quantum in the clock it is high, and is
+       high in at most one of any 5 consecutive clocks (the MAC's 16 ns TQ
+       gives one tick every 5 or 6 clocks)
    * - ``mpcp_load``
      - in
      - 1
@@ -113,9 +115,10 @@ data until ``tready`` is seen high, and ``tvalid`` never falls without a
 transfer.
 
 The MAC may hold ``m_gate_tready`` or ``m_map_tready`` low for at most
-``KD_GATE_STALL_MAX`` (128) clocks in a row. ``MAC_MARGIN`` must cover that
-time plus the MAC's own framing delay, because a GATE record that is already
-presented is never withdrawn, even when its transmit deadline passes.
+``KD_GATE_STALL_MAX`` (128) clocks in a row, which is at most 26 TQ.
+``MAC_MARGIN`` must cover that time plus the MAC's own framing delay, because
+a GATE record that is already presented is never withdrawn, even when its
+transmit deadline passes.
 
 Records
 -------
