@@ -2120,18 +2120,19 @@ With 256 active links, each REPORT yields its GATE record within 96 clocks, and
 the block sustains one REPORT every 32 clocks. The latency runs from the
 REPORT's ``s_rpt`` transfer to the first clock in which its GATE record is
 presented on ``m_gate``, in every mode, with REPORTs arriving at one every 32
-clocks on average and at most two within any 16 clocks. The intake accepts a
-record at least every 16 clocks, and the level table accepts a granting request
-at least every 24 clocks.
+clocks on average over every 64 clocks and at most two within any 16 clocks.
+The intake accepts a record at least every 16 clocks, and the level table
+accepts a granting request at least every 24 clocks.
 
 A GATE delayed by either of these is outside the figure:
 
 * backpressure on ``m_gate`` (``m_gate_tready`` low),
 * a grant held by the lookahead limit.
 
-Two cases miss the figure. After a restart, a REPORT that waits in the
-intake for the re-polls of unserved links (Intake), and every REPORT behind
-it, can take longer than 96 clocks. In weighted or tiered mode, a commit that
+Two cases miss the figure. After a restart (a rise of ``CTRL.ENABLE``, an
+``ONU_UNBLOCK`` or a time load), a REPORT that waits in the intake for the
+re-polls of unserved links (Intake), and every REPORT behind it, can take
+longer than 96 clocks. In weighted or tiered mode, a commit that
 changes more than a few keys holds the commit-point request and the REPORTs
 behind it while the table requests are sent, as described below. In limited
 mode the target holds for REPORTs that arrive during a commit, whatever the
