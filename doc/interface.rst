@@ -1190,12 +1190,18 @@ list holds ``KD_BMON_DEPTH`` (512) windows. When it is full the timeline waits.
 When the timeline reclaims its last window, that window's entry is removed
 from the tail of the list before any later window is added. When the GATE
 queue cancels any other window, its entry is marked cancelled. A time load
-empties the list without counting anything.
+empties the list without counting anything. Any other window stays listed
+until it retires, matched or not, so ``MISS_TIMEOUT`` must be short enough
+that fewer than 512 windows lie, wholly or in part, within any span of
+``MISS_TIMEOUT + LOOKAHEAD`` TQ, or placement waits for retirements (Grant
+timeline). No commit check enforces this.
 
 Segments. ``s_burst`` carries one record per received segment, in receive
 order. A record whose type is not BURST is dropped and counted as
 ``BURST_DROP``. While ``CTRL.ENABLE`` is 0 every record is accepted and
-dropped the same way. Otherwise a segment ``[bs, be)`` from link ``l`` is
+dropped the same way. ``CTRL.ENABLE`` is judged at the ``s_burst`` transfer,
+with the written value from the response clock of a ``CTRL`` write on, as for
+REPORTs (Intake). Otherwise a segment ``[bs, be)`` from link ``l`` is
 judged against a few windows of the list, starting from the cursor window. The
 cursor window is the first window of the list whose ``E + T`` is not
 before ``bs``. The windows judged are the cursor window, the window after it,
