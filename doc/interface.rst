@@ -845,10 +845,11 @@ up to ``LOOKAHEAD`` ahead and splits them at frame ends. Every frame up to the
 furthest one that holds a window keeps the length it had when that window
 was placed. When a commit changes ``FRAME_LEN``, the new length applies from
 the frame after the furthest frame holding a window at that time. A second
-change that lands while frames with the first new length already hold
-windows waits until the first change has reached frame C. A committed
-``MAP_LEAD`` applies from the first close after the clock in which the
-commit lands.
+change that lands before any frame with the first new length holds a window
+replaces the first. A second change that lands while frames with the first
+new length already hold windows waits until the first change has reached
+frame C. A committed ``MAP_LEAD`` applies from the first close after the
+clock in which the commit lands.
 
 A time load restarts the timer: the next frame keeps the number C and starts
 at the new ``now + MAP_LEAD + FRAME_LEN``. Numbers of maps that the load
