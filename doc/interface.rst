@@ -1047,8 +1047,9 @@ REGISTER.
 
 A REGISTER_ACK that arrives before the ranging window has been placed is
 ignored. A time load fails the current attempt once the timeline has taken
-its REGISTER record, also a load of the value ``now`` already holds, and ends
-a backoff. The attempt is then retried. An attempt whose REGISTER record has
+its ranging window's request, also a load of the value ``now`` already holds.
+It counts as a failed attempt, so the next attempt follows the usual
+backoff, and a load during a backoff ends it. An attempt whose ranging window's request has
 not been taken goes on, because its window will be placed on the new time
 base. While
 ``CTRL.ENABLE`` is 0 no attempt, retry or DEREGISTER starts, and records
