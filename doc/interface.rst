@@ -908,7 +908,8 @@ tail keeps its laser-off and guard time. A later part whose start is before
 ``F_C`` (its frame closed before the part was placed and its map is on its way)
 starts at ``F_C`` as a continued part. Every move in this section is to a later
 start, so every part keeps the bound it was given. SEI becomes the last part's
-end plus ``laser_off + guard``. Each split window counts one ``FRAME_SPLIT``,
+end plus ``laser_off + guard``. Each split window counts one ``FRAME_SPLIT``
+when its last part is placed, also when a time load discards its map later,
 and its parts carry the more and continued flags. The link's window for the
 REPORT check runs from the first part's start to the last part's end.
 
@@ -920,8 +921,10 @@ the rule of Grant timeline puts it.
 A split window counts as placed when its last part is placed, and its link
 stays busy until then. A time load before that places the window again from
 scratch on the new timeline, as for any busy link, so the link gets no START
-re-poll from the load. Parts of the window that are already in a map whose
-header was presented are still sent with that map.
+re-poll from the load. Such a window counts one ``FRAME_SPLIT`` only when it
+is placed again, and only if that placement splits it. Parts of the window
+that are already in a map whose header was presented are still sent with
+that map.
 
 Discovery and ranging windows are never split. One that does not fit in the
 rest of its frame starts at the next frame start, unless it is longer than
