@@ -65,7 +65,9 @@ Ports
    * - ``mpcp_tick``
      - in
      - 1
-     - advances ``now`` by one time quantum in the clock it is high
+     - advances ``now`` by one time quantum in the clock it is high, and is
+       high in at most one of any 5 consecutive clocks (the MAC's 16 ns TQ
+       gives one tick every 5 or 6 clocks)
    * - ``mpcp_load``
      - in
      - 1
@@ -113,9 +115,10 @@ data until ``tready`` is seen high, and ``tvalid`` never falls without a
 transfer.
 
 The MAC may hold ``m_gate_tready`` or ``m_map_tready`` low for at most
-``KD_GATE_STALL_MAX`` (128) clocks in a row. ``MAC_MARGIN`` must cover that
-time plus the MAC's own framing delay, because a GATE record that is already
-presented is never withdrawn, even when its transmit deadline passes.
+``KD_GATE_STALL_MAX`` (128) clocks in a row, which is at most 26 TQ.
+``MAC_MARGIN`` must cover that time plus the MAC's own framing delay, because
+a GATE record that is already presented is never withdrawn, even when its
+transmit deadline passes.
 
 Records
 -------
@@ -842,10 +845,11 @@ up to ``LOOKAHEAD`` ahead and splits them at frame ends. Every frame up to the
 furthest one that holds a window keeps the length it had when that window
 was placed. When a commit changes ``FRAME_LEN``, the new length applies from
 the frame after the furthest frame holding a window at that time. A second
-change that lands while frames with the first new length already hold
-windows waits until the first change has reached frame C. A committed
-``MAP_LEAD`` applies from the first close after the clock in which the
-commit lands.
+change that lands before any frame with the first new length holds a window
+replaces the first. A second change that lands while frames with the first
+new length already hold windows waits until the first change has reached
+frame C. A committed ``MAP_LEAD`` applies from the first close after the
+clock in which the commit lands.
 
 A time load restarts the timer: the next frame keeps the number C and starts
 at the new ``now + MAP_LEAD + FRAME_LEN``. Numbers of maps that the load
@@ -904,7 +908,8 @@ tail keeps its laser-off and guard time. A later part whose start is before
 ``F_C`` (its frame closed before the part was placed and its map is on its way)
 starts at ``F_C`` as a continued part. Every move in this section is to a later
 start, so every part keeps the bound it was given. SEI becomes the last part's
-end plus ``laser_off + guard``. Each split window counts one ``FRAME_SPLIT``,
+end plus ``laser_off + guard``. Each split window counts one ``FRAME_SPLIT``
+when its last part is placed, also when a time load discards its map later,
 and its parts carry the more and continued flags. The link's window for the
 REPORT check runs from the first part's start to the last part's end.
 
@@ -916,8 +921,10 @@ the rule of Grant timeline puts it.
 A split window counts as placed when its last part is placed, and its link
 stays busy until then. A time load before that places the window again from
 scratch on the new timeline, as for any busy link, so the link gets no START
-re-poll from the load. Parts of the window that are already in a map whose
-header was presented are still sent with that map.
+re-poll from the load. Such a window counts one ``FRAME_SPLIT`` only when it
+is placed again, and only if that placement splits it. Parts of the window
+that are already in a map whose header was presented are still sent with
+that map.
 
 Discovery and ranging windows are never split. One that does not fit in the
 rest of its frame starts at the next frame start, unless it is longer than
@@ -1043,8 +1050,9 @@ REGISTER.
 
 A REGISTER_ACK that arrives before the ranging window has been placed is
 ignored. A time load fails the current attempt once the timeline has taken
-its REGISTER record, also a load of the value ``now`` already holds, and ends
-a backoff. The attempt is then retried. An attempt whose REGISTER record has
+its ranging window's request, also a load of the value ``now`` already holds.
+It counts as a failed attempt, so the next attempt follows the usual
+backoff, and a load during a backoff ends it. An attempt whose ranging window's request has
 not been taken goes on, because its window will be placed on the new time
 base. While
 ``CTRL.ENABLE`` is 0 no attempt, retry or DEREGISTER starts, and records
@@ -1150,9 +1158,11 @@ in which case it is ignored. The commit proceeds as follows.
    resumes issuing at the same point.
 
 Every request is computed entirely from the values of the epoch in which it
-was accepted: requests still in flight from before the commit use the old
-values, and the held request and every later one use the new values. A grant
-already in the GATE queue is still sent.
+was accepted, except ``RX_TOLERANCE``, whose value in the placement clock gives
+the window's tolerance ``T`` and the spacing bound (Grant timeline). Requests
+still in flight from before the commit use the old values, and the held
+request and every later one use the new values. A grant already in the GATE
+queue is still sent.
 
 While a commit is in progress, a write to a shadow register or a table write
 command is performed only after the commit has landed or failed, and its
@@ -1185,12 +1195,18 @@ list holds ``KD_BMON_DEPTH`` (512) windows. When it is full the timeline waits.
 When the timeline reclaims its last window, that window's entry is removed
 from the tail of the list before any later window is added. When the GATE
 queue cancels any other window, its entry is marked cancelled. A time load
-empties the list without counting anything.
+empties the list without counting anything. Any other window stays listed
+until it retires, matched or not, so ``MISS_TIMEOUT`` must be short enough
+that fewer than 512 windows lie, wholly or in part, within any span of
+``MISS_TIMEOUT + LOOKAHEAD`` TQ, or placement waits for retirements (Grant
+timeline). No commit check enforces this.
 
 Segments. ``s_burst`` carries one record per received segment, in receive
 order. A record whose type is not BURST is dropped and counted as
 ``BURST_DROP``. While ``CTRL.ENABLE`` is 0 every record is accepted and
-dropped the same way. Otherwise a segment ``[bs, be)`` from link ``l`` is
+dropped the same way. ``CTRL.ENABLE`` is judged at the ``s_burst`` transfer,
+with the written value from the response clock of a ``CTRL`` write on, as for
+REPORTs (Intake). Otherwise a segment ``[bs, be)`` from link ``l`` is
 judged against a few windows of the list, starting from the cursor window. The
 cursor window is the first window of the list whose ``E + T`` is not
 before ``bs``. The windows judged are the cursor window, the window after it,
@@ -2115,18 +2131,19 @@ With 256 active links, each REPORT yields its GATE record within 96 clocks, and
 the block sustains one REPORT every 32 clocks. The latency runs from the
 REPORT's ``s_rpt`` transfer to the first clock in which its GATE record is
 presented on ``m_gate``, in every mode, with REPORTs arriving at one every 32
-clocks on average and at most two within any 16 clocks. The intake accepts a
-record at least every 16 clocks, and the level table accepts a granting request
-at least every 24 clocks.
+clocks on average over every 64 clocks and at most two within any 16 clocks.
+The intake accepts a record at least every 16 clocks, and the level table
+accepts a granting request at least every 24 clocks.
 
 A GATE delayed by either of these is outside the figure:
 
 * backpressure on ``m_gate`` (``m_gate_tready`` low),
 * a grant held by the lookahead limit.
 
-Two cases miss the figure. After a restart, a REPORT that waits in the
-intake for the re-polls of unserved links (Intake), and every REPORT behind
-it, can take longer than 96 clocks. In weighted or tiered mode, a commit that
+Two cases miss the figure. After a restart (a rise of ``CTRL.ENABLE``, an
+``ONU_UNBLOCK`` or a time load), a REPORT that waits in the intake for the
+re-polls of unserved links (Intake), and every REPORT behind it, can take
+longer than 96 clocks. In weighted or tiered mode, a commit that
 changes more than a few keys holds the commit-point request and the REPORTs
 behind it while the table requests are sent, as described below. In limited
 mode the target holds for REPORTs that arrive during a commit, whatever the
