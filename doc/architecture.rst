@@ -631,10 +631,14 @@ RANGING links one at a time, lowest index first. It sends a REGISTER message
 and then a ranging window on ``s_disc``, watches ``pw`` for the window's
 placement, and checks the REGISTER_ACK that kd_rpt forwards. A valid answer
 writes the RTT into the dynamic word, moves the link to ACTIVE and sets a
-START re-poll. Failed attempts retry after an LFSR backoff. A QUARANTINED
-link joins the same queue once it holds no token, no busy request and no
-pending re-poll. kd_disc then writes it to RANGING, naming QUARANTINED as the
-old state, and ranges it like a new link.
+START re-poll. kd_ctx answers that write like a read, late when the main path
+keeps the dynamic RAM busy, so kd_disc_range holds the ``dsc_aux`` port until
+the answer has come and only then moves the link to ACTIVE. Neither its next
+read nor a drain's read can then take the write's answer. Failed attempts
+retry after an LFSR backoff. A QUARANTINED link joins the same queue once it
+holds no token, no busy request and no pending re-poll. kd_disc then writes
+it to RANGING, naming QUARANTINED as the old state, and ranges it like a new
+link.
 
 The ranging request carries the values of its attempt. In the clock in which
 kd_tl takes the REGISTER record, kd_disc copies ``RTT_MIN``, ``RTT_MAX``,
@@ -974,7 +978,8 @@ taken in the clock it is valid.
      - kd_reg, kd_cfg, kd_disc
      - kd_ctx
      - ``KD_TGT_`` and the word formats
-     - valid/ready request, one ``rvalid`` answer per request, in order
+     - valid/ready request, one ``rvalid`` answer per request (writes
+       included), in order
    * - ``evt``
      - kd_rpt, kd_disc, kd_cfg, kd_tl, kd_bmon
      - kd_reg

@@ -425,3 +425,17 @@ and the interface specification.
        term as false for a discovery window, as the testbench model already
        had it. The term gains one gate and no pipeline stage.
      - kd_bmon bench (phase ``discovery``)
+   * - DR-53
+     - Links are ranged one after another while START re-polls keep the
+       dynamic RAM busy. kd_ctx answers the RTT write of one link late, after
+       the ranging unit has asked for the next link's entry, and the unit
+       takes the write's answer as that entry. The next REGISTER record and
+       ranging GATE carry a wrong LLID, ONU and length.
+     - high
+     - kd_disc_range keeps the ``dsc_aux`` port after its RTT write until the
+       write's answer has come, and moves the link to ACTIVE only then, so no
+       later read of ranging or of a drain can take it. kd_cfg makes only
+       reads, and kd_reg_tbl counts the answers of its writes. The kd_disc
+       checker counts a write as an open request.
+     - ``range_ctx_congest``, kd_disc_range bench (case
+       ``late_write_answer``)

@@ -857,9 +857,10 @@ error and the count, and a failed bench exits with an error status.
        open-window bounds from the placement clock (DR-44, DR-45)
    * - ``disc_range``
      - one link ranged over and over with random commits and long grant
-       stalls, then 20 directed cases after resets: ACKs at the window and RTT
+       stalls, then 21 directed cases after resets: ACKs at the window and RTT
        edges, invalid and foreign ACKs, time-outs, time loads, 16 attempts,
-       ``CTRL.ENABLE`` at 0, a link leaving RANGING at seven steps, reranging
+       ``CTRL.ENABLE`` at 0, a link leaving RANGING at seven steps,
+       reranging, an RTT write answered late
      - ranging requests on the values of their REGISTER take, at most one
        commit during a wait, ``swap_defer`` as specified, and each outcome's
        dynamic word, state writes, re-poll, event, counters and DEREGISTER
@@ -895,7 +896,8 @@ and every entry must leave with the ``RTT_MAX`` of the placement clock,
 probed halfway between the expiries of the two values (DR-45).
 
 The kd_disc_range bench commits other RTT bounds and ONU words, and picks the
-bank one to four clocks after a read's grant. Every ranging request must
+bank one to four clocks after a read's grant. Its context port has one slot
+like kd_ctx and answers every request, writes included. Every ranging request must
 carry the RTT bounds and ONU word of the epoch of its REGISTER take, and
 ``swap_defer`` must be high exactly from the clock after a commit during the
 wait to the return of the read after the take. The bench fails unless every

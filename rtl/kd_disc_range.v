@@ -103,6 +103,7 @@ module kd_disc_range #(
   localparam [RS_W-1:0] RS_DEREG_WAIT = 5'd16;
   localparam [RS_W-1:0] RS_SEND_DEREG = 5'd17;
   localparam [RS_W-1:0] RS_RERANGE = 5'd18;
+  localparam [RS_W-1:0] RS_WR_WAIT = 5'd19;
 
   localparam ATTEMPT_W = 5;
 
@@ -230,7 +231,8 @@ module kd_disc_range #(
   assign uses_port = rng_state_reg == RS_RD_LC || rng_state_reg == RS_LC_WAIT ||
                      rng_state_reg == RS_RD_OP || rng_state_reg == RS_OP_WAIT ||
                      rng_state_reg == RS_SEND_REG || rng_state_reg == RS_SEND_RANGE ||
-                     rng_state_reg == RS_SEND_DEREG || rng_state_reg == RS_WR_DYN;
+                     rng_state_reg == RS_SEND_DEREG || rng_state_reg == RS_WR_DYN ||
+                     rng_state_reg == RS_WR_WAIT;
 
   // RANGING STATE MACHINE
   wire attempts_left = attempts_reg + 1'b1 < {1'b0, range_retries} + 1'b1;
@@ -309,6 +311,13 @@ module kd_disc_range #(
       end
       RS_WR_DYN: begin
         if (aux_ready) begin
+          rng_state_next = RS_WR_WAIT;
+        end
+      end
+      // kd_ctx answers a write as well, and the answer can come late when the dynamic RAM
+      // is busy. The port is kept until it comes, so that no later read takes it.
+      RS_WR_WAIT: begin
+        if (aux_rvalid) begin
           rng_state_next = RS_RANGED;
         end
       end

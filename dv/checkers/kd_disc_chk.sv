@@ -65,7 +65,7 @@ module kd_disc_chk #(
   wire disc_valid = m_grant_valid && grant_type == `KD_GT_DISC;
 
   // TRACKERS
-  reg reads_open_reg;
+  reg requests_open_reg;  // a read or write taken and not yet answered
   reg register_sent_reg;
   reg [`KD_LINK_W-1:0] register_link_reg;
   reg release_owed_reg;  // REGISTER sent, neither ranged nor deregistered since
@@ -135,16 +135,16 @@ module kd_disc_chk #(
   always @(posedge clk) begin
     rst_past_reg <= rst_n;
     if (!rst_n) begin
-      reads_open_reg    <= 1'b0;
+      requests_open_reg <= 1'b0;
       register_sent_reg <= 1'b0;
       register_link_reg <= {`KD_LINK_W{1'b0}};
       release_owed_reg  <= 1'b0;
       attempt_open_reg  <= 1'b0;
     end else begin
-      if (aux_valid && aux_ready && !aux_write) begin
-        reads_open_reg <= 1'b1;
+      if (aux_valid && aux_ready) begin
+        requests_open_reg <= 1'b1;
       end else if (aux_rvalid) begin
-        reads_open_reg <= 1'b0;
+        requests_open_reg <= 1'b0;
       end
 
       if (grant_take && grant_type == `KD_GT_REGISTER) begin
@@ -226,8 +226,9 @@ module kd_disc_chk #(
   ));
 
   // CONTEXT ACCESS
-  a_one_read_open :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_open_reg |-> !aux_valid);
+  // kd_ctx answers writes too, so a request made before the last answer could take it
+  a_one_request_open :
+  assert property (@(posedge clk) disable iff (!rst_n) requests_open_reg |-> !aux_valid);
   a_write_only_dyn :
   assert property (@(posedge clk) disable iff (!rst_n)
       aux_valid && aux_write |-> aux_tgt == `KD_TGT_DYN && aux_wdata[`KD_LD_RTTVALID]);

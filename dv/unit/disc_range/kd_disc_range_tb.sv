@@ -171,75 +171,78 @@ module kd_disc_range_tb;
   int commit_permille = 30;  // chance per clock that software asks for a commit
   int swap_pct = 60;  // chance per clock that a pending commit reaches its boundary
   int port_free_pct = 80;
+  int port_ready_pct = 70;  // context port ready in a clock while its slot is free
   bit jump_after_range = 1;  // a time load follows every ranging request
 
   // CONTEXT PORT MODEL
-  // One request at a time. The bank of an ONU read is picked one to four clocks after
-  // the grant, in the epoch of that clock, and the word returns two clocks later.
-  bit read_open;
-  bit read_picked;
-  int read_wait;
-  int answer_wait;
-  logic [`KD_TGT_W-1:0] read_tgt;
-  logic [`KD_LINK_W-1:0] read_index;
-  logic [`KD_AUX_DW-1:0] read_word;
+  // One request slot, as in kd_ctx. A request goes one to four clocks after its grant, or
+  // write_go_wait clocks for a write when a case sets it, and the slot takes the next request
+  // in the clock after. Every request, a write as well, is answered two clocks after it goes.
+  // The bank of an ONU read is picked in the epoch of the clock in which it goes, and the answer
+  // to a write matches no link entry.
+  int write_go_wait = 0;
+  bit slot_open;
+  int slot_wait;
+  logic slot_write;
+  logic [`KD_TGT_W-1:0] slot_tgt;
+  logic [`KD_LINK_W-1:0] slot_index;
+  bit answer_valid;
+  logic [`KD_TGT_W-1:0] answer_tgt;
+  logic [`KD_AUX_DW-1:0] answer_word;
+  logic [`KD_TGT_W-1:0] read_tgt;  // target of the request answered in this clock
   logic [`KD_LINK_W-1:0] entry_link;  // link of the last link entry read
   int n_dyn_writes;
   logic [`KD_LINK_W-1:0] dyn_index;
   logic [`KD_AUX_DW-1:0] dyn_word;
 
+  wire slot_go = slot_open && slot_wait <= 1;
+
   always @(posedge clk) begin
-    aux_rvalid <= 1'b0;
+    aux_rvalid   <= answer_valid;
+    aux_rdata    <= answer_word;
+    read_tgt     <= answer_tgt;
+    answer_valid <= 1'b0;
     if (!rst_n) begin
-      read_open <= 0;
+      slot_open <= 0;
       aux_ready <= 1'b0;
       n_dyn_writes <= 0;
+      aux_rvalid <= 1'b0;
     end else begin
       if (aux_valid && aux_ready) begin
-        aux_ready <= 1'b0;
-        if (!aux_write) begin
-          read_open <= 1;
-          read_picked <= 0;
-          read_wait <= $urandom_range(4, 1);
-          read_tgt <= aux_tgt;
-          read_index <= aux_index;
-          if (aux_tgt == `KD_TGT_LINKCFG) entry_link <= aux_index;
-        end else begin
+        aux_ready  <= 1'b0;
+        slot_open  <= 1;
+        slot_wait  <= aux_write && write_go_wait > 0 ? write_go_wait : $urandom_range(4, 1);
+        slot_write <= aux_write;
+        slot_tgt   <= aux_tgt;
+        slot_index <= aux_index;
+        if (!aux_write && aux_tgt == `KD_TGT_LINKCFG) entry_link <= aux_index;
+        if (aux_write) begin
           n_dyn_writes <= n_dyn_writes + 1;
           dyn_index <= aux_index;
           dyn_word <= aux_wdata;
           if (aux_tgt != `KD_TGT_DYN) fail($sformatf("context write to target %0d", aux_tgt));
         end
-      end else if (!read_open) begin
-        aux_ready <= $urandom_range(99, 0) < 70;
+      end else if (!slot_open || slot_go) begin
+        aux_ready <= $urandom_range(99, 0) < port_ready_pct;
       end
 
-      if (read_open && !read_picked) begin
-        if (read_wait > 1) begin
-          read_wait <= read_wait - 1;
-        end else begin
-          read_picked <= 1;
-          answer_wait <= 2;
-          read_word   <= '0;
-          if (read_tgt == `KD_TGT_ONU) begin
-            read_word[`KD_OP_W-1:0] <= onu_word_of(epoch);
-            if (read_index != {1'b0, onu_of(entry_link)}) begin
-              fail($sformatf("ONU read of entry %0d for link %0d", read_index, entry_link));
-            end
-          end else begin
-            read_word[`KD_LC_LLID] <= llid_of(read_index);
-            read_word[`KD_LC_ONU]  <= onu_of(read_index);
+      if (slot_open && !slot_go) slot_wait <= slot_wait - 1;
+
+      if (slot_go) begin
+        slot_open    <= 0;
+        answer_valid <= 1'b1;
+        answer_tgt   <= slot_tgt;
+        answer_word  <= '0;
+        if (slot_write) begin
+          answer_word <= '1;
+        end else if (slot_tgt == `KD_TGT_ONU) begin
+          answer_word[`KD_OP_W-1:0] <= onu_word_of(epoch);
+          if (slot_index != {1'b0, onu_of(entry_link)}) begin
+            fail($sformatf("ONU read of entry %0d for link %0d", slot_index, entry_link));
           end
-        end
-      end
-
-      if (read_open && read_picked) begin
-        if (answer_wait > 1) begin
-          answer_wait <= answer_wait - 1;
         end else begin
-          read_open  <= 0;
-          aux_rvalid <= 1'b1;
-          aux_rdata  <= read_word;
+          answer_word[`KD_LC_LLID] <= llid_of(slot_index);
+          answer_word[`KD_LC_ONU]  <= onu_of(slot_index);
         end
       end
     end
@@ -591,6 +594,8 @@ module kd_disc_range_tb;
     busy_vec <= '0;
     pending_vec <= '0;
     port_free_pct <= 100;
+    write_go_wait <= 0;
+    port_ready_pct <= 70;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -952,6 +957,28 @@ module kd_disc_range_tb;
     if (link_state[link] != `KD_ST_DRAINING) case_fail("link left DRAINING");
   endtask
 
+  // The dynamic RAM is busy for 12 clocks when link 5's RTT write comes, and the port takes the
+  // next request as soon as the write has gone, so the write's answer comes after link 6, which
+  // waits in RANGING, could have been started. Link 6 must still be ranged with its own LLID and
+  // ONU, which the grant and context port checks compare.
+  task automatic case_late_write_answer();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("late_write_answer", 4'd0, 5'd0, 16'h0);
+    write_go_wait <= 12;
+    port_ready_pct <= 100;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    change_state(link + 1'b1, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 430, 517);
+    expect_ranged(link, 16'd517);
+    place_window(2);
+    if (offer_link != link + 1'b1) case_fail("REGISTER record of link 6 missing");
+    mark();
+    send_ack(link + 1'b1, llid_of(link + 1'b1), 1'b0, win_start + 320, 400);
+    expect_ranged(link + 1'b1, 16'd400);
+  endtask
+
   // QUARANTINED links 3, 4 and 6 hold a request, a token and a re-poll, link 9 holds none and
   // link 12 is RANGING. Link 9 is served first, then each other link once
   // it is free to go, lowest index first.
@@ -1057,6 +1084,7 @@ module kd_disc_range_tb;
     case_leave_ranging("deregister");
     case_rerange();
     case_rerange_enable_pulse();
+    case_late_write_answer();
     $display("directed cases done at clock %0d", clocks);
     finish_unit("kd_disc_range_unit");
   end
