@@ -661,6 +661,17 @@ defer is driven from registers only. We kept the first read ahead of the
 record so that a commit is held only when one has already landed during the
 record's wait.
 
+The REGISTER_ACK check takes two stages. kd_disc_rec passes the ACK's
+timestamp beside its receive time and ``m``. When the window appears on
+``pw``, kd_disc_range stores ``S - RTT_MIN``, ``E - RTT_MIN`` and
+``E + RX_TOLERANCE``, one adder each. The first stage compares the timestamp
+with the first two and the receive time with the third, by the sign of each
+difference, and the second stage checks ``m`` and decides. An ACK stamped
+outside ``[S - RTT_MIN, E - RTT_MIN]`` answers an earlier window and is
+dropped without effect. With the timestamp inside and ``m`` at least
+``RTT_MIN`` the receive time cannot lie before ``S``, so ``S`` is not
+compared.
+
 The attempts run in kd_disc_range. kd_disc keeps the discovery schedule, the
 record intake, the deregistration of drained links, the LFSR and the sharing
 of the ``dgrant`` and ``dsc_aux`` ports between them.

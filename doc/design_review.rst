@@ -439,3 +439,17 @@ and the interface specification.
        checker counts a write as an open request.
      - ``range_ctx_congest``, kd_disc_range bench (case
        ``late_write_answer``)
+   * - DR-54
+     - A time load fails a ranging attempt after its GATE has left. The
+       ONU's answer to that window arrives after the retry's window has been
+       placed, because the backoff and lead are shorter than the round trip,
+       and its receive time lies before the new window's start. It fails the
+       retry, and so on for every retry, so a healthy ONU fails ranging.
+     - high
+     - A REGISTER_ACK answers the current window only when its timestamp
+       lies in ``[S - RTT_MIN, E - RTT_MIN]``, and any other is ignored. The
+       specification's rule changed with the RTL. kd_disc_rec passes the
+       timestamp, and kd_disc_range compares it in its first check stage,
+       with one more 32-bit register and no added stage.
+     - ``range_stale_ack``, ``range_ack_edges``, kd_disc_range bench (cases
+       ``stale_ack`` and ``ack_stamp_edges``)

@@ -1008,10 +1008,13 @@ ONU entry again, a few clocks after the take. Ranging holds a commit in no
 other case, so a commit that lands before the REGISTER record is offered to
 the timeline, or in the clock in which the timeline takes it, holds none.
 
-A REGISTER_ACK for the link is valid when its LLID matches, its NACK bit is
-clear, its receive time lies in ``[S, E + RX_TOLERANCE]`` of the ranging
-window and ``m = receive time - timestamp`` lies in
-``[RTT_MIN, RTT_MAX]``. On a valid REGISTER_ACK the link's RTT becomes ``m``,
+A REGISTER_ACK for the link answers the ranging window only when its
+timestamp lies in ``[S - RTT_MIN, E - RTT_MIN]``, the window's transmit
+interval at the ONU, compared wrap-safe. Any other REGISTER_ACK for the link
+is ignored and counts nowhere. An answer is valid when its LLID matches, its
+NACK bit is clear, its receive time lies in ``[S, E + RX_TOLERANCE]`` of the
+ranging window and ``m = receive time - timestamp`` lies in
+``[RTT_MIN, RTT_MAX]``. On a valid answer the link's RTT becomes ``m``,
 its last demand zero, it becomes ACTIVE, a RANGED event is queued (info:
 ``m``), ``RANGE_OK`` increments, and the link gets a START re-poll.
 
@@ -1021,8 +1024,8 @@ burst monitor judges the ranging window's segment with the window's ``T``
 between the REGISTER record and the placement of the ranging window. A
 ranging link is not ACTIVE, so that judgement changes no miss count.
 
-An attempt fails on an invalid REGISTER_ACK or when ``now`` passes
-``E + MISS_TIMEOUT`` without one. The next attempt starts after a random
+An attempt fails on an invalid answer or when ``now`` passes
+``E + MISS_TIMEOUT`` without a valid one. The next attempt starts after a random
 backoff of ``0`` to ``2^BACKOFF - 1`` TQ from a 16-bit LFSR, at most
 65,535 TQ for ``BACKOFF`` above 16. After
 ``1 + RANGE_RETRIES`` failed attempts the link becomes FREE, a RANGE_FAIL

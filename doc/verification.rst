@@ -632,18 +632,19 @@ Discovery and ranging
      - seven ``DROP_WINDOW`` per train and ``REG_REQ`` against the model
    * - ``commit_in_ranging``
      - commits stepping ``RTT_MAX``, ``RX_TOLERANCE``, ``MISS_TIMEOUT`` and
-       ONU overheads during attempts with NACKs, time-outs, late ACKs and
-       drift
+       ONU overheads during attempts with NACKs, time-outs, early-stamped and
+       late ACKs, and drift
      - every attempt judged on the values of its REGISTER, an early ACK
        while disabled ignored
    * - ``range_ack_edges``
      - REGISTER_ACKs 1 TQ outside each bound of the check (LLID,
        ``[S, E + RX_TOLERANCE]``, ``[RTT_MIN, RTT_MAX]``), an ACK of a link
-       waiting its turn, then ACKs at ``E + RX_TOLERANCE`` with ``RTT_MAX``
-       and at ``S`` with ``RTT_MIN``
+       waiting its turn, ACKs stamped 1 TQ outside
+       ``[S - RTT_MIN, E - RTT_MIN]``, then ACKs at ``E + RX_TOLERANCE`` with
+       ``RTT_MAX`` and at ``S`` with ``RTT_MIN``
      - each refused ACK ends its attempt before the time-out, the waiting
-       link's ACK ignored, both links ACTIVE with exactly those RTTs and on
-       time
+       link's ACK and the ones stamped outside ignored, both links ACTIVE with
+       exactly those RTTs and on time
    * - ``disable_in_ranging``
      - REBIND commits, a RANGING and a QUARANTINED link disabled while
        another is ranged
@@ -857,10 +858,10 @@ error and the count, and a failed bench exits with an error status.
        open-window bounds from the placement clock (DR-44, DR-45)
    * - ``disc_range``
      - one link ranged over and over with random commits and long grant
-       stalls, then 21 directed cases after resets: ACKs at the window and RTT
-       edges, invalid and foreign ACKs, time-outs, time loads, 16 attempts,
-       ``CTRL.ENABLE`` at 0, a link leaving RANGING at seven steps,
-       reranging, an RTT write answered late
+       stalls, then 23 directed cases after resets: ACKs at the window, RTT
+       and timestamp edges (also across the wrap), invalid, foreign and stale
+       ACKs, time-outs, time loads, 16 attempts, ``CTRL.ENABLE`` at 0, a link
+       leaving RANGING at seven steps, reranging, an RTT write answered late
      - ranging requests on the values of their REGISTER take, at most one
        commit during a wait, ``swap_defer`` as specified, and each outcome's
        dynamic word, state writes, re-poll, event, counters and DEREGISTER

@@ -185,6 +185,7 @@ module kd_disc #(
   wire [`KD_LLID_W-1:0] rec_llid;
   wire                  rec_nack;
   wire [`KD_TIME_W-1:0] rec_rx;
+  wire [`KD_TIME_W-1:0] rec_stamp;
   wire [`KD_TIME_W-1:0] rec_meas;
   wire [  `KD_NCNT-1:0] rec_cnt_inc;
 
@@ -203,6 +204,7 @@ module kd_disc #(
       .ack_llid    (rec_llid),
       .ack_nack    (rec_nack),
       .ack_rx      (rec_rx),
+      .ack_stamp   (rec_stamp),
       .ack_meas    (rec_meas),
       .regf_valid  (regf_valid),
       .regf_data   (regf_data),
@@ -249,6 +251,7 @@ module kd_disc #(
       .ack_llid      (rec_llid),
       .ack_nack      (rec_nack),
       .ack_rx        (rec_rx),
+      .ack_stamp     (rec_stamp),
       .ack_meas      (rec_meas),
       .port_free     (rng_port_free),
       .uses_port     (rng_uses_port),

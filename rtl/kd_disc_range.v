@@ -32,6 +32,7 @@ module kd_disc_range #(
     input wire [`KD_LLID_W-1:0] ack_llid,
     input wire                  ack_nack,
     input wire [`KD_TIME_W-1:0] ack_rx,
+    input wire [`KD_TIME_W-1:0] ack_stamp,
     input wire [`KD_TIME_W-1:0] ack_meas,
 
     // PORT OWNERSHIP
@@ -117,7 +118,8 @@ module kd_disc_range #(
   reg [`KD_OP_W-1:0] onu_param_reg;
   reg [`KD_SERIAL_W-1:0] serial_reg;
   reg [ATTEMPT_W-1:0] attempts_reg;
-  reg [`KD_TIME_W-1:0] win_start_reg;
+  reg [`KD_TIME_W-1:0] stamp_first_reg;  // S - RTT_MIN
+  reg [`KD_TIME_W-1:0] stamp_last_reg;  // E - RTT_MIN
   reg [`KD_TIME_W-1:0] win_end_tol_reg;  // E + RX_TOLERANCE
   reg [`KD_TIME_W-1:0] win_expire_reg;  // E + MISS_TIMEOUT
   reg placed_reg;
@@ -193,39 +195,44 @@ module kd_disc_range #(
   // ACK CHECK, FIRST STAGE
   reg                   ack_valid_reg;
   reg                   ack_fields_ok_reg;
-  reg                   ack_after_start_reg;
+  reg                   ack_in_window_reg;
   reg                   ack_before_end_reg;
   reg  [`KD_TIME_W-1:0] ack_meas_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Wrap-safe compares use only the sign of the difference
-  wire [`KD_TIME_W-1:0] rx_from_start = ack_rx - win_start_reg;
+  wire [`KD_TIME_W-1:0] stamp_from_first = ack_stamp - stamp_first_reg;
+  wire [`KD_TIME_W-1:0] stamp_to_last = stamp_last_reg - ack_stamp;
   wire [`KD_TIME_W-1:0] rx_to_end = win_end_tol_reg - ack_rx;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A window's bounds hold from the clock after it shows on pw, so an ACK in that clock would
+  // be judged against the previous window. It is dropped like any ACK before the placement.
   always @(posedge clk) begin
     if (!rst_n) begin
       ack_valid_reg <= 1'b0;
     end else begin
-      ack_valid_reg <= ack_valid && ack_link == link_reg;
+      ack_valid_reg <= ack_valid && ack_link == link_reg && placed_reg;
     end
   end
 
   always @(posedge clk) begin
-    ack_fields_ok_reg   <= ack_llid == llid_reg && !ack_nack;
-    ack_after_start_reg <= !rx_from_start[`KD_TIME_W-1];
-    ack_before_end_reg  <= !rx_to_end[`KD_TIME_W-1];
-    ack_meas_reg        <= ack_meas;
+    ack_fields_ok_reg  <= ack_llid == llid_reg && !ack_nack;
+    ack_in_window_reg  <= !stamp_from_first[`KD_TIME_W-1] && !stamp_to_last[`KD_TIME_W-1];
+    ack_before_end_reg <= !rx_to_end[`KD_TIME_W-1];
+    ack_meas_reg       <= ack_meas;
   end
 
   // ACK CHECK, SECOND STAGE
   wire meas_in_range = ~|ack_meas_reg[31:`KD_RTT_W] &&
                        ack_meas_reg[`KD_RTT_W-1:0] >= att_rtt_min_reg &&
                        ack_meas_reg[`KD_RTT_W-1:0] <= att_rtt_max_reg;
-  wire ack_good = ack_fields_ok_reg && ack_after_start_reg && ack_before_end_reg && meas_in_range;
+  // A timestamp inside the window and m of at least RTT_MIN put the receive time at or after S,
+  // so S is not compared again.
+  wire ack_good = ack_fields_ok_reg && ack_before_end_reg && meas_in_range;
 
-  // Only an ACK that arrives after the window is placed belongs to the attempt
-  wire ack_counts = ack_valid_reg && placed_reg && rng_state_reg == RS_WAIT;
+  // Only an ACK that answers the placed window belongs to the attempt
+  wire ack_counts = ack_valid_reg && ack_in_window_reg && placed_reg && rng_state_reg == RS_WAIT;
 
   // PORT OWNERSHIP
   assign uses_port = rng_state_reg == RS_RD_LC || rng_state_reg == RS_LC_WAIT ||
@@ -405,7 +412,9 @@ module kd_disc_range #(
   wire pw_match = pw_valid && pw_data[`KD_PW_TYPE] == `KD_GT_RANGE &&
                   pw_data[`KD_PW_LINK] == link_reg && pw_data[`KD_PW_SERIAL] == serial_reg &&
                   (rng_state_reg == RS_SEND_RANGE || rng_state_reg == RS_WAIT);
+  wire [`KD_TIME_W-1:0] pw_start = pw_data[`KD_PW_START];
   wire [`KD_TIME_W-1:0] pw_end = pw_data[`KD_PW_END];
+  wire [`KD_TIME_W-1:0] att_rtt_min_time = {{(`KD_TIME_W - `KD_RTT_W) {1'b0}}, att_rtt_min_reg};
   wire [`KD_TIME_W-1:0] expire_left = now - win_expire_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_TIME_W-1:0] backoff_left = now - backoff_end_reg;
@@ -465,7 +474,8 @@ module kd_disc_range #(
 
   always @(posedge clk) begin
     if (pw_match) begin
-      win_start_reg   <= pw_data[`KD_PW_START];
+      stamp_first_reg <= pw_start - att_rtt_min_time;
+      stamp_last_reg  <= pw_end - att_rtt_min_time;
       win_end_tol_reg <= pw_end + {16'd0, att_rx_tolerance_reg};
       win_expire_reg  <= pw_end + {16'd0, att_miss_timeout_reg};
     end

@@ -22,6 +22,7 @@ module kd_disc_rec (
     output wire [`KD_LLID_W-1:0] ack_llid,
     output wire                  ack_nack,
     output wire [`KD_TIME_W-1:0] ack_rx,
+    output wire [`KD_TIME_W-1:0] ack_stamp,
     output wire [`KD_TIME_W-1:0] ack_meas,
 
     output wire        regf_valid,
@@ -72,6 +73,7 @@ module kd_disc_rec (
   assign ack_llid  = drec_reg[`KD_R_LLID];
   assign ack_nack  = drec_reg[`KD_R_FLAG_NACK];
   assign ack_rx    = drec_rx;
+  assign ack_stamp = drec_reg[`KD_R_TSTAMP];
   assign ack_meas  = drec_meas;
 
   // REGISTER_REQ CHECK

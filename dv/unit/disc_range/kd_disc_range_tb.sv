@@ -47,6 +47,7 @@ module kd_disc_range_tb;
   logic [`KD_LLID_W-1:0] ack_llid = '0;
   logic ack_nack = 1'b0;
   logic [31:0] ack_rx = '0;
+  logic [31:0] ack_stamp = '0;
   logic [31:0] ack_meas = '0;
   logic pw_valid = 1'b0;
   logic [`KD_PW_W-1:0] pw_data = '0;
@@ -121,6 +122,7 @@ module kd_disc_range_tb;
       .ack_llid      (ack_llid),
       .ack_nack      (ack_nack),
       .ack_rx        (ack_rx),
+      .ack_stamp     (ack_stamp),
       .ack_meas      (ack_meas),
       .port_free     (port_free),
       .uses_port     (uses_port),
@@ -305,6 +307,7 @@ module kd_disc_range_tb;
   bit [31:0] clocks;
   int jump_count;  // time loads asked for by a directed case
   int jumps_done;
+  logic [31:0] jump_tq = '0;  // TQ that such a load moves now on
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -409,6 +412,7 @@ module kd_disc_range_tb;
       if (jump_count != jumps_done) begin
         time_jump  <= 1'b1;
         jumps_done <= jump_count;
+        now        <= now + 1 + jump_tq;
       end
 
       if (!directed && evt_valid && evt_data[31:28] != `KD_EVC_RANGE_FAIL) begin
@@ -596,6 +600,7 @@ module kd_disc_range_tb;
     port_free_pct <= 100;
     write_go_wait <= 0;
     port_ready_pct <= 70;
+    jump_tq <= '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -646,6 +651,7 @@ module kd_disc_range_tb;
     ack_llid <= llid;
     ack_nack <= nack;
     ack_rx <= rx;
+    ack_stamp <= rx - meas;
     ack_meas <= meas;
     ack_valid <= 1'b1;
     @(posedge clk);
@@ -756,17 +762,17 @@ module kd_disc_range_tb;
       place_window(attempt);
       mark();
       case (attempt)
-        1: send_ack(link, llid_of(link), 1'b0, win_start - 1, 500);
+        1: send_ack(link, llid_of(link), 1'b0, win_start - 1, 99);
         2: send_ack(link, llid_of(link), 1'b0, win_end + 41, 500);
         3: send_ack(link, llid_of(link), 1'b0, win_start + 10, 99);
-        4: send_ack(link, llid_of(link), 1'b0, win_start + 10, 901);
-        5: send_ack(link, llid_of(link), 1'b0, win_start + 10, 32'h0001_01f4);
-        6: send_ack(link, llid_of(link) + 1'b1, 1'b0, win_start + 10, 500);
-        7: send_ack(link, llid_of(link), 1'b1, win_start + 10, 500);
+        4: send_ack(link, llid_of(link), 1'b0, win_end + 10, 901);
+        5: send_ack(link, llid_of(link), 1'b0, win_start + 10, 32'hffff_fe16);
+        6: send_ack(link, llid_of(link) + 1'b1, 1'b0, win_start + 410, 500);
+        7: send_ack(link, llid_of(link), 1'b1, win_start + 410, 500);
         default: begin
           // an invalid REGISTER_ACK fails the attempt even when a valid one follows
-          send_ack(link, llid_of(link), 1'b1, win_start + 10, 500);
-          send_ack(link, llid_of(link), 1'b0, win_start + 10, 500);
+          send_ack(link, llid_of(link), 1'b1, win_start + 410, 500);
+          send_ack(link, llid_of(link), 1'b0, win_start + 410, 500);
         end
       endcase
       expect_retry(attempt + 1, now, 100, "invalid REGISTER_ACK");
@@ -790,7 +796,7 @@ module kd_disc_range_tb;
     mark();
     send_ack(link + 1'b1, llid_of(link), 1'b1, win_start + 20, 301);
     repeat (20) @(posedge clk);
-    send_ack(link, llid_of(link), 1'b0, win_start + 20, 640);
+    send_ack(link, llid_of(link), 1'b0, win_start + 560, 640);
     expect_ranged(link, 16'd640);
   endtask
 
@@ -886,9 +892,9 @@ module kd_disc_range_tb;
     place_window(1);
     mark();
     ctrl_enable <= 1'b0;
-    send_ack(link, llid_of(link), 1'b0, win_start + 5, 250);
+    send_ack(link, llid_of(link), 1'b0, win_start + 160, 250);
     repeat (10) @(posedge clk);
-    send_ack(link, llid_of(link), 1'b1, win_start + 5, 260);
+    send_ack(link, llid_of(link), 1'b1, win_start + 170, 260);
     repeat (20) @(posedge clk);
     ctrl_enable <= 1'b1;
     expect_ranged(link, 16'd250);
@@ -919,12 +925,12 @@ module kd_disc_range_tb;
         place_window(1);
         mark();
         change_state(link, `KD_ST_DRAINING, AT_ONCE);
-        send_ack(link, llid_of(link), 1'b0, win_start + 5, 250);
+        send_ack(link, llid_of(link), 1'b0, win_start + 160, 250);
       end
       "dyn_write": begin
         place_window(1);
         change_state(link, `KD_ST_DRAINING, AT_DYN_WRITE);
-        send_ack(link, llid_of(link), 1'b0, win_start + 5, 250);
+        send_ack(link, llid_of(link), 1'b0, win_start + 160, 250);
         await_count(K_CHANGES, 1, 100, "dynamic word write");
         mark();
       end
@@ -979,6 +985,48 @@ module kd_disc_range_tb;
     expect_ranged(link + 1'b1, 16'd400);
   endtask
 
+  // A time load moves now 100 TQ on and fails the first attempt. The ONU's answer to the first
+  // window then arrives while the retry's window is placed, once before that window's start and
+  // once inside it, both with m in range. Neither answers the retry's window, so both are
+  // ignored, and the retry's own answer ranges the link.
+  task automatic case_stale_ack();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    logic [31:0] first_stamp;
+    begin_case("stale_ack", 4'd3, 5'd0, 16'h0);
+    jump_tq <= 100;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    first_stamp = win_start - 100;
+    time_load();
+    place_window(2);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start - 1, win_start - 1 - first_stamp);
+    send_ack(link, llid_of(link), 1'b0, win_start + 50, win_start + 50 - first_stamp);
+    expect_quiet(60, "for an answer to an earlier window");
+    send_ack(link, llid_of(link), 1'b0, win_start + 200, 300);
+    expect_ranged(link, 16'd300);
+    if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
+  endtask
+
+  // A time load puts the window's transmit interval [S - RTT_MIN, E - RTT_MIN] across the wrap
+  // of the time base. REGISTER_ACKs that would be valid but carry a timestamp 1 TQ outside
+  // either end are ignored, and one stamped at E - RTT_MIN ranges the link.
+  task automatic case_ack_stamp_edges();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("ack_stamp_edges", 4'd0, 5'd0, 16'h0);
+    jump_tq <= -32'd500 - now;
+    time_load();
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    if (win_end - 100 >= win_start - 100) case_fail("transmit interval does not hold the wrap");
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 9, 110);
+    send_ack(link, llid_of(link), 1'b0, win_end + 40, 139);
+    expect_quiet(60, "for a timestamp outside the transmit interval");
+    send_ack(link, llid_of(link), 1'b0, win_end + 40, 140);
+    expect_ranged(link, 16'd140);
+  endtask
+
   // QUARANTINED links 3, 4 and 6 hold a request, a token and a re-poll, link 9 holds none and
   // link 12 is RANGING. Link 9 is served first, then each other link once
   // it is free to go, lowest index first.
@@ -1001,7 +1049,7 @@ module kd_disc_range_tb;
     if (offer_link != 9) case_fail("REGISTER record of link 9 missing");
     mark();
     busy_vec[3] <= 1'b0;
-    send_ack(8'd9, llid_of(8'd9), 1'b0, win_start + 7, 421);
+    send_ack(8'd9, llid_of(8'd9), 1'b0, win_start + 330, 421);
     expect_ranged(8'd9, 16'd421);
     await_count(K_WRITES, mark_writes + 2, 50, "reranging state write of link 3");
     if (write_link != 3 || write_to != `KD_ST_RANGING) case_fail("link 3 not reranged next");
@@ -1064,7 +1112,7 @@ module kd_disc_range_tb;
     stall_pct = 0;
     ready_pct = 60;
     jump_after_range = 0;
-    case_ranged("ranged", 100, 517, 0);
+    case_ranged("ranged", 430, 517, 0);
     case_ranged("ack_at_start_rtt_min", 0, 100, 0);
     case_ranged("ack_at_end_rtt_max", 40, 900, 1);
     case_ack_rejected();
@@ -1085,6 +1133,8 @@ module kd_disc_range_tb;
     case_rerange();
     case_rerange_enable_pulse();
     case_late_write_answer();
+    case_stale_ack();
+    case_ack_stamp_edges();
     $display("directed cases done at clock %0d", clocks);
     finish_unit("kd_disc_range_unit");
   end
