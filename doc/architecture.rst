@@ -631,10 +631,14 @@ RANGING links one at a time, lowest index first. It sends a REGISTER message
 and then a ranging window on ``s_disc``, watches ``pw`` for the window's
 placement, and checks the REGISTER_ACK that kd_rpt forwards. A valid answer
 writes the RTT into the dynamic word, moves the link to ACTIVE and sets a
-START re-poll. Failed attempts retry after an LFSR backoff. A QUARANTINED
-link joins the same queue once it holds no token, no busy request and no
-pending re-poll. kd_disc then writes it to RANGING, naming QUARANTINED as the
-old state, and ranges it like a new link.
+START re-poll. kd_ctx answers that write like a read, late when the main path
+keeps the dynamic RAM busy, so kd_disc_range holds the ``dsc_aux`` port until
+the answer has come and only then moves the link to ACTIVE. Neither its next
+read nor a drain's read can then take the write's answer. Failed attempts
+retry after an LFSR backoff. A QUARANTINED link joins the same queue once it
+holds no token, no busy request and no pending re-poll. kd_disc then writes
+it to RANGING, naming QUARANTINED as the old state, and ranges it like a new
+link.
 
 The ranging request carries the values of its attempt. In the clock in which
 kd_tl takes the REGISTER record, kd_disc copies ``RTT_MIN``, ``RTT_MAX``,
@@ -656,6 +660,17 @@ lands no commit, so the word always belongs to the epoch of the take. The
 defer is driven from registers only. We kept the first read ahead of the
 record so that a commit is held only when one has already landed during the
 record's wait.
+
+The REGISTER_ACK check takes two stages. kd_disc_rec passes the ACK's
+timestamp beside its receive time and ``m``. When the window appears on
+``pw``, kd_disc_range stores ``S - RTT_MIN``, ``E - RTT_MIN`` and
+``E + RX_TOLERANCE``, one adder each. The first stage compares the timestamp
+with the first two and the receive time with the third, by the sign of each
+difference, and the second stage checks ``m`` and decides. An ACK stamped
+outside ``[S - RTT_MIN, E - RTT_MIN]`` answers an earlier window and is
+dropped without effect. With the timestamp inside and ``m`` at least
+``RTT_MIN`` the receive time cannot lie before ``S``, so ``S`` is not
+compared.
 
 The attempts run in kd_disc_range. kd_disc keeps the discovery schedule, the
 record intake, the deregistration of drained links, the LFSR and the sharing
@@ -974,7 +989,8 @@ taken in the clock it is valid.
      - kd_reg, kd_cfg, kd_disc
      - kd_ctx
      - ``KD_TGT_`` and the word formats
-     - valid/ready request, one ``rvalid`` answer per request, in order
+     - valid/ready request, one ``rvalid`` answer per request (writes
+       included), in order
    * - ``evt``
      - kd_rpt, kd_disc, kd_cfg, kd_tl, kd_bmon
      - kd_reg

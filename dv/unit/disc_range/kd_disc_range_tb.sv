@@ -47,6 +47,7 @@ module kd_disc_range_tb;
   logic [`KD_LLID_W-1:0] ack_llid = '0;
   logic ack_nack = 1'b0;
   logic [31:0] ack_rx = '0;
+  logic [31:0] ack_stamp = '0;
   logic [31:0] ack_meas = '0;
   logic pw_valid = 1'b0;
   logic [`KD_PW_W-1:0] pw_data = '0;
@@ -121,6 +122,7 @@ module kd_disc_range_tb;
       .ack_llid      (ack_llid),
       .ack_nack      (ack_nack),
       .ack_rx        (ack_rx),
+      .ack_stamp     (ack_stamp),
       .ack_meas      (ack_meas),
       .port_free     (port_free),
       .uses_port     (uses_port),
@@ -171,75 +173,78 @@ module kd_disc_range_tb;
   int commit_permille = 30;  // chance per clock that software asks for a commit
   int swap_pct = 60;  // chance per clock that a pending commit reaches its boundary
   int port_free_pct = 80;
+  int port_ready_pct = 70;  // context port ready in a clock while its slot is free
   bit jump_after_range = 1;  // a time load follows every ranging request
 
   // CONTEXT PORT MODEL
-  // One request at a time. The bank of an ONU read is picked one to four clocks after
-  // the grant, in the epoch of that clock, and the word returns two clocks later.
-  bit read_open;
-  bit read_picked;
-  int read_wait;
-  int answer_wait;
-  logic [`KD_TGT_W-1:0] read_tgt;
-  logic [`KD_LINK_W-1:0] read_index;
-  logic [`KD_AUX_DW-1:0] read_word;
+  // One request slot, as in kd_ctx. A request goes one to four clocks after its grant, or
+  // write_go_wait clocks for a write when a case sets it, and the slot takes the next request
+  // in the clock after. Every request, a write as well, is answered two clocks after it goes.
+  // The bank of an ONU read is picked in the epoch of the clock in which it goes, and the answer
+  // to a write matches no link entry.
+  int write_go_wait = 0;
+  bit slot_open;
+  int slot_wait;
+  logic slot_write;
+  logic [`KD_TGT_W-1:0] slot_tgt;
+  logic [`KD_LINK_W-1:0] slot_index;
+  bit answer_valid;
+  logic [`KD_TGT_W-1:0] answer_tgt;
+  logic [`KD_AUX_DW-1:0] answer_word;
+  logic [`KD_TGT_W-1:0] read_tgt;  // target of the request answered in this clock
   logic [`KD_LINK_W-1:0] entry_link;  // link of the last link entry read
   int n_dyn_writes;
   logic [`KD_LINK_W-1:0] dyn_index;
   logic [`KD_AUX_DW-1:0] dyn_word;
 
+  wire slot_go = slot_open && slot_wait <= 1;
+
   always @(posedge clk) begin
-    aux_rvalid <= 1'b0;
+    aux_rvalid   <= answer_valid;
+    aux_rdata    <= answer_word;
+    read_tgt     <= answer_tgt;
+    answer_valid <= 1'b0;
     if (!rst_n) begin
-      read_open <= 0;
+      slot_open <= 0;
       aux_ready <= 1'b0;
       n_dyn_writes <= 0;
+      aux_rvalid <= 1'b0;
     end else begin
       if (aux_valid && aux_ready) begin
-        aux_ready <= 1'b0;
-        if (!aux_write) begin
-          read_open <= 1;
-          read_picked <= 0;
-          read_wait <= $urandom_range(4, 1);
-          read_tgt <= aux_tgt;
-          read_index <= aux_index;
-          if (aux_tgt == `KD_TGT_LINKCFG) entry_link <= aux_index;
-        end else begin
+        aux_ready  <= 1'b0;
+        slot_open  <= 1;
+        slot_wait  <= aux_write && write_go_wait > 0 ? write_go_wait : $urandom_range(4, 1);
+        slot_write <= aux_write;
+        slot_tgt   <= aux_tgt;
+        slot_index <= aux_index;
+        if (!aux_write && aux_tgt == `KD_TGT_LINKCFG) entry_link <= aux_index;
+        if (aux_write) begin
           n_dyn_writes <= n_dyn_writes + 1;
           dyn_index <= aux_index;
           dyn_word <= aux_wdata;
           if (aux_tgt != `KD_TGT_DYN) fail($sformatf("context write to target %0d", aux_tgt));
         end
-      end else if (!read_open) begin
-        aux_ready <= $urandom_range(99, 0) < 70;
+      end else if (!slot_open || slot_go) begin
+        aux_ready <= $urandom_range(99, 0) < port_ready_pct;
       end
 
-      if (read_open && !read_picked) begin
-        if (read_wait > 1) begin
-          read_wait <= read_wait - 1;
-        end else begin
-          read_picked <= 1;
-          answer_wait <= 2;
-          read_word   <= '0;
-          if (read_tgt == `KD_TGT_ONU) begin
-            read_word[`KD_OP_W-1:0] <= onu_word_of(epoch);
-            if (read_index != {1'b0, onu_of(entry_link)}) begin
-              fail($sformatf("ONU read of entry %0d for link %0d", read_index, entry_link));
-            end
-          end else begin
-            read_word[`KD_LC_LLID] <= llid_of(read_index);
-            read_word[`KD_LC_ONU]  <= onu_of(read_index);
+      if (slot_open && !slot_go) slot_wait <= slot_wait - 1;
+
+      if (slot_go) begin
+        slot_open    <= 0;
+        answer_valid <= 1'b1;
+        answer_tgt   <= slot_tgt;
+        answer_word  <= '0;
+        if (slot_write) begin
+          answer_word <= '1;
+        end else if (slot_tgt == `KD_TGT_ONU) begin
+          answer_word[`KD_OP_W-1:0] <= onu_word_of(epoch);
+          if (slot_index != {1'b0, onu_of(entry_link)}) begin
+            fail($sformatf("ONU read of entry %0d for link %0d", slot_index, entry_link));
           end
-        end
-      end
-
-      if (read_open && read_picked) begin
-        if (answer_wait > 1) begin
-          answer_wait <= answer_wait - 1;
         end else begin
-          read_open  <= 0;
-          aux_rvalid <= 1'b1;
-          aux_rdata  <= read_word;
+          answer_word[`KD_LC_LLID] <= llid_of(slot_index);
+          answer_word[`KD_LC_ONU]  <= onu_of(slot_index);
         end
       end
     end
@@ -302,6 +307,7 @@ module kd_disc_range_tb;
   bit [31:0] clocks;
   int jump_count;  // time loads asked for by a directed case
   int jumps_done;
+  logic [31:0] jump_tq = '0;  // TQ that such a load moves now on
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -406,6 +412,7 @@ module kd_disc_range_tb;
       if (jump_count != jumps_done) begin
         time_jump  <= 1'b1;
         jumps_done <= jump_count;
+        now        <= now + 1 + jump_tq;
       end
 
       if (!directed && evt_valid && evt_data[31:28] != `KD_EVC_RANGE_FAIL) begin
@@ -591,6 +598,9 @@ module kd_disc_range_tb;
     busy_vec <= '0;
     pending_vec <= '0;
     port_free_pct <= 100;
+    write_go_wait <= 0;
+    port_ready_pct <= 70;
+    jump_tq <= '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -641,6 +651,7 @@ module kd_disc_range_tb;
     ack_llid <= llid;
     ack_nack <= nack;
     ack_rx <= rx;
+    ack_stamp <= rx - meas;
     ack_meas <= meas;
     ack_valid <= 1'b1;
     @(posedge clk);
@@ -751,17 +762,17 @@ module kd_disc_range_tb;
       place_window(attempt);
       mark();
       case (attempt)
-        1: send_ack(link, llid_of(link), 1'b0, win_start - 1, 500);
+        1: send_ack(link, llid_of(link), 1'b0, win_start - 1, 99);
         2: send_ack(link, llid_of(link), 1'b0, win_end + 41, 500);
         3: send_ack(link, llid_of(link), 1'b0, win_start + 10, 99);
-        4: send_ack(link, llid_of(link), 1'b0, win_start + 10, 901);
-        5: send_ack(link, llid_of(link), 1'b0, win_start + 10, 32'h0001_01f4);
-        6: send_ack(link, llid_of(link) + 1'b1, 1'b0, win_start + 10, 500);
-        7: send_ack(link, llid_of(link), 1'b1, win_start + 10, 500);
+        4: send_ack(link, llid_of(link), 1'b0, win_end + 10, 901);
+        5: send_ack(link, llid_of(link), 1'b0, win_start + 10, 32'hffff_fe16);
+        6: send_ack(link, llid_of(link) + 1'b1, 1'b0, win_start + 410, 500);
+        7: send_ack(link, llid_of(link), 1'b1, win_start + 410, 500);
         default: begin
           // an invalid REGISTER_ACK fails the attempt even when a valid one follows
-          send_ack(link, llid_of(link), 1'b1, win_start + 10, 500);
-          send_ack(link, llid_of(link), 1'b0, win_start + 10, 500);
+          send_ack(link, llid_of(link), 1'b1, win_start + 410, 500);
+          send_ack(link, llid_of(link), 1'b0, win_start + 410, 500);
         end
       endcase
       expect_retry(attempt + 1, now, 100, "invalid REGISTER_ACK");
@@ -785,7 +796,7 @@ module kd_disc_range_tb;
     mark();
     send_ack(link + 1'b1, llid_of(link), 1'b1, win_start + 20, 301);
     repeat (20) @(posedge clk);
-    send_ack(link, llid_of(link), 1'b0, win_start + 20, 640);
+    send_ack(link, llid_of(link), 1'b0, win_start + 560, 640);
     expect_ranged(link, 16'd640);
   endtask
 
@@ -881,9 +892,9 @@ module kd_disc_range_tb;
     place_window(1);
     mark();
     ctrl_enable <= 1'b0;
-    send_ack(link, llid_of(link), 1'b0, win_start + 5, 250);
+    send_ack(link, llid_of(link), 1'b0, win_start + 160, 250);
     repeat (10) @(posedge clk);
-    send_ack(link, llid_of(link), 1'b1, win_start + 5, 260);
+    send_ack(link, llid_of(link), 1'b1, win_start + 170, 260);
     repeat (20) @(posedge clk);
     ctrl_enable <= 1'b1;
     expect_ranged(link, 16'd250);
@@ -914,12 +925,12 @@ module kd_disc_range_tb;
         place_window(1);
         mark();
         change_state(link, `KD_ST_DRAINING, AT_ONCE);
-        send_ack(link, llid_of(link), 1'b0, win_start + 5, 250);
+        send_ack(link, llid_of(link), 1'b0, win_start + 160, 250);
       end
       "dyn_write": begin
         place_window(1);
         change_state(link, `KD_ST_DRAINING, AT_DYN_WRITE);
-        send_ack(link, llid_of(link), 1'b0, win_start + 5, 250);
+        send_ack(link, llid_of(link), 1'b0, win_start + 160, 250);
         await_count(K_CHANGES, 1, 100, "dynamic word write");
         mark();
       end
@@ -952,6 +963,70 @@ module kd_disc_range_tb;
     if (link_state[link] != `KD_ST_DRAINING) case_fail("link left DRAINING");
   endtask
 
+  // The dynamic RAM is busy for 12 clocks when link 5's RTT write comes, and the port takes the
+  // next request as soon as the write has gone, so the write's answer comes after link 6, which
+  // waits in RANGING, could have been started. Link 6 must still be ranged with its own LLID and
+  // ONU, which the grant and context port checks compare.
+  task automatic case_late_write_answer();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("late_write_answer", 4'd0, 5'd0, 16'h0);
+    write_go_wait <= 12;
+    port_ready_pct <= 100;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    change_state(link + 1'b1, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 430, 517);
+    expect_ranged(link, 16'd517);
+    place_window(2);
+    if (offer_link != link + 1'b1) case_fail("REGISTER record of link 6 missing");
+    mark();
+    send_ack(link + 1'b1, llid_of(link + 1'b1), 1'b0, win_start + 320, 400);
+    expect_ranged(link + 1'b1, 16'd400);
+  endtask
+
+  // A time load moves now 100 TQ on and fails the first attempt. The ONU's answer to the first
+  // window then arrives while the retry's window is placed, once before that window's start and
+  // once inside it, both with m in range. Neither answers the retry's window, so both are
+  // ignored, and the retry's own answer ranges the link.
+  task automatic case_stale_ack();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    logic [31:0] first_stamp;
+    begin_case("stale_ack", 4'd3, 5'd0, 16'h0);
+    jump_tq <= 100;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    first_stamp = win_start - 100;
+    time_load();
+    place_window(2);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start - 1, win_start - 1 - first_stamp);
+    send_ack(link, llid_of(link), 1'b0, win_start + 50, win_start + 50 - first_stamp);
+    expect_quiet(60, "for an answer to an earlier window");
+    send_ack(link, llid_of(link), 1'b0, win_start + 200, 300);
+    expect_ranged(link, 16'd300);
+    if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
+  endtask
+
+  // A time load puts the window's transmit interval [S - RTT_MIN, E - RTT_MIN] across the wrap
+  // of the time base. REGISTER_ACKs that would be valid but carry a timestamp 1 TQ outside
+  // either end are ignored, and one stamped at E - RTT_MIN ranges the link.
+  task automatic case_ack_stamp_edges();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("ack_stamp_edges", 4'd0, 5'd0, 16'h0);
+    jump_tq <= -32'd500 - now;
+    time_load();
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    if (win_end - 100 >= win_start - 100) case_fail("transmit interval does not hold the wrap");
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 9, 110);
+    send_ack(link, llid_of(link), 1'b0, win_end + 40, 139);
+    expect_quiet(60, "for a timestamp outside the transmit interval");
+    send_ack(link, llid_of(link), 1'b0, win_end + 40, 140);
+    expect_ranged(link, 16'd140);
+  endtask
+
   // QUARANTINED links 3, 4 and 6 hold a request, a token and a re-poll, link 9 holds none and
   // link 12 is RANGING. Link 9 is served first, then each other link once
   // it is free to go, lowest index first.
@@ -974,7 +1049,7 @@ module kd_disc_range_tb;
     if (offer_link != 9) case_fail("REGISTER record of link 9 missing");
     mark();
     busy_vec[3] <= 1'b0;
-    send_ack(8'd9, llid_of(8'd9), 1'b0, win_start + 7, 421);
+    send_ack(8'd9, llid_of(8'd9), 1'b0, win_start + 330, 421);
     expect_ranged(8'd9, 16'd421);
     await_count(K_WRITES, mark_writes + 2, 50, "reranging state write of link 3");
     if (write_link != 3 || write_to != `KD_ST_RANGING) case_fail("link 3 not reranged next");
@@ -1037,7 +1112,7 @@ module kd_disc_range_tb;
     stall_pct = 0;
     ready_pct = 60;
     jump_after_range = 0;
-    case_ranged("ranged", 100, 517, 0);
+    case_ranged("ranged", 430, 517, 0);
     case_ranged("ack_at_start_rtt_min", 0, 100, 0);
     case_ranged("ack_at_end_rtt_max", 40, 900, 1);
     case_ack_rejected();
@@ -1057,6 +1132,9 @@ module kd_disc_range_tb;
     case_leave_ranging("deregister");
     case_rerange();
     case_rerange_enable_pulse();
+    case_late_write_answer();
+    case_stale_ack();
+    case_ack_stamp_edges();
     $display("directed cases done at clock %0d", clocks);
     finish_unit("kd_disc_range_unit");
   end
