@@ -425,3 +425,21 @@ and the interface specification.
        term as false for a discovery window, as the testbench model already
        had it. The term gains one gate and no pipeline stage.
      - kd_bmon bench (phase ``discovery``)
+   * - DR-57
+     - A reset of one or two clocks comes while a per-link counter update
+       enters a statistics bank and a ``STAT_CMD`` snapshot is in flight.
+       The bank rightly drops both, but ``$past`` in its checker had sampled
+       the update in a reset clock, so ``a_write_latency`` failed after the
+       reset and stopped the run, and ``a_busy_falls`` of the statistics
+       registers failed on the BUSY bit sampled before a one-clock reset.
+       ``disable iff`` does not cover such history, and ``a_done_latency``,
+       the snapshot and cycle checks of kd_stat and the one-clock look-backs
+       of kd_bmon, kd_cfg, kd_disc and kd_disc_win had the same form.
+     - low
+     - Every bound assertion that looks back with ``$past`` or a register of
+       an earlier clock starts only once that history lies after reset,
+       counted in its checker by the clocks since reset or the previous
+       ``rst_n``. Outside that window each checks what it did before. The
+       state-transition cover points of kd_ctx no longer count the move into
+       the reset state. No RTL change.
+     - ``reset_traffic``

@@ -243,6 +243,11 @@ strobing one counter in a clock. The checkers also hold the cover points of
 the test plan. They are bound in the top-level testbench and in the unit
 benches.
 
+``disable iff (!rst_n)`` stops a property only in reset, while ``$past`` and
+the checkers' own registers of earlier clocks keep what they sampled there.
+Every check that looks back therefore starts once its history lies after
+reset, because a reset drops what was in flight.
+
 Test plan
 ---------
 
@@ -276,10 +281,12 @@ Registers, bring-up and steady state
      - one link added by a commit
      - REGISTER, ranging GATE, REGISTER_ACK, ACTIVE, RANGED event, first GATE
    * - ``reset_traffic``
-     - reset in mid-traffic, an AXI4-Lite access and an ``s_rpt`` record in
-       the first clock after it
-     - neither accepted before the second clock, every register, token and
-       counter at reset value
+     - reset in mid-traffic with a GATE presented and stalled, then a reset
+       of one or two clocks while a counter update enters a statistics bank
+       and a ``STAT_CMD`` snapshot is in flight, each followed by an
+       AXI4-Lite access and an ``s_rpt`` record in the first clock after it
+     - after each reset, neither accepted before the second clock, every
+       register, token and counter at reset value, traffic again
    * - ``steady_16``
      - 16 links, bursty traffic, limited mode, time scale 16
      - every GATE against the model, ledger never binds after the first

@@ -251,7 +251,7 @@ module kd_bmon_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) h_valid |-> h_data == shadow[head[PW-2:0]]);
 
   a_judge_all_held :
-  assert property (@(posedge clk) disable iff (!rst_n) judging |-> $past(seek_done));
+  assert property (@(posedge clk) disable iff (!rst_n) judging && past_valid |-> $past(seek_done));
 
   // PICK
   // The window picked is own, it is the first own window on time, and without one on time it
@@ -315,7 +315,7 @@ module kd_bmon_chk #(
   ));
 
   a_repoll_retired :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_retire_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rp_retire_valid && past_valid |-> $past(
       head_pop && head_repolls
   ));
 
@@ -330,13 +330,13 @@ module kd_bmon_chk #(
   end
 
   a_use_source :
-  assert property (@(posedge clk) disable iff (!rst_n) us_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) us_valid && past_valid |-> $past(
       (head_pop && head_gate && !h_cancelled && !h_matched) || (match_valid && match_gate)
   ));
 
   a_use_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      us_valid |-> (`KD_Q_W + 1)'(us_data[`KD_US_USED]) + (`KD_Q_W + 1)'(us_data[`KD_US_WASTED]) ==
+      us_valid && past_valid |-> (`KD_Q_W + 1)'(us_data[`KD_US_USED]) + (`KD_Q_W + 1)'(us_data[`KD_US_WASTED]) ==
       (`KD_Q_W + 1)'(use_grant));
 
   a_use_retired :

@@ -48,13 +48,17 @@ module kd_cfg_chk #(
   // verilog_format: off
   wire [`KD_EPOCH_W-1:0] previous_epoch = epoch - 1'b1;
 
+  reg rst_past_reg;
+  always @(posedge clk) rst_past_reg <= rst_n;
+
   // SWAP CONDITIONS
   a_swap_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_swap |-> commit_hold && !old_inflight);
 
   a_swap_not_deferred :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_swap |-> !$past(swap_defer));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_swap && rst_past_reg |-> !$past(swap_defer));
 
   a_swap_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) commit_swap |=> !commit_swap);
@@ -80,7 +84,7 @@ module kd_cfg_chk #(
 
   a_release_after_rederive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_release |-> $past(!rederive_busy) && !$past(commit_swap));
+      commit_release && rst_past_reg |-> $past(!rederive_busy) && !$past(commit_swap));
 
   a_swap_once :
   assert property (@(posedge clk) disable iff (!rst_n) commit_swap |-> !swapped_reg);

@@ -219,14 +219,16 @@ module kd_ctx_chk #(
   // COVER STATE TRANSITIONS
   // Bit from * 8 + to is set in a clock where some link moved between those states.
   logic [NLINK*`KD_ST_W-1:0] st_prev;
+  logic st_prev_valid;  // sampled out of reset
   /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] moved;  // the table's nine transitions only
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     st_prev <= st_vec;
-    moved   <= '0;
-    if (rst_n && st_vec != st_prev) begin
+    st_prev_valid <= rst_n;
+    moved <= '0;
+    if (rst_n && st_prev_valid && st_vec != st_prev) begin
       for (int l = 0; l < NLINK; l++) begin
         if (st_vec[l*`KD_ST_W+:`KD_ST_W] != st_prev[l*`KD_ST_W+:`KD_ST_W])
           moved[{st_prev[l*`KD_ST_W+:`KD_ST_W], st_vec[l*`KD_ST_W+:`KD_ST_W]}] <= 1'b1;

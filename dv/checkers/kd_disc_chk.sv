@@ -272,11 +272,11 @@ module kd_disc_chk #(
       m_grant_data[`KD_GR_OP] == '0);
   a_disc_sizes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disc_first |-> m_grant_data[`KD_GR_RTT] == rtt_min_past_reg &&
+      disc_first && rst_past_reg |-> m_grant_data[`KD_GR_RTT] == rtt_min_past_reg &&
       m_grant_data[`KD_GR_GRANT] == disc_grant_past_reg);
   a_disc_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      disc_first |-> enable_past_reg && period_past_reg != '0);
+      disc_first && rst_past_reg |-> enable_past_reg && period_past_reg != '0);
   a_disc_once_per_period :
   assert property (@(posedge clk) disable iff (!rst_n)
       disc_take && disc_last_valid_reg && !time_loaded |->

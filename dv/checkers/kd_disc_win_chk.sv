@@ -36,12 +36,14 @@ module kd_disc_win_chk (
   reg [2:0] newest_reg;
   reg newest_valid_reg;
   reg match_prev_reg;
+  reg rst_past_reg;
 
   wire now_step = now == now_prev_reg || now == now_prev_reg + 1'b1;
 
   always @(posedge clk) begin
     now_prev_reg   <= now;
     match_prev_reg <= rst_n && match_valid;
+    rst_past_reg   <= rst_n;
     if (!rst_n) begin
       newest_valid_reg <= 1'b0;
     end else if (place_reg) begin
@@ -89,7 +91,7 @@ module kd_disc_win_chk (
           open_valid_reg[g] && passed |-> ##[1:2] !open_valid_reg[g]);
       a_hit_open :
       assert property (@(posedge clk) disable iff (!rst_n)
-          hit_reg[g] |-> $past(open_valid_reg[g]));
+          hit_reg[g] && rst_past_reg |-> $past(open_valid_reg[g]));
     end
   endgenerate
 

@@ -12,6 +12,9 @@ module kd_reg_stat_chk (
     input logic snap_done
 );
 
+  logic past_valid;
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   // BUSY LENGTH
   int busy_clocks;
 
@@ -31,14 +34,14 @@ module kd_reg_stat_chk (
 
   a_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snap_valid |-> $past(wr_ok && cmd_write && !busy) && busy);
+      snap_valid && past_valid |-> $past(wr_ok && cmd_write && !busy) && busy);
 
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) snap_done |-> busy && !snap_valid);
 
   a_busy_falls :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(busy) && !busy |-> $past(snap_done));
+      past_valid && $past(busy) && !busy |-> $past(snap_done));
   // verilog_format: on
 
 endmodule

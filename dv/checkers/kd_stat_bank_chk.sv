@@ -29,15 +29,25 @@ module kd_stat_bank_chk #(
   // clocks later, three in all, inside KD_STAT_LAT.
   localparam int WRITE_LAT = 2;
 
+  // CLOCKS SINCE RESET
+  // The bank drops what is in flight at reset, while $past still holds it, so the slot
+  // checks wait until their history lies after reset.
+  int unsigned since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < WRITE_LAT) since_reset <= since_reset + 1;
+  end
+
   // verilog_format: off
   // SLOTS
   a_write_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid == $past(upd_valid, WRITE_LAT));
+      since_reset >= WRITE_LAT |-> write_valid == $past(upd_valid, WRITE_LAT));
 
   a_done_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid == $past(snap_valid, WRITE_LAT));
+      since_reset >= WRITE_LAT |-> done_valid == $past(snap_valid, WRITE_LAT));
 
   a_snap_or_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !(snap_valid && clear_all));

@@ -30,6 +30,15 @@ module kd_stat_chk #(
   localparam CW = `KD_STAT_CNT_W;
   localparam [CW-1:0] CNT_MAX = {CW{1'b1}};
 
+  // CLOCKS SINCE RESET
+  // A check that looks back waits until its history lies after reset.
+  int unsigned since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < 3) since_reset <= since_reset + 1;
+  end
+
   // verilog_format: off
   // SNAPSHOT HANDSHAKE
   // Both banks answer three clocks after the command, which keeps BUSY at four clocks.
@@ -37,7 +46,8 @@ module kd_stat_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) grant_done == use_done);
 
   a_snap_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_done |-> $past(snap_valid, 3));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 3 && snap_done |-> $past(snap_valid, 3));
 
   a_snap_time :
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> ##3 snap_done);
@@ -48,7 +58,7 @@ module kd_stat_chk #(
   // CYCLE FIGURES
   a_cycle_order :
   assert property (@(posedge clk) disable iff (!rst_n || cnt_clear)
-      $past(delta_valid) |-> cycle_min <= cycle_last && cycle_last <= cycle_max);
+      since_reset >= 1 && $past(delta_valid) |-> cycle_min <= cycle_last && cycle_last <= cycle_max);
   // verilog_format: on
 
   // COUNTER MODEL

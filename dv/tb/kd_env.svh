@@ -83,6 +83,12 @@ class kd_env;
   // fibre are lost, as they would be for a restarted MAC.
   task automatic reset_assert();
     @(negedge tb.clk);
+    reset_assert_now();
+  endtask
+
+  // Called just after a falling edge, before the monitors judge the handshakes of the
+  // coming rising edge.
+  task automatic reset_assert_now();
     tb.rst_n = 0;
     model.reset();
     scoreboard.reset();

@@ -193,6 +193,9 @@ module kd_tb;
       probe_retires = probe_retires + 1;
     end
 
+  // STATISTICS PROBE
+  always @(negedge clk) probe_stat_update = u_dut.u_core.u_stat.pr_valid || u_dut.u_core.u_stat.us_valid;
+
   // FAULT INJECTION
   // The overlap guard cannot fire under legal stimulus. This forces kd_tl's start
   // floor (u_tl.floor_reg, the later of SEI and the spacing bound) back to now for

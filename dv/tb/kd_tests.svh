@@ -261,7 +261,18 @@ class kd_test_reset_traffic extends kd_test_base;
     wait_active(links, 500_000);
   endtask
 
-  task automatic body();
+  task automatic traffic_again();
+    sw.write(`KD_A_IRQ_ENABLE, 32'hff & ~32'h3);
+    fork
+      sw.run_isr();
+    join_none
+    bring_up(4);
+    env.clocks(30_000);
+  endtask
+
+  // Releases reset at the next falling edge. The first clock after it offers a register
+  // write and a REPORT, and neither may be taken at the first rising edge with rst_n high.
+  task automatic release_with_access();
     virtual kd_axil_if bus = env.axil;
     virtual kd_stream_if rpt = env.rpt_bus;
     bit [127:0] record = 0;
@@ -272,36 +283,6 @@ class kd_test_reset_traffic extends kd_test_base;
     bit address_seen;
     bit data_seen;
 
-    bring_up(4);
-    env.clocks(30_000);
-
-    // reset while a GATE is presented and stalled
-    sw.stop_isr();
-    env.clocks(4);
-    for (int tries = 0; tries < 50 && !(env.gate_bus.tvalid && env.sink.stall_left > 8); tries++) begin
-      stall_gate(`KD_GATE_STALL_MAX - 16);
-      repeat (100) begin
-        @(negedge env.tb.clk);
-        if (env.gate_bus.tvalid && env.sink.stall_left > 8) break;
-      end
-      // let the stall end so that tready is never low for longer than allowed
-      if (!(env.gate_bus.tvalid && env.sink.stall_left > 8)) begin
-        wait (env.sink.stall_left == 0);
-        env.clocks(2);
-      end
-    end
-    if (!env.gate_bus.tvalid) tb_error("no GATE presented when reset is asserted");
-    env.reset_assert();
-
-    // m_gate_tvalid is sampled just before every rising edge in reset
-    repeat (5) begin
-      #1.4;
-      if (env.gate_bus.tvalid !== 1'b0) tb_error("m_gate_tvalid is high while rst_n is low");
-      @(negedge env.tb.clk);
-    end
-
-    // The first clock after reset offers a register write and a REPORT.
-    // Neither may be taken at the first rising edge with rst_n high.
     record[`KD_R_TYPE] = `KD_RT_REPORT;
     record[`KD_R_LINK] = 1;
     record[`KD_R_LLID] = 15'h101;
@@ -353,14 +334,90 @@ class kd_test_reset_traffic extends kd_test_base;
     if (value != 0) tb_error($sformatf("COMMIT_STATUS 0x%0x after reset", value));
     sw.read(`KD_A_ACTIVE + 4 * `KD_GP_RTT_MAX, value);
     if (value != 12500) tb_error("active RTT_MAX not back to its reset value");
+  endtask
 
-    // traffic again
-    sw.write(`KD_A_IRQ_ENABLE, 32'hff & ~32'h3);
-    fork
-      sw.run_isr();
-    join_none
+  // Snapshots of link 1 are asked for back to back, and rst_n falls for one or two clocks
+  // so that a counter update entering a statistics bank is in the first reset clock while a
+  // snapshot command taken in the last four clocks is still in flight. Reset is asserted
+  // just after the falling edge, so no monitor takes the coming rising edge for a transfer.
+  task automatic reset_in_stat_update();
+    virtual kd_axil_if bus = env.axil;
+    int unsigned length = env.rng.range(1, 2);
+    int unsigned since_taken = 100;
+    bit address_seen = 0;
+    bit data_seen = 0;
+    bit hit = 0;
+
+    bus.bready = 1;
+    for (int unsigned clock = 0; clock < 400_000 && !hit; clock++) begin
+      @(negedge bus.clk);
+      if (address_seen) bus.awvalid = 0;
+      if (data_seen) bus.wvalid = 0;
+      if (since_taken < 100) since_taken++;
+      if (address_seen && data_seen) begin
+        since_taken = 0;
+        address_seen = 0;
+        data_seen = 0;
+      end else if (!bus.awvalid && !bus.wvalid && !address_seen && !data_seen && since_taken > 6) begin
+        bus.awvalid = 1;
+        bus.awaddr = `KD_A_STAT_CMD;
+        bus.wvalid = 1;
+        bus.wdata = 32'd1;
+        bus.wstrb = 4'hf;
+      end
+      #0.1;
+      hit = probe_stat_update && since_taken <= 3;
+      if (hit) break;
+      #0.1;
+      if (bus.awvalid && bus.awready) address_seen = 1;
+      if (bus.wvalid && bus.wready) data_seen = 1;
+    end
+    if (!hit) begin
+      tb_error("no counter update met a snapshot in flight within 400,000 clocks");
+      return;
+    end
+    tb_info($sformatf("reset for %0d clocks with a counter update and a snapshot in flight", length));
+    env.reset_assert_now();
+    repeat (length - 1) @(negedge bus.clk);
+  endtask
+
+  task automatic body();
     bring_up(4);
     env.clocks(30_000);
+
+    // reset while a GATE is presented and stalled
+    sw.stop_isr();
+    env.clocks(4);
+    for (int tries = 0; tries < 50 && !(env.gate_bus.tvalid && env.sink.stall_left > 8); tries++) begin
+      stall_gate(`KD_GATE_STALL_MAX - 16);
+      repeat (100) begin
+        @(negedge env.tb.clk);
+        if (env.gate_bus.tvalid && env.sink.stall_left > 8) break;
+      end
+      // let the stall end so that tready is never low for longer than allowed
+      if (!(env.gate_bus.tvalid && env.sink.stall_left > 8)) begin
+        wait (env.sink.stall_left == 0);
+        env.clocks(2);
+      end
+    end
+    if (!env.gate_bus.tvalid) tb_error("no GATE presented when reset is asserted");
+    env.reset_assert();
+
+    // m_gate_tvalid is sampled just before every rising edge in reset
+    repeat (5) begin
+      #1.4;
+      if (env.gate_bus.tvalid !== 1'b0) tb_error("m_gate_tvalid is high while rst_n is low");
+      @(negedge env.tb.clk);
+    end
+    release_with_access();
+    traffic_again();
+
+    // short reset while statistics are in flight
+    sw.stop_isr();
+    env.clocks(4);
+    reset_in_stat_update();
+    release_with_access();
+    traffic_again();
   endtask
 endclass
 

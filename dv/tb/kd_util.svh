@@ -26,6 +26,9 @@ int          probe_cycle = -1;
 longint unsigned probe_retire_clock = 0;
 int          probe_retire_link = -1;
 int unsigned probe_retires = 0;
+// High in a clock in which a per-link counter update enters a statistics bank,
+// sampled at every falling edge. Polling build only.
+bit          probe_stat_update = 0;
 
 // FAULT INJECTION
 // A test sets fault_sei_left, and kd_tb forces kd_tl's SEI back to now in that many
