@@ -1856,10 +1856,13 @@ class kd_ref_model;
   function void register_ack(bit [127:0] record, bit [31:0] now);
     int link = record[`KD_R_LINK];
     bit [31:0] receive = record[`KD_R_RXTIME];
-    bit [31:0] measured = receive - record[`KD_R_TSTAMP];
+    bit [31:0] stamp = record[`KD_R_TSTAMP];
+    bit [31:0] measured = receive - stamp;
     kd_range_set v;
     if (link != range_link || !range_window_valid) return;
     v = range_values();
+    // an answer to an earlier window is ignored
+    if (tdiff(stamp, range_s - v.rtt_min) < 0 || tdiff(stamp, range_e - v.rtt_min) > 0) return;
     if (record[`KD_R_LLID] != link_active[link].llid || record[`KD_R_FLAG_NACK] ||
         tdiff(receive, range_s) < 0 || tdiff(receive, range_e + v.tolerance) > 0 ||
         measured < v.rtt_min || measured > v.rtt_max) begin

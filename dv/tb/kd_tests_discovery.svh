@@ -754,12 +754,11 @@ class kd_test_commit_in_ranging extends kd_test_disc_base;
       onu.range_mute = 1;
       name = "time-out";
     end else if (pick < 30) begin
-      // An early timestamp puts the measured RTT past every RTT_MAX the
-      // commits use. A smaller error could pass as a valid RTT and send the
-      // next bursts early by the error.
+      // A timestamp before the window's transmit interval makes the ACK no
+      // answer to the window, so it is ignored and the attempt times out.
       onu.range_stamp_errors = 1;
       onu.range_stamp_error = 781 - onu.rtt + env.rng.range(0, 60);
-      name = "RTT past the bound";
+      name = "early timestamp";
     end else if (pick < 40) begin
       // a REGISTER_ACK received after the window's end, inside or outside the tolerance
       onu.range_shift_acks = 1;
@@ -1288,8 +1287,10 @@ class kd_test_commit_at_register extends kd_test_disc_base;
     join_none
   endtask
 
+  // Stamped at the window's transmit start, so it answers the window and fails the attempt
   function kd_upstream nack();
     kd_upstream item = register_ack(RANGED, 'h100 + RANGED, env.tb.now, 100);
+    item.record[`KD_R_TSTAMP] = model.range_s - model.range_values().rtt_min;
     item.record[`KD_R_FLAG_NACK] = 1;
     return item;
   endfunction
@@ -1583,15 +1584,17 @@ endclass
 
 // REGISTER_ACKS AT THE EDGES OF THEIR CHECK
 // Links 8 and 9 are added on ONUs that leave their ranging GATEs to the
-// test. Link 8 is ranged first, and each of its attempts gets one
-// REGISTER_ACK just outside one bound of the check: a foreign LLID, a
-// receive time 1 TQ before S or 1 TQ after E + RX_TOLERANCE, and a measured
-// RTT 1 TQ above RTT_MAX or below RTT_MIN. Each must end its attempt, so the
-// next REGISTER comes before the attempt could have timed out. In the last
-// attempt an ACK of link 9, which is not being ranged, is ignored, and the
-// ACK at E + RX_TOLERANCE with an RTT of RTT_MAX ranges link 8. Link 9 is
-// then answered at S with an RTT of RTT_MIN. Both ONUs sit at those RTTs,
-// so their bursts must be on time.
+// test. Link 8 is ranged first, and each of its attempts gets one answer to
+// its window just outside one bound of the check: a foreign LLID, a receive
+// time 1 TQ before S (stamped at S - RTT_MIN, so its RTT is below RTT_MIN as
+// well) or 1 TQ after E + RX_TOLERANCE, and a measured RTT 1 TQ above RTT_MAX
+// or below RTT_MIN. Each must end its attempt, so the next REGISTER comes
+// before the attempt could have timed out. In the last attempt an ACK of
+// link 9, which is not being ranged, and two ACKs stamped 1 TQ outside
+// [S - RTT_MIN, E - RTT_MIN], which would be valid otherwise, are ignored,
+// and the ACK at E + RX_TOLERANCE with an RTT of RTT_MAX ranges link 8.
+// Link 9 is then answered at S with an RTT of RTT_MIN. Both ONUs sit at
+// those RTTs, so their bursts must be on time.
 class kd_test_range_ack_edges extends kd_test_disc_base;
   localparam int FAR = 8;
   localparam int NEAR = 9;
@@ -1678,15 +1681,17 @@ class kd_test_range_ack_edges extends kd_test_disc_base;
     tolerance = model.gp(`KD_GP_RX_TOL);
 
     // one bound broken per attempt
-    refused("foreign LLID", 'h100 + NEAR, RTT_MIN, 0, RTT_MAX);
-    refused("received before S", 'h100 + FAR, -1, 0, RTT_MAX);
+    refused("foreign LLID", 'h100 + NEAR, RTT_MIN, 0, RTT_MIN);
+    refused("received before S", 'h100 + FAR, -1, 0, RTT_MIN - 1);
     refused("received after E + RX_TOLERANCE", 'h100 + FAR, tolerance + 1, 1, RTT_MAX);
-    refused("RTT above RTT_MAX", 'h100 + FAR, RTT_MIN, 0, RTT_MAX + 1);
+    refused("RTT above RTT_MAX", 'h100 + FAR, tolerance, 1, RTT_MAX + 1);
     refused("RTT below RTT_MIN", 'h100 + FAR, RTT_MIN, 0, RTT_MIN - 1);
 
-    // an ACK of a waiting link, then the last valid moment
+    // an ACK of a waiting link, two stamped outside the transmit interval, then the last valid moment
     ranging_window(FAR, s, e);
     send_at(register_ack(NEAR, 'h100 + NEAR, s + RTT_MIN, RTT_MIN));
+    send_at(register_ack(FAR, 'h100 + FAR, s + 9, RTT_MIN + 10));
+    send_at(register_ack(FAR, 'h100 + FAR, e + tolerance, tolerance + RTT_MIN - 1));
     send_at(register_ack(FAR, 'h100 + FAR, e + tolerance, RTT_MAX));
     wait_state(FAR, `KD_ST_ACTIVE, 20_000, "ACK at E + RX_TOLERANCE");
 
