@@ -13,8 +13,9 @@ Testbench
 ---------
 
 The top module ``kd_tb`` drives a 333 MHz clock and raises ``mpcp_tick``
-three times every 16 clocks, so one TQ lasts 16 ns as on the real port. The
-same bench runs ``kd_top_frame`` when it is compiled with
+three times every 16 clocks, so one TQ lasts 16 ns as on the real port. A
+test can raise it in every clock instead (``tick_every_clock``). The same
+bench runs ``kd_top_frame`` when it is compiled with
 ``+define+KD_FRAMED``. Tests are selected with ``+TEST=<name>`` and seeded
 with ``+SEED=<n>``. Every run starts from random initial state
 (``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``)

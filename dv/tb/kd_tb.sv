@@ -21,10 +21,11 @@ module kd_tb;
   kd_stream_if map (.clk(clk));
 
   // Three ticks every 16 clocks give one 16 ns quantum per 5.33 clocks of 3 ns.
+  // A test can tick in every clock instead, the fastest rate the ports allow.
   logic [3:0] phase;
   initial phase = 0;
   always @(posedge clk) phase <= phase + 1;
-  assign tb.tick = (phase == 0) || (phase == 5) || (phase == 10);
+  assign tb.tick = tick_every_clock || (phase == 0) || (phase == 5) || (phase == 10);
 
   initial begin
     tb.now = 0;

@@ -7,6 +7,7 @@ longint unsigned watchdog_cycles = 2_000_000;
 bit          test_done = 0;
 bit          trace = 0;     // +TRACE prints every record handshake
 bit          framed_build = 0;  // kd_top_frame is the DUT
+bit          tick_every_clock = 0;  // mpcp_tick high in every clock, set in a test's new()
 
 // COMMIT PROBE
 // Set by kd_tb at every commit release: clocks from the swap to the release
