@@ -653,6 +653,21 @@ Discovery and ranging
    * - ``disc_place_at_load``
      - 24 time loads one clock apart across a discovery window falling due
      - REGISTER_REQs judged against windows sent after the load only
+   * - ``range_rtt_race``, ``frame:range_rtt_race``
+     - ``CTRL.ENABLE`` low in the clock after link 1's valid REGISTER_ACK
+       and high 5,000 clocks later with a discovery window due
+     - ``LINK_STATUS`` RTT and the RANGED event equal to the ONU's round
+       trip of 154 TQ, every later window placed with it
+   * - ``range_ctx_congest``
+     - ``mpcp_tick`` in every clock, eight links ranged one after another
+       while the intake serves the START re-polls of every link
+     - each REGISTER record and ranging GATE with its own link's LLID and
+       ONU, one ranging window of 46 TQ per link
+   * - ``range_stale_ack``
+     - a time load 100 TQ forward during link 2's first attempt, the ONU's
+       answer to that window arriving after the retry's window is placed
+     - the stale answer ignored, link 2 ACTIVE with its RTT of 300 TQ after
+       two ranging GATEs
 
 ``commit_behind_disc`` raises ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by
 500 TQ, and a commit lands once validated because no link is active. The

@@ -139,6 +139,29 @@ class kd_test_disc_base extends kd_test_recovery;
     end
   endtask
 
+  // LINK_STATUS and the RANGED event against the RTT the link must hold
+  task automatic check_ranged(int link, int unsigned rtt);
+    bit [31:0] words[4];
+    bit [31:0] status;
+    bit [31:0] dynamic;
+    bit [31:0] word = event_word(`KD_EVC_RANGED, link);
+    sw.read_link(link, 1, words, status, dynamic);
+    if (status[2:0] != `KD_ST_ACTIVE || status[31:16] != rtt || !dynamic[31])
+      tb_error($sformatf("link %0d: LINK_STATUS state %0d RTT %0d valid %0d, expected ACTIVE with RTT %0d", link,
+                         status[2:0], status[31:16], dynamic[31], rtt));
+    if (word == 0) tb_error($sformatf("no RANGED event for link %0d", link));
+    else if (word[`KD_EV_INFO] != rtt)
+      tb_error($sformatf("RANGED event of link %0d carries RTT %0d, expected %0d", link, word[`KD_EV_INFO], rtt));
+  endtask
+
+  // Ranging GATEs sent for the link, with keep_sent set
+  function int unsigned ranging_gates(int link);
+    int unsigned count = 0;
+    foreach (env.scoreboard.sent[k])
+      if (env.scoreboard.sent[k].kind == `KD_GT_RANGE && env.scoreboard.sent[k].link == link) count++;
+    return count;
+  endfunction
+
   task automatic wait_regf_empty(string label);
     int unsigned tries = 0;
     while (model.regf.size() > 0 && tries++ < 20) begin
@@ -1645,20 +1668,6 @@ class kd_test_range_ack_edges extends kd_test_disc_base;
       tb_info($sformatf("%s: next REGISTER %0d TQ after the ACK", label, tdiff(env.tb.now, receive)));
   endtask
 
-  task automatic check_ranged(int link, int unsigned rtt);
-    bit [31:0] words[4];
-    bit [31:0] status;
-    bit [31:0] dynamic;
-    bit [31:0] word = event_word(`KD_EVC_RANGED, link);
-    sw.read_link(link, 1, words, status, dynamic);
-    if (status[2:0] != `KD_ST_ACTIVE || status[31:16] != rtt || !dynamic[31])
-      tb_error($sformatf("link %0d: LINK_STATUS state %0d RTT %0d valid %0d, expected ACTIVE with RTT %0d", link,
-                         status[2:0], status[31:16], dynamic[31], rtt));
-    if (word == 0) tb_error($sformatf("no RANGED event for link %0d", link));
-    else if (word[`KD_EV_INFO] != rtt)
-      tb_error($sformatf("RANGED event of link %0d carries RTT %0d, expected %0d", link, word[`KD_EV_INFO], rtt));
-  endtask
-
   task automatic body();
     bit [31:0] s;
     bit [31:0] e;
@@ -1715,6 +1724,225 @@ class kd_test_range_ack_edges extends kd_test_disc_base;
   endtask
 endclass
 
+// RANGING THAT ENDS AT A FALL OF CTRL.ENABLE
+// Link 1 is added beside the active link 0 while discovery windows fall due
+// every 800 TQ. CTRL.ENABLE falls in the clock after link 1's valid
+// REGISTER_ACK and rises 5,000 clocks later, when a discovery window is due
+// and the rise sets the START of every link. The link must hold the measured
+// RTT, which is its ONU's true round trip, and every later window must be
+// placed with it.
+class kd_test_range_rtt_race extends kd_test_disc_base;
+  localparam int RANGED = 1;
+  localparam int unsigned TRUE_RTT = 154;
+  localparam int unsigned PERIOD = 800;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 1;
+    gmax = 100;
+    rtt_low = 40;
+    rtt_high = 80;
+    watchdog_cycles = 400_000;
+  endfunction
+
+  task automatic body();
+    longint unsigned waited = 0;
+    longint unsigned ack_clock;
+
+    sw.set_param(`KD_GP_DISC_PERIOD, PERIOD);
+    sw.set_param(`KD_GP_DISC_SPREAD, 10);
+    // the framed build polls a silent link once a frame, so frames are short
+    if (env.map_sink != null) begin
+      sw.set_param(`KD_GP_FRAME_LEN, `KD_FRAME_LEN_MIN);
+      sw.set_param(`KD_GP_MAP_LEAD, 200 + 64 + 16);
+    end
+    bring_up(links, 1, 20, 200, 200_000, 128, 64);
+    env.sink.stall_permille = 0;
+
+    begin
+      kd_source source = new(rand_stream(test_seed, 1000 + RANGED), KD_SRC_SILENT);
+      kd_onu onu = env.onu(RANGED, TRUE_RTT, onu_params);
+      sw.write_onu(RANGED, onu_params);
+      onu.add_link(RANGED, 15'h100 + RANGED, source);
+      sw.write_link(RANGED, link_entry(RANGED, RANGED));
+    end
+    commit_ok();
+
+    // The model takes the REGISTER_ACK just after the falling edge before its
+    // transfer, so the write's address phase is presented in the next clock.
+    while (model.state[RANGED] != `KD_ST_ACTIVE && waited < 100_000) begin
+      @(negedge env.tb.clk);
+      #0.3;
+      waited++;
+    end
+    if (model.state[RANGED] != `KD_ST_ACTIVE) begin
+      tb_error($sformatf("link %0d not ranged", RANGED));
+      return;
+    end
+    ack_clock = env.tb.cycle;
+    sw.write(`KD_A_CTRL, 0);
+    tb_info($sformatf("response clock of CTRL = 0 %0d clocks after the REGISTER_ACK of RTT %0d",
+                      sw.response_clock - ack_clock, model.rtt[RANGED]));
+    // 937 TQ, longer than the period, so a discovery window is due at the rise
+    env.clocks(5_000);
+    enable();
+
+    // the STARTs of the rise have passed the intake long before the read
+    env.clocks(500);
+    if (model.rtt[RANGED] != TRUE_RTT)
+      tb_error($sformatf("model RTT %0d for link %0d, true RTT %0d", model.rtt[RANGED], RANGED, TRUE_RTT));
+    check_ranged(RANGED, TRUE_RTT);
+    wait_gates(RANGED, 4, 100_000);
+    expect_counter(`KD_C_BURST_EARLY, 0, "bursts at the true RTT");
+    expect_counter(`KD_C_BURST_LATE, 0, "bursts at the true RTT");
+    expect_counter(`KD_C_RANGE_OK, 2, "after the ranging");
+  endtask
+endclass
+
+// RANGING UNDER A BUSY LINK TABLE
+// mpcp_tick is high in every clock. Links 0 to 7 on ONUs 0 to 7 are enabled by
+// one commit, then CTRL.ENABLE rises, so the links are ranged one after
+// another while the intake serves the START re-polls of every link. ONUs 4
+// and 5 sit at 38 TQ and the others at 8 TQ, every ONU overhead is 2 TQ and
+// the MAC takes every record at once. The scoreboard checks the LLID and ONU
+// of every REGISTER record and ranging GATE, and the test checks that each
+// link was ranged at the first attempt in a window of
+// laser_on + sync + RTT_MAX - RTT_MIN + report = 46 TQ.
+class kd_test_range_ctx_congest extends kd_test_disc_base;
+  localparam int unsigned RTT_MIN = 8;
+  localparam int unsigned RTT_MAX = 48;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 8;
+    tick_every_clock = 1;
+    watchdog_cycles = 200_000;
+    onu_params = '{guard: 2, report: 2, laser_on: 2, laser_off: 2, sync: 2};
+  endfunction
+
+  function int unsigned true_rtt(int link);
+    return (link == 4 || link == 5) ? 38 : RTT_MIN;
+  endfunction
+
+  task automatic body();
+    int unsigned length = 32'(onu_params.laser_on) + onu_params.sync + RTT_MAX - RTT_MIN + onu_params.report;
+
+    set_timing(RTT_MIN, RTT_MAX, 48, 16);
+    for (int i = 0; i < links; i++) begin
+      kd_link_entry_t entry = link_entry(i, i);
+      kd_source source = new(rand_stream(test_seed, 1000 + i), KD_SRC_SILENT);
+      kd_onu onu = env.onu(i, true_rtt(i), onu_params);
+      entry.llid = 15'h800 + 15'(i);
+      sw.write_onu(i, onu_params);
+      onu.add_link(i, int'(entry.llid), source);
+      sw.write_link(i, entry);
+    end
+    env.scoreboard.keep_sent = 1;
+    commit_ok();
+    enable();
+    wait_active(links, 100_000);
+    env.clocks(2_000);
+
+    for (int i = 0; i < links; i++) begin
+      int unsigned gates = ranging_gates(i);
+      if (gates != 1) tb_error($sformatf("link %0d got %0d ranging GATEs, expected 1", i, gates));
+      foreach (env.scoreboard.sent[k])
+        if (env.scoreboard.sent[k].kind == `KD_GT_RANGE && env.scoreboard.sent[k].link == i &&
+            env.scoreboard.sent[k].e - env.scoreboard.sent[k].s != length)
+          tb_error($sformatf("ranging window of link %0d is %0d TQ, expected %0d", i,
+                             env.scoreboard.sent[k].e - env.scoreboard.sent[k].s, length));
+      check_ranged(i, true_rtt(i));
+    end
+    expect_counter(`KD_C_RANGE_OK, links, "after the rangings");
+    expect_counter(`KD_C_RANGE_FAIL, 0, "after the rangings");
+  endtask
+endclass
+
+// STALE REGISTER_ACK AFTER A TIME LOAD
+// Link 2 is added beside two active links, on an ONU 300 TQ away. Once its
+// ranging GATE has left, a time load moves now 100 TQ forward and fails the
+// attempt. The ONU's answer to that window still arrives, stamped in the new
+// time base, after the retry's window has been placed and before its start.
+// Its timestamp lies outside the retry's transmit interval, so it must be
+// ignored, and the ONU's answer to the retry ranges the link.
+class kd_test_range_stale_ack extends kd_test_disc_base;
+  localparam int RANGED = 2;
+  localparam int unsigned TRUE_RTT = 300;
+  localparam int unsigned RTT_MIN = 20;
+  localparam int unsigned SHIFT = 100;
+  localparam int unsigned AHEAD = 120;  // TQ from the load to the stale answer
+
+  function new(kd_env env);
+    super.new(env);
+    links = 2;
+    gmax = 100;
+    rtt_low = 40;
+    rtt_high = 120;
+    watchdog_cycles = 400_000;
+  endfunction
+
+  task automatic body();
+    bit [31:0] start;
+    bit [31:0] receive;
+    bit [31:0] shift;
+    kd_upstream stale;
+    longint unsigned waited = 0;
+
+    sw.set_param(`KD_GP_MISS_TMO, 2000);
+    sw.set_param(`KD_GP_BACKOFF, 6);
+    sw.set_param(`KD_GP_RETRIES, 3);
+    bring_up(links, 1, RTT_MIN, 400, 200_000, 128, 64);
+    env.sink.stall_permille = 0;
+    env.scoreboard.keep_sent = 1;
+
+    begin
+      kd_source source = new(rand_stream(test_seed, 1000 + RANGED), KD_SRC_SILENT);
+      kd_onu onu = env.onu(RANGED, TRUE_RTT, onu_params);
+      sw.write_onu(RANGED, onu_params);
+      onu.add_link(RANGED, 15'h100 + RANGED, source);
+      sw.write_link(RANGED, link_entry(RANGED, RANGED));
+    end
+    commit_ok();
+
+    // the first ranging GATE has left, and its answer is on its way
+    while (!(model.range_link == RANGED && model.range_window_valid) && waited < 100_000) begin
+      env.clocks(1);
+      waited++;
+    end
+    if (waited >= 100_000) begin
+      tb_error($sformatf("no ranging GATE for link %0d", RANGED));
+      return;
+    end
+    start = model.range_s - RTT_MIN;
+    while (tdiff(env.tb.now, start + TRUE_RTT - AHEAD) < 0) env.clocks(1);
+    time_load(env.tb.now + SHIFT);
+    shift = env.scoreboard.load_value - env.scoreboard.load_before;
+
+    // The load lost the answer on the fibre, so it is sent again in the new
+    // time base.
+    receive = start + shift + TRUE_RTT;
+    stale = register_ack(RANGED, 'h100 + RANGED, receive, TRUE_RTT);
+    while (tdiff(env.tb.now, receive) < 0) env.clocks(1);
+    tb_info($sformatf("stale REGISTER_ACK stamped %0d received %0d, retry window %0d placed %0d, attempt %0d",
+                      start + shift, receive, model.range_s, model.range_window_valid, model.range_attempts));
+    if (!(model.range_link == RANGED && model.range_window_valid && model.range_attempts == 1 &&
+          tdiff(receive, model.range_s) < 0))
+      tb_error("the stale REGISTER_ACK does not arrive between the retry's placement and its window");
+    env.mac.raw.push_back(stale);
+    while (env.mac.raw.size() > 0) env.clocks(1);
+
+    wait_state(RANGED, `KD_ST_ACTIVE, 50_000, "ranging after the load");
+    wait_gates(RANGED, 3, 100_000);
+    if (ranging_gates(RANGED) != 2)
+      tb_error($sformatf("%0d ranging GATEs for link %0d, expected 2", ranging_gates(RANGED), RANGED));
+    check_ranged(RANGED, TRUE_RTT);
+    expect_counter(`KD_C_RANGE_OK, 3, "after the ranging");
+    expect_counter(`KD_C_RANGE_FAIL, 0, "after the ranging");
+    expect_counter(`KD_C_BURST_EARLY, 0, "bursts at the ranged RTT");
+    expect_counter(`KD_C_BURST_LATE, 0, "bursts at the ranged RTT");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_discovery(string name, kd_env env);
   case (name)
@@ -1730,6 +1958,9 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "commit_at_register":       begin kd_test_commit_at_register t = new(env); return t; end
     "commit_behind_disc":       begin kd_test_commit_behind_disc t = new(env); return t; end
     "range_ack_edges":          begin kd_test_range_ack_edges t = new(env); return t; end
+    "range_rtt_race":           begin kd_test_range_rtt_race t = new(env); return t; end
+    "range_ctx_congest":        begin kd_test_range_ctx_congest t = new(env); return t; end
+    "range_stale_ack":          begin kd_test_range_stale_ack t = new(env); return t; end
     default:                    return null;
   endcase
 endfunction
