@@ -200,6 +200,19 @@ clocks later than it would have been, against the window of the decision
 clock. Without the re-read the choice between ``DROP_TOKEN`` and
 ``DROP_WINDOW`` would depend on pipeline timing.
 
+The ranging unit writes a link's dynamic word through the auxiliary port of
+kd_ctx, while kd_rpt may hold requests of that link between their read of the
+word and their write-back. kd_ctx raises ``ld_aux_wait`` while such a write
+waits in its slot, and kd_rpt then issues and decides nothing. kd_ctx lets the
+write land only while ``ld_quiet`` shows that no request is in the front
+stages or the back half, so every request that read the word before it waits
+in the decision queue. The landing (``ld_aux``) replaces the RTT, valid bit
+and demand of each queue entry of that link, as if the entry had read the word
+after the write, and the head takes its RTT change again in one extra clock
+before it is decided. A request decided before the wait began saw the link
+before the ranging unit moved it to ACTIVE, so it was granted nothing. The wait
+lasts at most about eight clocks and comes once per ranging.
+
 kd_rpt also keeps the level table in kd_fair in step with the link states.
 It holds a live bit per link, set by every granting request, and sends table
 requests (``KD_RQ_SYNC``) as a third source beside ``s_rpt`` and the
@@ -964,6 +977,12 @@ taken in the clock it is valid.
      - kd_ctx
      - ``KD_LD_``
      - pulse
+   * - ``ld_aux``, ``ld_aux_wait``, ``ld_quiet``
+     - kd_ctx, kd_rpt
+     - kd_rpt, kd_ctx
+     - link index and ``KD_LD_``
+     - pulse when an auxiliary write of the dynamic word lands, level while
+       one waits, and level back from kd_rpt, see Intake
    * - ``*_st_wr``
      - kd_rpt, kd_bmon, kd_disc, kd_cfg
      - kd_ctx

@@ -425,3 +425,19 @@ and the interface specification.
        term as false for a discovery window, as the testbench model already
        had it. The term gains one gate and no pipeline stage.
      - kd_bmon bench (phase ``discovery``)
+   * - DR-52
+     - Link 1's REGISTER_ACK (m = 154) passes ``s_rpt`` just before a write
+       of ``CTRL.ENABLE = 0``, so ranging keeps the RTT until the rise. The
+       rise sets a START on every link while a discovery request holds the
+       ranging unit's port. The intake reads link 1's dynamic word for the
+       START, the ranging write follows a clock later, and the START is
+       granted and writes the old word back. LINK_STATUS then reads RTT 4714,
+       and the START window is placed with it.
+     - high
+     - kd_ctx tells kd_rpt when an auxiliary write of the dynamic word waits
+       and when it lands. kd_rpt issues and decides nothing while it waits,
+       the write lands only while every request past its read of the word
+       waits in the decision queue, and those entries take the written word
+       and recompute their RTT change.
+     - ``start_rtt_race``, ``range_rtt_race``, ``a_repoll_keeps_rtt``,
+       ``a_dyn_lands_outside_stages``

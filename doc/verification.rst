@@ -513,6 +513,12 @@ Intake
        the new scale for the held REPORT, ``QUEUE_SAT``, ``DROP_WINDOW``
        with the token kept and ``DROP_DRIFT`` with quarantine at the
        release, and a zero demand after the RETIRE
+   * - ``start_rtt_race``
+     - eight links added one at a time beside a busy link, each REGISTER_ACK
+       passed after a write of ``CTRL.ENABLE = 0`` and the rise made 5,000
+       clocks later, with discovery windows every 800 TQ
+     - each link ACTIVE with its measured RTT in ``LINK_STATUS`` and its
+       windows placed with it (DR-52)
 
 ``restart_latency`` prints the maximum and mean latency of the REPORTs taken
 during the release, of those up to the last one above 96 clocks, and of the

@@ -200,6 +200,11 @@ module kd_core #(
   wire                          rd_lw_valid;
   wire [        `KD_LINK_W-1:0] rd_lw_link;
   wire [          `KD_LW_W-1:0] rd_lw_data;
+  wire                          ld_quiet;
+  wire                          ld_aux_wait;
+  wire                          ld_aux_valid;
+  wire [        `KD_LINK_W-1:0] ld_aux_link;
+  wire [          `KD_LD_W-1:0] ld_aux_data;
   wire                          tk_accept_valid;
   wire [        `KD_LINK_W-1:0] tk_accept_link;
   wire                          tk_accept_drain;
@@ -413,6 +418,11 @@ module kd_core #(
       .rd_lw_valid    (rd_lw_valid),
       .rd_lw_link     (rd_lw_link),
       .rd_lw_data     (rd_lw_data),
+      .ld_quiet       (ld_quiet),
+      .ld_aux_wait    (ld_aux_wait),
+      .ld_aux_valid   (ld_aux_valid),
+      .ld_aux_link    (ld_aux_link),
+      .ld_aux_data    (ld_aux_data),
       .tk_accept_valid(tk_accept_valid),
       .tk_accept_link (tk_accept_link),
       .tk_accept_drain(tk_accept_drain),
@@ -520,6 +530,11 @@ module kd_core #(
       .rd_lw_valid     (rd_lw_valid),
       .rd_lw_link      (rd_lw_link),
       .rd_lw_data      (rd_lw_data),
+      .ld_quiet        (ld_quiet),
+      .ld_aux_wait     (ld_aux_wait),
+      .ld_aux_valid    (ld_aux_valid),
+      .ld_aux_link     (ld_aux_link),
+      .ld_aux_data     (ld_aux_data),
       .tk_accept_valid (tk_accept_valid),
       .tk_accept_link  (tk_accept_link),
       .tk_accept_drain (tk_accept_drain),

@@ -44,6 +44,13 @@ module kd_ctx #(
     input  wire [`KD_LINK_W-1:0] rd_lw_link,
     output wire [  `KD_LW_W-1:0] rd_lw_data,
 
+    // AUX DYNAMIC WRITES AND THE INTAKE
+    input  wire                  ld_quiet,
+    output wire                  ld_aux_wait,
+    output wire                  ld_aux_valid,
+    output wire [`KD_LINK_W-1:0] ld_aux_link,
+    output wire [  `KD_LD_W-1:0] ld_aux_data,
+
     // TOKENS
     input wire                  tk_accept_valid,
     input wire [`KD_LINK_W-1:0] tk_accept_link,
@@ -391,13 +398,16 @@ module kd_ctx #(
   // AUX ISSUE
   // A table write waits out old-epoch requests, which may still read its bank, and the commit
   // clock, so that its dirty bit and its RAM word land on the same side of the commit.
+  // A dynamic write waits until every intake request that read the word before it sits in the
+  // decision queue, where the intake replaces the word it read. The intake issues and decides
+  // nothing while the write waits, so the wait ends within a few clocks.
   reg slot_ram_busy;
 
   always @(*) begin
     case (slot_tgt_reg)
       `KD_TGT_LINKCFG: slot_ram_busy = slot_lc_bank ? lc_main1 : lc_main0;
       `KD_TGT_ONU:     slot_ram_busy = slot_op_bank ? op_main1 : op_main0;
-      `KD_TGT_DYN:     slot_ram_busy = rd_ld_valid || wr_ld_valid;
+      `KD_TGT_DYN:     slot_ram_busy = rd_ld_valid || wr_ld_valid || (slot_write_reg && !ld_quiet);
       default:         slot_ram_busy = rd_lw_valid;
     endcase
   end
@@ -414,6 +424,12 @@ module kd_ctx #(
   wire aux_op1 = aux_go && slot_op && slot_op_bank;
   wire aux_ld = aux_go && slot_ld;
   wire aux_lw = aux_go && slot_lw;
+
+  // DYNAMIC WRITE NOTICE
+  assign ld_aux_wait  = slot_ld && slot_write_reg;
+  assign ld_aux_valid = aux_ld && slot_write_reg;
+  assign ld_aux_link  = slot_index_reg;
+  assign ld_aux_data  = slot_wdata_reg[`KD_LD_W-1:0];
 
   // LINK CONFIGURATION RAMS
   wire [`KD_LC_W-1:0] lc0_rdata;

@@ -68,6 +68,13 @@ module kd_rpt #(
     output wire [`KD_LINK_W-1:0] rd_lw_link,
     input  wire [  `KD_LW_W-1:0] rd_lw_data,
 
+    // AUX DYNAMIC WRITES
+    output wire                  ld_quiet,
+    input  wire                  ld_aux_wait,
+    input  wire                  ld_aux_valid,
+    input  wire [`KD_LINK_W-1:0] ld_aux_link,
+    input  wire [  `KD_LD_W-1:0] ld_aux_data,
+
     // TOKEN AND STATE WRITES
     output wire                  tk_accept_valid,
     output wire [`KD_LINK_W-1:0] tk_accept_link,
@@ -347,11 +354,13 @@ module kd_rpt #(
   // because the head waits for it.
   wire issue_reread = hd_refresh & ~reread_busy;
 
+  // Nothing that reads the dynamic word is issued while an aux write of that
+  // word waits (kd_ctx, AUX ISSUE).
   always @(*) begin
     issue_report = 1'b0;
     issue_repoll = 1'b0;
     issue_table  = 1'b0;
-    if (!issue_reread) begin
+    if (!issue_reread && !ld_aux_wait) begin
       if (tb_ready & tb_first) begin
         issue_table = 1'b1;
       end else begin
@@ -440,6 +449,10 @@ module kd_rpt #(
       .issue_qbytes   (in_data_reg[`KD_R_QBYTES]),
       .issue_rxtime   (in_data_reg[`KD_R_RXTIME]),
       .issue_measured (in_data_reg[`KD_R_RXTIME] - in_data_reg[`KD_R_TSTAMP]),
+      .dyn_wait       (ld_aux_wait),
+      .dyn_valid      (ld_aux_valid),
+      .dyn_link       (ld_aux_link),
+      .dyn_data       (ld_aux_data),
       .front_lc_valid (front_lc_valid),
       .front_lc_link  (front_lc_link),
       .lc_llid        (rd_lc_data[`KD_LC_LLID]),
@@ -507,6 +520,9 @@ module kd_rpt #(
   assign rd_lc_valid = front_lc_valid | back_lc_valid;
   assign rd_lc_link  = back_lc_valid ? back_lc_link : front_lc_link;
   assign rd_lc_old   = back_lc_valid & back_lc_old;
+
+  // High while every request past its dynamic read waits in the decision queue.
+  assign ld_quiet    = ~(|stage_valid) & ~(|out_stage_valid);
 
   // COMMIT POINT
   reg [`KD_CYCLE_W-1:0] cycle_reg;

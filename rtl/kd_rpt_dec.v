@@ -27,6 +27,15 @@ module kd_rpt_dec #(
     input wire [            31:0] issue_rxtime,
     input wire [            31:0] issue_measured,
 
+    // AUX DYNAMIC WRITES
+    input wire                  dyn_wait,
+    input wire                  dyn_valid,
+    input wire [`KD_LINK_W-1:0] dyn_link,
+    // The demand field above bit 40 is spare.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  `KD_LD_W-1:0] dyn_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // TABLE READS
     output wire                  front_lc_valid,
     output wire [`KD_LINK_W-1:0] front_lc_link,
@@ -274,8 +283,6 @@ module kd_rpt_dec #(
   wire [31:0] after_start = f3_rxtime_reg - rd_lw_data[`KD_LW_START];
   wire [31:0] before_end = rd_lw_data[`KD_LW_END] - f3_rxtime_reg;
   wire [DIFF_W-1:0] rtt_change = {1'b0, f3_measured_reg} - {{(DIFF_W - `KD_RTT_W) {1'b0}}, ld_rtt};
-  wire [  `KD_RTT_W-1:0] measured_sat = (|f3_measured_reg[31:`KD_RTT_W]) ?
-      {`KD_RTT_W{1'b1}} : f3_measured_reg[`KD_RTT_W-1:0];
 
   // A table request carries the stored demand and RTT it read here.
   assign table_demand    = rd_ld_data[`KD_LD_DEMAND];
@@ -284,16 +291,23 @@ module kd_rpt_dec #(
 
   // DECISION QUEUE
   localparam DQ_W = 1 + `KD_KIND_W + `KD_LINK_W + `KD_LLID_W + `KD_LLID_W + `KD_ONU_W +
-      `KD_SERIAL_W + 32 + 32 + `KD_RTT_W + `KD_RTT_W + `KD_Q_W + 1 + `KD_RTT_W + DIFF_W;
+      `KD_SERIAL_W + 32 + 32 + 32;
   localparam DQ_WIN_W = `KD_SERIAL_W + 32 + 32;  // window fields, written again by a re-read
+  localparam DQ_DYN_W = `KD_Q_W + 1 + `KD_RTT_W;  // dynamic word, written again by an aux write
 
   reg  [    DQ_W-1:0] dq_mem                                 [0:DQ_DEPTH-1];
   reg  [DQ_WIN_W-1:0] dq_win_mem                             [0:DQ_DEPTH-1];
+  reg  [DQ_DYN_W-1:0] dq_dyn_mem                             [0:DQ_DEPTH-1];
+  reg  [  DIFF_W-1:0] dq_change_mem                          [0:DQ_DEPTH-1];
+  reg  [DQ_DEPTH-1:0] dq_fix_reg;  // RTT change out of date
   reg  [DQ_PTR_W-1:0] dq_wr_ptr_reg;
   reg  [DQ_PTR_W-1:0] dq_rd_ptr_reg;
   reg  [DQ_CNT_W-1:0] dq_count_reg;
   wire                dq_push = f3_valid_reg & ~f3_table_reg;
   wire                dq_pop = decide;
+  wire [DQ_DEPTH-1:0] dq_patch;
+  wire                hd_fix;
+  wire [  DIFF_W-1:0] hd_fix_change;
 
   always @(posedge clk) begin
     if (dq_push) begin
@@ -307,13 +321,48 @@ module kd_rpt_dec #(
         f3_rp_serial_reg,
         f3_qbytes_reg,
         f3_rxtime_reg,
-        measured_sat,
-        f3_measured_reg[`KD_RTT_W-1:0],
-        rd_ld_data[`KD_LD_DEMAND],
-        rd_ld_data[`KD_LD_RTTVALID],
-        ld_rtt,
-        rtt_change
+        f3_measured_reg
       };
+    end
+  end
+
+  // An aux write of the dynamic word lands only while every request that read
+  // the word before it waits here, so those requests take the written word as
+  // if they had read it, and the head takes its RTT change again before it is
+  // decided.
+  integer e;
+
+  always @(posedge clk) begin
+    for (e = 0; e < DQ_DEPTH; e = e + 1) begin
+      if (dq_push && dq_wr_ptr_reg == e[DQ_PTR_W-1:0]) begin
+        dq_dyn_mem[e] <= {rd_ld_data[`KD_LD_DEMAND], rd_ld_data[`KD_LD_RTTVALID], ld_rtt};
+        dq_change_mem[e] <= rtt_change;
+      end else begin
+        if (dq_patch[e]) begin
+          dq_dyn_mem[e] <= {
+            dyn_data[`KD_LD_DEMAND], dyn_data[`KD_LD_RTTVALID], dyn_data[`KD_LD_RTT]
+          };
+        end
+        if (hd_fix && dq_rd_ptr_reg == e[DQ_PTR_W-1:0]) begin
+          dq_change_mem[e] <= hd_fix_change;
+        end
+      end
+    end
+  end
+
+  integer f;
+
+  always @(posedge clk) begin
+    for (f = 0; f < DQ_DEPTH; f = f + 1) begin
+      if (!rst_n) begin
+        dq_fix_reg[f] <= 1'b0;
+      end else if (dq_push && dq_wr_ptr_reg == f[DQ_PTR_W-1:0]) begin
+        dq_fix_reg[f] <= 1'b0;
+      end else if (dq_patch[f]) begin
+        dq_fix_reg[f] <= 1'b1;
+      end else if (hd_fix && dq_rd_ptr_reg == f[DQ_PTR_W-1:0]) begin
+        dq_fix_reg[f] <= 1'b0;
+      end
     end
   end
 
@@ -352,6 +401,8 @@ module kd_rpt_dec #(
       wire [DQ_PTR_W-1:0] offset = q[DQ_PTR_W-1:0] - dq_rd_ptr_reg;
       assign dq_occupied[q] = ({1'b0, offset} < dq_count_reg);
       assign dq_links[q*`KD_LINK_W+:`KD_LINK_W] = dq_mem[q][DQ_W-2-`KD_KIND_W-:`KD_LINK_W];
+      assign dq_patch[q] = dyn_valid & dq_occupied[q] &
+          (dq_links[q*`KD_LINK_W+:`KD_LINK_W] == dyn_link);
     end
   endgenerate
 
@@ -360,15 +411,24 @@ module kd_rpt_dec #(
   wire [  `KD_LLID_W-1:0] hd_llid;
   wire [`KD_SERIAL_W-1:0] hd_rp_serial;
   wire [`KD_SERIAL_W-1:0] hd_snap_serial;
-  wire [   `KD_RTT_W-1:0] hd_measured_low;
+  wire [            31:0] hd_measured_full;
   wire [            31:0] hd_after_start;
   wire [            31:0] hd_before_end;
   wire [      DIFF_W-1:0] hd_rtt_change;
 
   assign {hd_repoll, hd_kind, hd_link, hd_llid, hd_lc_llid, hd_onu, hd_rp_serial, hd_qbytes,
-          hd_rxtime, hd_measured, hd_measured_low, hd_ld_demand, hd_rtt_valid, hd_ld_rtt,
-          hd_rtt_change} = dq_mem[dq_rd_ptr_reg];
+          hd_rxtime, hd_measured_full} = dq_mem[dq_rd_ptr_reg];
   assign {hd_snap_serial, hd_after_start, hd_before_end} = dq_win_mem[dq_rd_ptr_reg];
+  assign {hd_ld_demand, hd_rtt_valid, hd_ld_rtt} = dq_dyn_mem[dq_rd_ptr_reg];
+  assign hd_rtt_change = dq_change_mem[dq_rd_ptr_reg];
+
+  wire [`KD_RTT_W-1:0] hd_measured_low = hd_measured_full[`KD_RTT_W-1:0];
+
+  assign hd_measured = (|hd_measured_full[31:`KD_RTT_W]) ? {`KD_RTT_W{1'b1}} : hd_measured_low;
+
+  // RTT CHANGE AFTER AN AUX WRITE
+  assign hd_fix = hd_valid & dq_fix_reg[dq_rd_ptr_reg];
+  assign hd_fix_change = {1'b0, hd_measured_full} - {{(DIFF_W - `KD_RTT_W) {1'b0}}, hd_ld_rtt};
 
   // CHECKS
   wire [`KD_ST_W-1:0] hd_state = st_vec[hd_link*`KD_ST_W+:`KD_ST_W];
@@ -441,7 +501,7 @@ module kd_rpt_dec #(
     end
   end
 
-  assign hd_ready      = hd_valid & ~hd_refresh & ~reread_busy;
+  assign hd_ready      = hd_valid & ~hd_refresh & ~reread_busy & ~dyn_wait & ~hd_fix;
   assign hd_grant      = (outcome == OUT_GRANT);
   assign hd_quarantine = (outcome == OUT_QUARANTINE);
 

@@ -27,6 +27,17 @@ module kd_rpt_chk #(
     input wire rd_ld_valid,
     input wire wr_ld_valid,
 
+    // DYNAMIC WORD WRITES
+    input wire [`KD_LINK_W-1:0] wr_ld_link,
+    input wire [  `KD_LD_W-1:0] wr_ld_data,
+    input wire                  ld_aux_wait,
+    input wire                  ld_aux_valid,
+    input wire [`KD_LINK_W-1:0] ld_aux_link,
+    input wire [  `KD_LD_W-1:0] ld_aux_data,
+    input wire                  rq_report,
+    input wire [`KD_LINK_W-1:0] rq_link,
+    input wire [ `KD_RTT_W-1:0] rq_rtt,
+
     input wire [           NSLOT-1:0] slot_valid,
     input wire [           NSLOT-1:0] slot_table,
     input wire [NSLOT*`KD_LINK_W-1:0] slot_link,
@@ -150,6 +161,58 @@ module kd_rpt_chk #(
 
   a_ld_read_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_ld_valid && wr_ld_valid));
+
+  // DYNAMIC WORD AGAINST AUX WRITES
+  // An aux write lands only while every request that read the word before it
+  // waits in the decision queue, and nothing is issued or decided while the
+  // write waits, so no request carries or writes back a word older than it.
+  a_dyn_wait_stops_intake :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_aux_wait |-> !issue && !dq_pop);
+
+  a_dyn_lands_outside_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_aux_valid |-> (slot_valid & ~{{4{1'b0}}, {DQ_DEPTH{1'b1}}, {3{1'b0}}}) == '0);
+
+  // Shadow of the RTT and its valid bit as the dynamic RAM holds them. A RAM
+  // word is undefined until its first write.
+  logic [`KD_RTT_W:0] dyn_shadow[NLINK];
+  logic [NLINK-1:0] dyn_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dyn_known <= '0;
+    end else if (ld_aux_valid) begin
+      dyn_known[ld_aux_link] <= 1'b1;
+      dyn_shadow[ld_aux_link] <= {ld_aux_data[`KD_LD_RTTVALID], ld_aux_data[`KD_LD_RTT]};
+    end else if (wr_ld_valid) begin
+      dyn_known[wr_ld_link] <= 1'b1;
+      dyn_shadow[wr_ld_link] <= {wr_ld_data[`KD_LD_RTTVALID], wr_ld_data[`KD_LD_RTT]};
+    end
+  end
+
+  logic [`KD_RTT_W:0] rq_shadow;
+  logic rq_known;
+
+  always_comb begin
+    rq_shadow = dyn_shadow[rq_link];
+    rq_known  = dyn_known[rq_link];
+  end
+
+  // A re-poll or table request carries the stored RTT, and a re-poll writes
+  // back the stored RTT and valid bit. Only a REPORT changes them.
+  a_repoll_keeps_rtt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_push && !rq_report && rq_known |-> rq_rtt == rq_shadow[`KD_RTT_W-1:0]);
+
+  a_repoll_keeps_rtt_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_ld_valid && !rq_report && rq_known |->
+      wr_ld_data[`KD_LD_RTTVALID] == rq_shadow[`KD_RTT_W] &&
+      wr_ld_data[`KD_LD_RTT] == rq_shadow[`KD_RTT_W-1:0]);
+
+  c_dyn_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ld_aux_valid && dq_count != 0 && $past(ld_aux_wait));
 
   // DECISION QUEUE
   a_dq_no_overflow :
@@ -401,6 +464,15 @@ bind kd_rpt kd_rpt_chk #(
     .back_read     (back_lc_valid),
     .rd_ld_valid   (rd_ld_valid),
     .wr_ld_valid   (wr_ld_valid),
+    .wr_ld_link    (wr_ld_link),
+    .wr_ld_data    (wr_ld_data),
+    .ld_aux_wait   (ld_aux_wait),
+    .ld_aux_valid  (ld_aux_valid),
+    .ld_aux_link   (ld_aux_link),
+    .ld_aux_data   (ld_aux_data),
+    .rq_report     (u_out.s4_fields_reg[u_out.P_REPORT]),
+    .rq_link       (u_out.s4_link),
+    .rq_rtt        (u_out.s4_rtt),
     .slot_valid    (slot_valid),
     .slot_table    ({
       u_out.s4_sync,

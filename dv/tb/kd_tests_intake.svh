@@ -1388,6 +1388,95 @@ class kd_test_queue_convert extends kd_test_intake;
   endtask
 endclass
 
+// START AGAINST THE RTT WRITE OF RANGING
+// Link 0 carries traffic on ONU 0. Each round adds one more link on its own
+// ONU and holds its REGISTER_ACK until CTRL.ENABLE has been written 0, so the
+// ranging unit can write the measured RTT only after the next rise. The rise
+// comes once a discovery window has fallen due, so the discovery request
+// holds the ranging unit's port while the STARTs set for every link reach the
+// intake. The link must read back the RTT it was ranged with, and its windows
+// are placed with it. Each round moves the rise by a few clocks.
+class kd_test_start_rtt_race extends kd_test_intake;
+  localparam int ROUNDS = 8;
+
+  function new(kd_env env);
+    super.new(env);
+    watchdog_cycles = 2_000_000;
+    sw.commit_polls = 100_000;
+  endfunction
+
+  // Takes the link's REGISTER_ACK from the MAC once its ONU has answered the ranging GATE.
+  task automatic take_ack(int link, output kd_upstream item);
+    item = null;
+    for (int waited = 0; item == null && waited < 400_000; waited += 2) begin
+      for (int i = 0; i < env.mac.reports.size(); i++)
+        if (env.mac.reports[i].record[`KD_R_TYPE] == `KD_RT_REG_ACK && env.mac.reports[i].record[`KD_R_LINK] == link) begin
+          item = env.mac.reports[i];
+          env.mac.reports.delete(i);
+          break;
+        end
+      if (item == null) env.clocks(2);
+    end
+    if (item == null) tb_error($sformatf("no REGISTER_ACK for link %0d", link));
+  endtask
+
+  task automatic body();
+    bit [31:0] words[4];
+    bit [31:0] status;
+    bit [31:0] dynamic;
+    bit [31:0] ranged;
+
+    set_timing(20, 200, 128, 64);
+    sw.set_param(`KD_GP_RX_TOL, 8);
+    sw.set_param(`KD_GP_GMAX, 100);
+    sw.set_param(`KD_GP_DISC_PERIOD, 800);
+    sw.set_param(`KD_GP_DISC_SPREAD, 10);
+    setup_links(1, 1, 20, 200, KD_SRC_ON_OFF);
+    enable();
+    commit_ok();
+    wait_active(1, 400_000);
+    env.clocks(5_000);
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      int link = round + 1;
+      int unsigned rtt = env.rng.range(30, 190);
+      kd_source source = new(rand_stream(test_seed, 1000 + link), KD_SRC_ON_OFF);
+      kd_onu onu = env.onu(link, rtt, onu_params);
+      kd_upstream ack;
+      int unsigned gates;
+
+      sw.write_onu(link, onu_params);
+      onu.add_link(link, 15'h100 + link, source);
+      sw.write_link(link, link_entry(link, link));
+      commit_ok();
+      take_ack(link, ack);
+      if (ack == null) return;
+
+      // the ACK passes s_rpt after the fall, so ranging holds the RTT until the rise
+      while (tdiff(env.tb.now, ack.arrival) < 0) env.clocks(1);
+      sw.write(`KD_A_CTRL, 0);
+      read_counter(`KD_C_RANGE_OK, ranged);
+      env.mac.raw.push_back(ack);
+      while (env.mac.raw.size() > 0) env.clocks(1);
+      env.clocks(5_000 + 7 * round);
+      read_counter(`KD_C_RANGE_OK, words[0]);
+      tb_info($sformatf("round %0d: link %0d RTT %0d, RANGE_OK %0d before the rise, %0d before the ACK", round, link,
+                        rtt, words[0], ranged));
+      sw.write(`KD_A_CTRL, 1);
+
+      gates = env.scoreboard.gates_per_link[link];
+      wait_next_gate(link, gates, "START after the rise");
+      gates = env.scoreboard.gates_per_link[link];
+      wait_next_gate(link, gates, "second GATE after the rise");
+      sw.read_link(link, 1, words, status, dynamic);
+      if (status[2:0] != `KD_ST_ACTIVE || status[31:16] != rtt[15:0] || !dynamic[31])
+        tb_error($sformatf("round %0d: link %0d reads LINK_STATUS 0x%08x, LINK_DYN 0x%08x, expected ACTIVE with RTT %0d",
+                           round, link, status, dynamic, rtt));
+    end
+    env.clocks(20_000);
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_intake(string name, kd_env env);
   case (name)
@@ -1402,6 +1491,7 @@ function automatic kd_test_base create_test_intake(string name, kd_env env);
     "report_edges": begin kd_test_report_edges t = new(env); return t; end
     "drift_edges":  begin kd_test_drift_edges t = new(env); return t; end
     "queue_convert": begin kd_test_queue_convert t = new(env); return t; end
+    "start_rtt_race": begin kd_test_start_rtt_race t = new(env); return t; end
     default:        return null;
   endcase
 endfunction
