@@ -1205,8 +1205,8 @@ The commit sequence is:
    the specification. A failure sets the error status and cause and changes
    nothing active.
 #. kd_cfg raises ``commit_req``. kd_rpt holds the next request that would
-   open a polling cycle, or reports an idle intake while no link is active,
-   and raises ``commit_hold``.
+   open a polling cycle, or reports an idle intake while no link is active
+   or ``CTRL.ENABLE`` is 0, and raises ``commit_hold``.
 #. With ``commit_hold`` high and ``old_inflight`` low, kd_cfg pulses
    ``commit_swap``. kd_ctx applies the commit's state changes in the same
    step (FREE and enabled goes to RANGING, not FREE and disabled goes to
@@ -1220,7 +1220,9 @@ The commit sequence is:
    and holds ``rederive_busy`` until the last one has left front stage 3.
    kd_cfg waits for ``rederive_busy`` to fall.
 #. kd_cfg pulses ``commit_release`` and kd_rpt checks the held request again
-   against the new state.
+   against the new state. After an idle hold kd_rpt sets ``cycle_due_reg`` if
+   any served bit is set, so the next granted request opens a cycle and the
+   ledger starts from the new ``B``.
 
 In weighted and tiered mode (of the new epoch) the table requests go ahead
 of every other source, and the held request waits for ``commit_release``.

@@ -441,3 +441,17 @@ and the interface specification.
        and recompute their RTT change.
      - ``start_rtt_race``, ``range_rtt_race``, ``a_repoll_keeps_rtt``,
        ``a_dyn_lands_outside_stages``
+   * - DR-55
+     - Weighted mode, two backlogged links of weight 1, B = 1000. Link 0
+       opens a cycle and is granted 500 while link 1's REPORT is held. A
+       commit raising B to 2000 lands with ``CTRL.ENABLE`` at 0, and after
+       the rise link 1's REPORT joins the old cycle and gets the 500 left in
+       the ledger. With B lowered to 500 the cycle's grants sum to 750 and
+       ``a_cycle_budget`` fires.
+     - medium
+     - After a commit lands on the idle intake, the next request that is
+       accepted and goes to allocation opens a new cycle if any served bit
+       is set, so the ledger starts from the new B. The specification's
+       Polling cycle states the rule.
+     - ``idle_commit_cycle``, ``commit_disabled_cycle``,
+       ``a_idle_landing_opens_cycle``

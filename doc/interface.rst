@@ -525,7 +525,9 @@ that is accepted and goes to allocation opens a new cycle if its link's
 served bit is set: the cycle number increments, every served bit clears and
 the link's bit is set. Otherwise it sets its link's served bit. The request
 released at a commit point always opens a new cycle, even when its re-check
-drains or drops it, so no polling cycle spans two epochs. Each request
+drains or drops it, so no polling cycle spans two epochs. After a commit
+that lands on an idle intake, the next request that is accepted and goes to
+allocation opens a new cycle if any link's served bit is set. Each request
 carries its cycle number, whether it opened the cycle, the epoch current when
 it was accepted, and the number of active links other than its own whose
 served bit is clear after its own update.

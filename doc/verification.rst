@@ -519,6 +519,12 @@ Intake
        clocks later, with discovery windows every 800 TQ
      - each link ACTIVE with its measured RTT in ``LINK_STATUS`` and its
        windows placed with it (DR-52)
+   * - ``idle_commit_cycle``
+     - two backlogged weighted links, one REPORT held after the other link
+       opened a cycle, then commits raising B from 1000 to 2000 and cutting
+       it to 500 that land with ``CTRL.ENABLE`` at 0
+     - the held REPORT opens a new cycle and is granted half of the new B
+       (DR-55)
 
 ``restart_latency`` prints the maximum and mean latency of the REPORTs taken
 during the release, of those up to the last one above 96 clocks, and of the

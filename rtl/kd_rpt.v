@@ -312,6 +312,7 @@ module kd_rpt #(
 
   reg [1:0] last_src_reg;
   reg commit_idle_reg;
+  reg cycle_due_reg;  // the next granted request opens a cycle
   reg repoll_waiting_reg;  // an active link not yet served has a re-poll pending
   reg [NLINK-1:0] served_reg;
 
@@ -530,6 +531,7 @@ module kd_rpt #(
   reg rechecked_reg;  // held request was released, do not hold it again
 
   wire hd_served = served_reg[hd_link];
+  wire hd_opens = hd_served | cycle_due_reg;
 
   // A REPORT that would open a new cycle waits until every active link still
   // unserved in this cycle has had its pending re-poll taken. After a restart
@@ -545,7 +547,7 @@ module kd_rpt #(
     end
   end
 
-  wire hold_now = hd_ready & hd_grant & hd_served & commit_req & ~commit_release & ~rechecked_reg;
+  wire hold_now = hd_ready & hd_grant & hd_opens & commit_req & ~commit_release & ~rechecked_reg;
   // A table request in stage 3 owns the push and the decision outputs.
   assign decide = hd_ready & ~held_reg & ~hold_now & ~table_push & (~hd_grant | out_credit) &
       (~hd_quarantine | ~evt_valid);
@@ -595,17 +597,29 @@ module kd_rpt #(
   // half, so the count is exact for the state the request was decided against.
   // A table request in stage 3 is counted as a request that opens no cycle.
   wire [`KD_LINK_W-1:0] push_link = table_push ? table_link : hd_link;
-  wire push_served = ~table_push & hd_served;
+  wire push_opens = ~table_push & hd_opens;
   wire [NLINK-1:0] hd_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << hd_link;
   wire [NLINK-1:0] push_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << push_link;
   wire [NLINK-1:0] unserved = active_vec & ~push_onehot &
-      (push_served ? {NLINK{1'b1}} : ~served_reg);
+      (push_opens ? {NLINK{1'b1}} : ~served_reg);
 
   // The released commit-point request opens the cycle even when the new state
   // drains it. Otherwise the requests behind it would join the old cycle and
   // one cycle would span two epochs.
-  wire point_closed = decide & rechecked_reg & hd_served & ~hd_grant;
-  wire opens_cycle = (granted & hd_served) | point_closed;
+  wire point_closed = decide & rechecked_reg & hd_opens & ~hd_grant;
+  wire opens_cycle = (granted & hd_opens) | point_closed;
+
+  // A commit that lands on the idle intake releases no request, so the next
+  // granted request opens the cycle in its place.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_due_reg <= 1'b0;
+    end else if (commit_idle_reg & release_now) begin
+      cycle_due_reg <= |served_reg;
+    end else if (granted | point_closed) begin
+      cycle_due_reg <= 1'b0;
+    end
+  end
 
   reg cycle_open_reg;
 
@@ -655,8 +669,8 @@ module kd_rpt #(
       .push_kind     (table_push ? `KD_KIND_REPORT : hd_kind),
       .push_serial   (push_serial),
       .push_epoch    (epoch),
-      .push_cycle    (push_served ? cycle_reg + 1'b1 : cycle_reg),
-      .push_newcyc   (push_served),
+      .push_cycle    (push_opens ? cycle_reg + 1'b1 : cycle_reg),
+      .push_newcyc   (push_opens),
       .push_demand   (push_demand),
       .push_qbytes   (hd_qbytes),
       .push_scale    (quanta_scale),

@@ -247,6 +247,24 @@ module kd_rpt_chk #(
       cycle
   ) + 1'b1);
 
+  // After a commit lands on the idle intake with a link served, the next
+  // granted request opens a cycle.
+  logic landed_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) landed_idle <= 1'b0;
+    else if ($fell(idle_hold) && served != '0) landed_idle <= 1'b1;
+    else if (granted || (rechecked && dq_pop)) landed_idle <= 1'b0;
+  end
+
+  a_idle_landing_opens_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) granted && landed_idle |=> cycle == $past(
+      cycle
+  ) + 1'b1);
+
+  c_idle_landing_opens_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) granted && landed_idle);
+
   // ONE REQUEST PER LINK
   // A commit re-derivation may pass a request of its link that stands behind
   // the held request, so a table request and one other request may share a

@@ -112,6 +112,7 @@ class kd_request;
   bit                uncertain;     // may have been left pending by the fall
   bit                served_prior[`KD_NLINK];  // served bits before the cycle it opened
   int                cycle_prior;
+  bit                due_prior;     // it opened the cycle due after an idle landing
 
   // RE-POLL RELEASE BY A RISE OF CTRL.ENABLE
   bit                in_release;    // grant held until the release's intake order is known
@@ -276,6 +277,7 @@ class kd_ref_model;
   // POLLING CYCLE AND LEDGER
   bit              served[`KD_NLINK];
   int              cycle;
+  bit              cycle_due;          // a commit landed on the idle intake with a link served
   int unsigned     ledger;
   int unsigned     cycle_sum[int];
   int unsigned     cycle_budget[int];  // B of the epoch of each cycle
@@ -414,6 +416,7 @@ class kd_ref_model;
   kd_table_state   release_saved;
   bit              release_served[`KD_NLINK];
   int              release_cycle;
+  bit              release_due;
   int unsigned     release_ledger;
   int unsigned     releases_replayed;
   int unsigned     releases_abandoned;
@@ -456,6 +459,7 @@ class kd_ref_model;
     enable = 0;
     epoch = 0;
     cycle = 0;
+    cycle_due = 0;
     ledger = 0;
     cycle_sum.delete();
     cycle_budget.delete();
@@ -773,6 +777,8 @@ class kd_ref_model;
       end
     if (cycle - commit_cycle > commit_cycles_max) commit_cycles_max = cycle - commit_cycle;
     hold_request = null;
+    // No request opened a cycle, so the commit landed on the idle intake.
+    if (first == commit_log.size()) foreach (served[i]) if (served[i]) cycle_due = 1;
     if (first == commit_log.size()) begin
       foreach (deferred[i]) begin
         string error = grant_seen(deferred[i], deferred[i].observed);
@@ -1145,9 +1151,11 @@ class kd_ref_model;
     kd_request request = new();
     int unserved = 0;
 
-    request.new_cycle = served[link];
+    request.new_cycle = served[link] || cycle_due;
     request.cycle_prior = cycle;
-    if (served[link]) begin
+    request.due_prior = cycle_due;
+    cycle_due = 0;
+    if (request.new_cycle) begin
       request.served_prior = served;
       cycle++;
       foreach (served[i]) served[i] = 0;
@@ -1932,6 +1940,7 @@ class kd_ref_model;
       release_saved = snapshot();
       release_served = served;
       release_cycle = cycle;
+      release_due = cycle_due;
       release_ledger = ledger;
       release_head = -1;
       release_unseen = 0;
@@ -2006,6 +2015,7 @@ class kd_ref_model;
     restore(release_saved);
     served = release_served;
     cycle = release_cycle;
+    cycle_due = release_due;
     ledger = release_ledger;
     floating.delete();
     foreach (release_log[i]) cycle_sum[release_log[i].cycle] -= release_log[i].grant;
@@ -2038,7 +2048,8 @@ class kd_ref_model;
                                  r.link, order[k].link));
       end
 
-      r.new_cycle = served[r.link];
+      r.new_cycle = served[r.link] || cycle_due;
+      cycle_due = 0;
       if (r.new_cycle) begin
         cycle++;
         foreach (served[k]) served[k] = 0;
@@ -2132,6 +2143,7 @@ class kd_ref_model;
       if (r.new_cycle && last_accepted == r) begin
         cycle = r.cycle_prior;
         served = r.served_prior;
+        cycle_due = r.due_prior;
         if (stat.openings > 0) stat.openings--;
         if (stat.repoll_openings > 0) stat.repoll_openings--;
       end else if (!r.new_cycle) begin

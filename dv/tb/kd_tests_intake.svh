@@ -1477,6 +1477,93 @@ class kd_test_start_rtt_race extends kd_test_intake;
   endtask
 endclass
 
+// COMMIT ON AN IDLE INTAKE
+// Two backlogged links of weight 1 share B = 1000 in weighted mode. Once one
+// link has opened a new cycle and been granted half of B, the other link's
+// REPORT is held back. The intake is disabled, a commit changes B and lands
+// on the idle intake, and the intake is enabled again. The held REPORT, sent
+// then, opens the next cycle, so its grant is half of the new B: 1000 after a
+// raise to 2000, 250 after a cut to 500.
+class kd_test_idle_commit_cycle extends kd_test_intake;
+  int unsigned budgets[2] = '{2000, 500};
+
+  function new(kd_env env);
+    super.new(env);
+    watchdog_cycles = 2_000_000;
+    sw.commit_polls = 100_000;
+  endfunction
+
+  // Returns the link of the next GATE whose request opened a cycle.
+  task automatic wait_opening(output int leader);
+    int unsigned gates[2] = '{env.scoreboard.gates_per_link[0], env.scoreboard.gates_per_link[1]};
+    leader = -1;
+    for (int waited = 0; leader < 0 && waited < 100_000; waited++) begin
+      env.clocks(1);
+      for (int l = 0; l < 2; l++)
+        if (env.scoreboard.gates_per_link[l] != gates[l]) begin
+          gates[l] = env.scoreboard.gates_per_link[l];
+          if (model.served[l] && !model.served[1-l]) leader = l;
+        end
+    end
+    if (leader < 0) tb_error("no cycle opened");
+  endtask
+
+  task automatic body();
+    int unsigned overhead = onu_params.laser_on + onu_params.sync + onu_params.report;
+    int unsigned budget = 1000;
+
+    set_timing(40, 200, 64, 32);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    sw.set_param(`KD_GP_GMAX, 250);
+    sw.set_param(`KD_GP_BUDGET, budget);
+    sw.set_param(`KD_GP_MIN_GRANT, 0);
+    sw.set_param(`KD_GP_MISS_TMO, 30_000);
+    setup_links(2, 1, 60, 180, KD_SRC_BACKLOG);
+    enable();
+    commit_ok();
+    wait_active(2, 400_000);
+    env.clocks(30_000);
+
+    foreach (budgets[round]) begin
+      kd_upstream held;
+      int leader;
+      int other;
+      int unsigned gates;
+      int unsigned grant;
+
+      // the other link's REPORT for this cycle is kept back
+      wait_opening(leader);
+      if (leader < 0) return;
+      other = 1 - leader;
+      env.mac.hold = 1;
+      held = take_report(other);
+      if (held == null) return;
+      grant = model.window_e[leader] - model.window_s[leader] - overhead;
+      if (grant != budget / 2)
+        tb_error($sformatf("round %0d: link %0d granted %0d in its new cycle, expected %0d", round, leader, grant,
+                           budget / 2));
+
+      // the commit lands while the intake is disabled
+      disable_intake();
+      budget = budgets[round];
+      sw.set_param(`KD_GP_BUDGET, budget);
+      commit_ok();
+      enable();
+
+      gates = env.scoreboard.gates_per_link[other];
+      env.mac.raw.push_back(held);
+      wait_next_gate(other, gates, "REPORT after the landing");
+      grant = model.window_e[other] - model.window_s[other] - overhead;
+      tb_info($sformatf("round %0d: B %0d, link %0d granted %0d", round, budget, other, grant));
+      if (grant != budget / 2)
+        tb_error($sformatf("round %0d: link %0d granted %0d after the landing, expected %0d", round, other, grant,
+                           budget / 2));
+      env.mac.hold = 0;
+      env.clocks(30_000);
+    end
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_intake(string name, kd_env env);
   case (name)
@@ -1492,6 +1579,7 @@ function automatic kd_test_base create_test_intake(string name, kd_env env);
     "drift_edges":  begin kd_test_drift_edges t = new(env); return t; end
     "queue_convert": begin kd_test_queue_convert t = new(env); return t; end
     "start_rtt_race": begin kd_test_start_rtt_race t = new(env); return t; end
+    "idle_commit_cycle": begin kd_test_idle_commit_cycle t = new(env); return t; end
     default:        return null;
   endcase
 endfunction
