@@ -1478,7 +1478,9 @@ class kd_test_start_rtt_race extends kd_test_intake;
 endclass
 
 // COMMIT ON AN IDLE INTAKE
-// Two backlogged links of weight 1 share B = 1000 in weighted mode. Once one
+// Two backlogged links of weight 1 share B = 1000 in weighted mode, entered
+// by a commit once both demands are in the level table, so no start-up grant
+// is trimmed by the ledger and no carry holds owed quanta. Once one
 // link has opened a new cycle and been granted half of B, the other link's
 // REPORT is held back. The intake is disabled, a commit changes B and lands
 // on the idle intake, and the intake is enabled again. The held REPORT, sent
@@ -1513,7 +1515,7 @@ class kd_test_idle_commit_cycle extends kd_test_intake;
     int unsigned budget = 1000;
 
     set_timing(40, 200, 64, 32);
-    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_LIMITED);
     sw.set_param(`KD_GP_GMAX, 250);
     sw.set_param(`KD_GP_BUDGET, budget);
     sw.set_param(`KD_GP_MIN_GRANT, 0);
@@ -1522,6 +1524,9 @@ class kd_test_idle_commit_cycle extends kd_test_intake;
     enable();
     commit_ok();
     wait_active(2, 400_000);
+    env.clocks(30_000);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    commit_ok();
     env.clocks(30_000);
 
     foreach (budgets[round]) begin
