@@ -425,6 +425,22 @@ and the interface specification.
        term as false for a discovery window, as the testbench model already
        had it. The term gains one gate and no pipeline stage.
      - kd_bmon bench (phase ``discovery``)
+   * - DR-52
+     - Link 1's REGISTER_ACK (m = 154) passes ``s_rpt`` just before a write
+       of ``CTRL.ENABLE = 0``, so ranging keeps the RTT until the rise. The
+       rise sets a START on every link while a discovery request holds the
+       ranging unit's port. The intake reads link 1's dynamic word for the
+       START, the ranging write follows a clock later, and the START is
+       granted and writes the old word back. LINK_STATUS then reads RTT 4714,
+       and the START window is placed with it.
+     - high
+     - kd_ctx tells kd_rpt when an auxiliary write of the dynamic word waits
+       and when it lands. kd_rpt issues and decides nothing while it waits,
+       the write lands only while every request past its read of the word
+       waits in the decision queue, and those entries take the written word
+       and recompute their RTT change.
+     - ``start_rtt_race``, ``range_rtt_race``, ``a_repoll_keeps_rtt``,
+       ``a_dyn_lands_outside_stages``
    * - DR-53
      - Links are ranged one after another while START re-polls keep the
        dynamic RAM busy. kd_ctx answers the RTT write of one link late, after
@@ -453,6 +469,20 @@ and the interface specification.
        with one more 32-bit register and no added stage.
      - ``range_stale_ack``, ``range_ack_edges``, kd_disc_range bench (cases
        ``stale_ack`` and ``ack_stamp_edges``)
+   * - DR-55
+     - Weighted mode, two backlogged links of weight 1, B = 1000. Link 0
+       opens a cycle and is granted 500 while link 1's REPORT is held. A
+       commit raising B to 2000 lands with ``CTRL.ENABLE`` at 0, and after
+       the rise link 1's REPORT joins the old cycle and gets the 500 left in
+       the ledger. With B lowered to 500 the cycle's grants sum to 750 and
+       ``a_cycle_budget`` fires.
+     - medium
+     - After a commit lands on the idle intake, the next request that is
+       accepted and goes to allocation opens a new cycle if any served bit
+       is set, so the ledger starts from the new B. The specification's
+       Polling cycle states the rule.
+     - ``idle_commit_cycle``, ``commit_disabled_cycle``,
+       ``a_idle_landing_opens_cycle``
    * - DR-57
      - A reset of one or two clocks comes while a per-link counter update
        enters a statistics bank and a ``STAT_CMD`` snapshot is in flight.

@@ -68,6 +68,13 @@ module kd_rpt #(
     output wire [`KD_LINK_W-1:0] rd_lw_link,
     input  wire [  `KD_LW_W-1:0] rd_lw_data,
 
+    // AUX DYNAMIC WRITES
+    output wire                  ld_quiet,
+    input  wire                  ld_aux_wait,
+    input  wire                  ld_aux_valid,
+    input  wire [`KD_LINK_W-1:0] ld_aux_link,
+    input  wire [  `KD_LD_W-1:0] ld_aux_data,
+
     // TOKEN AND STATE WRITES
     output wire                  tk_accept_valid,
     output wire [`KD_LINK_W-1:0] tk_accept_link,
@@ -305,6 +312,7 @@ module kd_rpt #(
 
   reg [1:0] last_src_reg;
   reg commit_idle_reg;
+  reg cycle_due_reg;  // the next granted request opens a cycle
   reg repoll_waiting_reg;  // an active link not yet served has a re-poll pending
   reg [NLINK-1:0] served_reg;
 
@@ -347,11 +355,13 @@ module kd_rpt #(
   // because the head waits for it.
   wire issue_reread = hd_refresh & ~reread_busy;
 
+  // Nothing that reads the dynamic word is issued while an aux write of that
+  // word waits (kd_ctx, AUX ISSUE).
   always @(*) begin
     issue_report = 1'b0;
     issue_repoll = 1'b0;
     issue_table  = 1'b0;
-    if (!issue_reread) begin
+    if (!issue_reread && !ld_aux_wait) begin
       if (tb_ready & tb_first) begin
         issue_table = 1'b1;
       end else begin
@@ -440,6 +450,10 @@ module kd_rpt #(
       .issue_qbytes   (in_data_reg[`KD_R_QBYTES]),
       .issue_rxtime   (in_data_reg[`KD_R_RXTIME]),
       .issue_measured (in_data_reg[`KD_R_RXTIME] - in_data_reg[`KD_R_TSTAMP]),
+      .dyn_wait       (ld_aux_wait),
+      .dyn_valid      (ld_aux_valid),
+      .dyn_link       (ld_aux_link),
+      .dyn_data       (ld_aux_data),
       .front_lc_valid (front_lc_valid),
       .front_lc_link  (front_lc_link),
       .lc_llid        (rd_lc_data[`KD_LC_LLID]),
@@ -508,12 +522,16 @@ module kd_rpt #(
   assign rd_lc_link  = back_lc_valid ? back_lc_link : front_lc_link;
   assign rd_lc_old   = back_lc_valid & back_lc_old;
 
+  // High while every request past its dynamic read waits in the decision queue.
+  assign ld_quiet    = ~(|stage_valid) & ~(|out_stage_valid);
+
   // COMMIT POINT
   reg [`KD_CYCLE_W-1:0] cycle_reg;
   reg held_reg;
   reg rechecked_reg;  // held request was released, do not hold it again
 
   wire hd_served = served_reg[hd_link];
+  wire hd_opens = hd_served | cycle_due_reg;
 
   // A REPORT that would open a new cycle waits until every active link still
   // unserved in this cycle has had its pending re-poll taken. After a restart
@@ -529,7 +547,7 @@ module kd_rpt #(
     end
   end
 
-  wire hold_now = hd_ready & hd_grant & hd_served & commit_req & ~commit_release & ~rechecked_reg;
+  wire hold_now = hd_ready & hd_grant & hd_opens & commit_req & ~commit_release & ~rechecked_reg;
   // A table request in stage 3 owns the push and the decision outputs.
   assign decide = hd_ready & ~held_reg & ~hold_now & ~table_push & (~hd_grant | out_credit) &
       (~hd_quarantine | ~evt_valid);
@@ -579,17 +597,29 @@ module kd_rpt #(
   // half, so the count is exact for the state the request was decided against.
   // A table request in stage 3 is counted as a request that opens no cycle.
   wire [`KD_LINK_W-1:0] push_link = table_push ? table_link : hd_link;
-  wire push_served = ~table_push & hd_served;
+  wire push_opens = ~table_push & hd_opens;
   wire [NLINK-1:0] hd_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << hd_link;
   wire [NLINK-1:0] push_onehot = {{(NLINK - 1) {1'b0}}, 1'b1} << push_link;
   wire [NLINK-1:0] unserved = active_vec & ~push_onehot &
-      (push_served ? {NLINK{1'b1}} : ~served_reg);
+      (push_opens ? {NLINK{1'b1}} : ~served_reg);
 
   // The released commit-point request opens the cycle even when the new state
   // drains it. Otherwise the requests behind it would join the old cycle and
   // one cycle would span two epochs.
-  wire point_closed = decide & rechecked_reg & hd_served & ~hd_grant;
-  wire opens_cycle = (granted & hd_served) | point_closed;
+  wire point_closed = decide & rechecked_reg & hd_opens & ~hd_grant;
+  wire opens_cycle = (granted & hd_opens) | point_closed;
+
+  // A commit that lands on the idle intake releases no request, so the next
+  // granted request opens the cycle in its place.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_due_reg <= 1'b0;
+    end else if (commit_idle_reg & release_now) begin
+      cycle_due_reg <= |served_reg;
+    end else if (granted | point_closed) begin
+      cycle_due_reg <= 1'b0;
+    end
+  end
 
   reg cycle_open_reg;
 
@@ -639,8 +669,8 @@ module kd_rpt #(
       .push_kind     (table_push ? `KD_KIND_REPORT : hd_kind),
       .push_serial   (push_serial),
       .push_epoch    (epoch),
-      .push_cycle    (push_served ? cycle_reg + 1'b1 : cycle_reg),
-      .push_newcyc   (push_served),
+      .push_cycle    (push_opens ? cycle_reg + 1'b1 : cycle_reg),
+      .push_newcyc   (push_opens),
       .push_demand   (push_demand),
       .push_qbytes   (hd_qbytes),
       .push_scale    (quanta_scale),
