@@ -49,6 +49,10 @@ module kd_alloc #(
   localparam RESERVE_W = `KD_Q_W + UNSERVED_W;
   localparam FL_RESERVE_W = 32;
 
+  // Carry update, with amounts of quanta saturated at 2^8
+  localparam CARRY_INT_W = `KD_CARRY_W - `KD_FRAC_W;
+  localparam OWED_W = CARRY_INT_W + 1;
+
   // GRANT TICKET, the request fields that reach the ledger and the grant record
   localparam TK_LINK = 0;
   localparam TK_ONU = TK_LINK + `KD_LINK_W;
@@ -397,51 +401,72 @@ module kd_alloc #(
   };
   wire share_valid;
   wire [`KD_Q_W-1:0] share_grant;
+  wire share_below;
+  wire [OWED_W-1:0] share_quanta;
+  wire [`KD_FRAC_W-1:0] share_remainder;
   wire [TK_W-1:0] share_ticket;
+  wire carry_valid;
+  wire [`KD_LINK_W-1:0] carry_link;
+  wire [`KD_CARRY_W-1:0] carry_data;
 
   kd_alloc_share #(
       .NLINK (NLINK),
       .PASS_W(TK_W)
   ) u_share (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .advance (advance),
-      .s_valid (take_share),
-      .s_link  (head_ticket[TK_LINK+:`KD_LINK_W]),
-      .s_weight(head[WT_WEIGHT+:`KD_WEIGHT_W]),
-      .s_level (level_head[`KD_FL_LEVEL]),
-      .s_base  (head[WT_BASE+:`KD_Q_W]),
-      .s_excess(head[WT_EXCESS+:`KD_Q_W]),
-      .s_pass  (share_ticket_in),
-      .m_valid (share_valid),
-      .m_grant (share_grant),
-      .m_pass  (share_ticket),
-      .busy    (share_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .advance       (advance),
+      .s_valid       (take_share),
+      .s_link        (head_ticket[TK_LINK+:`KD_LINK_W]),
+      .s_weight      (head[WT_WEIGHT+:`KD_WEIGHT_W]),
+      .s_level       (level_head[`KD_FL_LEVEL]),
+      .s_base        (head[WT_BASE+:`KD_Q_W]),
+      .s_excess      (head[WT_EXCESS+:`KD_Q_W]),
+      .s_pass        (share_ticket_in),
+      .m_valid       (share_valid),
+      .m_grant       (share_grant),
+      .m_below       (share_below),
+      .m_share       (share_quanta),
+      .m_remainder   (share_remainder),
+      .m_pass        (share_ticket),
+      .carry_wr_valid(carry_valid),
+      .carry_wr_link (carry_link),
+      .carry_wr_data (carry_data),
+      .busy          (share_busy)
   );
 
   // STAGE 6, RESERVE PLUS GRANT
-  reg                  s6_valid_reg;
-  reg  [     TK_W-1:0] s6_ticket_reg;
-  reg  [  `KD_Q_W-1:0] s6_grant_reg;
-  reg  [  RESERVE_W:0] s6_need_reg;  // reserve + grant
+  reg                   s6_valid_reg;
+  reg  [      TK_W-1:0] s6_ticket_reg;
+  reg  [   `KD_Q_W-1:0] s6_grant_reg;
+  reg  [   RESERVE_W:0] s6_need_reg;  // reserve + grant
+  reg                   s6_shared_reg;  // passed the share stages and writes its carry
+  reg                   s6_below_reg;
+  reg  [    OWED_W-1:0] s6_share_reg;
+  reg  [`KD_FRAC_W-1:0] s6_remainder_reg;
 
-  wire [     TK_W-1:0] s5_ticket = share_valid ? share_ticket : head_ticket;
-  wire [  `KD_Q_W-1:0] s5_grant = share_valid ? share_grant : head[WT_BASE+:`KD_Q_W];
-  wire [RESERVE_W-1:0] s5_reserve = s5_ticket[TK_RESERVE+:RESERVE_W];
+  wire [      TK_W-1:0] s5_ticket = share_valid ? share_ticket : head_ticket;
+  wire [   `KD_Q_W-1:0] s5_grant = share_valid ? share_grant : head[WT_BASE+:`KD_Q_W];
+  wire [ RESERVE_W-1:0] s5_reserve = s5_ticket[TK_RESERVE+:RESERVE_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s6_valid_reg <= 1'b0;
+      s6_valid_reg  <= 1'b0;
+      s6_shared_reg <= 1'b0;
     end else if (advance) begin
-      s6_valid_reg <= share_valid | take_direct;
+      s6_valid_reg  <= share_valid | take_direct;
+      s6_shared_reg <= share_valid;
     end
   end
 
   always @(posedge clk) begin
     if (advance & (share_valid | take_direct)) begin
       s6_ticket_reg <= s5_ticket;
-      s6_grant_reg  <= s5_grant;
-      s6_need_reg   <= {1'b0, s5_reserve} + {{(RESERVE_W + 1 - `KD_Q_W) {1'b0}}, s5_grant};
+      s6_grant_reg <= s5_grant;
+      s6_need_reg <= {1'b0, s5_reserve} + {{(RESERVE_W + 1 - `KD_Q_W) {1'b0}}, s5_grant};
+      s6_below_reg <= share_below;
+      s6_share_reg <= share_quanta;
+      s6_remainder_reg <= share_remainder;
     end
   end
 
@@ -470,6 +495,12 @@ module kd_alloc #(
       {1'b0, s6_reserve};
   wire fits = ~after_need[RESERVE_W+1];
   wire reserve_fits = ~after_reserve[RESERVE_W];
+
+  // A grant that does not fit but keeps its reserve loses need - left_now,
+  // which is ~after_need + 1. The increment waits for the carry stage.
+  wire [RESERVE_W+1:0] cut_less_one = ~after_need;
+  wire [CARRY_INT_W-1:0] cut_less_one_saturated = (|cut_less_one[RESERVE_W+1:CARRY_INT_W]) ?
+      {CARRY_INT_W{1'b1}} : cut_less_one[CARRY_INT_W-1:0];
 
   reg [`KD_Q_W-1:0] grant;
   reg [`KD_Q_W-1:0] left_next;
@@ -525,6 +556,57 @@ module kd_alloc #(
       left_reg <= refill_over ? ledger_budget_reg : refilled[`KD_Q_W-1:0];
     end
   end
+
+  // CARRY UPDATE
+  // The new carry is the share's fraction plus the quanta of the share that
+  // the ledger took, so the link is paid them in its next shares.
+  reg carry_valid_reg;
+  reg [`KD_LINK_W-1:0] carry_link_reg;
+  reg carry_below_reg;
+  reg [OWED_W-1:0] carry_share_reg;  // saturated at 2^8
+  reg [`KD_FRAC_W-1:0] carry_remainder_reg;
+  reg carry_cut_reg;  // the ledger cut the grant
+  reg carry_partial_reg;  // and kept the reserve whole
+  reg [CARRY_INT_W-1:0] carry_cut_less_one_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      carry_valid_reg <= 1'b0;
+    end else begin
+      carry_valid_reg <= ledger_step & s6_shared_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ledger_step & s6_shared_reg) begin
+      carry_link_reg         <= s6_ticket_reg[TK_LINK+:`KD_LINK_W];
+      carry_below_reg        <= s6_below_reg;
+      carry_share_reg        <= s6_share_reg;
+      carry_remainder_reg    <= s6_remainder_reg;
+      carry_cut_reg          <= ~fits;
+      carry_partial_reg      <= reserve_fits;
+      carry_cut_less_one_reg <= cut_less_one_saturated;
+    end
+  end
+
+  wire [OWED_W-1:0] cut_amount = {1'b0, carry_cut_less_one_reg} + {{(OWED_W - 1) {1'b0}}, 1'b1};
+  wire share_whole_cut = ~carry_partial_reg | (carry_share_reg < cut_amount);
+  reg [OWED_W-1:0] owed;
+
+  always @(*) begin
+    if (!carry_cut_reg) begin
+      owed = {OWED_W{1'b0}};
+    end else if (share_whole_cut) begin
+      owed = carry_share_reg;
+    end else begin
+      owed = cut_amount;
+    end
+  end
+
+  assign carry_valid = carry_valid_reg;
+  assign carry_link = carry_link_reg;
+  assign carry_data  = !carry_below_reg ? {`KD_CARRY_W{1'b0}} :
+      owed[CARRY_INT_W] ? {`KD_CARRY_W{1'b1}} : {owed[CARRY_INT_W-1:0], carry_remainder_reg};
 
   // OUTPUT
   reg                 out_valid_reg;

@@ -185,6 +185,7 @@
 `define KD_FRAC_W         16
 `define KD_LEVEL_W        40      // 24 integer and 16 fraction bits
 `define KD_LEVEL_INF      40'hff_ffff_ffff  // every excess demand fits
+`define KD_CARRY_W        24      // share carry, 8 integer and 16 fraction bits
 `define KD_SUM_W          32      // sums of demands and bases over every link
 `define KD_WSUM_W         16      // sum of weights over every link
 

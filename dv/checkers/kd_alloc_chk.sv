@@ -29,7 +29,10 @@ module kd_alloc_chk (
 
     input wire ledger_step,
     input wire ledger_cut,
-    input wire credit_taken
+    input wire credit_taken,
+
+    input wire                   carry_valid,
+    input wire [`KD_CARRY_W-1:0] carry_data
 );
 
   // HANDSHAKES
@@ -249,6 +252,13 @@ module kd_alloc_chk (
   a_cycle_budget :
   assert property (@(posedge clk) disable iff (!rst_n) granted |-> net_after <= budget);
 
+  // CARRY UPDATE
+  // A carry holds whole quanta only when the ledger took them from the share
+  // in the clock before.
+  a_carry_owed_after_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      carry_valid && carry_data[`KD_CARRY_W-1:`KD_FRAC_W] != 0 |-> $past(ledger_cut));
+
   // COVER
   c_ledger_binds :
   cover property (@(posedge clk) disable iff (!rst_n) ledger_cut);
@@ -285,5 +295,7 @@ bind kd_alloc kd_alloc_chk u_chk (
     .cx_data         (cx_data),
     .ledger_step     (ledger_step),
     .ledger_cut      (ledger_step & ~fits),
-    .credit_taken    (cx_current)
+    .credit_taken    (cx_current),
+    .carry_valid     (carry_valid),
+    .carry_data      (carry_data)
 );
