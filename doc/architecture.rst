@@ -237,15 +237,21 @@ the same ONU. Its pipeline has three parts:
   and tiered) or at once (limited).
 * A request with a level passes four share stages (kd_alloc_share). The
   8 x 40 product ``w * L`` is formed as three 8 x 16 pieces, added with the
-  carry in two steps, and compared with ``D``. The link's 16-bit carry is
-  read on entry and written three stages later, which is safe because a
-  link has at most one granting request in flight. A limited request skips
+  carry in two steps, and compared with ``D``. A limited request skips
   these stages while they are empty, so the limited path keeps its length.
   The ledger stage follows, with ``FL_RESERVE`` as the reserve in tiered
   mode.
+* In the clock after the ledger, the link's new 24-bit carry is formed from
+  the share's fraction and the quanta of the share that the ledger took, and
+  written back. The ledger stage passes on the cut less one, which is the
+  complement of its own difference, so it needs no second subtractor. Both
+  amounts are saturated at 256 TQ, where the carry is full. The carry is
+  read on entry to the share stages and written at least six clocks later,
+  which is safe because a link's next granting request is accepted only
+  after its window is placed.
 
 Every stage after the wait queue moves with the output handshake, and the
-front stages move while the two queues have room. The carry store (256 x 16
+front stages move while the two queues have room. The carry store (256 x 24
 bits) is in flops with a per-link written bit, so a carry reads as zero
 until its link's first share. A START or RETIRE has a demand of zero, so its
 share equals ``D`` and it clears the carry. This is how a link that is added
@@ -1093,9 +1099,9 @@ a few clocks.
      - kd_tl
    * - share carries
      - kd_alloc
-     - 256 x 16 flops
+     - 256 x 24 flops
      - register array
-     - kd_alloc, on every share
+     - kd_alloc, after the ledger for every share
    * - operation, wait and level queues
      - kd_alloc
      - 4 x 91, 8 x 274 and 8 x 72 flops

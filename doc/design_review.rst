@@ -425,3 +425,14 @@ and the interface specification.
        term as false for a discovery window, as the testbench model already
        had it. The term gains one gate and no pipeline stage.
      - kd_bmon bench (phase ``discovery``)
+   * - DR-56
+     - Three backlogged links of weight 7 and ``B`` 100. The carries lift a
+       cycle's shares above ``X``, the ledger trims the last grants, and a
+       cut request kept the carry computed before the cut. The trimmed
+       quanta were lost and fell on the link served last, which got 2111 TQ
+       over 64 cycles against 2133.3 (1.05% short).
+     - medium
+     - The carry gains 8 integer bits and keeps the quanta of the share that
+       the ledger took, so the link is paid them in its next shares.
+       kd_alloc writes the carry in the clock after the ledger.
+     - ``fair_trim_equal``, ``fair_trim_weighted``, ``fair_trim_tiered``

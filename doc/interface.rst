@@ -566,14 +566,16 @@ the largest such number for which ``sum_j w_j * min(D_j / w_j, L) <= X``,
 that is ``sum_j min(D_j * 2^16, w_j * L) <= X * 2^16`` with ``L`` taken as
 its integer code and the products exact. If every excess demand fits, ``L`` is
 unbounded, coded as ``KD_LEVEL_INF`` (all ones), and each share equals its
-demand. Link i keeps a carry ``c_i`` of 16 fraction bits, zero after reset and
-at link add. Its share is ``share_i = min(D_i, floor((w_i * L + c_i) /
-2^16))``, and its new carry is the low 16 bits of ``w_i * L + c_i`` when the
-share is below ``D_i``, and zero otherwise. A request whose grant the ledger
-cuts keeps the carry computed before the cut. A link's first granting request
-after it is added is its START, whose demand is zero, so its share equals
-``D_i = 0`` and its carry becomes zero. In limited mode the carry is
-left alone.
+demand. Link i keeps a carry ``c_i`` of 24 bits (8 integer and 16 fraction
+bits), zero after reset and at link add. Its share is ``share_i = min(D_i,
+floor((w_i * L + c_i) / 2^16))``. Let ``g_i = max(grant_i - base_i, 0)`` be
+the part of the share left after the ledger, with ``grant_i`` the grant after
+the ledger cap. The new carry is ``min(w_i * L + c_i - g_i * 2^16, 2^24 -
+1)`` when the share is below ``D_i``, and zero otherwise. A quantum that the
+ledger trims from a share is thus owed to the link and paid in its next
+shares. A link's first granting request after it is added is its START, whose
+demand is zero, so its share equals ``D_i = 0`` and its carry becomes zero.
+In limited mode the carry is left alone.
 
 Level table. The level is computed over a table with one entry per link. An
 entry is live or zero. A live entry holds the link's base amount, weight and
@@ -638,9 +640,10 @@ report grant.
 The commit checks keep the ledger from binding in steady state. In limited
 mode the sum of ``max(GMAX, MIN_GRANT)`` over enabled links is at most ``B``,
 and in the other modes the level is computed over ``B`` less every base. In
-weighted and tiered modes the carries can still lift the shares of one cycle
-above ``X`` by less than 1 TQ per link, so the ledger may trim the last grants
-of a cycle by that much. The reserve keeps every base whole.
+weighted and tiered modes the carries and the quanta owed to links can still
+lift the shares of one cycle above ``X``, so the ledger may trim the last
+grants of a cycle. The trimmed quanta stay owed to their links in the carries.
+The reserve keeps every base whole.
 
 Bundling. A grant is a bundle candidate when the previous grant that left
 allocation went to the same ONU.
