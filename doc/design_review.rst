@@ -483,6 +483,17 @@ and the interface specification.
        Polling cycle states the rule.
      - ``idle_commit_cycle``, ``commit_disabled_cycle``,
        ``a_idle_landing_opens_cycle``
+   * - DR-56
+     - Three backlogged links of weight 7 and ``B`` 100. The carries lift a
+       cycle's shares above ``X``, the ledger trims the last grants, and a
+       cut request kept the carry computed before the cut. The trimmed
+       quanta were lost and fell on the link served last, which got 2111 TQ
+       over 64 cycles against 2133.3 (1.05% short).
+     - medium
+     - The carry gains 8 integer bits and keeps the quanta of the share that
+       the ledger took, so the link is paid them in its next shares.
+       kd_alloc writes the carry in the clock after the ledger.
+     - ``fair_trim_equal``, ``fair_trim_weighted``, ``fair_trim_tiered``
    * - DR-57
      - A reset of one or two clocks comes while a per-link counter update
        enters a statistics bank and a ``STAT_CMD`` snapshot is in flight.
