@@ -112,6 +112,7 @@ class kd_request;
   bit                uncertain;     // may have been left pending by the fall
   bit                served_prior[`KD_NLINK];  // served bits before the cycle it opened
   int                cycle_prior;
+  bit                idle_prior;    // taken the open due after a landing on an idle intake
 
   // RE-POLL RELEASE BY A RISE OF CTRL.ENABLE
   bit                in_release;    // grant held until the release's intake order is known
@@ -247,6 +248,7 @@ class kd_ref_model;
   bit [31:0]       window_e[`KD_NLINK];
   longint unsigned carry[`KD_NLINK];       // lowest carry the link may hold
   longint unsigned carry_high[`KD_NLINK];  // highest, equal to carry once exact
+  longint unsigned carry_max = (64'd1 << 24) - 1;  // 8 integer and 16 fraction bits
   kd_request       inflight[`KD_NLINK];
   int              last_request_cycle[`KD_NLINK];
 
@@ -276,6 +278,7 @@ class kd_ref_model;
   // POLLING CYCLE AND LEDGER
   bit              served[`KD_NLINK];
   int              cycle;
+  bit              idle_landed;        // the next granting request opens a cycle if any link is served
   int unsigned     ledger;
   int unsigned     cycle_sum[int];
   int unsigned     cycle_budget[int];  // B of the epoch of each cycle
@@ -414,6 +417,7 @@ class kd_ref_model;
   kd_table_state   release_saved;
   bit              release_served[`KD_NLINK];
   int              release_cycle;
+  bit              release_idle_landed;
   int unsigned     release_ledger;
   int unsigned     releases_replayed;
   int unsigned     releases_abandoned;
@@ -456,6 +460,7 @@ class kd_ref_model;
     enable = 0;
     epoch = 0;
     cycle = 0;
+    idle_landed = 0;
     ledger = 0;
     cycle_sum.delete();
     cycle_budget.delete();
@@ -774,6 +779,14 @@ class kd_ref_model;
     if (cycle - commit_cycle > commit_cycles_max) commit_cycles_max = cycle - commit_cycle;
     hold_request = null;
     if (first == commit_log.size()) begin
+      // No request was held, so the commit landed on an idle intake and the
+      // next granting request opens a cycle if any link is served. Requests
+      // logged before software saw the landing are taken as earlier than it,
+      // as their epoch is.
+      if (commit_log.size() > 0)
+        tb_info($sformatf("%0d requests taken between the commit and its idle landing count as before it",
+                          commit_log.size()));
+      idle_landed = 1;
       foreach (deferred[i]) begin
         string error = grant_seen(deferred[i], deferred[i].observed);
         if (error != "") tb_error(error);
@@ -1145,9 +1158,11 @@ class kd_ref_model;
     kd_request request = new();
     int unserved = 0;
 
-    request.new_cycle = served[link];
+    request.new_cycle = opens_cycle(link);
     request.cycle_prior = cycle;
-    if (served[link]) begin
+    request.idle_prior = idle_landed;
+    idle_landed = 0;
+    if (request.new_cycle) begin
       request.served_prior = served;
       cycle++;
       foreach (served[i]) served[i] = 0;
@@ -1189,6 +1204,14 @@ class kd_ref_model;
     last_request_cycle[link] = cycle;
     cycle_sum[cycle] += request.grant;
     return request;
+  endfunction
+
+  // A granting request opens a cycle when its own link is served, and the
+  // first one after a landing on an idle intake also when any other is.
+  function bit opens_cycle(int link);
+    if (served[link]) return 1;
+    if (idle_landed) foreach (served[i]) if (served[i]) return 1;
+    return 0;
   endfunction
 
   // A link whose REPORT the MAC holds back cannot be polled, so it is not
@@ -1396,20 +1419,28 @@ class kd_ref_model;
   endfunction
 
   function longint unsigned share_of(longint unsigned level, longint unsigned weight, longint unsigned excess,
-                                     longint unsigned carry_in, output longint unsigned carry_out);
+                                     longint unsigned carry_in);
     longint unsigned product;
-    carry_out = 0;
     if (level == 64'(`KD_LEVEL_INF)) return excess;
     product = weight * level + carry_in;
-    if ((product >> 16) >= excess) return excess;
-    carry_out = product & 16'hffff;
-    return product >> 16;
+    return umin(product >> 16, excess);
+  endfunction
+
+  // The carry keeps what the share left behind after the ledger, so a
+  // quantum the ledger trims stays owed to the link.
+  function longint unsigned carry_of(longint unsigned level, longint unsigned weight, longint unsigned excess,
+                                     longint unsigned carry_in, longint unsigned base, longint unsigned grant);
+    longint unsigned product;
+    longint unsigned given = (grant > base) ? grant - base : 0;
+    if (level == 64'(`KD_LEVEL_INF)) return 0;
+    product = weight * level + carry_in;
+    if ((product >> 16) >= excess) return 0;
+    return umin(product - (given << 16), carry_max);
   endfunction
 
   // Writes the request's own entry, then finds its grant under every table
   // order that the intake may have used.
   function void allocate(kd_request r, int unsigned used, bit new_cycle);
-    longint unsigned carry_out;
     kd_table_write change;
     bit served_now[`KD_NLINK] = served;
     if (replaying) served_now = r.served_at;
@@ -1443,17 +1474,18 @@ class kd_ref_model;
       r.ideal = r.wanted;
       r.floor_grant = umin(r.wanted, r.caps[0]);
     end else begin
-      longint unsigned unused;
-      r.floor_grant = umin(r.base + share_of(r.levels[0], r.weight, r.excess, 0, unused), r.caps[0]);
-      r.wanted = r.base + share_of(r.levels[0], r.weight, r.excess, r.carry_low, carry_out);
-      carry[r.link] = carry_out;
-      carry_high[r.link] = carry_out;
-      if (r.carry_low != r.carry_high) begin
-        carry[r.link] = 0;
-        carry_high[r.link] = 16'hffff;
-      end
+      r.floor_grant = umin(r.base + share_of(r.levels[0], r.weight, r.excess, 0), r.caps[0]);
+      r.wanted = r.base + share_of(r.levels[0], r.weight, r.excess, r.carry_low);
     end
     r.grant = umin(r.wanted, r.caps[0]);
+    if (r.mode != `KD_MODE_LIMITED) begin
+      carry[r.link] = carry_of(r.levels[0], r.weight, r.excess, r.carry_low, r.base, r.grant);
+      carry_high[r.link] = carry[r.link];
+      if (r.carry_low != r.carry_high) begin
+        carry[r.link] = 0;
+        carry_high[r.link] = carry_max;
+      end
+    end
     r.ledger_bound = r.wanted > r.caps[0];
     if (r.ledger_bound) begin
       ledger_binds++;
@@ -1493,7 +1525,7 @@ class kd_ref_model;
           match = 1;
           if (k == 0) later_only = 0;
           low = 0;
-          high = (g == r.base + r.excess) ? umax(high, 0) : 16'hffff;
+          high = (g == r.base + r.excess) ? umax(high, 0) : carry_max;
         end
       end else if (r.levels[k] == 64'(`KD_LEVEL_INF)) begin
         if (umin(r.base + r.excess, cap) == g) begin
@@ -1504,6 +1536,7 @@ class kd_ref_model;
       end else begin
         longint unsigned product_low = r.weight * r.levels[k] + r.carry_low;
         longint unsigned product_high = r.weight * r.levels[k] + r.carry_high;
+        longint unsigned given = (g > r.base) ? g - r.base : 0;
         for (longint unsigned q = product_low >> 16; q <= product_high >> 16; q++) begin
           longint unsigned from = umax(product_low, q << 16);
           longint unsigned to = umin(product_high, (q << 16) + 16'hffff);
@@ -1512,8 +1545,8 @@ class kd_ref_model;
           match = 1;
           if (k == 0) later_only = 0;
           if (q < r.excess) begin
-            low = umin(low, from & 16'hffff);
-            high = umax(high, to & 16'hffff);
+            low = umin(low, umin(from - (given << 16), carry_max));
+            high = umax(high, umin(to - (given << 16), carry_max));
           end else begin
             low = 0;
           end
@@ -1932,6 +1965,7 @@ class kd_ref_model;
       release_saved = snapshot();
       release_served = served;
       release_cycle = cycle;
+      release_idle_landed = idle_landed;
       release_ledger = ledger;
       release_head = -1;
       release_unseen = 0;
@@ -2006,6 +2040,7 @@ class kd_ref_model;
     restore(release_saved);
     served = release_served;
     cycle = release_cycle;
+    idle_landed = release_idle_landed;
     ledger = release_ledger;
     floating.delete();
     foreach (release_log[i]) cycle_sum[release_log[i].cycle] -= release_log[i].grant;
@@ -2038,7 +2073,8 @@ class kd_ref_model;
                                  r.link, order[k].link));
       end
 
-      r.new_cycle = served[r.link];
+      r.new_cycle = opens_cycle(r.link);
+      idle_landed = 0;
       if (r.new_cycle) begin
         cycle++;
         foreach (served[k]) served[k] = 0;
@@ -2138,7 +2174,10 @@ class kd_ref_model;
         served[link] = 0;
       end
     end
-    if (last_accepted == r) last_accepted = null;
+    if (last_accepted == r) begin
+      if (r.idle_prior) idle_landed = 1;
+      last_accepted = null;
+    end
     if (r.kind == `KD_KIND_RETIRE) begin
       awaiting[link] = 1;
       retire_pending[link] = serial[link];
