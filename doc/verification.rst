@@ -329,6 +329,17 @@ Allocation
      - 32 links with weights 1 to 64, on-off sources, time scale 128
      - each share over 64 cycles against the weighted max-min allocation,
        see Fairness
+   * - ``fair_trim_equal``
+     - three backlogged links of weight 7, ``B`` 100
+     - each share over 64 cycles within 1% of 2133.3 TQ
+   * - ``fair_trim_weighted``
+     - 16 backlogged links of weights 40 to 255 on four ONUs, ``B`` 1200
+     - each share over 64 cycles within 1% of the exact weighted max-min
+       allocation, with no ledger cap in it
+   * - ``fair_trim_tiered``
+     - ``fair_trim_weighted`` in tiered mode with F 0 to 29, A 0 to 39, a
+       peak on every third link and ``MIN_GRANT`` 5
+     - the check of ``fair_trim_weighted``
    * - ``latency_modes_limited``, ``latency_modes_weighted``,
        ``latency_modes_tiered``
      - 256 active links in bundled pairs, one REPORT every 32 clocks, START
@@ -433,6 +444,12 @@ Timeline and corner cases
      - a commit with ``CTRL.ENABLE`` at 0 and REPORTs held at the MAC
      - it lands without traffic, the register file is free after it, traffic
        resumes on the new value
+   * - ``commit_disabled_cycle``
+     - two backlogged links of weight 1, link 1's REPORT held while link 0
+       opens a cycle, then ``B`` moved from 1000 to 2000, and later to 500,
+       by a commit with ``CTRL.ENABLE`` at 0
+     - link 1's REPORT opens a cycle (``CYCLE_COUNT``) and is granted half
+       the new budget, 1000 and 250, with the cycle within its budget
    * - ``start_over_cancel``
      - a pending CANCEL when ``CTRL.ENABLE`` rises or ``ONU_UNBLOCK`` is
        written

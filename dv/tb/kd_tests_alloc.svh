@@ -650,6 +650,268 @@ class kd_test_alloc_model_check extends kd_test_alloc;
   endtask
 endclass
 
+// COMMIT ON AN IDLE INTAKE
+// Links 0 and 1, weight 1 on ONUs 0 and 1, both backlogged. Link 0's REPORT
+// opens a cycle in which link 1 still waits with its REPORT held at the MAC.
+// A commit of a new budget then lands while CTRL.ENABLE is 0, and link 1's
+// REPORT after the enable must open a cycle of the new epoch. The links run
+// in limited mode first, which leaves the carries at zero, so no ledger cut
+// at start-up leaves owed quanta that would lift the shares checked here.
+class kd_test_commit_disabled_cycle extends kd_test_alloc;
+  function new(kd_env env);
+    super.new(env);
+    watchdog_cycles = 2_000_000;
+  endfunction
+
+  task automatic body();
+    set_timing(100, 900, 128, 64);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_LIMITED);
+    sw.set_param(`KD_GP_BUDGET, 1000);
+    sw.set_param(`KD_GP_GMAX, 500);
+    sw.set_param(`KD_GP_MIN_GRANT, 0);
+    // held REPORTs must not see their windows retire
+    sw.set_param(`KD_GP_MISS_TMO, 10_000);
+    setup_links(2, 1, 200, 800, KD_SRC_BACKLOG);
+    enable();
+    commit_ok();
+    wait_active(2, 2_000_000);
+    env.clocks(20_000);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    commit_ok();
+    env.clocks(20_000);
+
+    idle_landing(2000);
+    sw.set_param(`KD_GP_BUDGET, 1000);
+    commit_ok();
+    env.clocks(20_000);
+    idle_landing(500);
+    env.clocks(20_000);
+    grant_summary("commit_disabled_cycle");
+  endtask
+
+  // Two backlogged links of weight 1 share the budget equally.
+  task automatic idle_landing(int unsigned budget);
+    int unsigned old_share = model.gp(`KD_GP_BUDGET) / 2;
+    int unsigned new_share = budget / 2;
+    bit [31:0] count_from;
+    bit [31:0] count_to;
+    kd_request opener;
+    kd_request waiter;
+    kd_request follower;
+
+    // both links served, so link 0's REPORT opens a cycle without link 1
+    env.mac.hold = 1;
+    wait_queued('{0, 1});
+    while (!model.served[0] || !model.served[1]) begin
+      next_grant(model.served[0] ? 1 : 0, opener);
+      wait_queued('{0, 1});
+    end
+    read_cycle_count(count_from);
+    next_grant(0, opener);
+    read_cycle_count(count_to);
+    if (count_to != count_from + 1) tb_error("link 0's REPORT opened no polling cycle");
+    if (opener.observed != old_share)
+      tb_error($sformatf("link 0 opening the cycle granted %0d, expected %0d", opener.observed, old_share));
+
+    sw.write(`KD_A_CTRL, 0);
+    sw.set_param(`KD_GP_BUDGET, budget);
+    commit_ok();
+    read_cycle_count(count_from);
+    enable();
+    env.clocks(200);
+    next_grant(1, waiter);
+    read_cycle_count(count_to);
+    tb_info($sformatf("B %0d to %0d on an idle intake: link 1 granted %0d, CYCLE_COUNT %0d to %0d",
+                      old_share * 2, budget, waiter.observed, count_from, count_to));
+    if (count_to != count_from + 1) tb_error("link 1's REPORT after the idle landing opened no polling cycle");
+    if (waiter.observed != new_share)
+      tb_error($sformatf("link 1 granted %0d after the idle landing, its share of the new budget is %0d",
+                         waiter.observed, new_share));
+
+    next_grant(0, follower);
+    if (follower.observed != new_share)
+      tb_error($sformatf("link 0 granted %0d behind link 1, expected %0d", follower.observed, new_share));
+    if (waiter.observed + follower.observed > budget)
+      tb_error($sformatf("the cycle after the landing grants %0d, above its budget %0d",
+                         waiter.observed + follower.observed, budget));
+    env.mac.hold = 0;
+  endtask
+
+  // Sends the link's held REPORT and returns its request once the GATE has left.
+  task automatic next_grant(int link, output kd_request request);
+    longint unsigned waited = 0;
+    release_report(link);
+    wait_busy(link);
+    request = model.inflight[link];
+    while (request != null && !request.seen && waited < 200_000) begin
+      env.clocks(10);
+      waited += 10;
+    end
+    if (request == null || !request.seen) tb_finish($sformatf("no GATE for link %0d's released REPORT", link));
+  endtask
+
+  task automatic read_cycle_count(output bit [31:0] value);
+    sw.read(`KD_A_CYCLE_COUNT, value);
+  endtask
+endclass
+
+// FAIRNESS UNDER LEDGER TRIMS
+// Every link is backlogged, so the carries lift the shares of some cycles
+// above X and the ledger trims the last grants. A link's share over 64
+// cycles is checked against its weighted max-min allocation, computed here
+// from the configuration as base + min(D, w * level) with the exact real
+// level of the static table, times 64. Unlike the fair tests, no ledger cap
+// enters the allocation. The links run in limited mode until every demand
+// is in the level table, which leaves the carries at zero, and a commit then
+// moves them to the test's mode, so no start-up cut leaves owed quanta.
+class kd_test_fair_trim extends kd_test_alloc;
+  int links;
+  int per_onu;
+  int unsigned budget;
+  int unsigned min_grant;
+  int cycles = 64;
+  int warm_up = 4;
+
+  function new(kd_env env, int mode, int links, int per_onu, int unsigned budget, int unsigned min_grant);
+    super.new(env);
+    this.mode = mode;
+    this.links = links;
+    this.per_onu = per_onu;
+    this.budget = budget;
+    this.min_grant = min_grant;
+    onu_params = '{guard: 4, report: 2, laser_on: 1, laser_off: 1, sync: 1};
+    watchdog_cycles = 2_000_000;
+  endfunction
+
+  virtual function kd_link_entry_t draw_entry(int link);
+    return sla_entry(link, link / per_onu, 7);
+  endfunction
+
+  task automatic body();
+    int misses = 0;
+    real worst = 0;
+    real allocation[];
+
+    set_timing(10, 100, 128, 64);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_LIMITED);
+    sw.set_param(`KD_GP_BUDGET, budget);
+    sw.set_param(`KD_GP_GMAX, budget / links);
+    sw.set_param(`KD_GP_MIN_GRANT, min_grant);
+    setup_links(links, per_onu, 13, 98, KD_SRC_BACKLOG);
+    for (int l = 0; l < links; l++) sw.write_link(l, draw_entry(l));
+    enable();
+    commit_ok();
+    wait_active(links, 2_000_000);
+    wait_cycles(2, 1_000_000);
+    sw.set_param(`KD_GP_MODE, mode);
+    commit_ok();
+
+    wait_cycles(warm_up, 1_000_000);
+    model.fair_from_cycle = model.cycle + 1;
+    model.fair_to_cycle = model.fair_from_cycle + cycles;
+    wait_cycles(cycles + 2, 2_000_000);
+
+    max_min(allocation);
+    for (int l = 0; l < links; l++) begin
+      real share = model.fair_granted[l];
+      real limit = (allocation[l] * 0.01 > 1.0) ? allocation[l] * 0.01 : 1.0;
+      real off = (share > allocation[l]) ? share - allocation[l] : allocation[l] - share;
+      if (off / allocation[l] > worst) worst = off / allocation[l];
+      if (off > limit) begin
+        misses++;
+        tb_error($sformatf("link %0d weight %0d: %0.0f TQ granted over %0d cycles, allocation %0.1f", l,
+                           model.link_active[l].weight, share, cycles, allocation[l]));
+      end
+    end
+    tb_info($sformatf("mode %0d, %0d links, B %0d: %0d requests in cycles %0d to %0d, worst share error %0.3f%%, %0d links outside 1%%",
+                      mode, links, budget, model.fair_requests, model.fair_from_cycle, model.fair_to_cycle - 1,
+                      100.0 * worst, misses));
+    grant_summary("fair_trim");
+    if (model.fair_requests != cycles * links)
+      tb_error($sformatf("%0d requests in %0d cycles of %0d backlogged links", model.fair_requests, cycles, links));
+  endtask
+
+  // Weighted max-min split of X over the excess demands, each link's base
+  // added and the sum taken over the cycles measured. A link whose demand
+  // fits under the level is fixed at its demand and the level is found again
+  // over the rest.
+  function void max_min(output real allocation[]);
+    real base[];
+    real excess[];
+    real share[];
+    bit fixed[];
+    real room = budget;
+    real weights = 0;
+    bit changed = 1;
+
+    allocation = new[links];
+    base = new[links];
+    excess = new[links];
+    share = new[links];
+    fixed = new[links];
+    for (int l = 0; l < links; l++) begin
+      kd_link_entry_t entry = model.link_active[l];
+      real demand = model.demand[l];
+      real peak = demand;
+      if (demand <= budget) tb_error($sformatf("link %0d demand %0.0f is not above B", l, demand));
+      base[l] = min_grant;
+      if (mode == `KD_MODE_TIERED) begin
+        real assured = (demand > entry.f) ? demand - entry.f : 0;
+        if (assured > entry.a) assured = entry.a;
+        if (entry.f + assured > base[l]) base[l] = entry.f + assured;
+        if (entry.p != 0 && entry.p < demand) peak = entry.p;
+      end
+      excess[l] = (peak > base[l]) ? peak - base[l] : 0;
+      room -= base[l];
+      weights += entry.weight;
+    end
+    if (room < 0) room = 0;
+
+    while (changed) begin
+      real level = (weights > 0) ? room / weights : 0;
+      changed = 0;
+      for (int l = 0; l < links; l++)
+        if (!fixed[l] && excess[l] <= model.link_active[l].weight * level) begin
+          fixed[l] = 1;
+          share[l] = excess[l];
+          room -= excess[l];
+          weights -= model.link_active[l].weight;
+          changed = 1;
+        end
+    end
+    for (int l = 0; l < links; l++) begin
+      if (!fixed[l]) share[l] = model.link_active[l].weight * room / weights;
+      allocation[l] = cycles * (base[l] + share[l]);
+    end
+  endfunction
+endclass
+
+// 16 links of weights 40 to 255, four on each ONU
+class kd_test_fair_trim_weighted extends kd_test_fair_trim;
+  function new(kd_env env);
+    super.new(env, `KD_MODE_WEIGHTED, 16, 4, 1200, 0);
+  endfunction
+
+  function kd_link_entry_t draw_entry(int link);
+    return sla_entry(link, link / per_onu, pick.range(40, 255));
+  endfunction
+endclass
+
+// The weighted links with F 0 to 29, A 0 to 39, a peak on every third link
+// and MIN_GRANT 5
+class kd_test_fair_trim_tiered extends kd_test_fair_trim;
+  function new(kd_env env);
+    super.new(env, `KD_MODE_TIERED, 16, 4, 1200, 5);
+  endfunction
+
+  function kd_link_entry_t draw_entry(int link);
+    int fixed = pick.range(0, 29);
+    int assured = pick.range(0, 39);
+    int peak = (link % 3 == 0) ? fixed + assured + pick.range(5, 40) : 0;
+    return sla_entry(link, link / per_onu, pick.range(40, 255), fixed, assured, peak);
+  endfunction
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_alloc(string name, kd_env env);
   case (name)
@@ -665,6 +927,10 @@ function automatic kd_test_base create_test_alloc(string name, kd_env env);
     "ledger_binds":           begin kd_test_ledger_binds t = new(env); return t; end
     "ledger_binds_tiered":    begin kd_test_ledger_binds_tiered t = new(env); return t; end
     "alloc_model_check":      begin kd_test_alloc_model_check t = new(env); return t; end
+    "commit_disabled_cycle":  begin kd_test_commit_disabled_cycle t = new(env); return t; end
+    "fair_trim_equal":        begin kd_test_fair_trim t = new(env, `KD_MODE_WEIGHTED, 3, 1, 100, 0); return t; end
+    "fair_trim_weighted":     begin kd_test_fair_trim_weighted t = new(env); return t; end
+    "fair_trim_tiered":       begin kd_test_fair_trim_tiered t = new(env); return t; end
     default: return create_test_perf(name, env);
   endcase
 endfunction
