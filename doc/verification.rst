@@ -1021,14 +1021,18 @@ gaps of the scale-64 run and half its on and off times. In tiered mode links
 1 to 31 get random F (0 to 7), A (0 to 15) and P, and ``MIN_GRANT`` is 2,
 because the weight-1 link's base is most of its allocation there.
 
-A link's share is the sum of its grants over the 64 polling cycles after
-three of warm-up. Its allocation is the sum over the same requests of
-``base + min(D, w * L)`` with ``L`` the exact real level of the table the
-request saw, capped by the ledger. The test fails a link whose share differs
-from its allocation by more than 1% or by more than 1 TQ where 1% is
-smaller, because grants are whole quanta. The weighted run also fails if the
-weight-1 link's allocation is under 100 TQ, or if rounding each of its shares
-down without the carry would still pass, so a missing carry cannot go
+The sources start in limited mode, and a commit two cycles later moves the
+links to the test's mode. The level table then holds every demand before the
+first share, so no ledger cut at start-up leaves owed quanta to be paid back
+inside the measured cycles. A link's share is the sum of its grants over the
+64 polling cycles after three of warm-up. Its allocation is the sum over the
+same requests of ``base + min(D, w * L)`` with ``L`` the exact real level of
+the table the request saw. The ledger cap does not enter it, because a
+quantum the ledger trims stays owed to the link. The test fails a link whose
+share differs from its allocation by more than 1% or by more than 1 TQ where
+1% is smaller, because grants are whole quanta. The weighted run also fails
+if the weight-1 link's allocation is under 100 TQ, or if rounding each of its
+shares down without the carry would still pass, so a missing carry cannot go
 unseen.
 
 Coverage

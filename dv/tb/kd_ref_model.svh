@@ -1394,7 +1394,6 @@ class kd_ref_model;
     r.caps.push_back((budget > used + reserve) ? budget - used - reserve : 0);
     if (r.caps.size() == 1) begin
       r.ideal = r.base + real_share(r, level, budget);
-      if (r.ideal > r.caps[0]) r.ideal = r.caps[0];
       r.reserve = reserve;
       r.reserve_assured = assured;
     end

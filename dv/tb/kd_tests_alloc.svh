@@ -161,6 +161,10 @@ endclass
 // and off times are scaled with the budget, and the frame gaps are kept, so
 // each source offers the same rate. MIN_GRANT stays 2 in the tiered run,
 // because most of the weight-1 link's allocation there is its base.
+// The sources start in limited mode, which leaves the carries alone, and a
+// commit then moves to the test's mode. Started in that mode, the first
+// REPORTs after the silent bring-up would be cut by the ledger, and the
+// quanta owed from those cuts would be paid back inside the measured cycles.
 class kd_test_fair extends kd_test_alloc;
   int links = 32;
   int cycles = 64;
@@ -180,7 +184,7 @@ class kd_test_fair extends kd_test_alloc;
     int light_weight = (mode == `KD_MODE_WEIGHTED) ? 16 : 64;
 
     set_timing(10, 100, 128, 64);
-    sw.set_param(`KD_GP_MODE, mode);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_LIMITED);
     sw.set_param(`KD_GP_BUDGET, 977);
     sw.set_param(`KD_GP_GMAX, 30);
     sw.set_param(`KD_GP_MIN_GRANT, (mode == `KD_MODE_TIERED) ? 2 : 0);
@@ -211,6 +215,9 @@ class kd_test_fair extends kd_test_alloc;
       source.off_mean = pick.range(500, 5000);
       source.mode = KD_SRC_ON_OFF;
     end
+    wait_cycles(2, 1_000_000);
+    sw.set_param(`KD_GP_MODE, mode);
+    commit_ok();
     wait_cycles(3, 1_000_000);
     model.fair_from_cycle = model.cycle + 1;
     model.fair_to_cycle = model.fair_from_cycle + cycles;
