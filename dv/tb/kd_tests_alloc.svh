@@ -768,9 +768,11 @@ endclass
 // cycles is checked against its weighted max-min allocation, computed here
 // from the configuration as base + min(D, w * level) with the exact real
 // level of the static table, times 64. Unlike the fair tests, no ledger cap
-// enters the allocation. The links run in limited mode until every demand
-// is in the level table, which leaves the carries at zero, and a commit then
-// moves them to the test's mode, so no start-up cut leaves owed quanta.
+// enters the allocation. The links are ranged while silent, which keeps the
+// bring-up cycles short, and run in limited mode until every backlogged
+// demand is in the level table. Limited mode leaves the carries at zero, and
+// a commit then moves the links to the test's mode, so no start-up cut
+// leaves owed quanta.
 class kd_test_fair_trim extends kd_test_alloc;
   int links;
   int per_onu;
@@ -804,11 +806,12 @@ class kd_test_fair_trim extends kd_test_alloc;
     sw.set_param(`KD_GP_BUDGET, budget);
     sw.set_param(`KD_GP_GMAX, budget / links);
     sw.set_param(`KD_GP_MIN_GRANT, min_grant);
-    setup_links(links, per_onu, 13, 98, KD_SRC_BACKLOG);
+    setup_links(links, per_onu, 13, 98, KD_SRC_SILENT);
     for (int l = 0; l < links; l++) sw.write_link(l, draw_entry(l));
     enable();
     commit_ok();
     wait_active(links, 2_000_000);
+    set_sources(0, links - 1, KD_SRC_BACKLOG);
     wait_cycles(2, 1_000_000);
     sw.set_param(`KD_GP_MODE, mode);
     commit_ok();
