@@ -317,11 +317,14 @@ Allocation
      - cause LIMITED_SUM, then no link starved and every full grant ``GMAX``
    * - ``ledger_binds``
      - 256 links, ``B`` 3906, 56 backlogged and 200 idle with ``MIN_GRANT``
-       4, then the idle ones bursty (run by ``ledger_binds_tiered`` only)
+       4, moved from limited to weighted mode by a commit once the demands
+       are in the level table, then the idle ones bursty (run by
+       ``ledger_binds_tiered`` only)
      - no grant cut below its base, the ledger binds at least three times
        with the unserved reserve in force
    * - ``ledger_binds_tiered``
-     - ``ledger_binds`` with ``MIN_GRANT`` set by a commit, then tiered mode
+     - ``ledger_binds`` with ``MIN_GRANT`` set by the commit into weighted
+       mode, then tiered mode
        with F and A that grow the bases after the excess is taken
      - the checks of ``ledger_binds``, then at least three binds with an
        assured part in the reserve (``c_ledger_binds_tiered_assured``)

@@ -472,25 +472,27 @@ class kd_test_ledger_binds extends kd_test_alloc;
     int binds;
     int reserve_binds;
     set_timing(30, 110, 100, 64);
-    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_LIMITED);
     sw.set_param(`KD_GP_BUDGET, 3906);
     sw.set_param(`KD_GP_GMAX, 15);
     if (!tiered_phase) sw.set_param(`KD_GP_MIN_GRANT, 4);
     setup_links(256, 2, 40, 100, KD_SRC_SILENT);
     for (int l = 0; l < 256; l++) sw.write_link(l, sla_entry(l, l / 2, pick.range(1, 255)));
     bring_up_quiet(256, 4_000_000);
-    // The tiered run brings its links up without MIN_GRANT and sets it by a
-    // commit that re-derives every live entry.
-    if (tiered_phase) begin
-      sw.set_param(`KD_GP_MIN_GRANT, 4);
-      commit_ok();
-    end
 
     // 56 backlogged, 200 idle
-    // The carry can lift the shares of one cycle above X by under 1 TQ a
-    // link, so the ledger may trim the last grants of a cycle. It must never
-    // cut a grant below its base, which is what the reserve is for.
+    // The backlogged demands reach the level table in limited mode, which
+    // leaves the carries at zero, and a commit then moves to weighted mode.
+    // In the tiered run the same commit sets MIN_GRANT, so it re-derives
+    // every live entry. From zero carries the shares of one cycle rise above
+    // X by under 1 TQ a link, so the ledger trims the last grants of a cycle
+    // by less than 56 TQ in the first cycles. It must never cut a grant below
+    // its base, which is what the reserve is for.
     set_sources(0, 55, KD_SRC_BACKLOG);
+    wait_cycles(2, 600_000);
+    sw.set_param(`KD_GP_MODE, `KD_MODE_WEIGHTED);
+    if (tiered_phase) sw.set_param(`KD_GP_MIN_GRANT, 4);
+    commit_ok();
     wait_cycles(2, 600_000);
     binds = model.ledger_binds;
     model.ledger_cut_max = 0;
