@@ -90,9 +90,11 @@ keeps a copy of the table at every request that could be the commit point and,
 once the commit has landed, re-derives the live entries with the new values and
 replays the requests from that point. The commit point is taken as the last
 request that opened a cycle before the first ``COMMIT_STATUS`` read that shows
-the new epoch, because the held request is taken before the swap. A REPORT in
-the replay keeps its record, its window and the stored RTT and demand from
-before it, so it is decided again with the new ``RX_TOLERANCE``,
+the new epoch, because the held request is taken before the swap. When no
+logged request opened a cycle, the commit landed on an idle intake, and the
+requests logged before software saw the landing are taken as earlier than it.
+A REPORT in the replay keeps its record, its window and the stored RTT and
+demand from before it, so it is decided again with the new ``RX_TOLERANCE``,
 ``DRIFT_LIMIT`` and ``QUANTA_SCALE``. A REPORT that the model dropped at
 ``s_rpt`` between the commit point and the landing is not decided again.
 
