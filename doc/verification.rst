@@ -91,9 +91,11 @@ keeps a copy of the table at every request that could be the commit point and,
 once the commit has landed, re-derives the live entries with the new values and
 replays the requests from that point. The commit point is taken as the last
 request that opened a cycle before the first ``COMMIT_STATUS`` read that shows
-the new epoch, because the held request is taken before the swap. A REPORT in
-the replay keeps its record, its window and the stored RTT and demand from
-before it, so it is decided again with the new ``RX_TOLERANCE``,
+the new epoch, because the held request is taken before the swap. When no
+logged request opened a cycle, the commit landed on an idle intake, and the
+requests logged before software saw the landing are taken as earlier than it.
+A REPORT in the replay keeps its record, its window and the stored RTT and
+demand from before it, so it is decided again with the new ``RX_TOLERANCE``,
 ``DRIFT_LIMIT`` and ``QUANTA_SCALE``. A REPORT that the model dropped at
 ``s_rpt`` between the commit point and the landing is not decided again.
 
@@ -325,11 +327,14 @@ Allocation
      - cause LIMITED_SUM, then no link starved and every full grant ``GMAX``
    * - ``ledger_binds``
      - 256 links, ``B`` 3906, 56 backlogged and 200 idle with ``MIN_GRANT``
-       4, then the idle ones bursty (run by ``ledger_binds_tiered`` only)
+       4, moved from limited to weighted mode by a commit once the demands
+       are in the level table, then the idle ones bursty (run by
+       ``ledger_binds_tiered`` only)
      - no grant cut below its base, the ledger binds at least three times
        with the unserved reserve in force
    * - ``ledger_binds_tiered``
-     - ``ledger_binds`` with ``MIN_GRANT`` set by a commit, then tiered mode
+     - ``ledger_binds`` with ``MIN_GRANT`` set by the commit into weighted
+       mode, then tiered mode
        with F and A that grow the bases after the excess is taken
      - the checks of ``ledger_binds``, then at least three binds with an
        assured part in the reserve (``c_ledger_binds_tiered_assured``)
@@ -337,6 +342,17 @@ Allocation
      - 32 links with weights 1 to 64, on-off sources, time scale 128
      - each share over 64 cycles against the weighted max-min allocation,
        see Fairness
+   * - ``fair_trim_equal``
+     - three backlogged links of weight 7, ``B`` 100
+     - each share over 64 cycles within 1% of 2133.3 TQ
+   * - ``fair_trim_weighted``
+     - 16 backlogged links of weights 40 to 255 on four ONUs, ``B`` 1200
+     - each share over 64 cycles within 1% of the exact weighted max-min
+       allocation, with no ledger cap in it
+   * - ``fair_trim_tiered``
+     - ``fair_trim_weighted`` in tiered mode with F 0 to 29, A 0 to 39, a
+       peak on every third link and ``MIN_GRANT`` 5
+     - the check of ``fair_trim_weighted``
    * - ``latency_modes_limited``, ``latency_modes_weighted``,
        ``latency_modes_tiered``
      - 256 active links in bundled pairs, one REPORT every 32 clocks, START
@@ -441,6 +457,12 @@ Timeline and corner cases
      - a commit with ``CTRL.ENABLE`` at 0 and REPORTs held at the MAC
      - it lands without traffic, the register file is free after it, traffic
        resumes on the new value
+   * - ``commit_disabled_cycle``
+     - two backlogged links of weight 1, link 1's REPORT held while link 0
+       opens a cycle, then ``B`` moved from 1000 to 2000, and later to 500,
+       by a commit with ``CTRL.ENABLE`` at 0
+     - link 1's REPORT opens a cycle (``CYCLE_COUNT``) and is granted half
+       the new budget, 1000 and 250, with the cycle within its budget
    * - ``start_over_cancel``
      - a pending CANCEL when ``CTRL.ENABLE`` rises or ``ONU_UNBLOCK`` is
        written
@@ -1042,14 +1064,18 @@ gaps of the scale-64 run and half its on and off times. In tiered mode links
 1 to 31 get random F (0 to 7), A (0 to 15) and P, and ``MIN_GRANT`` is 2,
 because the weight-1 link's base is most of its allocation there.
 
-A link's share is the sum of its grants over the 64 polling cycles after
-three of warm-up. Its allocation is the sum over the same requests of
-``base + min(D, w * L)`` with ``L`` the exact real level of the table the
-request saw, capped by the ledger. The test fails a link whose share differs
-from its allocation by more than 1% or by more than 1 TQ where 1% is
-smaller, because grants are whole quanta. The weighted run also fails if the
-weight-1 link's allocation is under 100 TQ, or if rounding each of its shares
-down without the carry would still pass, so a missing carry cannot go
+The sources start in limited mode, and a commit two cycles later moves the
+links to the test's mode. The level table then holds every demand before the
+first share, so no ledger cut at start-up leaves owed quanta to be paid back
+inside the measured cycles. A link's share is the sum of its grants over the
+64 polling cycles after three of warm-up. Its allocation is the sum over the
+same requests of ``base + min(D, w * L)`` with ``L`` the exact real level of
+the table the request saw. The ledger cap does not enter it, because a
+quantum the ledger trims stays owed to the link. The test fails a link whose
+share differs from its allocation by more than 1% or by more than 1 TQ where
+1% is smaller, because grants are whole quanta. The weighted run also fails
+if the weight-1 link's allocation is under 100 TQ, or if rounding each of its
+shares down without the carry would still pass, so a missing carry cannot go
 unseen.
 
 Coverage
