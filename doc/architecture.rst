@@ -313,6 +313,27 @@ because the follower rule depends on whether the bundle's leader has been
 presented. A GATE of an ONU that ``blocked_vec`` marks is cancelled at the
 same point like a late one, without the deadline interrupt.
 
+A follower is judged by its own deadline once its own leader has been
+presented, and the record's ``QG_SHOWN`` bit says so. kd_tl sets the bit
+while it holds the record if it has seen the leader on ``pr``. Inside the
+queue we rely on the order the timeline guarantees. A follower whose leader
+has not been presented carries the leader's deadline and arrives after it,
+and a leader placed between the two has been cancelled before the follower
+was placed (Reclaim). When a leader leaves the head, its followers are
+therefore the ones in the run of equal deadlines behind it, up to the next
+live leader, and kd_gq sets their bit. Each entry keeps a tie bit (deadline
+equal to the entry below), so the run needs no compare per entry. A follower
+taken in the clock its leader is presented, or in the next one before kd_tl
+has seen ``pr``, is matched the same way against the head or against the
+deadline of the leader just presented.
+
+The own deadline is formed on arrival as the transmit start less the margin
+of the newest leader taken. When that leader is cancelled, the margin goes
+back to the leader before it, because the timeline can then follow the
+older bundle again. A follower also carries its leader's link and serial,
+which only the bound checker reads to judge every record by the rule on its
+own.
+
 Backpressure and loops
 ~~~~~~~~~~~~~~~~~~~~~~
 

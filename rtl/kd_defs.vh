@@ -229,8 +229,11 @@
 `define KD_QG_BUNDLE      82
 `define KD_QG_START       114:83  // ONU transmit start, S - RTT
 `define KD_QG_LENGTH      146:115 // E - S
-`define KD_QG_DEADLINE    178:147
-`define KD_QG_W           179
+`define KD_QG_SHOWN       147     // follower whose leader the timeline has seen presented
+`define KD_QG_LEAD_LINK   155:148 // a follower's leader, read by the checkers only
+`define KD_QG_LEAD_SERIAL 163:156
+`define KD_QG_DEADLINE    195:164 // top field
+`define KD_QG_W           196
 
 // RECLAIMED WINDOW, kd_tl to kd_bmon, uses the KD_CX_ layout
 

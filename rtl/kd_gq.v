@@ -36,11 +36,13 @@ module kd_gq #(
   localparam QW = `KD_QG_W;
   localparam DL_LO = QW - TW;  // the deadline is the top field of a queued record
   localparam STALE = QW;  // entry bits above the queued record
-  localparam OWN_LO = QW + 1;
-  localparam SW = QW + 1 + TW;
+  localparam TIE = QW + 1;  // deadline equal to that of the entry below
+  localparam OWN_LO = QW + 2;
+  localparam SW = QW + 2 + TW;
 
   // STORAGE
-  // Each entry holds the queued record, a stale bit and the record's own deadline.
+  // Each entry holds the queued record, a stale bit, a tie bit and the record's own
+  // deadline. The record's SHOWN bit is set here too once a follower's leader is presented.
   reg [SW-1:0] entry_reg[0:DEPTH-1];  // contents are never reset
   reg [DEPTH-1:0] valid_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -55,11 +57,13 @@ module kd_gq #(
   reg [`KD_PR_W-1:0] pr_reg;
   reg sent_reg;
 
-  // LAST PRESENTED LEADER
-  reg lead_shown_reg;
-  reg [`KD_ONU_W-1:0] lead_onu_reg;
+  // LEADERS
+  reg lead_new_reg;  // a leader entered the output register in the previous clock
   reg [TW-1:0] lead_deadline_reg;
-  reg [15:0] lead_margin_reg;  // transmit start less deadline of the last leader taken
+  reg [15:0] lead_margin_reg;  // transmit start less deadline of the newest leader taken
+  reg [15:0] prior_margin_reg;  // the same of the leader taken before it
+  reg [`KD_LINK_W-1:0] newest_link_reg;
+  reg [`KD_SERIAL_W-1:0] newest_serial_reg;
 
   // HANDSHAKES
   // A flush keeps REGISTER and DEREGISTER records and marks every other entry stale.
@@ -79,7 +83,10 @@ module kd_gq #(
   // HEAD DECISION
   // A stale head leaves silently and does not wait for the output register.
   wire [SW-1:0] head_entry = entry_reg[0];
+  // The leader fields of a record are read by the checkers only.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [QW-1:0] head = head_entry[QW-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire head_stale = head_entry[STALE];
   wire [TW-1:0] head_own = head_entry[SW-1:OWN_LO];
   wire pop = valid_reg[0] & (out_free | head_stale) & ~flush;
@@ -90,8 +97,7 @@ module kd_gq #(
 
   // A follower queued with its leader's deadline is judged by its own deadline once
   // that leader has been presented, so the two are never split by a stall.
-  wire head_after_lead = head_gate & head[`KD_QG_BUNDLE] & lead_shown_reg &
-      (head[`KD_QG_ONU] == lead_onu_reg) & (head[`KD_QG_DEADLINE] == lead_deadline_reg);
+  wire head_after_lead = head_gate & head[`KD_QG_BUNDLE] & head[`KD_QG_SHOWN];
   wire [TW-1:0] head_slack = head[`KD_QG_DEADLINE] - now;
   wire [TW-1:0] own_slack = head_own - now;
   wire head_late = (head_after_lead ? own_slack[TW-1] : head_slack[TW-1]) & ~head_message;
@@ -106,25 +112,26 @@ module kd_gq #(
   // serial of the same link, so only GATE records are reported as presented.
   wire present_gate = present & head_gate;
   wire present_leader = present_gate & ~head[`KD_QG_BUNDLE];
+  wire cancel_newest = cancel & head_gate & ~head[`KD_QG_BUNDLE] &
+      (head[`KD_QG_LINK] == newest_link_reg) & (head[`KD_QG_SERIAL] == newest_serial_reg);
 
   // OWN DEADLINE
-  // A follower's own deadline is its transmit start less the margin of the leader
-  // taken before it. Every other record keeps its queue deadline.
+  // A follower's own deadline is its transmit start less the margin of its leader,
+  // which is the newest leader taken. A cancelled newest leader hands the margin back
+  // to the one before it, because the timeline can then follow that one's bundle
+  // again. Every other record keeps its queue deadline.
   wire [TW-1:0] in_start = s_gq_data[`KD_QG_START];
   wire in_follower = (in_type == `KD_GT_GATE) & s_gq_data[`KD_QG_BUNDLE];
   wire [TW-1:0] new_deadline = s_gq_data[`KD_QG_DEADLINE];
   wire [15:0] in_lead_margin = in_start[15:0] - new_deadline[15:0];
   wire [TW-1:0] in_own = in_follower ? in_start - {16'd0, lead_margin_reg} : new_deadline;
 
-  // In a flush clock every kept entry takes the current time as its deadline, which
-  // keeps the queue sorted when the time load moves now by more than 2^31.
-  wire [SW-1:0] in_entry = flush ? {now, 1'b0, now, s_gq_data[DL_LO-1:0]} : {in_own, 1'b0, s_gq_data};
-
   // INSERTION
   // An entry is later than the new record when its deadline is strictly later, so
   // equal deadlines keep arrival order. Empty entries count as later, and in a flush
   // clock only empty entries do.
   reg [DEPTH:0] later;
+  reg [DEPTH-1:0] level;  // same deadline as the new record
   integer i;
 
   always @(*) begin
@@ -132,45 +139,98 @@ module kd_gq #(
       reg [TW-1:0] diff;
       diff = entry_reg[i][`KD_QG_DEADLINE] - new_deadline;
       later[i] = ~valid_reg[i] | (~flush & ~diff[TW-1] & (diff != {TW{1'b0}}));
+      level[i] = valid_reg[i] & (diff == {TW{1'b0}});
     end
     later[DEPTH] = 1'b1;
   end
 
-  // SHIFT AND INSERT
+  // FOLLOWERS OF A PRESENTED LEADER
+  // A follower whose leader has not been presented carries the leader's deadline and
+  // arrives after it, and a leader placed between the two is cancelled before the
+  // follower is placed. The followers of a leader leaving the head are therefore the
+  // ones in the run of equal deadlines behind it, up to the next live leader.
+  wire [DEPTH-1:0] live_leader;
+  wire [DEPTH-1:0] queued_follower;
+  wire [DEPTH-1:0] run;
+  wire [DEPTH-1:0] mark;
+
   genvar g;
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : bundle_scan
+      wire [`KD_GT_W-1:0] scan_type = entry_reg[g][`KD_QG_TYPE];
+      wire scan_gate = valid_reg[g] & ~entry_reg[g][STALE] & (scan_type == `KD_GT_GATE);
+      assign live_leader[g] = scan_gate & ~entry_reg[g][`KD_QG_BUNDLE];
+      assign queued_follower[g] = scan_gate & entry_reg[g][`KD_QG_BUNDLE];
+      if (g == 0) begin : head_run
+        assign run[g] = 1'b1;
+      end else if (g == 1) begin : first_run
+        assign run[g] = entry_reg[g][TIE];
+      end else begin : next_run
+        assign run[g] = run[g-1] & entry_reg[g][TIE] & ~live_leader[g-1];
+      end
+      assign mark[g] = (g != 0) & present_leader & run[g] & queued_follower[g];
+    end
+  endgenerate
+
+  // A follower arriving as its leader leaves the head is joined to it here, and one
+  // arriving in the next clock from the leader's deadline, before the timeline has
+  // seen the presentation. A live leader with the same deadline is nearer.
+  wire [DEPTH-1:0] level_leader = level & live_leader;
+  wire joins_head = present_leader & level[0] & ~|level_leader[DEPTH-1:1];
+  wire joins_last = lead_new_reg & (new_deadline == lead_deadline_reg) & ~|level_leader;
+  wire in_shown = in_follower & (s_gq_data[`KD_QG_SHOWN] | joins_head | joins_last);
+
+  // In a flush clock every kept entry takes the current time as its deadline, which
+  // keeps the queue sorted when the time load moves now by more than 2^31.
+  wire [QW-1:0] in_record = {s_gq_data[QW-1:`KD_QG_SHOWN+1], in_shown, s_gq_data[`KD_QG_SHOWN-1:0]};
+  wire [TW-1:0] in_entry_own = flush ? now : in_own;
+  wire [QW:0] in_entry_low = flush ? {1'b0, now, s_gq_data[DL_LO-1:0]} : {1'b0, in_record};
+
+  // SHIFT AND INSERT
+  // Every kept entry has the time of the flush as deadline, so each ties with the one
+  // below. A new record ties with the entry that ends up below it, and the entry above
+  // it is strictly later, so no other tie bit changes.
+  wire [SW-1:0] marked[0:DEPTH-1];
+
   generate
     for (g = 0; g < DEPTH; g = g + 1) begin : slot
       wire [SW-1:0] above;
       wire [SW-1:0] below;
       wire [SW-1:0] kept;
       wire first_later;
+      wire tie_push;
       wire [`KD_GT_W-1:0] kept_type = entry_reg[g][`KD_QG_TYPE];
       wire kept_message = (kept_type == `KD_GT_REGISTER) | (kept_type == `KD_GT_DEREGISTER);
 
-      assign kept = {now, entry_reg[g][STALE] | ~kept_message, now, entry_reg[g][DL_LO-1:0]};
+      assign marked[g] = entry_reg[g] | ({{(SW - 1) {1'b0}}, mark[g]} << `KD_QG_SHOWN);
+      assign kept = {now, 1'b1, entry_reg[g][STALE] | ~kept_message, now, entry_reg[g][DL_LO-1:0]};
 
       if (g + 1 < DEPTH) begin : has_above
-        assign above = entry_reg[g+1];
+        assign above = marked[g+1];
       end else begin : top
-        assign above = entry_reg[g];
+        assign above = marked[g];
       end
 
       if (g > 0) begin : has_below
         assign below = entry_reg[g-1];
         assign first_later = ~later[g-1];
+        assign tie_push = flush | level[g-1];
       end else begin : bottom
         assign below = entry_reg[g];
         assign first_later = 1'b1;
+        assign tie_push = 1'b0;
       end
 
       always @(posedge clk) begin
         if (pop & push) begin
           if (!later[g+1]) entry_reg[g] <= above;
-          else if (g == 0 || !later[g]) entry_reg[g] <= in_entry;
+          else if (g == 0 || !later[g])
+            entry_reg[g] <= {in_entry_own, (g != 0) & level[g], in_entry_low};
+          else entry_reg[g] <= marked[g];
         end else if (pop) begin
           entry_reg[g] <= above;
         end else if (push & later[g]) begin
-          entry_reg[g] <= first_later ? in_entry : below;
+          entry_reg[g] <= first_later ? {in_entry_own, tie_push, in_entry_low} : below;
         end else if (flush) begin
           entry_reg[g] <= kept;
         end
@@ -203,19 +263,22 @@ module kd_gq #(
       cx_late_reg <= 1'b0;
       pr_valid_reg <= 1'b0;
       sent_reg <= 1'b0;
-      lead_shown_reg <= 1'b0;
-      lead_onu_reg <= {`KD_ONU_W{1'b0}};
+      lead_new_reg <= 1'b0;
       lead_deadline_reg <= {TW{1'b0}};
       lead_margin_reg <= 16'd0;
+      prior_margin_reg <= 16'd0;
+      newest_link_reg <= {`KD_LINK_W{1'b0}};
+      newest_serial_reg <= {`KD_SERIAL_W{1'b0}};
     end else begin
-      if (flush) lead_shown_reg <= 1'b0;
-      else if (present_leader) lead_shown_reg <= 1'b1;
-      if (present_leader) begin
-        lead_onu_reg <= head[`KD_QG_ONU];
-        lead_deadline_reg <= head[`KD_QG_DEADLINE];
-      end
+      lead_new_reg <= present_leader;
+      if (present_leader) lead_deadline_reg <= head[`KD_QG_DEADLINE];
       if (take & (in_type == `KD_GT_GATE) & ~s_gq_data[`KD_QG_BUNDLE]) begin
-        lead_margin_reg <= in_lead_margin;
+        lead_margin_reg   <= in_lead_margin;
+        prior_margin_reg  <= lead_margin_reg;
+        newest_link_reg   <= s_gq_data[`KD_QG_LINK];
+        newest_serial_reg <= s_gq_data[`KD_QG_SERIAL];
+      end else if (cancel_newest) begin
+        lead_margin_reg <= prior_margin_reg;
       end
 
       if (present) out_valid_reg <= 1'b1;

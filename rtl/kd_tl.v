@@ -35,10 +35,10 @@ module kd_tl #(
     output wire [`KD_QG_W-1:0] m_gq_data,
 
     // PLACED WINDOWS
-    output wire                pw_valid,
-    input  wire                pw_ready,
-    output wire [`KD_PW_W-1:0] pw_data,
-    output wire [`KD_RTT_W-1:0] pw_rtt_max,  // RTT_MAX of the placement clock, beside pw_data
+    output wire                 pw_valid,
+    input  wire                 pw_ready,
+    output wire [ `KD_PW_W-1:0] pw_data,
+    output wire [`KD_RTT_W-1:0] pw_rtt_max, // RTT_MAX of the placement clock, beside pw_data
 
     // FROM THE GATE QUEUE
     input wire                cx_valid,
@@ -611,6 +611,9 @@ module kd_tl #(
       qg_reg[`KD_QG_CYCLE] <= req_cycle_reg;
       qg_reg[`KD_QG_GRANT] <= req_grant_reg;
       qg_reg[`KD_QG_BUNDLE] <= follower_reg;
+      qg_reg[`KD_QG_SHOWN] <= follower_reg & (tail_lead_presented_reg | tail_pr_hit);
+      qg_reg[`KD_QG_LEAD_LINK] <= follower_reg ? tail_lead_link_reg : req_link_reg;
+      qg_reg[`KD_QG_LEAD_SERIAL] <= follower_reg ? tail_lead_serial_reg : req_serial_reg;
       qg_reg[`KD_QG_START] <= xmit_reg;
       qg_reg[`KD_QG_LENGTH] <= end_reg - start_reg;
       qg_reg[`KD_QG_DEADLINE] <= (req_type_reg == `KD_GT_DISC) ? now_reg : deadline;
@@ -625,6 +628,8 @@ module kd_tl #(
       pw_reg[`KD_PW_GRANT] <= req_grant_reg;
       pw_reg[`KD_PW_MORE] <= 1'b0;
       pw_reg[`KD_PW_TOL] <= tolerance_reg;
+    end else if (tail_pr_hit & qg_reg[`KD_QG_BUNDLE]) begin
+      qg_reg[`KD_QG_SHOWN] <= 1'b1;
     end
   end
 

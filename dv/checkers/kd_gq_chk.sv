@@ -5,7 +5,7 @@ module kd_gq_chk #(
     parameter DEPTH   = 32,
     parameter NONU    = `KD_NONU,
     parameter COUNT_W = $clog2(DEPTH + 1),
-    parameter SW      = `KD_QG_W + 1 + `KD_TIME_W
+    parameter SW      = `KD_QG_W + 2 + `KD_TIME_W
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -15,7 +15,7 @@ module kd_gq_chk #(
     input logic                  s_gq_valid,
     input logic                  s_gq_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [  `KD_QG_W-1:0] s_gq_data,            // deadline, type, link and serial
+    input logic [  `KD_QG_W-1:0] s_gq_data,            // all but the fields copied out
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                  m_gate_tvalid,
     input logic                  m_gate_tready,
@@ -181,10 +181,25 @@ module kd_gq_chk #(
   } record_key_t;
 
   typedef struct packed {
-    record_key_t   key;
-    logic [TW-1:0] deadline;
-    logic          kept;      // kept over a flush, with the time of the flush as deadline
+    record_key_t                        key;
+    logic [TW-1:0]                      deadline;
+    logic                               kept;      // kept over a flush, with the time of the flush as deadline
+    logic                               follower;
+    logic [`KD_LINK_W+`KD_SERIAL_W-1:0] leader;    // link and serial of a follower's leader
+    logic [TW-1:0]                      start;
+    logic [`KD_ONU_W-1:0]               onu;
   } waiting_t;
+
+  // DEADLINE RULE
+  // A GATE leader is known by link and serial from its arrival on, with its transmit
+  // start less deadline. A follower is judged by its start less that margin once its
+  // own leader has been presented, and every other record by its queue deadline.
+  logic leader_shown[logic [15:0]];
+  logic [15:0] leader_margin[logic [15:0]];
+  logic [TW-1:0] now_past;
+  logic ledger_cancel_ok;
+  logic ledger_late_ok;
+  logic ledger_present_ok;
 
   waiting_t waiting[longint unsigned];
   longint unsigned arrivals;
@@ -210,7 +225,34 @@ module kd_gq_chk #(
     for (int e = 0; e < DEPTH; e++) if (valid_reg[e] && !entry_reg[e][STALE]) live++;
   end
 
+  wire is_gate = s_gq_data[`KD_QG_TYPE] == `KD_GT_GATE;
+  wire is_follower = is_gate && s_gq_data[`KD_QG_BUNDLE];
+  wire is_leader = is_gate && !s_gq_data[`KD_QG_BUNDLE];
+  wire [TW-1:0] in_margin = s_gq_data[`KD_QG_START] - new_deadline;
+
+  always_ff @(posedge clk) now_past <= now;
+
+  // The record left in the previous clock, judged with that clock's time and blocks.
   /* verilator lint_off BLKSEQ */
+  task automatic judge(waiting_t w, logic cancelled);
+    logic [15:0] lead = w.leader;
+    logic after_lead = w.follower && leader_shown.exists(lead) && leader_shown[lead];
+    logic [TW-1:0] margin = after_lead ? {16'd0, leader_margin[lead]} : {TW{1'b0}};
+    logic [TW-1:0] judged = after_lead ? w.start - margin : w.deadline;
+    logic [TW-1:0] slack = judged - now_past;
+    logic never_late = is_message(w.key.kind) || w.key.kind == `KD_GT_DISC;
+    logic late = slack[TW-1] && !never_late;
+    logic gate = w.key.kind == `KD_GT_GATE;
+    logic blocked = gate && blocked_past[w.onu];
+    if (cancelled) begin
+      if (!late && !blocked) ledger_cancel_ok <= 1'b0;
+      if (irq_deadline != late) ledger_late_ok <= 1'b0;
+    end else begin
+      if (late || blocked) ledger_present_ok <= 1'b0;
+      if (gate && !w.follower) leader_shown[w.key[15:0]] = 1'b1;
+    end
+  endtask
+
   always @(posedge clk) begin
     record_key_t leave_key;
     longint unsigned newest;
@@ -227,12 +269,20 @@ module kd_gq_chk #(
       ledger_taken_ok <= 1'b1;
       ledger_count_ok <= 1'b1;
       ledger_order_ok <= 1'b1;
+      ledger_cancel_ok <= 1'b1;
+      ledger_late_ok <= 1'b1;
+      ledger_present_ok <= 1'b1;
+      leader_shown.delete();
+      leader_margin.delete();
     end else begin
       // A record pushed in the previous clock was not in the queue when this pulse popped.
       newest = arrivals - 1;
       ledger_count_ok <= waiting.size() == live + (leaving ? 1 : 0);
       ledger_taken_ok <= 1'b1;
       ledger_order_ok <= 1'b1;
+      ledger_cancel_ok <= 1'b1;
+      ledger_late_ok <= 1'b1;
+      ledger_present_ok <= 1'b1;
 
       // leaving record
       if (leaving) begin
@@ -260,6 +310,7 @@ module kd_gq_chk #(
                 ledger_order_ok <= 1'b0;
             end
           end
+          judge(waiting[match], cx_valid);
           waiting.delete(match);
         end
       end
@@ -281,8 +332,20 @@ module kd_gq_chk #(
       // new record
       pushed_past <= push;
       if (push) begin
-        waiting[arrivals] = '{in_key, flush ? now : new_deadline, 1'b0};
+        waiting[arrivals] = '{
+            in_key,
+            flush ? now : new_deadline,
+            1'b0,
+            is_follower,
+            {s_gq_data[`KD_QG_LEAD_LINK], s_gq_data[`KD_QG_LEAD_SERIAL]},
+            s_gq_data[`KD_QG_START],
+            s_gq_data[`KD_QG_ONU]
+        };
         arrivals++;
+        if (is_leader) begin
+          leader_shown[in_key[15:0]]  = 1'b0;
+          leader_margin[in_key[15:0]] = in_margin[15:0];
+        end
       end
       out_free_past <= !m_gate_tvalid || m_gate_tready;
     end
@@ -301,6 +364,16 @@ module kd_gq_chk #(
 
   a_presented_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(cx_valid && shown));
+
+  a_cancel_by_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_cancel_ok);
+
+  a_deadline_irq_by_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_late_ok);
+
+  a_present_by_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_present_ok);
+
   // COVER
   // The stall is counted in clocks here, because consecutive repetition is avoided in SVA.
   int unsigned stall_clocks;

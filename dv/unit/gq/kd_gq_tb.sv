@@ -9,9 +9,15 @@
 
 typedef bit [31:0] tq_t;
 typedef bit [`KD_QG_W-1:0] qg_t;
+typedef bit [15:0] key_t;  // link and serial
 
-// Transmit start less deadline of every leader the stimulus builds
-localparam int MARGIN = 20;
+function automatic key_t key_of(qg_t q);
+  return {q[`KD_QG_LINK], q[`KD_QG_SERIAL]};
+endfunction
+
+function automatic key_t leader_of(qg_t q);
+  return {q[`KD_QG_LEAD_LINK], q[`KD_QG_LEAD_SERIAL]};
+endfunction
 
 // MODEL QUEUE
 class kd_gq_model;
@@ -20,10 +26,9 @@ class kd_gq_model;
   bit stale[$];
   bit out_valid;
 
-  // last leader presented
-  bit lead_shown;
-  bit [6:0] lead_onu;
-  tq_t lead_deadline;
+  // Leaders by link and serial: presented or not, and their transmit start less deadline
+  bit lead_shown[key_t];
+  bit [15:0] lead_margin[key_t];
   bit [`KD_REC_W-1:0] out_data;
 
   // outcomes of the previous clock
@@ -48,6 +53,7 @@ class kd_gq_model;
   int n_follower_kept;  // followers sent after their leader's deadline, inside their own
   int n_bundle_cancel;
   int n_block_cancel;  // GATEs of a blocked ONU cancelled before their deadline
+  int n_follower_orphan;  // followers cancelled at the deadline of a leader not presented
 
   function new(int d);
     depth = d;
@@ -57,7 +63,8 @@ class kd_gq_model;
     entries.delete();
     stale.delete();
     out_valid = 0;
-    lead_shown = 0;
+    lead_shown.delete();
+    lead_margin.delete();
     cx_due = 0;
     cx_late_due = 0;
     pr_due = 0;
@@ -114,17 +121,16 @@ class kd_gq_model;
       stale.delete(h);
     end
     entries = kept;
-    stale = kept_stale;
-    lead_shown = 0;
+    stale   = kept_stale;
   endfunction
 
   // One clock of the rule, given the inputs seen at the clock edge.
   function void step(tq_t now, bit flush, bit push, qg_t push_data, bit tready, bit stalled,
                      bit [`KD_NONU-1:0] blocked);
     bit out_fire = out_valid && tready;
-    cx_due   = 0;
+    cx_due = 0;
     cx_late_due = 0;
-    pr_due   = 0;
+    pr_due = 0;
     sent_due = out_fire;
     if (out_fire) n_sent++;
     if (flush) begin
@@ -146,14 +152,14 @@ class kd_gq_model;
       n_stale_drop++;
       if (out_fire) out_valid = 0;
     end else if (entries.size() > 0 && (!out_valid || tready)) begin
-      int h = head_index();
-      qg_t q = entries[h];
-      tq_t slack = q[`KD_QG_DEADLINE] - now;
-      bit gate = q[`KD_QG_TYPE] == `KD_GT_GATE;
-      bit follower = gate && q[`KD_QG_BUNDLE];
-      bit after_lead = follower && lead_shown && q[`KD_QG_ONU] == lead_onu &&
-          q[`KD_QG_DEADLINE] == lead_deadline;
-      tq_t own_slack = q[`KD_QG_START] - tq_t'(MARGIN) - now;
+      int   h = head_index();
+      qg_t  q = entries[h];
+      tq_t  slack = q[`KD_QG_DEADLINE] - now;
+      bit   gate = q[`KD_QG_TYPE] == `KD_GT_GATE;
+      bit   follower = gate && q[`KD_QG_BUNDLE];
+      key_t leader = leader_of(q);
+      bit   after_lead = follower && lead_shown.exists(leader) && lead_shown[leader];
+      tq_t  own_slack = q[`KD_QG_START] - tq_t'(lead_margin[leader]) - now;
       for (int i = 0; i < entries.size(); i++)
       if (i != h && entries[i][`KD_QG_DEADLINE] == q[`KD_QG_DEADLINE]) n_tie++;
       entries.delete(h);
@@ -164,6 +170,7 @@ class kd_gq_model;
       end
       if ((!never_late(q) && slack[31]) || (gate && blocked[q[`KD_QG_ONU]])) begin
         if (follower) n_bundle_cancel++;
+        if (follower && !after_lead && slack[31] && !own_slack[31]) n_follower_orphan++;
         cx_due = 1;
         cx_late_due = !never_late(q) && slack[31];
         if (!cx_late_due) n_block_cancel++;
@@ -183,11 +190,7 @@ class kd_gq_model;
         out_data = gate_of(q);
         // only GATE records report their presentation to the timeline
         pr_due = gate;
-        if (gate && !follower) begin
-          lead_shown = 1;
-          lead_onu = q[`KD_QG_ONU];
-          lead_deadline = q[`KD_QG_DEADLINE];
-        end
+        if (gate && !follower) lead_shown[key_of(q)] = 1;
         pr_expect = {q[`KD_QG_GRANT], q[`KD_QG_SERIAL], q[`KD_QG_LINK]};
         if (!pr_due) n_quiet_present++;
       end
@@ -195,6 +198,11 @@ class kd_gq_model;
       out_valid = 0;
     end
     if (push) begin
+      if (push_data[`KD_QG_TYPE] == `KD_GT_GATE && !push_data[`KD_QG_BUNDLE]) begin
+        tq_t margin = push_data[`KD_QG_START] - push_data[`KD_QG_DEADLINE];
+        lead_shown[key_of(push_data)]  = 0;
+        lead_margin[key_of(push_data)] = margin[15:0];
+      end
       entries.push_back(push_data);
       stale.push_back(0);
     end
@@ -217,11 +225,16 @@ class kd_gq_stim;
   int block_pct = 0;
   int onu_span = 127;
   tq_t last_deadline;
-  bit [7:0] serial;
+  key_t serial;  // link and serial, never repeated while a record waits
   bit leader_valid;  // a follower can join the last GATE leader
   bit [6:0] leader_onu;
   tq_t leader_deadline;
   tq_t leader_start;
+  key_t leader_key;
+  bit [15:0] leader_margin;
+
+  // The timeline marks a follower once it has seen its leader presented on pr.
+  bit seen[key_t];
 
   function qg_t record(tq_t now);
     qg_t q = '0;
@@ -231,10 +244,10 @@ class kd_gq_stim;
     else if (kind < message_pct + 5) q[`KD_QG_TYPE] = `KD_GT_DISC;
     else if (kind < message_pct + 10) q[`KD_QG_TYPE] = `KD_GT_RANGE;
     else q[`KD_QG_TYPE] = `KD_GT_GATE;
-    q[`KD_QG_LINK] = 8'($urandom_range(255, 0));
+    q[`KD_QG_LINK] = serial[15:8];
     q[`KD_QG_ONU] = 7'($urandom_range(onu_span, 0));
     q[`KD_QG_LLID] = 15'($urandom);
-    q[`KD_QG_SERIAL] = serial;
+    q[`KD_QG_SERIAL] = serial[7:0];
     q[`KD_QG_CYCLE] = 16'($urandom);
     q[`KD_QG_GRANT] = 24'($urandom);
     q[`KD_QG_START] = $urandom;
@@ -243,28 +256,43 @@ class kd_gq_stim;
     else if ($urandom_range(99, 0) < tie_pct) q[`KD_QG_DEADLINE] = last_deadline;
     else q[`KD_QG_DEADLINE] = now + tq_t'($urandom_range(late_max - late_min, 0) + late_min);
 
-    // Bundles: a follower carries its leader's deadline, or its own when it was
-    // placed after the leader had been presented.
+    // Bundles: a follower of the last leader carries that leader's deadline, or its
+    // own when it was placed after the leader had been presented. Leaders have
+    // margins of their own, as after a commit that changes MAC_MARGIN.
     if (q[`KD_QG_TYPE] == `KD_GT_GATE) begin
       if (leader_valid && $urandom_range(99, 0) < follower_pct) begin
         q[`KD_QG_BUNDLE] = 1;
         q[`KD_QG_ONU] = leader_onu;
+        q[`KD_QG_LEAD_LINK] = leader_key[15:8];
+        q[`KD_QG_LEAD_SERIAL] = leader_key[7:0];
         leader_start += tq_t'($urandom_range(150, 1));
         q[`KD_QG_START] = leader_start;
-        if ($urandom_range(3, 0) == 0) q[`KD_QG_DEADLINE] = leader_start - tq_t'(MARGIN);
+        if (seen.exists(leader_key) && $urandom_range(3, 0) == 0)
+          q[`KD_QG_DEADLINE] = leader_start - tq_t'(leader_margin);
         else q[`KD_QG_DEADLINE] = leader_deadline;
       end else begin
-        q[`KD_QG_START] = q[`KD_QG_DEADLINE] + tq_t'(MARGIN);
+        leader_margin = 16'($urandom_range(60, 0));
+        q[`KD_QG_START] = q[`KD_QG_DEADLINE] + tq_t'(leader_margin);
+        q[`KD_QG_LEAD_LINK] = q[`KD_QG_LINK];
+        q[`KD_QG_LEAD_SERIAL] = q[`KD_QG_SERIAL];
         leader_valid = 1;
         leader_onu = q[`KD_QG_ONU];
         leader_deadline = q[`KD_QG_DEADLINE];
         leader_start = q[`KD_QG_START];
+        leader_key = key_of(q);
       end
     end else begin
       q[`KD_QG_BUNDLE] = 1'($urandom_range(1, 0));
     end
+    mark(q);
     last_deadline = q[`KD_QG_DEADLINE];
     return q;
+  endfunction
+
+  // SHOWN of a GATE follower, as the timeline keeps it while the record is offered
+  function void mark(ref qg_t q);
+    if (q[`KD_QG_TYPE] == `KD_GT_GATE && q[`KD_QG_BUNDLE])
+      q[`KD_QG_SHOWN] = seen.exists(leader_of(q));
   endfunction
 endclass
 
@@ -323,6 +351,12 @@ module kd_gq_tb;
   `include "kd_unit_util.svh"
 
   bit first_after_reset = 1;
+  bit directed = 0;  // the directed cases drive the inputs themselves
+  bit watch_valid = 0;  // outcomes of one record, for the directed cases
+  key_t watch_key;
+  int watch_cancels;
+  int watch_late;
+  int watch_presents;
   int stall_run = 0;
   int pushes_left = 0;
   int tick_phase = 0;
@@ -339,9 +373,18 @@ module kd_gq_tb;
     if (!rst_n) begin
       if (m_gate_tvalid !== 1'b0) fail("m_gate_tvalid high while rst_n is low");
       model.reset();
+      stim.seen.delete();
       first_after_reset = 1;
       return;
     end
+    if (pr_valid) stim.seen[{pr_data[`KD_PR_LINK], pr_data[`KD_PR_SERIAL]}] = 1;
+    if (watch_valid && cx_valid && {cx_data[`KD_CX_LINK], cx_data[`KD_CX_SERIAL]} == watch_key)
+      watch_cancels++;
+    if (watch_valid && cx_valid && irq_deadline &&
+        {cx_data[`KD_CX_LINK], cx_data[`KD_CX_SERIAL]} == watch_key)
+      watch_late++;
+    if (watch_valid && pr_valid && {pr_data[`KD_PR_LINK], pr_data[`KD_PR_SERIAL]} == watch_key)
+      watch_presents++;
 
     if (m_gate_tvalid !== model.out_valid) fail("m_gate_tvalid differs from the model");
     else if (m_gate_tvalid && m_gate_tdata !== model.out_data)
@@ -383,6 +426,7 @@ module kd_gq_tb;
 
   // DRIVERS
   task automatic drive_step();
+    if (directed) return;
     if (!rst_n) begin
       s_gq_valid <= 0;
       flush <= 0;
@@ -390,7 +434,13 @@ module kd_gq_tb;
       return;
     end
 
-    if (s_gq_valid && s_gq_ready) s_gq_valid <= 0;
+    if (s_gq_valid && s_gq_ready) begin
+      s_gq_valid <= 0;
+    end else if (s_gq_valid) begin
+      qg_t held = s_gq_data;
+      stim.mark(held);
+      s_gq_data <= held;
+    end
     if (!(s_gq_valid && !s_gq_ready) && pushes_left > 0 && $urandom_range(
             99, 0
         ) < stim.push_pct) begin
@@ -410,7 +460,12 @@ module kd_gq_tb;
       m_gate_tready <= $urandom_range(99, 0) < stim.ready_pct;
     end
 
-    flush <= $urandom_range(999, 0) < stim.flush_pct;
+    if ($urandom_range(999, 0) < stim.flush_pct) begin
+      flush <= 1;
+      stim.leader_valid = 0;
+    end else begin
+      flush <= 0;
+    end
 
     // Blocks come and go on a few ONUs
     if ($urandom_range(999, 0) < stim.block_pct) begin
@@ -448,6 +503,105 @@ module kd_gq_tb;
     repeat (10) @(posedge clk);
     $display("phase %s done after %0d cycles, sent %0d cancelled %0d", name, cycle - start,
              model.n_sent, model.n_cancel);
+  endtask
+
+  // DIRECTED CASES
+  // Each starts from a reset with now at 0 and m_gate_tready high. Inputs are set
+  // on the falling edge before the clock that samples them.
+  function automatic qg_t gate_record(key_t key, bit [6:0] onu, tq_t deadline, tq_t start,
+                                      key_t leader);
+    qg_t q = '0;
+    q[`KD_QG_TYPE] = `KD_GT_GATE;
+    q[`KD_QG_LINK] = key[15:8];
+    q[`KD_QG_SERIAL] = key[7:0];
+    q[`KD_QG_ONU] = onu;
+    q[`KD_QG_BUNDLE] = leader != key;
+    q[`KD_QG_LEAD_LINK] = leader[15:8];
+    q[`KD_QG_LEAD_SERIAL] = leader[7:0];
+    q[`KD_QG_START] = start;
+    q[`KD_QG_LENGTH] = 32'd100;
+    q[`KD_QG_DEADLINE] = deadline;
+    stim.mark(q);
+    return q;
+  endfunction
+
+  task automatic directed_start(key_t watched);
+    directed = 1;
+    @(negedge clk);
+    rst_n <= 0;
+    s_gq_valid <= 0;
+    flush <= 0;
+    blocked_vec <= '0;
+    m_gate_tready <= 1;
+    now <= 0;
+    repeat (3) @(negedge clk);
+    rst_n <= 1;
+    watch_valid = 1;
+    watch_key = watched;
+    watch_cancels = 0;
+    watch_late = 0;
+    watch_presents = 0;
+    @(negedge clk);
+  endtask
+
+  task automatic offer(qg_t q);
+    if (!s_gq_ready) fail("directed record refused");
+    s_gq_valid <= 1;
+    s_gq_data  <= q;
+    @(negedge clk);
+  endtask
+
+  task automatic directed_end();
+    s_gq_valid <= 0;
+    repeat (8) @(negedge clk);
+    watch_valid = 0;
+    directed = 0;
+  endtask
+
+  // W's follower A arrives after W was presented and after the leader Q, presented
+  // next. A is judged by its own deadline, 38033 - 37905 = 128, and is sent.
+  task automatic follower_cancelled_alone();
+    key_t p_key = 16'h0110;
+    key_t q_key = 16'h0111;
+    key_t w_key = 16'h0212;
+    key_t a_key = 16'h0213;
+    directed_start(a_key);
+    offer(gate_record(p_key, 7'd0, 32'd20, 32'd49018, p_key));
+    offer(gate_record(q_key, 7'd0, 32'd8, 32'd49006, q_key));
+    m_gate_tready <= 0;
+    offer(gate_record(w_key, 7'd1, 32'd0, 32'd37905, w_key));
+    s_gq_valid <= 0;
+    m_gate_tready <= 1;
+    @(negedge clk);
+    now <= 1;
+    offer(gate_record(a_key, 7'd1, 32'd0, 32'd38033, w_key));
+    directed_end();
+    if (watch_presents != 1 || watch_cancels != 0)
+      fail($sformatf(
+           "follower of a presented leader: presented %0d cancelled %0d",
+           watch_presents,
+           watch_cancels
+           ));
+  endtask
+
+  // P and W lead on ONU 0 with deadline 0. P is presented, W is cancelled late, and
+  // W's follower A keeps W's deadline, so A is cancelled with the deadline interrupt.
+  task automatic follower_without_leader();
+    key_t p_key = 16'h0320;
+    key_t w_key = 16'h0321;
+    key_t a_key = 16'h0322;
+    directed_start(a_key);
+    offer(gate_record(p_key, 7'd0, 32'd0, 32'd63504, p_key));
+    offer(gate_record(w_key, 7'd0, 32'd0, 32'd14271, w_key));
+    now <= 1;
+    offer(gate_record(a_key, 7'd0, 32'd0, 32'd14272, w_key));
+    directed_end();
+    if (watch_presents != 0 || watch_late != 1)
+      fail($sformatf(
+           "follower of a cancelled leader: presented %0d cancelled late %0d",
+           watch_presents,
+           watch_late
+           ));
   endtask
 
   initial begin
@@ -519,6 +673,9 @@ module kd_gq_tb;
       stim.reset_pct = 0;
     end
 
+    if (only == "" || only == "follower_cancelled_alone") follower_cancelled_alone();
+    if (only == "" || only == "follower_without_leader") follower_without_leader();
+
     $display("sent %0d cancelled %0d (under stall %0d) full %0d flushed while presented %0d",
              model.n_sent, model.n_cancel, model.n_stall_cancel, model.n_full, model.n_flush_kept);
     $display("late messages sent %0d equal deadlines %0d latency from empty %0d",
@@ -529,6 +686,8 @@ module kd_gq_tb;
              model.n_stale_drop);
     $display("followers sent past their leader's deadline %0d, followers cancelled %0d",
              model.n_follower_kept, model.n_bundle_cancel);
+    $display("followers cancelled at the deadline of a leader not presented %0d",
+             model.n_follower_orphan);
     $display("GATEs of blocked ONUs cancelled %0d", model.n_block_cancel);
     if (latency_max > 6) fail("latency from an empty queue above 6 clocks");
     if (only == "") begin
@@ -542,6 +701,7 @@ module kd_gq_tb;
       if (model.n_message_kept == 0) fail("no message kept over a flush");
       if (model.n_follower_kept == 0) fail("no follower judged by its own deadline");
       if (model.n_bundle_cancel == 0) fail("no follower cancelled");
+      if (model.n_follower_orphan == 0) fail("no follower cancelled with its leader");
       if (model.n_block_cancel == 0) fail("no GATE of a blocked ONU cancelled");
     end
 
