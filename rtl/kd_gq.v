@@ -184,18 +184,21 @@ module kd_gq #(
   // keeps the queue sorted when the time load moves now by more than 2^31.
   wire [QW-1:0] in_record = {s_gq_data[QW-1:`KD_QG_SHOWN+1], in_shown, s_gq_data[`KD_QG_SHOWN-1:0]};
   wire [TW-1:0] in_entry_own = flush ? now : in_own;
-  wire [QW:0] in_entry_low = flush ? {1'b0, now, s_gq_data[DL_LO-1:0]} : {1'b0, in_record};
+  wire [QW:0] in_entry_low = flush ? {1'b0, now, in_record[DL_LO-1:0]} : {1'b0, in_record};
 
   // SHIFT AND INSERT
   // Every kept entry has the time of the flush as deadline, so each ties with the one
   // below. A new record ties with the entry that ends up below it, and the entry above
-  // it is strictly later, so no other tie bit changes.
+  // it is strictly later. The head's tie bit means nothing, so an entry moving onto
+  // slot 1 under a new head, or staying there when the new record replaces the head,
+  // clears its own.
   wire [SW-1:0] marked[0:DEPTH-1];
 
   generate
     for (g = 0; g < DEPTH; g = g + 1) begin : slot
       wire [SW-1:0] above;
       wire [SW-1:0] below;
+      wire [SW-1:0] stay;
       wire [SW-1:0] kept;
       wire first_later;
       wire tie_push;
@@ -211,12 +214,21 @@ module kd_gq #(
         assign above = marked[g];
       end
 
-      if (g > 0) begin : has_below
+      if (g == 1) begin : above_head
+        assign below = {entry_reg[0][SW-1:TIE+1], 1'b0, entry_reg[0][TIE-1:0]};
+        assign stay  = {marked[1][SW-1:TIE+1], 1'b0, marked[1][TIE-1:0]};
+      end else if (g > 1) begin : higher
         assign below = entry_reg[g-1];
+        assign stay  = marked[g];
+      end else begin : head_slot
+        assign below = entry_reg[g];
+        assign stay  = marked[g];
+      end
+
+      if (g > 0) begin : has_below
         assign first_later = ~later[g-1];
         assign tie_push = flush | level[g-1];
       end else begin : bottom
-        assign below = entry_reg[g];
         assign first_later = 1'b1;
         assign tie_push = 1'b0;
       end
@@ -226,7 +238,7 @@ module kd_gq #(
           if (!later[g+1]) entry_reg[g] <= above;
           else if (g == 0 || !later[g])
             entry_reg[g] <= {in_entry_own, (g != 0) & level[g], in_entry_low};
-          else entry_reg[g] <= marked[g];
+          else entry_reg[g] <= stay;
         end else if (pop) begin
           entry_reg[g] <= above;
         end else if (push & later[g]) begin
