@@ -322,7 +322,8 @@ and a leader placed between the two has been cancelled before the follower
 was placed (Reclaim). When a leader leaves the head, its followers are
 therefore the ones in the run of equal deadlines behind it, up to the next
 live leader, and kd_gq sets their bit. Each entry keeps a tie bit (deadline
-equal to the entry below), so the run needs no compare per entry. A follower
+equal to the entry below), set on insertion from the compare the insertion
+already makes, so the run needs no deadline compare against the head. A follower
 taken in the clock its leader is presented, or in the next one before kd_tl
 has seen ``pr``, is matched the same way against the head or against the
 deadline of the leader just presented.

@@ -198,7 +198,6 @@ module kd_gq #(
     for (g = 0; g < DEPTH; g = g + 1) begin : slot
       wire [SW-1:0] above;
       wire [SW-1:0] below;
-      wire [SW-1:0] stay;
       wire [SW-1:0] kept;
       wire first_later;
       wire tie_push;
@@ -216,13 +215,10 @@ module kd_gq #(
 
       if (g == 1) begin : above_head
         assign below = {entry_reg[0][SW-1:TIE+1], 1'b0, entry_reg[0][TIE-1:0]};
-        assign stay  = {marked[1][SW-1:TIE+1], 1'b0, marked[1][TIE-1:0]};
       end else if (g > 1) begin : higher
         assign below = entry_reg[g-1];
-        assign stay  = marked[g];
       end else begin : head_slot
         assign below = entry_reg[g];
-        assign stay  = marked[g];
       end
 
       if (g > 0) begin : has_below
@@ -238,7 +234,10 @@ module kd_gq #(
           if (!later[g+1]) entry_reg[g] <= above;
           else if (g == 0 || !later[g])
             entry_reg[g] <= {in_entry_own, (g != 0) & level[g], in_entry_low};
-          else entry_reg[g] <= stay;
+          else begin
+            if (mark[g]) entry_reg[g][`KD_QG_SHOWN] <= 1'b1;
+            if (g == 1) entry_reg[g][TIE] <= 1'b0;
+          end
         end else if (pop) begin
           entry_reg[g] <= above;
         end else if (push & later[g]) begin
