@@ -425,3 +425,21 @@ and the interface specification.
        term as false for a discovery window, as the testbench model already
        had it. The term gains one gate and no pipeline stage.
      - kd_bmon bench (phase ``discovery``)
+   * - DR-58
+     - Two leaders of ONU 0 with deadline 0 are queued, the first is
+       presented and the second is cancelled late, and the second one's
+       follower arrives with that deadline. kd_gq took the last leader
+       presented with the follower's ONU and deadline for the follower's own
+       leader, so it judged the follower by its own deadline and sent a
+       follower GATE without its leader. In the mirror case a leader of
+       another ONU presented between a leader and its follower hid the
+       leader, and the follower was cancelled alone after its leader was
+       sent.
+     - high
+     - kd_tl marks a follower whose leader it has seen presented, and kd_gq
+       marks a queued follower when a leader leaves the head with the
+       follower in the run of equal deadlines behind it and no live leader
+       between. The own deadline takes the margin of the newest leader, which
+       goes back to the one before when the newest is cancelled.
+     - kd_gq bench (``follower_cancelled_alone``, ``follower_without_leader``),
+       kd_gq proof, ``kd_gq_chk``

@@ -1165,9 +1165,9 @@ Formal proofs
 
 SymbiYosys proves the properties that simulation misses most easily on the
 two units that order and own windows: kd_tl with 4 links on 2 ONUs, and kd_gq
-with ``DEPTH = 4``. ``make formal`` runs every ``formal/*.sby`` and fails when
-a task fails, ends undecided, times out (600 s per task, 900 s for kd_tl) or
-cannot run. SymbiYosys runs the tasks of one file side by side. Yosys reads
+with ``DEPTH = 4`` and 4 links on 2 ONUs. ``make formal`` runs every
+``formal/*.sby`` and fails when a task fails, ends undecided, times out
+(600 s per task, 900 s for kd_tl) or cannot run. SymbiYosys runs the tasks of one file side by side. Yosys reads
 the RTL with ``read_slang``. Each harness (``formal/kd_tl_fv.sv``,
 ``formal/kd_gq_fv.sv``) states its properties as immediate assertions, which
 the Yosys flow takes, and the same properties are kept as concurrent SVA in
@@ -1177,20 +1177,41 @@ level, except where the table below says otherwise.
 GATE queue
 ~~~~~~~~~~
 
-The harness watches two records, A and then B, which the source marks with
-serials 1 and 2 while every other record carries serial 0. The source may
-pick any record as A and any later one as B, so a property shown for the pair
-holds for every pair. The proof is by k-induction at depth 6, so it is
-unbounded. To make induction close, the harness also asserts queue
-invariants: packed valid bits matching the count, entries sorted by deadline
-within 2^29 TQ, no stale message, and the watched entries matching A and B.
+The harness drives records on links 0 to 3 and ONUs 0 and 1, with starts
+and deadlines that range and any GATE free to be a bundle follower. It
+watches four records, which the source marks with serials while every other
+record carries serial 0: A (1) and then B (2), W (3), a GATE leader taken
+before A, and X (4), a window taken after W. The source may pick any record
+as A and any later one as B, so a property shown for the pair holds for
+every pair. A follower A belongs to W's bundle. It is on W's ONU, starts
+after W, carries W's deadline or, once W has been presented, a deadline of
+its own, and its ``QG_SHOWN`` bit is set exactly from the clock after W's
+presentation pulse, as kd_tl sets it. W's bundle stays open through its
+followers and through REGISTER and DEREGISTER records. Any other window or a
+flush ends it, except X, which holds it until X is cancelled, as a reclaim
+does on the timeline. A is judged by its own deadline with W's margin once
+W has been presented and by its queue deadline otherwise, so the properties
+cover the follower rule across other leaders of both ONUs, a blocked ONU and
+a reclaimed window in between.
+
+The proof is by k-induction at depth 6 with Yices, so it is unbounded. To
+make induction close, the harness also asserts queue invariants: packed
+valid bits matching the count, entries sorted by deadline within 2^29 TQ,
+each tie bit matching the deadlines, no stale message, the watched entries
+matching A, B, W and X, A's ``QG_SHOWN`` bit equal to W's presentation, W
+ahead of its waiting follower, every other live leader with W's deadline
+ahead of W, and the margin and newest-leader registers of kd_gq matching W
+and X.
 
 The assumptions leave out:
 
-* followers and their own deadlines, and blocking of any ONU but 0, because
-  LINK, ONU, LLID, CYCLE, GRANT, START, LENGTH and BUNDLE are zero,
-* a record that waits longer than 2^29 TQ, which the ``m_gate`` stall limit
+* LLID, CYCLE, GRANT, LENGTH and the leader link and serial of a record,
+  held at zero because kd_gq only copies the first four out and never reads
+  the last two,
+* a deadline more than 2^28 TQ from ``now`` when its record arrives, and a
+  record that waits longer than 2^29 TQ, which the ``m_gate`` stall limit
   and the lookahead range exclude,
+* a follower A starting 2^20 TQ or more after W,
 * ticks of ``now`` closer than every other clock.
 
 Timeline
@@ -1308,10 +1329,22 @@ Properties
    * - kd_gq: the earlier deadline leaves first, ties in arrival order
      - ``b_less_a``, queue sorted
      - ``a_leave_earliest``, ``a_leave_order``, ``a_sorted``
+   * - kd_gq: no overlap on ``m_gate``, one record in the output register,
+       never both cancelled and presented
+     - ``cx_valid && shown``, ``past_stall``
+     - ``a_one_outcome``, ``a_presented_once``, ``a_gate_hold``
+   * - kd_gq: a record is cancelled exactly when it is late by the deadline
+       rule or a GATE of a blocked ONU, raises the deadline interrupt exactly
+       when late, and is presented otherwise, a follower being late against
+       its own deadline once its own leader has been presented
+     - ``a_cx``, ``a_shown`` with ``a_late_past``
+     - ``a_cancel_by_rule``, ``a_deadline_irq_by_rule``,
+       ``a_present_by_rule``
 
 The checkers apply each property to every record and window of a simulation
-rather than a watched pair. The timeline harness, like its checker, drops the
-load order bound once ``now`` has passed it, and it forgets a window 2^30 TQ
+rather than a watched pair, and ``kd_gq_chk`` knows each follower's leader
+from the leader link and serial its record carries. The timeline harness,
+like its checker, drops the load order bound once ``now`` has passed it, and it forgets a window 2^30 TQ
 after its end, which no simulation reaches. The timeline checker states SEI
 order on the placement update only, because the kd_tl bench forces SEI back
 to provoke the overlap guard, and it lets a follower set SEI earlier, never
@@ -1322,23 +1355,26 @@ was placed.
 task (``make formal``)  engine                    depth  result
 ======================  ========================  =====  ================
 ``kd_gq prove``         smtbmc yices, induction   6      proved
-``kd_gq cover``         smtbmc yices              16     5 of 5 reached
+``kd_gq cover``         smtbmc yices              14     8 of 8 reached
 ``kd_tl prove``         smtbmc bitwuzla,          1      proved
                         induction
 ``kd_tl cover``         smtbmc yices              22     8 of 8 reached
 ======================  ========================  =====  ================
 
-On the shared machine, loaded by layout runs, ``make formal`` took 146 CPU s
-and 133 s wall, against 80 CPU s and 75 s wall for the same target with the
-earlier kd_tl tasks (16 steps of ``abc bmc3`` and a cover at 16) run just
-before. The kd_tl induction step takes most of it. Without the reclaim
-assumption (DR-47) it took 160 CPU s, against 180 CPU s for the harness and
+On the shared machine, loaded by layout runs, ``make formal`` took 208 CPU s
+and 178 s wall. The kd_gq prove task took 64 CPU s of it and the kd_tl
+induction step most of the rest. Without the reclaim assumption (DR-47) it took 160 CPU s, against 180 CPU s for the harness and
 RTL before, run side by side under the same load.
 
 ``make formal`` fails on these faulty copies of the units:
 
 * kd_gq inserting a new record ahead of equal deadlines fails the prove task
   at step 5,
+* kd_gq forming a follower's own deadline as its start plus, not less, its
+  leader's margin fails the prove task at step 4 on the invariant that A's
+  stored own deadline is its start less W's margin, and without that
+  invariant at step 7 on the deadline rule, with A presented after its own
+  deadline,
 * kd_tl starting a leader at ``t + RTT_i`` without looking at SEI fails the
   induction step,
 * kd_tl restoring SEI at a reclaim to the end of the restored tail without

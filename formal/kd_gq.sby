@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 6
 cover: mode cover
-cover: depth 16
+cover: depth 14
 timeout 600
 
 [engines]

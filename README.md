@@ -50,7 +50,7 @@ The test command is `make ci`, and `bash .ci/run` installs what CI needs and run
 | `make test` | builds the top-level testbench (`dv/tb`) once per build and the unit benches of kd_tl, kd_gq, kd_fair, kd_bmon, kd_disc_win, kd_disc_range, kd_map, kd_frame and kd_stat (`dv/unit`) with coverage, runs every line of `dv/tests.list` and every unit bench, and ends with `N passed, N failed` |
 | `make coverage` | judges the coverage data of the passing runs: at least 90% of the RTL's lines and branches, and every cover point of the checkers hit or waived in `dv/coverage_waivers.txt` (`COV_REUSE=1` reuses the last `make test`) |
 | `make elab` | Yosys (`read_slang`) elaborates both tops and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs by k-induction with 4 links (`formal/`): kd_gq with Yices, kd_tl with Bitwuzla, and a cover of each |
+| `make formal` | SymbiYosys proofs by k-induction with 4 links on 2 ONUs (`formal/`): kd_gq with Yices at depth 6, bundle followers and the follower deadline rule included, kd_tl with Bitwuzla, and a cover of each |
 | `make mutants` | runs the rows of `dv/mutants.tsv` for the units in `MUTANT_UNITS` against the verdicts of the last `make test` |
 | `make ci` | `make test` with lint, elab and formal beside it, then `make coverage COV_REUSE=1` and `make mutants`, and a table of wall and CPU seconds per target |
 | `make model` | the two Murphi models in `model/` with rumur (outside CI) |
@@ -146,7 +146,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus finds no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`. That case of DR-21 is shown only in the kd_frame bench.
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
-- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc, kd_rpt, kd_bmon, kd_frame, kd_cfg and kd_ctx (kd_bmon on RTL before DR-51). kd_reg, kd_alloc and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB), kd_alloc had 5,830 violations after its first iteration and did not finish, and kd_fair reached global routing only.
+- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc, kd_rpt, kd_bmon, kd_frame, kd_cfg and kd_ctx (kd_bmon on RTL before DR-51, kd_gq on RTL before DR-58). kd_reg, kd_alloc and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB), kd_alloc had 5,830 violations after its first iteration and did not finish, and kd_fair reached global routing only.
 - Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51), because neither whole build is placed.
 - `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
