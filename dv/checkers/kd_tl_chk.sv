@@ -83,11 +83,17 @@ module kd_tl_chk #(
 );
 
   // STREAM RULES
+  // A held record keeps its data, except that a follower's SHOWN bit rises once its
+  // leader is seen on pr.
+  wire [`KD_QG_W-1:0] gq_held = m_gq_data & ~({{(`KD_QG_W - 1) {1'b0}}, 1'b1} << `KD_QG_SHOWN);
+
   a_gq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_gq_valid && !m_gq_ready |=> m_gq_valid && $stable(
-      m_gq_data
-  ));
+      gq_held
+  ) && (m_gq_data[`KD_QG_SHOWN] || !$past(
+      m_gq_data[`KD_QG_SHOWN]
+  )));
 
   // A window not yet announced is withdrawn at a time load and placed again.
   a_pw_hold :

@@ -176,6 +176,8 @@ class kd_tl_model;
     q[`KD_QG_GRANT] = req[`KD_GR_GRANT];
     if (!message) begin
       q[`KD_QG_BUNDLE] = p.follower;
+      q[`KD_QG_LEAD_LINK] = p.follower ? tail.lead_link : req[`KD_GR_LINK];
+      q[`KD_QG_LEAD_SERIAL] = p.follower ? tail.lead_serial : req[`KD_GR_SERIAL];
       q[`KD_QG_START] = p.xmit;
       q[`KD_QG_LENGTH] = p.end_time - p.start;
       // a discovery window is never cancelled and takes the now of its placement
@@ -672,6 +674,9 @@ module kd_tl_tb;
         if (!model.flight) fail("record queued without a request");
         else if (!model.message && !model.announced) fail("record queued before its window");
         else begin
+          // a follower is marked once its leader was seen on pr before this clock
+          model.expect_qg[`KD_QG_SHOWN] = model.expect_qg[`KD_QG_BUNDLE] &&
+              model.tail.lead_pres && model.tail.pres_clock < cycle;
           alt_qg = model.expect_qg;
           alt_qg[`KD_QG_DEADLINE] = alt_deadline;
           if (m_gq_data !== model.expect_qg && !(alt_deadline_ok && m_gq_data === alt_qg))
