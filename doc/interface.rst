@@ -1057,16 +1057,15 @@ attempt starts, so a link's DEREGISTER always leaves before its next
 REGISTER.
 
 A REGISTER_ACK that arrives before the ranging window has been placed is
-ignored. A time load fails the current attempt once the timeline has taken
-its ranging window's request, also a load of the value ``now`` already holds.
-It counts as a failed attempt, so the next attempt follows the usual
-backoff, and a load during a backoff ends it. An attempt whose ranging window's request has
+ignored. A time load fails the current attempt once the timeline has taken its
+ranging window's request, also a load of the value ``now`` already holds. It
+counts as a failed attempt, so the next attempt follows the usual backoff, and
+a load during a backoff ends it. An attempt whose ranging window's request has
 not been taken goes on, because its window will be placed on the new time
-base. While
-``CTRL.ENABLE`` is 0 no attempt, retry or DEREGISTER starts, and records
-already on their way finish. Software must not give an LLID to another ONU
-within the MPCP registration timeout of the ONU that last held it, because a
-lost DEREGISTER leaves that ONU holding the LLID until it times out.
+base. While ``CTRL.ENABLE`` is 0 no attempt, retry or DEREGISTER starts, and
+records already on their way finish. Software must not give an LLID to another
+ONU within the MPCP registration timeout of the ONU that last held it, because
+a lost DEREGISTER leaves that ONU holding the LLID until it times out.
 
 Configuration and commit
 ------------------------
