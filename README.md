@@ -30,7 +30,7 @@ Both builds share every unit except the last stage. `kd_core` holds the shared u
 
 - REPORT intake with state, LLID, token, window and drift checks, `CTRL.ENABLE` judged at each REPORT's transfer, bytes-to-quanta conversion, drop counters, per-link re-poll entries and polling-cycle tracking.
 - Limited mode `max(min(R, GMAX), MIN_GRANT)`, weighted max-min mode (the reference paper's P2 generalized to per-link weights) and tiered SLA mode (fixed, then assured, then the weighted max-min excess up to each peak, with the minimum grant for every active link).
-- A 256-entry level table ordered by demand level with running prefix sums, searched four ways per step, with each link's remainder carried and every grant capped by the per-cycle budget ledger.
+- A 256-entry level table ordered by demand level with running prefix sums, searched four ways per step, with each link's remainder and the quanta the ledger trims from its share carried, and every grant capped by the per-cycle budget ledger.
 - The grant timeline of the reference paper's Table I with per-ONU overheads, one guard for bundled links of one ONU, transmit deadlines, the lookahead limit, the overlap guard, the spacing bound the burst monitor relies on, reclaim of a cancelled last window, and time loads that keep SEI's distance ahead of `now`.
 - Polling build: the deadline-ordered GATE queue with cancellation at the deadline and withholding of a blocked ONU's GATEs.
 - Framed build: the frame timer with committed frame-length changes, placement up to the lookahead with the frame found in at most 100 clocks, splitting at frame ends, 256 windows per map, and a 512-part window store that sends each map `MAP_LEAD` before its frame.
@@ -155,5 +155,12 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - The reference model checks a few grants within two outcomes, because it cannot see some internal orders (a START or zeroing table request against the next REPORTs, a CANCEL's carry), and it keeps cancelled GATEs out of its expected-window list.
 - A re-poll release that a fall of `CTRL.ENABLE`, a time load, a commit, an ONU block, a zeroing table request or a cancelled GATE cuts short is checked in the model's own order with every re-poll first, which is exact only while those re-polls carry no demand.
 - No port shows a commit's swap clock in the tests, so the scoreboard bounds it by the `COMMIT_STATUS` reads on either side and judges a window whose placement interval meets that bound with the values of both epochs. Discovery and ranging windows, whose requests carry no epoch the model knows, keep every epoch whose span meets their interval.
+- Quanta that the ledger trims stay owed in the link's carry, up to 255 TQ. After a transient (links coming up in weighted or tiered mode, a mode change, a demand step) several links can hold owed quanta, which never drain while every link is backlogged, because each cycle's shares then exceed `X` by the owed total and the ledger trims the last links served. Where the owed quanta change hands inside 64 cycles, a link whose share is below about 400 TQ a cycle can end more than 1% off its weighted max-min share. `fair_weighted`, `fair_tiered` and the `fair_trim_*` tests bring their links up in limited mode and commit the mode, so they measure the steady state without start-up debts. A link whose share reaches its demand keeps no carry, so a quantum trimmed from it is not owed (its queue reports it again).
+- A time load during a ranging backoff ends the backoff only when `CTRL.ENABLE` is 1 and the ranging unit's context port is free in the clock after the load. Otherwise the backoff runs to its old end time compared with the new `now`, which can hold that link's ranging for up to 2^31 TQ, against the specification's rule. It was found by reading the RTL and has no test.
+- kd_tl forgets a bundle's tail with the `GATE_LEAD` of the current epoch, not the request's, and gives a follower placed after its leader was presented the current `MAC_MARGIN`, not the leader's. After a commit that changes either value a request in flight can be placed as a leader where its own values allow a follower, or queued in another order. kd_gq judges every follower with its leader's margin. Both were found by reading and have no test.
+- The reference model fails a ranging attempt at a time load from the clock its REGISTER record is presented, while the block fails it only once the timeline has taken the ranging window's request. No test loads between the two.
+- The kd_gq proof assumes kd_tl's contract that a follower's presented-leader bit is set exactly when its leader has been presented. `range_rtt_race` passes with either the ranging or the intake mend of DR-52 and DR-53 alone, so the intake's own ordering is shown by `start_rtt_race`. The framed build ranges one link per map, so `range_ctx_congest` runs on the polling build only.
+- `latency_modes` sends REPORTs 16 clocks apart in bursts, so its traffic lies outside the specified average over every 64 clocks, and its 96-clock check asserts more than the specification promises. It passes.
+- The kd_gq unit bench ignores `+SEED`, and the kd_tl bench fails at Verilator seed 2 (a link 6 window placed before the model's rule, then `a_load_order_announced`) on the RTL before this change as well. CI runs both at their fixed seed, and the kd_tl failure has not been investigated.
 - No test makes a leader's deadline decide a bundle, so the deadline check with the leader's placement `MAC_MARGIN` has not been seen to fail.
 - The reference model decides the request held at a commit again with the new values, but not a REPORT that it dropped at `s_rpt` between the commit point and the landing, which the block decides with the new values.
