@@ -64,11 +64,12 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 
 | figure | target | measured | measured by |
 | --- | --- | --- | --- |
-| REPORT to GATE latency, 256 active links, one REPORT every 32 clocks on average, bundled pairs back to back | 96 clocks in every mode | limited 25, weighted 70 (mean 64), tiered 70 (mean 64) clocks at most | `make test` (`latency`, `latency_modes_limited`, `latency_modes_weighted`, `latency_modes_tiered`) |
+| REPORT to GATE latency, 256 active links, one REPORT every 32 clocks on average, bundled pairs back to back | 96 clocks in every mode | limited 25, weighted 69 (mean 64), tiered 70 (mean 64) clocks at most | `make test` (`latency`, `latency_modes_limited`, `latency_modes_weighted`, `latency_modes_tiered`) |
 | limited-mode utilization, N = 16, Gmax 125 us, g 5 us, r 0.512 us, time scale 8 | 58.68% ± 0.5 (from the rounded values) | 58.68% granted, 55.23% used | `make test` (`util_limited`) |
 | P2 utilization, same set-up, one backlogged link, time scale 16 | 95.69% ± 0.5 (from the rounded values) | 95.69% granted, 92.95% used | `make test` (`util_p2`) |
 | limited-mode utilization knee, RTT 100 us, g 1 us, N = 16, time scale 8 | 0.3365 ± 0.02 (equation 18 from the rounded values) | 0.3399 | `make test` (`knee_limited`) |
-| weighted share over 64 cycles, mixed weights, bursty on-off sources, time scale 128 | within 1% of the model's weighted max-min allocation | worst 0.44% (weighted), 0.47% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
+| weighted share over 64 cycles, mixed weights, bursty on-off sources, time scale 128 | within 1% of the model's weighted max-min allocation | worst 0.498% (weighted), 0.829% (tiered) | `make test` (`fair_weighted`, `fair_tiered`) |
+| weighted share over 64 cycles, every link backlogged so that the ledger trims a share in every cycle: three links of weight 7 at `CYCLE_BUDGET` 100, sixteen of weights 40 to 255 at 1200 in weighted and in tiered mode | within 1% of the weighted max-min allocation, computed by the test | worst 0.031%, 0.083% and 0.117% | `make test` (`fair_trim_equal`, `fair_trim_weighted`, `fair_trim_tiered`) |
 | commit landing during traffic | within two polling cycles | within one (limited, weighted), within two (tiered) | `make test` (`commit_traffic`, `reconfig_weighted`, `reconfig_tiered`) |
 | first REPORT behind a commit, 256 active links | reported, no target | 74, 124 and 919 clocks for 1, 16 and 256 re-derived links, 69 for a mode change that alters no key | `make test` (`commit_hold`) |
 | REPORT to GATE latency during a commit, 256 active links | 96 clocks | limited 29 clocks at most for 1, 16 and 256 changed links and with no key changed; weighted and tiered 74 and 74 for one changed link, 124 and 124 for 16, 916 and 919 for 256, 70 and 69 with no key changed, and 866 for a change into tiered mode with 239 keys changed | `make test` (`commit_latency`) |
@@ -78,7 +79,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | REGISTER_REQ matching with open discovery windows, `DISC_PERIOD` shorter than a polling cycle | every valid request taken | every request at the edges of the open windows judged as specified, every ONU's REGISTER_REQ registered and none counted as `DROP_WINDOW`, discovery GATEs at most 54,000 TQ apart after collisions | `make test` (kd_disc_win bench, `disc_overlap_windows`, `disc_overlap_windows_256`) |
 | spacing bound, ten and sixteen idle links of one ONU beside another ONU, bursts 6 to 8 TQ off, a lost follower every other round | every on-time burst `BURST_OK`, every lost one `BURST_MISS`, no rogue alarm | `BURST_OK` equal to the bursts sent, `BURST_MISS` to those lost, no ROGUE, no ONU blocked, bundles ended by the bound in both builds | `make test` (kd_tl and kd_frame benches, `bmon_spacing`, `frame:bmon_spacing`) |
 | restart with a pending RETIRE on each of 256 links, weighted mode | every active link granted within two polling cycles | every link granted within one cycle of the intake's own numbering | `make test` (`restart_repolls`) |
-| REPORT to GATE latency after the same restart with silent links, one REPORT every 32 clocks | 96 clocks | 3,017 clocks at most (mean 399) for the 23 REPORTs taken during the 4,228-clock release, 290 (mean 269) for the next 162 until 2,759 clocks after it, then 94 (mean 54) | `make test` (`restart_latency`, xfail) |
+| REPORT to GATE latency after the same restart with silent links, one REPORT every 32 clocks | 96 clocks | 3,116 clocks at most (mean 440) for the 17 REPORTs taken during the 4,132-clock release, 274 (mean 267) for the next 173 until 2,942 clocks after it, then 76 (mean 54) | `make test` (`restart_latency`, xfail) |
 | burst monitor, 8-bit miss count and full list | as specified | count held at 255 after 300 misses with the link ACTIVE, list held 512 windows with none lost or duplicated, traffic resumed | `make test` (`miss_saturation`, `bmon_list_full`, kd_bmon bench) |
 | framed build, REPORT to the map that carries its window, 16 links, `FRAME_LEN` 1024 TQ, `MAP_LEAD` 514 TQ | reported, no target | header mean 6,242 and max 50,168 clocks, entry mean 6,253 and max 50,171 clocks | `make test` (`frame:steady_16`) |
 | framed build, same at 256 links, `MAP_LEAD` 240 TQ | reported, no target | header mean 14,139 and max 25,223 clocks, entry mean 14,199 and max 25,255 clocks | `make test` (`frame:steady_256`) |
@@ -87,14 +88,14 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing, the write-frame floor of kd_tl_part and the discovery-window term of kd_bmon | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
 | worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +0.771 ns register to register (kd_fair slot operation to its table source register), +0.896 ns to outputs, 761,993 cells, 58 macros, 111,281 µm² | `make synth SYN_TOP=kd_top_frame` |
 | layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,466 nets routed, 0 violations, setup +490.8 ps (WC) and +842.4 ps (BC), hold +78.2 ps (WC) and +42.4 ps (BC), 3,214 cells, 395.5 µm² | `make pnr PNR_UNITS=kd_frame` |
-| layout of kd_ctx, 64 links, 32 ONUs, RAM flop limit 1,024 bits | as above | 31,319 nets routed, 0 violations, setup +161.6 ps (WC) and +650.8 ps (BC), hold +65.8 ps (WC) and +11.8 ps (BC), 30,283 cells, 6 macros, 11,750.4 µm² | `make pnr PNR_UNITS=kd_ctx` |
+| layout of kd_ctx, 64 links, 32 ONUs, RAM flop limit 1,024 bits, RTL before the intake's ordering against aux writes (DR-52) | as above | 31,319 nets routed, 0 violations, setup +161.6 ps (WC) and +650.8 ps (BC), hold +65.8 ps (WC) and +11.8 ps (BC), 30,283 cells, 6 macros, 11,750.4 µm² | `make pnr PNR_UNITS=kd_ctx` |
 | layout of kd_cfg, 128 links, 64 ONUs | as above | 13,270 nets routed, 0 violations, setup +317.6 ps (WC) and +748.6 ps (BC), hold +53.4 ps (WC) and +30.5 ps (BC), 12,024 cells, 1,463.1 µm² | `make pnr PNR_UNITS=kd_cfg` |
 | layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
-| layout of kd_gq, 16 entries | as above | 27,294 nets routed, 0 violations, setup +555.4 ps (WC) and +966.1 ps (BC), hold +62.1 ps (WC) and +34.0 ps (BC), 27,126 cells, 3,895.6 µm² | `make pnr PNR_UNITS=kd_gq` |
+| layout of kd_gq, 16 entries, RTL before the follower's own-leader test (DR-58) | as above | 27,294 nets routed, 0 violations, setup +555.4 ps (WC) and +966.1 ps (BC), hold +62.1 ps (WC) and +34.0 ps (BC), 27,126 cells, 3,895.6 µm² | `make pnr PNR_UNITS=kd_gq` |
 | layout of kd_stat, 128 links | as above | 11,627 nets routed, 0 violations, setup +941.9 ps (WC) and +1,570.5 ps (BC), hold +62.0 ps (WC) and +16.6 ps (BC), 11,256 cells, 6 macros, 3,211.9 µm² | `make pnr PNR_UNITS=kd_stat` |
-| layout of kd_tl, default parameters | as above | 21,711 nets routed, 0 violations, setup +826.3 ps (WC) and +995.2 ps (BC), hold +48.0 ps (WC) and +29.2 ps (BC), 20,992 cells, 2,721.3 µm² | `make pnr PNR_UNITS=kd_tl` |
-| layout of kd_disc, 128 links | as above | 19,056 nets routed, 0 violations, setup +355.4 ps (WC) and +784.0 ps (BC), hold +33.0 ps (WC) and +31.3 ps (BC), 17,742 cells, 2,266.3 µm² | `make pnr PNR_UNITS=kd_disc` |
-| layout of kd_rpt, 32 links | as above | 32,108 nets routed, 0 violations, setup +504.7 ps (WC) and +900.8 ps (BC), hold +77.0 ps (WC) and +28.5 ps (BC), 31,239 cells, 4,123.4 µm² | `make pnr PNR_UNITS=kd_rpt` |
+| layout of kd_tl, default parameters, RTL before the follower's presented-leader bit (DR-58) | as above | 21,711 nets routed, 0 violations, setup +826.3 ps (WC) and +995.2 ps (BC), hold +48.0 ps (WC) and +29.2 ps (BC), 20,992 cells, 2,721.3 µm² | `make pnr PNR_UNITS=kd_tl` |
+| layout of kd_disc, 128 links | as above | 19,563 nets routed, 0 violations, setup +280.4 ps (WC) and +750.5 ps (BC), hold +43.9 ps (WC) and +27.0 ps (BC), 18,249 cells, 2,322.2 µm² | `make pnr PNR_UNITS=kd_disc` |
+| layout of kd_rpt, 32 links, RTL before DR-52 and DR-55 | as above | 32,108 nets routed, 0 violations, setup +504.7 ps (WC) and +900.8 ps (BC), hold +77.0 ps (WC) and +28.5 ps (BC), 31,239 cells, 4,123.4 µm² | `make pnr PNR_UNITS=kd_rpt` |
 | layout of kd_bmon, 32 links, 64-window list, RTL before discovery windows left the same-ONU term (DR-51) | as above | 34,000 nets routed, 0 violations, setup +570.1 ps (WC) and +880.6 ps (BC), hold +76.0 ps (WC) and +29.0 ps (BC), 33,398 cells, 3 macros, 5,144.6 µm² | `make pnr PNR_UNITS=kd_bmon` |
 | gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, same RTL as the whole-build synthesis | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed on the netlist in Verilator, 377,058 cells, 32 macros | `make gls` |
 
@@ -139,14 +140,14 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI misses its two-core limit: the last `bash .ci/run` (clean clone, empty HOME, `NPROC=2` under `taskset -c 0,1`, detailed routes on the other six cores, commit 9e27f8e with the present RTL and tests) took 6,731 s wall and 12,470 CPU s (test 9,090, mutants 2,995) against 90 minutes. It passed: `make test` 108 passed, 0 failed, 2 xfail, `make coverage` lines 99.9%, branches 99.5%, 98 of 100 cover points hit and 2 waived, lint, elab and formal, and 37 of 38 mutants killed with m029 waived. The 30-minute aim on eight cores was not measured on an idle machine.
+- CI has not been measured on two cores since this change. The last `bash .ci/run` (clean clone, empty HOME, eight cores shared with two detailed routes and four synthesis runs) took 2,552 s wall and 10,627 CPU s (test 8,165, mutants 2,207, formal 183). It passed every check but coverage, whose two waivers named lines that the change had moved; with the waivers moved the same data passed (lines 99.8%, branches 99.5%, 101 of 103 cover points hit and 2 waived). `make test` gave 118 passed, 0 failed, 2 xfail, and `make mutants` killed 38 of 39 rows with m029 waived. At 10,627 CPU s the suite fits within 90 minutes on two cores only if both cores stay busy for all but 86 s of the run, so it is not known to meet that limit. The run before this change took 6,731 s on two cores beside detailed routes.
 - In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link. Limited mode meets it at every commit size.
-- After a restart with a RETIRE pending on each of 256 links, REPORTs wait behind the re-polls of unserved links and miss the 96-clock target (3,017 clocks during the release, 290 just after it, in `restart_latency`, xfail), because the specification serves those re-polls first.
+- After a restart with a RETIRE pending on each of 256 links, REPORTs wait behind the re-polls of unserved links and miss the 96-clock target (3,116 clocks during the release, 274 just after it, in `restart_latency`, xfail), because the specification serves those re-polls first.
 - A variant that sent the re-derivation table requests back to back failed `ledger_binds_tiered` and `reconfig_weighted`, and a rebuilt variant passed both, so the cause is not known. The product does not use that variant.
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus finds no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`. That case of DR-21 is shown only in the kd_frame bench.
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
-- `make pnr` has passed kd_map, kd_gq, kd_stat, kd_tl, kd_disc, kd_rpt, kd_bmon, kd_frame, kd_cfg and kd_ctx (kd_bmon on RTL before DR-51, kd_gq on RTL before DR-58). kd_reg, kd_alloc and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB), kd_alloc had 5,830 violations after its first iteration and did not finish, and kd_fair reached global routing only.
+- `make pnr` has passed kd_map, kd_stat, kd_bmon, kd_frame, kd_cfg and kd_disc, and kd_gq, kd_tl, kd_rpt and kd_ctx on RTL before DR-52 to DR-58 (kd_bmon on RTL before DR-51). kd_reg and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB) and kd_fair reached global routing only. kd_alloc routed with 0 violations on RTL before DR-56 and has no layout of the present RTL.
 - Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51), because neither whole build is placed.
 - `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
