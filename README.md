@@ -120,7 +120,7 @@ The limited-mode and P2 sweeps of the reference paper's section IV.C, measured b
 
 The P2 knee measures 0.043 against 0.037 from equation (22), from only two points below it. Below the knee the weighted-mode cycle of the backlogged link is about 19 TQ longer than the paper's, which alone moves the threshold to 0.042.
 
-Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt, kd_tl and kd_bmon rows are from the present RTL, the kd_disc row from RTL before its open-window table took the tolerance from the placed-window record, and the other rows from RTL of their units before the last read-through, which changed comments, names and a few dead signals. The kd_frame row also predates the start sum taken from the shadow registers in the swap clock, which adds a 32-bit adder and a multiplexer in front of that sum's register. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`), with its worst path from `u_search` to `s_op_ready` and +1.411 ns register to register, and the architecture notes (Synthesis) break it down.
+Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_bmon row is from the present RTL, the kd_rpt, kd_tl, kd_ctx, kd_alloc and kd_gq rows from RTL before DR-52 to DR-58, the kd_disc row from RTL before its open-window table took the tolerance from the placed-window record, and the other rows from RTL of their units before the last read-through, which changed comments, names and a few dead signals. The kd_frame row also predates the start sum taken from the shadow registers in the swap clock, which adds a 32-bit adder and a multiplexer in front of that sum's register. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`), with its worst path from `u_search` to `s_op_ready` and +1.411 ns register to register, and the architecture notes (Synthesis) break it down.
 
 | unit | cells | macros | area (µm²) | worst setup slack (ns) |
 | --- | --- | --- | --- | --- |
@@ -140,7 +140,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI has not been measured on two cores since this change. The last `bash .ci/run` (clean clone, empty HOME, eight cores shared with two detailed routes and four synthesis runs) took 2,552 s wall and 10,627 CPU s (test 8,165, mutants 2,207, formal 183). It passed every check but coverage, whose two waivers named lines that the change had moved; with the waivers moved the same data passed (lines 99.8%, branches 99.5%, 101 of 103 cover points hit and 2 waived). `make test` gave 118 passed, 0 failed, 2 xfail, and `make mutants` killed 38 of 39 rows with m029 waived. At 10,627 CPU s the suite fits within 90 minutes on two cores only if both cores stay busy for all but 86 s of the run, so it is not known to meet that limit. The run before this change took 6,731 s on two cores beside detailed routes.
+- CI has not been measured on two cores since this change. The last `bash .ci/run` (clean clone, empty HOME, eight cores shared with two layout runs) took 2,552 s wall and 10,627 CPU s (test 8,165, mutants 2,207, formal 183). It passed every check but coverage, whose two waivers named lines that the change had moved; with the waivers moved the same data passed (lines 99.8%, branches 99.5%, 101 of 103 cover points hit and 2 waived). `make test` gave 118 passed, 0 failed, 2 xfail, and `make mutants` killed 38 of 39 rows with m029 waived. At 10,627 CPU s the suite fits within 90 minutes on two cores only if both cores stay busy for all but 86 s of the run, so it is not known to meet that limit. The run before this change took 6,731 s on two cores beside detailed routes.
 - In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link. Limited mode meets it at every commit size.
 - After a restart with a RETIRE pending on each of 256 links, REPORTs wait behind the re-polls of unserved links and miss the 96-clock target (3,116 clocks during the release, 274 just after it, in `restart_latency`, xfail), because the specification serves those re-polls first.
 - A variant that sent the re-derivation table requests back to back failed `ledger_binds_tiered` and `reconfig_weighted`, and a rebuilt variant passed both, so the cause is not known. The product does not use that variant.
