@@ -1639,24 +1639,26 @@ fails all its tests, xfail or not. Build options stay at
 ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, because ``-O2`` cost several
 times the build for a few percent of run time.
 
-The last ``bash .ci/run`` ran on a clean clone with an empty HOME, pinned
-to two cores with ``taskset -c 0,1`` (so ``NPROC`` was 2), while detailed
-routes held the other six cores. It ran commit 9e27f8e, which has the RTL,
-testbench and test list of the present commit:
+The last ``bash .ci/run`` ran on a clean clone of commit c6bf604 with an
+empty HOME and all eight cores (``NPROC`` 8), beside two layout runs. That
+commit has the RTL, testbench and test list of the present commit, with two
+coverage waivers on the lines their code held before the change:
 
 =========================================  =====================================
 target                                     result
 =========================================  =====================================
-``make test``                              108 passed, 0 failed, 2 xfail
+``make test``                              118 passed, 0 failed, 2 xfail
                                            (``frame:time_load_presented``,
                                            ``restart_latency``)
-``make coverage``                          passed: lines 99.9%, branches
-                                           99.5%, 98 of 100 cover points hit,
-                                           2 waived
+``make coverage``                          failed on the two moved waivers.
+                                           With the waivers moved, the same
+                                           data passed: lines 99.8%, branches
+                                           99.5%, 101 of 103 cover points
+                                           hit, 2 waived
 ``make lint``, ``make elab``               passed
 ``make formal``                            kd_gq and kd_tl proved by
                                            k-induction, both covers reached
-``make mutants``                           38 rows: 37 killed, m029 waived
+``make mutants``                           39 rows: 38 killed, m029 waived
 =========================================  =====================================
 
 Seconds per target of that run (lint, elab and formal ran beside test and
@@ -1665,19 +1667,17 @@ coverage):
 ==========  ======  ======
 target      wall    CPU
 ==========  ======  ======
-test        4,608   9,090
-coverage    5       4
-lint        112     42
-elab        163     65
-formal      429     274
-mutants     2,118   2,995
-ci          6,731   12,470
+test        1,836   8,165
+coverage    4       3
+lint        46      29
+elab        64      40
+formal      217     183
+mutants     713     2,207
+ci          2,552   10,627
 ==========  ======  ======
 
-At 6,731 s the run missed the 90-minute limit for two cores. The run before
-it, on 99 tests and beside layout runs as well, took 4,946 s wall and 9,392
-CPU s. ``early_late`` runs 114 s on the plain bench with the present
-testbench and 116 s with the testbench before the scoreboard's epoch bounds,
-so the scoreboard is not the cause. How much of the rest comes from the six
-new tests, the longer kd_disc_range and kd_bmon benches and the load of the
-routes beside the run has not been measured.
+The suite has not been run on two cores since. Its 10,627 CPU s leave 173 s
+of the 10,800 core seconds that two cores give in 90 minutes, so the limit
+is met only if both cores stay busy nearly all the time. The run before,
+pinned to two cores beside detailed routes, took 6,731 s wall and 12,470
+CPU s.
