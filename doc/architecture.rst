@@ -1530,7 +1530,8 @@ global routing together (``PNR_STOP=grt``) and routed one or two at a time
 
 These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
 0 DRC violations each. kd_bmon ran on RTL before discovery windows left
-its same-ONU term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
+its same-ONU term (DR-51), and kd_gq, kd_tl, kd_rpt and kd_ctx on RTL before
+DR-52 to DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
 3, kd_ctx 6), and the cell count does not.
 
 .. list-table::
@@ -1583,13 +1584,13 @@ its same-ONU term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6
      - 29.2
    * - kd_disc
      - ``NLINK`` 128
-     - 17,742
-     - 2,266.3
-     - 19,056
-     - 355.4
-     - 784.0
-     - 33.0
-     - 31.3
+     - 18,249
+     - 2,322.2
+     - 19,563
+     - 280.4
+     - 750.5
+     - 43.9
+     - 27.0
    * - kd_rpt
      - ``NLINK`` 32
      - 31,239
