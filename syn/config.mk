@@ -15,9 +15,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
-# kd_gq keeps its 32-entry sorted queue in flops (6,784 bits) because every entry is compared
+# kd_gq keeps its 32-entry sorted queue in flops (7,360 bits) because every entry is compared
 # in parallel. The limit sits just above it to catch any array that misses the RAM wrappers.
-export SYNTH_MEMORY_MAX_BITS = 7168
+export SYNTH_MEMORY_MAX_BITS = 7680
 
 # CORNERS
 export CORNER       = WC
