@@ -85,7 +85,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | framed build, same at 256 links, `MAP_LEAD` 240 TQ | reported, no target | header mean 14,139 and max 25,223 clocks, entry mean 14,199 and max 25,255 clocks | `make test` (`frame:steady_256`) |
 | block's own utilization (`UTIL_GRANTED` over `UTIL_INTERVAL`) against the scoreboard | equal within one window per interval end | 58.68% against 58.68% (limited), 95.69% against 95.69% (P2) | `make test` (`util_limited`, `util_p2`) |
 | per-link granted, used and wasted counters after traffic with faults | equal to the model | equal on 24 links, granted = used + wasted on every link | `make test` (`stat_counters`, `stat_read_clear`) |
-| worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing, the write-frame floor of kd_tl_part and the discovery-window term of kd_bmon | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
+| worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing, the write-frame floor of kd_tl_part, the discovery-window term of kd_bmon and the mends DR-52 to DR-58 | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
 | worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +0.771 ns register to register (kd_fair slot operation to its table source register), +0.896 ns to outputs, 761,993 cells, 58 macros, 111,281 µm² | `make synth SYN_TOP=kd_top_frame` |
 | layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,466 nets routed, 0 violations, setup +490.8 ps (WC) and +842.4 ps (BC), hold +78.2 ps (WC) and +42.4 ps (BC), 3,214 cells, 395.5 µm² | `make pnr PNR_UNITS=kd_frame` |
 | layout of kd_ctx, 64 links, 32 ONUs, RAM flop limit 1,024 bits, RTL before the intake's ordering against aux writes (DR-52) | as above | 31,319 nets routed, 0 violations, setup +161.6 ps (WC) and +650.8 ps (BC), hold +65.8 ps (WC) and +11.8 ps (BC), 30,283 cells, 6 macros, 11,750.4 µm² | `make pnr PNR_UNITS=kd_ctx` |
@@ -120,20 +120,20 @@ The limited-mode and P2 sweeps of the reference paper's section IV.C, measured b
 
 The P2 knee measures 0.043 against 0.037 from equation (22), from only two points below it. Below the knee the weighted-mode cycle of the backlogged link is about 19 TQ longer than the paper's, which alone moves the threshold to 0.042.
 
-Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_bmon row is from the present RTL, the kd_rpt, kd_tl, kd_ctx, kd_alloc and kd_gq rows from RTL before DR-52 to DR-58, the kd_disc row from RTL before its open-window table took the tolerance from the placed-window record, and the other rows from RTL of their units before the last read-through, which changed comments, names and a few dead signals. The kd_frame row also predates the start sum taken from the shadow registers in the swap clock, which adds a 32-bit adder and a multiplexer in front of that sum's register. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`), with its worst path from `u_search` to `s_op_ready` and +1.411 ns register to register, and the architecture notes (Synthesis) break it down.
+Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt, kd_tl, kd_ctx, kd_alloc, kd_disc and kd_bmon rows are from the present RTL, the kd_gq row from RTL before DR-58, and the other rows from RTL of their units before the last read-through, which changed comments, names and a few dead signals. The kd_frame row also predates the start sum taken from the shadow registers in the swap clock, which adds a 32-bit adder and a multiplexer in front of that sum's register. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`), with its worst path from `u_search` to `s_op_ready` and +1.411 ns register to register, and the architecture notes (Synthesis) break it down.
 
 | unit | cells | macros | area (µm²) | worst setup slack (ns) |
 | --- | --- | --- | --- | --- |
 | kd_reg | 43,503 | 0 | 5,523 | +0.660 |
-| kd_ctx | 79,863 | 16 | 16,091 | +0.428 |
-| kd_rpt | 75,967 | 0 | 8,949 | +0.561 |
+| kd_ctx | 83,495 | 16 | 16,964 | +0.411 |
+| kd_rpt | 76,273 | 0 | 9,026 | +0.496 |
 | kd_fair | 438,686 | 2 | 50,854 | +1.031 |
-| kd_alloc | 56,658 | 0 | 8,031 | +0.868 |
-| kd_tl | 19,019 | 0 | 2,502 | +0.892 |
+| kd_alloc | 67,274 | 0 | 9,588 | +0.851 |
+| kd_tl | 19,231 | 0 | 2,523 | +0.890 |
 | kd_gq | 56,021 | 0 | 7,555 | +0.953 |
 | kd_map | 16,891 | 16 | 6,658 | +0.867 |
 | kd_frame | 2,793 | 0 | 356 | +0.732 |
-| kd_disc | 17,047 | 0 | 2,223 | +0.555 |
+| kd_disc | 16,876 | 0 | 2,215 | +0.376 |
 | kd_bmon | 57,270 | 14 | 10,966 | +0.750 |
 | kd_cfg | 12,717 | 0 | 1,610 | +0.514 |
 | kd_stat | 12,498 | 12 | 4,988 | +1.158 |
@@ -148,7 +148,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
 - `make pnr` has passed kd_map, kd_stat, kd_bmon, kd_frame, kd_cfg and kd_disc, and kd_gq, kd_tl, kd_rpt and kd_ctx on RTL before DR-52 to DR-58 (kd_bmon on RTL before DR-51). kd_reg and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB) and kd_fair reached global routing only. kd_alloc routed with 0 violations on RTL before DR-56 and has no layout of the present RTL.
-- Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51), because neither whole build is placed.
+- Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51) and the mends DR-52 to DR-58, because neither whole build is placed. The units those mends changed were synthesized again alone (see the table above).
 - `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline (`bmon_list_full`).
