@@ -1386,11 +1386,10 @@ without the RAM macros, and the area is that of cells and macros together.
 
 The flow flattens the design, so unit sizes come from
 ``make synth SYN_TOP=<unit>``, which synthesizes one unit alone at full size
-with its default parameters. The kd_rpt, kd_tl and kd_bmon rows are from the
-present RTL, the kd_disc row from RTL before its open-window table took the
-tolerance from the placed-window record, and the other rows from RTL of their
-units before the last read-through, which changed comments, names and a few
-dead signals. The kd_frame row also predates the start sum taken from the
+with its default parameters. The kd_rpt, kd_tl, kd_ctx, kd_alloc, kd_disc and
+kd_bmon rows are from the present RTL, the kd_gq row from RTL before DR-58,
+and the other rows from RTL of their units before the last read-through, which
+changed comments, names and a few dead signals. The kd_frame row also predates the start sum taken from the
 shadow registers in the swap clock. kd_tl is synthesized with ``FRAMED`` at 0, and kd_fair with
 its submodules kept (``SYN_HIER=1``).
 
@@ -1398,15 +1397,15 @@ its submodules kept (``SYN_HIER=1``).
 unit        cells     macros  area (um2)  worst setup slack (ns)
 ==========  ========  ======  ==========  ========================
 kd_reg        43,503       0       5,523  +0.660
-kd_ctx        79,863      16      16,091  +0.428
-kd_rpt        75,967       0       8,949  +0.561
+kd_ctx        83,495      16      16,964  +0.411
+kd_rpt        76,273       0       9,026  +0.496
 kd_fair      438,686       2      50,854  +1.031
-kd_alloc      56,658       0       8,031  +0.868
-kd_tl         19,019       0       2,502  +0.892
+kd_alloc      67,274       0       9,588  +0.851
+kd_tl         19,231       0       2,523  +0.890
 kd_gq         56,021       0       7,555  +0.953
 kd_map        16,891      16       6,658  +0.867
 kd_frame       2,793       0         356  +0.732
-kd_disc       17,047       0       2,223  +0.555
+kd_disc       16,876       0       2,215  +0.376
 kd_bmon       57,270      14      10,966  +0.750
 kd_cfg        12,717       0       1,610  +0.514
 kd_stat       12,498      12       4,988  +1.158
