@@ -1626,6 +1626,15 @@ DR-52 to DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
      - 650.8
      - 65.8
      - 11.8
+   * - kd_alloc
+     - ``NLINK`` 32
+     - 39,793
+     - 5,781.2
+     - 39,976
+     - 917.0
+     - 1,555.8
+     - 73.6
+     - 29.9
    * - kd_cfg
      - ``NLINK`` 128, ``NONU`` 64
      - 12,024
@@ -1651,17 +1660,12 @@ The other units have not passed:
        7,015 violations after the first (2,820 of them M2 end-of-line
        keep-out), peak 16.2 GB. Its 3,714 pins set a 160 um core at 18.8%
        utilization
-   * - kd_alloc
-     - ``NLINK`` 32
-     - global route without overflow and with hold met after its repair.
-       Detailed routing on its own left 5,830 violations after the first
-       iteration and had not finished when the session ended
    * - kd_fair
      - ``NLINK`` 16
      - global route done on a 139 um core. Not taken into detailed routing,
        which needs more memory than was free beside the other routes
 
-kd_reg and kd_alloc stay near 36,000 cells at 32 links and kd_fair near
+kd_reg stays near 36,000 cells at 32 links, kd_alloc near 40,000 and kd_fair near
 60,000 at its smallest table of 16 entries, because most of their logic does
 not follow the link count. Each of them needs a detailed route on its own,
 with nothing else large beside it.
