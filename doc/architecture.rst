@@ -1665,7 +1665,7 @@ The other units have not passed:
      - global route done on a 139 um core. Not taken into detailed routing,
        which needs more memory than was free beside the other routes
 
-kd_reg stays near 36,000 cells at 32 links, kd_alloc near 40,000 and kd_fair near
-60,000 at its smallest table of 16 entries, because most of their logic does
-not follow the link count. Each of them needs a detailed route on its own,
-with nothing else large beside it.
+kd_reg stays near 36,000 cells at 32 links, kd_alloc near 40,000 and kd_fair
+near 60,000 at its smallest table of 16 entries, because most of their logic
+does not follow the link count. Each of them needs a detailed route on its
+own, with nothing else large beside it.
