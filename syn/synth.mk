@@ -17,8 +17,8 @@ SYN_DEFINES ?=
 # layout is run unit by unit. kd_fair is laid out with a 16-entry table, kd_gq with 16 entries
 # and kd_map with a 128-window store. kd_ctx runs at a quarter of the links and ONUs, kd_reg,
 # kd_rpt, kd_alloc and kd_bmon at an eighth of the links (kd_bmon with a 64-window list), and
-# kd_disc, kd_cfg and kd_stat at half. kd_reg and kd_alloc keep about 36,000 and 40,000 cells at that size,
-# because most of their logic does not follow the link count.
+# kd_disc, kd_cfg and kd_stat at half. kd_reg and kd_alloc keep about 36,000 and 40,000 cells
+# at that size, because most of their logic does not follow the link count.
 PNR_UNITS ?= kd_reg kd_ctx kd_rpt kd_fair kd_alloc kd_tl kd_gq kd_map kd_frame kd_disc kd_bmon \
              kd_cfg kd_stat
 
