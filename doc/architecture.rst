@@ -1386,9 +1386,8 @@ without the RAM macros, and the area is that of cells and macros together.
 
 The flow flattens the design, so unit sizes come from
 ``make synth SYN_TOP=<unit>``, which synthesizes one unit alone at full size
-with its default parameters. The kd_rpt, kd_tl, kd_ctx, kd_alloc, kd_disc and
-kd_bmon rows are from the present RTL, the kd_gq row from RTL before DR-58,
-and the other rows from RTL of their units before the last read-through, which
+with its default parameters. The kd_rpt, kd_tl, kd_ctx, kd_alloc, kd_gq, kd_disc
+and kd_bmon rows are from the present RTL, and the other rows from RTL of their units before the last read-through, which
 changed comments, names and a few dead signals. The kd_frame row also predates the start sum taken from the
 shadow registers in the swap clock. kd_tl is synthesized with ``FRAMED`` at 0, and kd_fair with
 its submodules kept (``SYN_HIER=1``).
@@ -1402,7 +1401,7 @@ kd_rpt        76,273       0       9,026  +0.496
 kd_fair      438,686       2      50,854  +1.031
 kd_alloc      67,274       0       9,588  +0.851
 kd_tl         19,231       0       2,523  +0.890
-kd_gq         56,021       0       7,555  +0.953
+kd_gq         53,881       0       7,432  +0.969
 kd_map        16,891      16       6,658  +0.867
 kd_frame       2,793       0         356  +0.732
 kd_disc       16,876       0       2,215  +0.376

@@ -121,7 +121,7 @@ The limited-mode and P2 sweeps of the reference paper's section IV.C, measured b
 
 The P2 knee measures 0.043 against 0.037 from equation (22), from only two points below it. Below the knee the weighted-mode cycle of the backlogged link is about 19 TQ longer than the paper's, which alone moves the threshold to 0.042.
 
-Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt, kd_tl, kd_ctx, kd_alloc, kd_disc and kd_bmon rows are from the present RTL, the kd_gq row from RTL before DR-58, and the other rows from RTL of their units before the last read-through, which changed comments, names and a few dead signals. The kd_frame row also predates the start sum taken from the shadow registers in the swap clock, which adds a 32-bit adder and a multiplexer in front of that sum's register. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`), with its worst path from `u_search` to `s_op_ready` and +1.411 ns register to register, and the architecture notes (Synthesis) break it down.
+Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) with `make synth SYN_TOP=<unit>`, slow corner, before placement. The kd_rpt, kd_tl, kd_ctx, kd_alloc, kd_gq, kd_disc and kd_bmon rows are from the present RTL, and the other rows from RTL of their units before the last read-through, which changed comments, names and a few dead signals. The kd_frame row also predates the start sum taken from the shadow registers in the swap clock, which adds a 32-bit adder and a multiplexer in front of that sum's register. kd_fair was synthesized with its submodules kept (`SYN_HIER=1`), with its worst path from `u_search` to `s_op_ready` and +1.411 ns register to register, and the architecture notes (Synthesis) break it down.
 
 | unit | cells | macros | area (µm²) | worst setup slack (ns) |
 | --- | --- | --- | --- | --- |
@@ -131,7 +131,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 | kd_fair | 438,686 | 2 | 50,854 | +1.031 |
 | kd_alloc | 67,274 | 0 | 9,588 | +0.851 |
 | kd_tl | 19,231 | 0 | 2,523 | +0.890 |
-| kd_gq | 56,021 | 0 | 7,555 | +0.953 |
+| kd_gq | 53,881 | 0 | 7,432 | +0.969 |
 | kd_map | 16,891 | 16 | 6,658 | +0.867 |
 | kd_frame | 2,793 | 0 | 356 | +0.732 |
 | kd_disc | 16,876 | 0 | 2,215 | +0.376 |
