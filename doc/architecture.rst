@@ -1528,8 +1528,8 @@ global routing together (``PNR_STOP=grt``) and routed one or two at a time
 
 These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
 0 DRC violations each. kd_bmon ran on RTL before discovery windows left
-its same-ONU term (DR-51), and kd_gq, kd_tl, kd_rpt and kd_ctx on RTL before
-DR-52 to DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
+its same-ONU term (DR-51), and kd_tl, kd_rpt and kd_ctx on RTL before DR-52
+to DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
 3, kd_ctx 6), and the cell count does not.
 
 .. list-table::
@@ -1555,13 +1555,13 @@ DR-52 to DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
      - 26.8
    * - kd_gq
      - ``DEPTH`` 16
-     - 27,126
-     - 3,895.6
-     - 27,294
-     - 555.4
-     - 966.1
-     - 62.1
-     - 34.0
+     - 27,684
+     - 3,995.7
+     - 27,851
+     - 585.7
+     - 936.3
+     - 66.1
+     - 36.6
    * - kd_stat
      - ``NLINK`` 128
      - 11,256
