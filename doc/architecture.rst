@@ -1528,8 +1528,8 @@ global routing together (``PNR_STOP=grt``) and routed one or two at a time
 
 These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
 0 DRC violations each. kd_bmon ran on RTL before discovery windows left
-its same-ONU term (DR-51), and kd_tl, kd_rpt and kd_ctx on RTL before DR-52
-to DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
+its same-ONU term (DR-51), and kd_tl and kd_ctx on RTL before DR-52 to
+DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
 3, kd_ctx 6), and the cell count does not.
 
 .. list-table::
@@ -1591,13 +1591,13 @@ to DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
      - 27.0
    * - kd_rpt
      - ``NLINK`` 32
-     - 31,239
-     - 4,123.4
-     - 32,108
-     - 504.7
-     - 900.8
-     - 77.0
-     - 28.5
+     - 31,967
+     - 4,201.7
+     - 32,895
+     - 516.1
+     - 935.1
+     - 64.6
+     - 27.6
    * - kd_bmon
      - ``NLINK`` 32, ``DEPTH`` 64
      - 33,398

@@ -95,7 +95,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | layout of kd_stat, 128 links | as above | 11,627 nets routed, 0 violations, setup +941.9 ps (WC) and +1,570.5 ps (BC), hold +62.0 ps (WC) and +16.6 ps (BC), 11,256 cells, 6 macros, 3,211.9 µm² | `make pnr PNR_UNITS=kd_stat` |
 | layout of kd_tl, default parameters, RTL before the follower's presented-leader bit (DR-58) | as above | 21,711 nets routed, 0 violations, setup +826.3 ps (WC) and +995.2 ps (BC), hold +48.0 ps (WC) and +29.2 ps (BC), 20,992 cells, 2,721.3 µm² | `make pnr PNR_UNITS=kd_tl` |
 | layout of kd_disc, 128 links | as above | 19,563 nets routed, 0 violations, setup +280.4 ps (WC) and +750.5 ps (BC), hold +43.9 ps (WC) and +27.0 ps (BC), 18,249 cells, 2,322.2 µm² | `make pnr PNR_UNITS=kd_disc` |
-| layout of kd_rpt, 32 links, RTL before DR-52 and DR-55 | as above | 32,108 nets routed, 0 violations, setup +504.7 ps (WC) and +900.8 ps (BC), hold +77.0 ps (WC) and +28.5 ps (BC), 31,239 cells, 4,123.4 µm² | `make pnr PNR_UNITS=kd_rpt` |
+| layout of kd_rpt, 32 links | as above | 32,895 nets routed, 0 violations, setup +516.1 ps (WC) and +935.1 ps (BC), hold +64.6 ps (WC) and +27.6 ps (BC), 31,967 cells, 4,201.7 µm² | `make pnr PNR_UNITS=kd_rpt` |
 | layout of kd_alloc, 32 links | as above | 39,976 nets routed, 0 violations, setup +917.0 ps (WC) and +1,555.8 ps (BC), hold +73.6 ps (WC) and +29.9 ps (BC), 39,793 cells, 5,781.2 µm² | `make pnr PNR_UNITS=kd_alloc` |
 | layout of kd_bmon, 32 links, 64-window list, RTL before discovery windows left the same-ONU term (DR-51) | as above | 34,000 nets routed, 0 violations, setup +570.1 ps (WC) and +880.6 ps (BC), hold +76.0 ps (WC) and +29.0 ps (BC), 33,398 cells, 3 macros, 5,144.6 µm² | `make pnr PNR_UNITS=kd_bmon` |
 | gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, same RTL as the whole-build synthesis | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed on the netlist in Verilator, 377,058 cells, 32 macros | `make gls` |
@@ -148,7 +148,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus finds no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`. That case of DR-21 is shown only in the kd_frame bench.
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
-- `make pnr` has passed kd_map, kd_stat, kd_bmon, kd_frame, kd_cfg, kd_disc, kd_alloc and kd_gq, and kd_tl, kd_rpt and kd_ctx on RTL before DR-52 to DR-58 (kd_bmon on RTL before DR-51). kd_reg and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB) and kd_fair reached global routing only.
+- `make pnr` has passed kd_map, kd_stat, kd_bmon, kd_frame, kd_cfg, kd_disc, kd_alloc, kd_gq and kd_rpt, and kd_tl and kd_ctx on RTL before DR-52 to DR-58 (kd_bmon on RTL before DR-51). kd_reg and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB) and kd_fair reached global routing only.
 - Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51) and the mends DR-52 to DR-58, because neither whole build is placed. The units those mends changed were synthesized again alone (see the table above).
 - `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
