@@ -1528,8 +1528,7 @@ global routing together (``PNR_STOP=grt``) and routed one or two at a time
 
 These units have passed ``make pnr PNR_UNITS=<unit>``, with slack in ps and
 0 DRC violations each. kd_bmon ran on RTL before discovery windows left
-its same-ONU term (DR-51), and kd_tl and kd_ctx on RTL before DR-52 to
-DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
+its same-ONU term (DR-51). The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
 3, kd_ctx 6), and the cell count does not.
 
 .. list-table::
@@ -1573,13 +1572,13 @@ DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
      - 16.6
    * - kd_tl
      - default
-     - 20,992
-     - 2,721.3
-     - 21,711
-     - 826.3
-     - 995.2
-     - 48.0
-     - 29.2
+     - 20,390
+     - 2,674.8
+     - 21,119
+     - 722.1
+     - 956.8
+     - 48.6
+     - 32.7
    * - kd_disc
      - ``NLINK`` 128
      - 18,249
@@ -1618,13 +1617,13 @@ DR-58. The area includes the RAM macros (kd_map 4, kd_stat 6, kd_bmon
      - 42.4
    * - kd_ctx
      - ``NLINK`` 64, ``NONU`` 32, ``KD_RAM_FLOP_BITS`` 1024
-     - 30,283
-     - 11,750.4
-     - 31,319
-     - 161.6
-     - 650.8
-     - 65.8
-     - 11.8
+     - 30,512
+     - 11,788.1
+     - 31,558
+     - 129.5
+     - 661.6
+     - 60.3
+     - 12.9
    * - kd_alloc
      - ``NLINK`` 32
      - 39,793

@@ -88,12 +88,12 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing, the write-frame floor of kd_tl_part, the discovery-window term of kd_bmon and the mends DR-52 to DR-58 | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
 | worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +0.771 ns register to register (kd_fair slot operation to its table source register), +0.896 ns to outputs, 761,993 cells, 58 macros, 111,281 µm² | `make synth SYN_TOP=kd_top_frame` |
 | layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,466 nets routed, 0 violations, setup +490.8 ps (WC) and +842.4 ps (BC), hold +78.2 ps (WC) and +42.4 ps (BC), 3,214 cells, 395.5 µm² | `make pnr PNR_UNITS=kd_frame` |
-| layout of kd_ctx, 64 links, 32 ONUs, RAM flop limit 1,024 bits, RTL before the intake's ordering against aux writes (DR-52) | as above | 31,319 nets routed, 0 violations, setup +161.6 ps (WC) and +650.8 ps (BC), hold +65.8 ps (WC) and +11.8 ps (BC), 30,283 cells, 6 macros, 11,750.4 µm² | `make pnr PNR_UNITS=kd_ctx` |
+| layout of kd_ctx, 64 links, 32 ONUs, RAM flop limit 1,024 bits | as above | 31,558 nets routed, 0 violations, setup +129.5 ps (WC) and +661.6 ps (BC), hold +60.3 ps (WC) and +12.9 ps (BC), 30,512 cells, 6 macros, 11,788.1 µm² | `make pnr PNR_UNITS=kd_ctx` |
 | layout of kd_cfg, 128 links, 64 ONUs | as above | 13,270 nets routed, 0 violations, setup +317.6 ps (WC) and +748.6 ps (BC), hold +53.4 ps (WC) and +30.5 ps (BC), 12,024 cells, 1,463.1 µm² | `make pnr PNR_UNITS=kd_cfg` |
 | layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
 | layout of kd_gq, 16 entries | as above | 27,851 nets routed, 0 violations, setup +585.7 ps (WC) and +936.3 ps (BC), hold +66.1 ps (WC) and +36.6 ps (BC), 27,684 cells, 3,995.7 µm² | `make pnr PNR_UNITS=kd_gq` |
 | layout of kd_stat, 128 links | as above | 11,627 nets routed, 0 violations, setup +941.9 ps (WC) and +1,570.5 ps (BC), hold +62.0 ps (WC) and +16.6 ps (BC), 11,256 cells, 6 macros, 3,211.9 µm² | `make pnr PNR_UNITS=kd_stat` |
-| layout of kd_tl, default parameters, RTL before the follower's presented-leader bit (DR-58) | as above | 21,711 nets routed, 0 violations, setup +826.3 ps (WC) and +995.2 ps (BC), hold +48.0 ps (WC) and +29.2 ps (BC), 20,992 cells, 2,721.3 µm² | `make pnr PNR_UNITS=kd_tl` |
+| layout of kd_tl, default parameters | as above | 21,119 nets routed, 0 violations, setup +722.1 ps (WC) and +956.8 ps (BC), hold +48.6 ps (WC) and +32.7 ps (BC), 20,390 cells, 2,674.8 µm² | `make pnr PNR_UNITS=kd_tl` |
 | layout of kd_disc, 128 links | as above | 19,563 nets routed, 0 violations, setup +280.4 ps (WC) and +750.5 ps (BC), hold +43.9 ps (WC) and +27.0 ps (BC), 18,249 cells, 2,322.2 µm² | `make pnr PNR_UNITS=kd_disc` |
 | layout of kd_rpt, 32 links | as above | 32,895 nets routed, 0 violations, setup +516.1 ps (WC) and +935.1 ps (BC), hold +64.6 ps (WC) and +27.6 ps (BC), 31,967 cells, 4,201.7 µm² | `make pnr PNR_UNITS=kd_rpt` |
 | layout of kd_alloc, 32 links | as above | 39,976 nets routed, 0 violations, setup +917.0 ps (WC) and +1,555.8 ps (BC), hold +73.6 ps (WC) and +29.9 ps (BC), 39,793 cells, 5,781.2 µm² | `make pnr PNR_UNITS=kd_alloc` |
@@ -148,7 +148,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `frame:time_load_presented` is xfail after three attempts, because its stimulus finds no moment for its second load with the ranging window in flight behind a shortened `FRAME_LEN`. That case of DR-21 is shown only in the kd_frame bench.
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
-- `make pnr` has passed kd_map, kd_stat, kd_bmon, kd_frame, kd_cfg, kd_disc, kd_alloc, kd_gq and kd_rpt, and kd_tl and kd_ctx on RTL before DR-52 to DR-58 (kd_bmon on RTL before DR-51). kd_reg and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB) and kd_fair reached global routing only.
+- `make pnr` has passed kd_map, kd_stat, kd_bmon, kd_frame, kd_cfg, kd_disc, kd_alloc, kd_gq, kd_rpt, kd_tl and kd_ctx (kd_bmon on RTL before DR-51). kd_reg and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB) and kd_fair reached global routing only.
 - Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51) and the mends DR-52 to DR-58, because neither whole build is placed. The units those mends changed were synthesized again alone (see the table above).
 - `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
