@@ -466,8 +466,11 @@ module kd_disc_range #(
         backoff_done_reg <= 1'b0;
       end
 
-      if (rng_state_reg == RS_BACKOFF) begin
-        backoff_done_reg <= !backoff_left[`KD_TIME_W-1];
+      // The end of a backoff, or a load that ends it, is kept while the retry waits for
+      // CTRL.ENABLE and the port. A load shows for one clock only, and the compare with
+      // now turns false again 2^31 TQ after the end.
+      if (rng_state_reg == RS_BACKOFF && (time_jump || !backoff_left[`KD_TIME_W-1])) begin
+        backoff_done_reg <= 1'b1;
       end
     end
   end
