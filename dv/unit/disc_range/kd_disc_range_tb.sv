@@ -308,6 +308,9 @@ module kd_disc_range_tb;
   int jump_count;  // time loads asked for by a directed case
   int jumps_done;
   logic [31:0] jump_tq = '0;  // TQ that such a load moves now on
+  int skip_count;  // moves of now without a load, asked for by a directed case
+  int skips_done;
+  logic [31:0] skip_tq = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -322,6 +325,7 @@ module kd_disc_range_tb;
       port_free <= 1'b0;
       onu_reads_this_attempt <= 0;
       jumps_done <= jump_count;
+      skips_done <= skip_count;
     end else begin
       clocks <= clocks + 1;
       now <= now + 1;
@@ -414,6 +418,10 @@ module kd_disc_range_tb;
         jumps_done <= jump_count;
         now        <= now + 1 + jump_tq;
       end
+      if (skip_count != skips_done) begin
+        skips_done <= skip_count;
+        now        <= now + 1 + skip_tq;
+      end
 
       if (!directed && evt_valid && evt_data[31:28] != `KD_EVC_RANGE_FAIL) begin
         fail("event other than RANGE_FAIL");
@@ -439,6 +447,7 @@ module kd_disc_range_tb;
       (change_when == AT_DYN_WRITE && aux_valid && aux_ready && aux_write) ||
       (change_when == AT_DEREGISTER && grant_take && grant_type == `KD_GT_DEREGISTER);
   wire link_held = await_vec[st_wr_link] || busy_vec[st_wr_link] || pending_vec[st_wr_link];
+  wire entry_request = aux_valid && !aux_write && aux_tgt == `KD_TGT_LINKCFG;
 
   bit offer_open;
   bit evt_held;
@@ -452,6 +461,11 @@ module kd_disc_range_tb;
   int n_ok;
   int n_fail;
   int n_starts;
+  int n_entry_reads;  // link entry reads offered, each counted once
+  bit entry_open;
+  logic [31:0] entry_clock;
+  bit go_past;
+  logic [31:0] go_clock;  // last clock in which CTRL.ENABLE and a free port came together
   logic [31:0] offer_now;
   logic [`KD_LINK_W-1:0] offer_link;
   logic [`KD_GR_W-1:0] range_record;
@@ -480,6 +494,9 @@ module kd_disc_range_tb;
       n_ok <= 0;
       n_fail <= 0;
       n_starts <= 0;
+      n_entry_reads <= 0;
+      entry_open <= 0;
+      go_past <= 0;
     end else begin
       // State writes
       if (directed && st_wr_valid && link_state[st_wr_link] == st_wr_from) begin
@@ -523,6 +540,15 @@ module kd_disc_range_tb;
         dereg_clock <= clocks;
       end
 
+      // Link entry reads
+      if (entry_request && !entry_open) begin
+        n_entry_reads <= n_entry_reads + 1;
+        entry_clock   <= clocks;
+      end
+      entry_open <= entry_request && !aux_ready;
+      if (ctrl_enable && port_free && !go_past) go_clock <= clocks;
+      go_past <= ctrl_enable && port_free;
+
       // Events
       evt_ready <= evt_valid && !evt_ready;
       if (evt_held && (!evt_valid || evt_data != held_event)) begin
@@ -550,6 +576,7 @@ module kd_disc_range_tb;
     K_RANGES,
     K_WRITES,
     K_EVENTS,
+    K_READS,
     K_CHANGES
   } count_e;
 
@@ -563,6 +590,7 @@ module kd_disc_range_tb;
   int mark_ok;
   int mark_fail;
   int mark_starts;
+  int mark_reads;
 
   function automatic void case_fail(string why);
     fail({case_name, ": ", why});
@@ -574,6 +602,7 @@ module kd_disc_range_tb;
       K_RANGES: return n_range_takes;
       K_WRITES: return n_writes;
       K_EVENTS: return n_events;
+      K_READS:  return n_entry_reads;
       default:  return change_done == change_count ? 1 : 0;
     endcase
   endfunction
@@ -622,6 +651,13 @@ module kd_disc_range_tb;
     @(posedge clk);
   endtask
 
+  // now moves on in one clock without a load, which stands in for a long wait
+  task automatic skip_time(logic [31:0] tq);
+    skip_tq <= tq;
+    skip_count <= skip_count + 1;
+    @(posedge clk);
+  endtask
+
   // Timeline stand-in: the ranging request of the given attempt is placed two clocks after
   // its take, 200 TQ ahead, with E - S equal to its grant plus 64 TQ of ONU overheads.
   task automatic place_window(int attempt);
@@ -667,6 +703,7 @@ module kd_disc_range_tb;
     mark_ok = n_ok;
     mark_fail = n_fail;
     mark_starts = n_starts;
+    mark_reads = n_entry_reads;
   endtask
 
   // Outcome of a valid REGISTER_ACK since the mark
@@ -736,6 +773,22 @@ module kd_disc_range_tb;
     if ($signed(offer_now - not_before) < 0) begin
       case_fail($sformatf(
                 "attempt %0d offered at %0d, before %0d (%s)", attempt, offer_now, not_before, why
+                ));
+    end
+  endtask
+
+  // A retry that is free to go reads the link entry in one of the two clocks after the first clock
+  // in which CTRL.ENABLE and a free port come together.
+  task automatic expect_prompt_read(string why);
+    await_count(K_READS, mark_reads + 1, 64, {"link entry read of the retry ", why});
+    @(posedge clk);
+    if (n_entry_reads != mark_reads + 1 || entry_clock - go_clock == 0 ||
+        entry_clock - go_clock > 2) begin
+      case_fail($sformatf(
+                "link entry read at clock %0d, CTRL.ENABLE and port free from clock %0d (%s)",
+                entry_clock,
+                go_clock,
+                why
                 ));
     end
   endtask
@@ -854,6 +907,81 @@ module kd_disc_range_tb;
     mark();
     time_load();
     expect_give_up(link, 2, 100);
+  endtask
+
+  // The first attempt fails on a NACK and draws a backoff of 65,535 TQ. CTRL.ENABLE is cleared,
+  // and a time load 45,298 TQ back ends the backoff while the bit is 0. The retry starts as soon as
+  // the bit is set again, and its answer ranges the link.
+  task automatic case_load_in_disabled_backoff();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("load_in_disabled_backoff", 4'd3, 5'd16, 16'hffff);
+    jump_tq <= -32'd45299;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    send_ack(link, llid_of(link), 1'b1, win_start + 160, 250);
+    repeat (10) @(posedge clk);
+    ctrl_enable <= 1'b0;
+    repeat (34) @(posedge clk);
+    mark();
+    time_load();
+    expect_quiet(200, "while CTRL.ENABLE is 0");
+    ctrl_enable <= 1'b1;
+    expect_prompt_read("after a load while CTRL.ENABLE was 0");
+    place_window(2);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
+    expect_ranged(link, 16'd380);
+    if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
+  endtask
+
+  // As above with CTRL.ENABLE 1, but the port is busy from four clocks before the load to 40
+  // clocks after it, and the load moves now 3 * 2^30 TQ on.
+  task automatic case_load_in_busy_backoff();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("load_in_busy_backoff", 4'd3, 5'd16, 16'hffff);
+    jump_tq <= 32'hc000_0000;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    send_ack(link, llid_of(link), 1'b1, win_start + 160, 250);
+    repeat (10) @(posedge clk);
+    port_free_pct <= 0;
+    repeat (4) @(posedge clk);
+    mark();
+    time_load();
+    expect_quiet(40, "while the port is busy");
+    port_free_pct <= 100;
+    expect_prompt_read("after a load while the port was busy");
+    place_window(2);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
+    expect_ranged(link, 16'd380);
+    if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
+  endtask
+
+  // A backoff of 255 TQ ends while CTRL.ENABLE is 0, and the bit stays 0 while now moves on by
+  // 9 * 2^28 TQ, more than 2^31 TQ past the end. The retry starts as soon as the bit is set.
+  task automatic case_long_disabled_backoff();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case("long_disabled_backoff", 4'd3, 5'd16, 16'h00ff);
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    send_ack(link, llid_of(link), 1'b1, win_start + 160, 250);
+    repeat (3) @(posedge clk);
+    ctrl_enable <= 1'b0;
+    mark();
+    repeat (300) @(posedge clk);
+    for (int step = 0; step < 9; step++) begin
+      skip_time(32'h1000_0000);
+      repeat (4) @(posedge clk);
+    end
+    expect_quiet(20, "while CTRL.ENABLE is 0");
+    ctrl_enable <= 1'b1;
+    expect_prompt_read("after a backoff that ended more than 2^31 TQ before");
+    place_window(2);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
+    expect_ranged(link, 16'd380);
+    if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
   endtask
 
   task automatic case_retries_max();
@@ -1120,6 +1248,9 @@ module kd_disc_range_tb;
     case_timeout_and_frozen();
     case_frozen_low_tolerance();
     case_load_in_backoff();
+    case_load_in_disabled_backoff();
+    case_load_in_busy_backoff();
+    case_long_disabled_backoff();
     case_retries_max();
     case_disabled_give_up();
     case_ranged_after_disable();
