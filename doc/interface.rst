@@ -1060,12 +1060,16 @@ A REGISTER_ACK that arrives before the ranging window has been placed is
 ignored. A time load fails the current attempt once the timeline has taken its
 ranging window's request, also a load of the value ``now`` already holds. It
 counts as a failed attempt, so the next attempt follows the usual backoff, and
-a load during a backoff ends it. An attempt whose ranging window's request has
-not been taken goes on, because its window will be placed on the new time
-base. While ``CTRL.ENABLE`` is 0 no attempt, retry or DEREGISTER starts, and
-records already on their way finish. Software must not give an LLID to another
-ONU within the MPCP registration timeout of the ONU that last held it, because
-a lost DEREGISTER leaves that ONU holding the LLID until it times out.
+a load during a backoff ends it. The backoff starts when the attempt fails, so
+a load after an invalid answer, or in a clock in which ``now`` has passed
+``E + MISS_TIMEOUT``, ends the backoff that follows. The retry then starts as
+soon as ``CTRL.ENABLE`` is 1, however long it was 0. An attempt whose ranging
+window's request has not been taken goes on, because its window will be placed
+on the new time base. While ``CTRL.ENABLE`` is 0 no attempt, retry or
+DEREGISTER starts, and records already on their way finish. Software must not
+give an LLID to another ONU within the MPCP registration timeout of the ONU
+that last held it, because a lost DEREGISTER leaves that ONU holding the LLID
+until it times out.
 
 Configuration and commit
 ------------------------
@@ -2106,6 +2110,10 @@ Requests that meet
    * - commit against a ranging attempt
      - the attempt keeps the values active when its REGISTER record was
        taken; the commit applies from the next attempt
+   * - time load against a REGISTER_ACK for the link being ranged
+     - a load from the clock of the record's ``s_rpt`` transfer to 3 clocks
+       after it comes first, so the attempt fails, the answer is ignored and
+       the usual backoff follows; a later load comes after the answer
    * - discovery request against a full open-window table
      - as stated under Discovery
    * - REGISTER_REQ against a discovery window leaving the table

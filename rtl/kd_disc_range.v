@@ -419,6 +419,7 @@ module kd_disc_range #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KD_TIME_W-1:0] backoff_left = now - backoff_end_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire after_failure = rng_state_reg == RS_WAIT && !ack_good_reg && (ack_bad_reg || expired_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -442,10 +443,11 @@ module kd_disc_range #(
 
       // New attempt
       if (rng_state_reg == RS_SEND_RANGE) begin
-        placed_reg   <= 1'b0;
-        expired_reg  <= 1'b0;
-        ack_good_reg <= 1'b0;
-        ack_bad_reg  <= 1'b0;
+        placed_reg       <= 1'b0;
+        expired_reg      <= 1'b0;
+        ack_good_reg     <= 1'b0;
+        ack_bad_reg      <= 1'b0;
+        backoff_done_reg <= 1'b0;
       end
 
       if (pw_match) begin
@@ -462,14 +464,18 @@ module kd_disc_range #(
       end
 
       if (rng_state_reg == RS_FAILED) begin
-        attempts_reg     <= attempts_reg + 1'b1;
-        backoff_done_reg <= 1'b0;
+        attempts_reg <= attempts_reg + 1'b1;
       end
 
-      // The end of a backoff, or a load that ends it, is kept while the retry waits for
-      // CTRL.ENABLE and the port. A load shows for one clock only, and the compare with
-      // now turns false again 2^31 TQ after the end.
-      if (rng_state_reg == RS_BACKOFF && (time_jump || !backoff_left[`KD_TIME_W-1])) begin
+      // The backoff starts with the failure, a few clocks before RS_BACKOFF, so a load after
+      // the failure is kept from then on. The flag also holds the end while the retry waits
+      // for CTRL.ENABLE and the port, because a load shows for one clock only and the compare
+      // with now turns false again 2^31 TQ after the end.
+      if (time_jump && (after_failure || rng_state_reg == RS_FAILED ||
+                        rng_state_reg == RS_BACKOFF)) begin
+        backoff_done_reg <= 1'b1;
+      end
+      if (rng_state_reg == RS_BACKOFF && !backoff_left[`KD_TIME_W-1]) begin
         backoff_done_reg <= 1'b1;
       end
     end
