@@ -915,16 +915,19 @@ error and the count, and a failed bench exits with an error status.
        open-window bounds from the placement clock (DR-44, DR-45)
    * - ``disc_range``
      - one link ranged over and over with random commits and long grant
-       stalls, then 26 directed cases after resets: ACKs at the window, RTT
+       stalls, then 49 directed cases after resets: ACKs at the window, RTT
        and timestamp edges (also across the wrap), invalid, foreign and stale
        ACKs, time-outs, time loads, 16 attempts, ``CTRL.ENABLE`` at 0,
        retries held by ``CTRL.ENABLE`` or a busy port after a load in the
-       backoff or for more than 2^31 TQ after its end, a link leaving
-       RANGING at seven steps, reranging, an RTT write answered late
+       backoff or for more than 2^31 TQ after its end, a time load in each
+       clock from 2 before to 6 after a NACK or a held valid ACK and from 1
+       before to 2 after a time-out, a link leaving RANGING at seven steps,
+       reranging, an RTT write answered late
      - ranging requests on the values of their REGISTER take, at most one
        commit during a wait, ``swap_defer`` as specified, each outcome's
        dynamic word, state writes, re-poll, event, counters and DEREGISTER,
-       and a retry that starts as soon as it is free to
+       a retry that starts as soon as it is free to, and a load that ends
+       the backoff only when it comes after the failure
    * - ``frame``
      - the frame timer and kd_tl's framed placement with grid changes,
        discovery windows over 210 frames, time loads and commits

@@ -477,6 +477,10 @@ module kd_disc_range_tb;
   logic [31:0] free_clock;
   logic [31:0] last_event;
   logic [`KD_LINK_W-1:0] start_link;
+  logic [31:0] ack_clock;  // clock of the last REGISTER_ACK
+  logic [31:0] load_clock;  // clock of the last time_jump
+  logic [31:0] load_now;  // now in the clock before that time_jump, the clock of the load itself
+  logic [31:0] last_now;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -548,6 +552,14 @@ module kd_disc_range_tb;
       entry_open <= entry_request && !aux_ready;
       if (ctrl_enable && port_free && !go_past) go_clock <= clocks;
       go_past <= ctrl_enable && port_free;
+
+      // Answers and loads
+      if (ack_valid) ack_clock <= clocks;
+      if (time_jump) begin
+        load_clock <= clocks;
+        load_now   <= last_now;
+      end
+      last_now  <= now;
 
       // Events
       evt_ready <= evt_valid && !evt_ready;
@@ -793,6 +805,48 @@ module kd_disc_range_tb;
     end
   endtask
 
+  // A retry whose backoff a load ended reads the link entry within four clocks of the load's
+  // time_jump, with CTRL.ENABLE 1 and the port free.
+  task automatic expect_read_after_load(string why);
+    await_count(K_READS, mark_reads + 1, 64, {"link entry read of the retry ", why});
+    @(posedge clk);
+    if (n_entry_reads != mark_reads + 1 || entry_clock - load_clock == 0 ||
+        entry_clock - load_clock > 4) begin
+      case_fail(
+          $sformatf(
+          "link entry read at clock %0d, time_jump at clock %0d (%s)", entry_clock, load_clock, why
+          ));
+    end
+  endtask
+
+  // The usual backoff holds the retry, so no link entry is read
+  task automatic expect_no_retry(int clocks_quiet, string why);
+    expect_quiet(clocks_quiet, why);
+    if (n_entry_reads != mark_reads) case_fail({"link entry read ", why});
+  endtask
+
+  // A REGISTER_ACK whose ack_valid comes three clocks on, and a time load whose time_jump comes
+  // offset clocks after ack_valid. In the core ack_valid follows the record's s_rpt transfer by
+  // three clocks and time_jump follows mpcp_load by one, so the load's own clock is offset + 2
+  // clocks after the transfer.
+  task automatic answer_and_load(logic [`KD_LINK_W-1:0] link, logic nack, logic [31:0] rx,
+                                 logic [31:0] meas, int offset);
+    int gap;
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        send_ack(link, llid_of(link), nack, rx, meas);
+      end
+      begin
+        repeat (offset + 2) @(posedge clk);
+        time_load();
+      end
+    join
+    repeat (2) @(posedge clk);
+    gap = load_clock - ack_clock;
+    if (gap != offset) case_fail($sformatf("time_jump %0d clocks after ack_valid", gap));
+  endtask
+
   // DIRECTED CASES
   // RTT_MIN is 100 and RTT_MAX 900 in these cases, as the epoch stays 0.
   task automatic case_ranged(string name, logic [31:0] rx_offset, logic [31:0] rtt, bit from_end);
@@ -982,6 +1036,120 @@ module kd_disc_range_tb;
     send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
     expect_ranged(link, 16'd380);
     if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
+  endtask
+
+  // A NACK, and a load that moves now 45,298 TQ back with its time_jump offset clocks after
+  // ack_valid. A load up to the third clock after the record's s_rpt transfer (offset 1) comes
+  // first: it fails the attempt, the NACK is ignored and the backoff of 65,535 TQ holds the retry
+  // until a second load ends it. A later load comes after the failure and ends the backoff that
+  // follows. The second attempt's NACK then draws a backoff of its own that holds, and with
+  // RANGE_RETRIES 2 a failure counted twice would give the link up before the third attempt.
+  task automatic case_load_at_nack(int offset);
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case($sformatf("load_at_nack_%0d", offset), 4'd2, 5'd16, 16'hffff);
+    jump_tq <= -32'd45299;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    mark();
+    answer_and_load(link, 1'b1, win_start + 160, 250, offset);
+    if (offset <= 1) begin
+      expect_no_retry(300, "in the backoff of a load before the answer");
+      time_load();
+    end
+    expect_read_after_load("after a load that ends the backoff");
+
+    place_window(2);
+    mark();
+    send_ack(link, llid_of(link), 1'b1, win_start + 160, 250);
+    expect_no_retry(300, "in the backoff of the second attempt");
+    time_load();
+    expect_read_after_load("after a load in the second backoff");
+
+    place_window(3);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
+    expect_ranged(link, 16'd380);
+    if (n_takes != 3) case_fail($sformatf("%0d REGISTER records, expected 3", n_takes));
+  endtask
+
+  // The first attempt times out, and a load that moves now 5,000 TQ back comes in the clock in
+  // which now is E + MISS_TIMEOUT + 1 + offset. From offset 0 the attempt has already failed, so
+  // the load ends the backoff that follows. At offset -1 the load fails the attempt itself and
+  // the usual backoff holds the retry until a second load.
+  task automatic case_load_at_timeout(int offset);
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    logic [31:0] expiry;
+    begin_case($sformatf("load_at_timeout_%0d", offset), 4'd1, 5'd16, 16'hffff);
+    jump_tq <= -32'd5001;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    expiry = win_end + 400;
+    mark();
+    while (now != expiry + 32'(offset)) @(posedge clk);
+    time_load();
+    repeat (2) @(posedge clk);
+    if (load_now != expiry + 1 + 32'(offset)) begin
+      case_fail($sformatf("load at now %0d, expected %0d", load_now, expiry + 1 + 32'(offset)));
+    end
+    if (offset < 0) begin
+      expect_no_retry(300, "in the backoff of a load before the time-out");
+      time_load();
+    end
+    expect_read_after_load("after a load that ends the backoff");
+    place_window(2);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
+    expect_ranged(link, 16'd380);
+    if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
+  endtask
+
+  // As load_at_nack with a valid REGISTER_ACK (m 250) while CTRL.ENABLE is 0. A load that comes
+  // after the answer leaves the attempt waiting for the bit, and the link is ranged with RTT 250
+  // once it is set. A load that comes first fails the attempt and the answer is ignored.
+  task automatic case_load_at_valid_ack(int offset);
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    begin_case($sformatf("load_at_valid_ack_%0d", offset), 4'd1, 5'd16, 16'hffff);
+    jump_tq <= -32'd45299;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    mark();
+    ctrl_enable <= 1'b0;
+    answer_and_load(link, 1'b0, win_start + 160, 250, offset);
+    repeat (20) @(posedge clk);
+    ctrl_enable <= 1'b1;
+    if (offset >= 2) begin
+      expect_ranged(link, 16'd250);
+    end else begin
+      expect_no_retry(300, "in the backoff of a load before the answer");
+      time_load();
+      expect_read_after_load("after a load that ends the backoff");
+      place_window(2);
+      mark();
+      send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
+      expect_ranged(link, 16'd380);
+    end
+    if (n_takes != (offset >= 2 ? 1 : 2)) case_fail($sformatf("%0d REGISTER records", n_takes));
+  endtask
+
+  // A valid REGISTER_ACK waits for CTRL.ENABLE while now passes E + MISS_TIMEOUT, and a load then
+  // comes. The attempt has not failed, so the link is ranged once the bit is set.
+  task automatic case_load_after_held_answer();
+    logic [`KD_LINK_W-1:0] link = 8'(LINK);
+    logic [31:0] expiry;
+    begin_case("load_after_held_answer", 4'd1, 5'd16, 16'hffff);
+    jump_tq <= -32'd45299;
+    change_state(link, `KD_ST_RANGING, AT_ONCE);
+    place_window(1);
+    expiry = win_end + 400;
+    mark();
+    ctrl_enable <= 1'b0;
+    send_ack(link, llid_of(link), 1'b0, win_start + 160, 250);
+    while ($signed(now - expiry) <= 10) @(posedge clk);
+    time_load();
+    repeat (20) @(posedge clk);
+    ctrl_enable <= 1'b1;
+    expect_ranged(link, 16'd250);
+    if (n_takes != 1) case_fail($sformatf("%0d REGISTER records, expected 1", n_takes));
   endtask
 
   task automatic case_retries_max();
@@ -1251,6 +1419,10 @@ module kd_disc_range_tb;
     case_load_in_disabled_backoff();
     case_load_in_busy_backoff();
     case_long_disabled_backoff();
+    for (int offset = -2; offset <= 6; offset++) case_load_at_nack(offset);
+    for (int offset = -1; offset <= 2; offset++) case_load_at_timeout(offset);
+    for (int offset = -2; offset <= 6; offset++) case_load_at_valid_ack(offset);
+    case_load_after_held_answer();
     case_retries_max();
     case_disabled_give_up();
     case_ranged_after_disable();
