@@ -8,16 +8,18 @@ module kd_disc_range_chk (
     input wire ctrl_enable,
     input wire port_free,
     input wire link_ranging,
+    input wire failed,
     input wire backoff
 );
 
   // TRACKERS
   // The flag is cleared in reset and set only after it, so the load it holds never lies before
-  // the last reset.
+  // the last reset. The failed state's clock comes after the attempt has failed, so a load in it
+  // counts as one in the backoff.
   reg load_in_backoff_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || !backoff) begin
+    if (!rst_n || !(failed || backoff)) begin
       load_in_backoff_reg <= 1'b0;
     end else if (time_jump) begin
       load_in_backoff_reg <= 1'b1;
@@ -27,12 +29,15 @@ module kd_disc_range_chk (
   wire retry_free = link_ranging && ctrl_enable && port_free;
 
   // BACKOFF
-  // A load during a backoff ends it, also when CTRL.ENABLE or the port holds the retry back
+  // A load during a backoff, or in the failed clock before it, ends it, also when CTRL.ENABLE or
+  // the port holds the retry back
   a_load_ends_backoff :
   assert property (@(posedge clk) disable iff (!rst_n)
       backoff && (time_jump || load_in_backoff_reg) && retry_free |=> !backoff);
 
   // COVER
+  c_load_in_failed_clock :
+  cover property (@(posedge clk) disable iff (!rst_n) failed && time_jump);
   c_load_in_held_backoff :
   cover property (@(posedge clk) disable iff (!rst_n)
       backoff && time_jump && !(ctrl_enable && port_free));
@@ -49,5 +54,6 @@ bind kd_disc_range kd_disc_range_chk u_chk (
     .ctrl_enable (ctrl_enable),
     .port_free   (port_free),
     .link_ranging(link_ranging),
+    .failed      (rng_state_reg == RS_FAILED),
     .backoff     (rng_state_reg == RS_BACKOFF)
 );
