@@ -710,6 +710,15 @@ Discovery and ranging
        answer to that window arriving after the retry's window is placed
      - the stale answer ignored, link 2 ACTIVE with its RTT of 300 TQ after
        two ranging GATEs
+   * - ``range_load_disabled``, ``frame:range_load_disabled``
+     - a NACK that fails a new link's first attempt, then a time load during
+       the backoff, 5,000 to 60,000 TQ back and then more than 2^31 TQ
+       forward with ``CTRL.ENABLE`` 0 from just before the load until 20 to
+       400 clocks after it, and once with ``CTRL.ENABLE`` 1
+     - the retry's REGISTER within 192 clocks of the rise or the load (one
+       frame later in the framed build), the link ACTIVE with its RTT of
+       300 TQ after two ranging GATEs, within the time the timeline rule
+       gives a fresh attempt
 
 ``commit_behind_disc`` raises ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by
 500 TQ, and a commit lands once validated because no link is active. The

@@ -939,6 +939,9 @@ class kd_ref_model;
     // every load fails a ranging attempt that has started, also one that keeps now
     if (range_link >= 0 && (range_register_seen || range_window_valid))
       range_failed(now);
+    // A load during a backoff ends it, and the retry is placed on the new time base.
+    else if (range_link >= 0)
+      range_low = now;
     stat.restart();
     bump(`KD_C_TIME_LOAD);
     foreach (state[i]) begin

@@ -1646,7 +1646,6 @@ class kd_test_range_ack_edges extends kd_test_disc_base;
     end
     if (waited >= 30_000) tb_error($sformatf("no ranging GATE for link %0d", link));
     s = model.range_s;
-    e = model.range_e;
     if (windows.exists(link)) windows[link]++;
     else windows[link] = 1;
   endtask
@@ -1943,6 +1942,206 @@ class kd_test_range_stale_ack extends kd_test_disc_base;
   endtask
 endclass
 
+// TIME LOAD DURING A RANGING BACKOFF
+// Links 2, 3 and 4 are added one at a time beside two active links, each on
+// its own ONU 300 TQ away. The ONU answers the first ranging window with a
+// NACK, so the attempt fails and a backoff of up to 65,535 TQ starts. A time
+// load during that backoff ends it. In the first two rounds CTRL.ENABLE is 0
+// at the load, which moves now 5,000 to 60,000 TQ back and then more than
+// 2^31 TQ forward, and CTRL.ENABLE rises 20 to 400 clocks later. The third
+// round loads with CTRL.ENABLE at 1. Each retry must start at once and range
+// the link at its ONU's true RTT.
+class kd_test_range_load_disabled extends kd_test_disc_base;
+  localparam int unsigned TRUE_RTT = 300;
+  localparam int unsigned RTT_MIN = 20;
+  localparam int unsigned RTT_MAX = 400;
+  // With the backoff ended the retry waits for nothing. Its REGISTER takes
+  // the timeline at most behind the START windows that the rise or the load
+  // releases, and its deadline is the earliest in the queue, so two GATE
+  // latencies of 96 clocks bound it.
+  localparam int unsigned REGISTER_CLOCKS = 2 * 96;
+  kd_rand pick;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 2;
+    gmax = 100;
+    rtt_low = 40;
+    rtt_high = 120;
+    watchdog_cycles = 1_500_000;
+    pick = rand_stream(test_seed, 4000);
+  endfunction
+
+  task automatic add_link(int link);
+    kd_source source = new(rand_stream(test_seed, 1000 + link), KD_SRC_SILENT);
+    kd_onu onu = env.onu(link, TRUE_RTT, onu_params);
+    sw.write_onu(link, onu_params);
+    onu.add_link(link, 15'h100 + link, source);
+    onu.range_mute = 1;
+    sw.write_link(link, link_entry(link, link));
+    commit_ok();
+  endtask
+
+  // Clocks from the rise, or the load while enabled, to the retry's REGISTER.
+  // A framed REGISTER also waits for the next map, up to one frame and its
+  // close, and leaves behind the frame's few window entries.
+  function longint unsigned register_limit();
+    longint unsigned limit = REGISTER_CLOCKS;
+    if (env.map_sink != null)
+      limit += (longint'(model.gp(`KD_GP_FRAME_LEN)) * 16 + 2) / 3 + `KD_MAP_CLOSE_LAT + links + 2;
+    return limit;
+  endfunction
+
+  // TQ from the retry's REGISTER to the transfer of its valid answer. The
+  // ranging window is placed within one GATE latency (18 TQ) and starts at
+  // t + RTT_MIN or behind the one window each active link can have, each
+  // placed no later than t + RTT plus the ones before it. A framed window
+  // also starts in a frame that is still open, at most MAP_LEAD and one frame
+  // ahead, or a frame later when it does not fit in the rest of that one.
+  // The ONU answers at S - RTT_MIN, and the MAC delivers within 1 TQ of the
+  // arrival.
+  function int unsigned ranged_limit(int active);
+    kd_onu_entry_t o = onu_params;
+    int unsigned gap = 32'(o.laser_on) + o.sync + o.report + o.laser_off + o.guard;
+    int unsigned rtt = RTT_MIN;
+    int unsigned ahead;
+    foreach (model.state[i]) if (model.link_is_active(i) && model.rtt[i] > rtt) rtt = model.rtt[i];
+    ahead = model.gp(`KD_GP_GATE_LEAD) + rtt;
+    if (env.map_sink != null)
+      ahead = 32'(umax(ahead, model.gp(`KD_GP_MAP_LEAD) + model.gp(`KD_GP_FRAME_LEN))) + model.gp(`KD_GP_FRAME_LEN);
+    return 18 + ahead + active * gap - RTT_MIN + TRUE_RTT + 1;
+  endfunction
+
+  // One round for link, with CTRL.ENABLE 0 at the load unless enabled is set.
+  task automatic round(int link, bit [31:0] shift, bit enabled, string label);
+    bit [31:0] s;
+    bit [31:0] register_now;
+    bit [31:0] ranged_by;
+    longint unsigned waited = 0;
+    longint unsigned ack_clock;
+    longint unsigned rise_clock;
+    longint unsigned register_clock;
+    int active = model.active_links();
+    int retry_attempts;
+    int unsigned ranged_before = model.count[`KD_C_RANGE_OK];
+
+    add_link(link);
+    while (!(model.range_link == link && model.range_window_valid) && waited < 200_000) begin
+      env.clocks(1);
+      waited++;
+    end
+    if (waited >= 200_000) begin
+      tb_error($sformatf("%s: no ranging GATE for link %0d", label, link));
+      return;
+    end
+    s = model.range_s;
+
+    // NACK stamped at the window's transmit start, sent once it has arrived
+    begin
+      kd_upstream item = register_ack(link, 'h100 + link, s - RTT_MIN + TRUE_RTT, TRUE_RTT);
+      item.record[`KD_R_FLAG_NACK] = 1;
+      while (tdiff(env.tb.now, item.record[`KD_R_RXTIME]) < 0) env.clocks(1);
+      env.mac.raw.push_back(item);
+    end
+    while (model.range_attempts == 0 && model.range_link == link) @(negedge env.tb.clk);
+    ack_clock = env.tb.cycle;
+    if (model.range_link != link || model.range_attempts != 1 || model.range_register_seen) begin
+      tb_error($sformatf("%s: the NACK did not fail the first attempt of link %0d", label, link));
+      return;
+    end
+
+    // disable about 10 clocks after the NACK, load 34 clocks after that
+    if (!enabled) begin
+      env.clocks(6);
+      sw.write(`KD_A_CTRL, 0);
+    end
+    while (env.tb.cycle + 1 < (enabled ? ack_clock + 10 : sw.response_clock) + 34) @(negedge env.tb.clk);
+    if (model.range_register_seen) begin
+      tb_error($sformatf("%s: the backoff of link %0d ended before the load, %0d clocks after the NACK", label,
+                         link, env.tb.cycle - ack_clock));
+      return;
+    end
+    time_load(env.tb.now + shift);
+    if (enabled)
+      tb_info($sformatf("%s: NACK at clock %0d, load %0d clocks later from %0d to %0d", label, ack_clock,
+                        env.scoreboard.load_clock - ack_clock, env.scoreboard.load_before, env.scoreboard.load_value));
+    else
+      tb_info($sformatf("%s: NACK at clock %0d, CTRL = 0 response %0d clocks later, load %0d clocks after that from %0d to %0d",
+                        label, ack_clock, sw.response_clock - ack_clock, env.scoreboard.load_clock - sw.response_clock,
+                        env.scoreboard.load_before, env.scoreboard.load_value));
+    env.onus[link].range_mute = 0;
+
+    if (enabled) begin
+      rise_clock = env.scoreboard.load_clock;
+    end else begin
+      env.clocks(pick.range(20, 400));
+      if (model.range_register_seen) begin
+        tb_error($sformatf("%s: REGISTER of link %0d while CTRL.ENABLE is 0", label, link));
+        return;
+      end
+      sw.write(`KD_A_CTRL, 1);
+      rise_clock = sw.response_clock;
+    end
+
+    // the load ended the backoff, so the retry starts at once
+    while (!model.range_register_seen && env.tb.cycle - rise_clock <= register_limit()) @(negedge env.tb.clk);
+    if (!model.range_register_seen || model.range_link != link) begin
+      tb_error($sformatf("%s: no REGISTER for link %0d within %0d clocks of %s (state %0d, attempt %0d)", label,
+                         link, register_limit(), enabled ? "the load" : "the rise of CTRL.ENABLE",
+                         model.state[link], model.range_attempts));
+      return;
+    end
+    register_clock = env.tb.cycle;
+    register_now = env.tb.now;
+    retry_attempts = model.range_attempts;
+    ranged_by = register_now + ranged_limit(active);
+    while (model.state[link] != `KD_ST_ACTIVE && tdiff(env.tb.now, ranged_by) <= 0) @(negedge env.tb.clk);
+    if (model.state[link] != `KD_ST_ACTIVE) begin
+      tb_error($sformatf("%s: link %0d not ranged %0d TQ after its retry's REGISTER (state %0d)", label, link,
+                         ranged_limit(active), model.state[link]));
+      return;
+    end
+    tb_info($sformatf("%s: rise %0d clocks after the load, REGISTER %0d clocks after %s, link %0d ACTIVE %0d TQ later (limits %0d clocks, %0d TQ)",
+                      label, rise_clock - env.scoreboard.load_clock, register_clock - rise_clock,
+                      enabled ? "the load" : "the rise", link,
+                      tdiff(env.tb.now, register_now), register_limit(), ranged_limit(active)));
+    if (retry_attempts != 1)
+      tb_error($sformatf("%s: the retry of link %0d is attempt %0d, expected 2", label, link, retry_attempts + 1));
+
+    wait_gates(link, 2, 100_000);
+    if (ranging_gates(link) != 2)
+      tb_error($sformatf("%s: %0d ranging GATEs for link %0d, expected 2", label, ranging_gates(link), link));
+    check_ranged(link, TRUE_RTT);
+    expect_link_state(link, `KD_ST_ACTIVE, label);
+    expect_counter(`KD_C_RANGE_OK, ranged_before + 1, label);
+    expect_counter(`KD_C_RANGE_FAIL, 0, label);
+  endtask
+
+  task automatic body();
+    sw.set_param(`KD_GP_MISS_TMO, 2000);
+    sw.set_param(`KD_GP_BACKOFF, 16);
+    sw.set_param(`KD_GP_RETRIES, 3);
+    // The framed build polls a silent link once a frame, so frames are short.
+    // They are committed before the first enable, which starts the frame
+    // timer with the active length and lead.
+    if (env.map_sink != null) begin
+      set_timing(RTT_MIN, RTT_MAX, 128, 64);
+      sw.set_param(`KD_GP_FRAME_LEN, `KD_FRAME_LEN_MIN);
+      sw.set_param(`KD_GP_MAP_LEAD, RTT_MAX + 64 + 16);
+      commit_ok();
+    end
+    bring_up(links, 1, RTT_MIN, RTT_MAX, 200_000, 128, 64);
+    env.sink.stall_permille = 0;
+    env.scoreboard.keep_sent = 1;
+
+    round(2, -pick.range(5_000, 60_000), 0, "load back while disabled");
+    round(3, 32'h8000_0000 + pick.range(1, 32'h4000_0000), 0, "load forward past 2^31 while disabled");
+    round(4, -pick.range(5_000, 60_000), 1, "load back while enabled");
+    expect_counter(`KD_C_BURST_EARLY, 0, "bursts at the ranged RTT");
+    expect_counter(`KD_C_BURST_LATE, 0, "bursts at the ranged RTT");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_discovery(string name, kd_env env);
   case (name)
@@ -1961,6 +2160,7 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "range_rtt_race":           begin kd_test_range_rtt_race t = new(env); return t; end
     "range_ctx_congest":        begin kd_test_range_ctx_congest t = new(env); return t; end
     "range_stale_ack":          begin kd_test_range_stale_ack t = new(env); return t; end
+    "range_load_disabled":      begin kd_test_range_load_disabled t = new(env); return t; end
     default:                    return null;
   endcase
 endfunction
