@@ -94,7 +94,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | layout of kd_gq, 16 entries | as above | 27,851 nets routed, 0 violations, setup +585.7 ps (WC) and +936.3 ps (BC), hold +66.1 ps (WC) and +36.6 ps (BC), 27,684 cells, 3,995.7 µm² | `make pnr PNR_UNITS=kd_gq` |
 | layout of kd_stat, 128 links | as above | 11,627 nets routed, 0 violations, setup +941.9 ps (WC) and +1,570.5 ps (BC), hold +62.0 ps (WC) and +16.6 ps (BC), 11,256 cells, 6 macros, 3,211.9 µm² | `make pnr PNR_UNITS=kd_stat` |
 | layout of kd_tl, default parameters | as above | 21,119 nets routed, 0 violations, setup +722.1 ps (WC) and +956.8 ps (BC), hold +48.6 ps (WC) and +32.7 ps (BC), 20,390 cells, 2,674.8 µm² | `make pnr PNR_UNITS=kd_tl` |
-| layout of kd_disc, 128 links | as above | 19,563 nets routed, 0 violations, setup +280.4 ps (WC) and +750.5 ps (BC), hold +43.9 ps (WC) and +27.0 ps (BC), 18,249 cells, 2,322.2 µm² | `make pnr PNR_UNITS=kd_disc` |
+| layout of kd_disc, 128 links | as above | 19,738 nets routed, 0 violations, setup +322.6 ps (WC) and +753.2 ps (BC), hold +50.4 ps (WC) and +31.8 ps (BC), 18,421 cells, 2,329.3 µm² | `make pnr PNR_UNITS=kd_disc` |
 | layout of kd_rpt, 32 links | as above | 32,895 nets routed, 0 violations, setup +516.1 ps (WC) and +935.1 ps (BC), hold +64.6 ps (WC) and +27.6 ps (BC), 31,967 cells, 4,201.7 µm² | `make pnr PNR_UNITS=kd_rpt` |
 | layout of kd_alloc, 32 links | as above | 39,976 nets routed, 0 violations, setup +917.0 ps (WC) and +1,555.8 ps (BC), hold +73.6 ps (WC) and +29.9 ps (BC), 39,793 cells, 5,781.2 µm² | `make pnr PNR_UNITS=kd_alloc` |
 | layout of kd_bmon, 32 links, 64-window list, RTL before discovery windows left the same-ONU term (DR-51) | as above | 34,000 nets routed, 0 violations, setup +570.1 ps (WC) and +880.6 ps (BC), hold +76.0 ps (WC) and +29.0 ps (BC), 33,398 cells, 3 macros, 5,144.6 µm² | `make pnr PNR_UNITS=kd_bmon` |
@@ -134,7 +134,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 | kd_gq | 53,881 | 0 | 7,432 | +0.969 |
 | kd_map | 16,891 | 16 | 6,658 | +0.867 |
 | kd_frame | 2,793 | 0 | 356 | +0.732 |
-| kd_disc | 16,876 | 0 | 2,215 | +0.376 |
+| kd_disc | 17,360 | 0 | 2,267 | +0.499 |
 | kd_bmon | 57,270 | 14 | 10,966 | +0.750 |
 | kd_cfg | 12,717 | 0 | 1,610 | +0.514 |
 | kd_stat | 12,498 | 12 | 4,988 | +1.158 |
@@ -149,7 +149,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
 - `make pnr` has passed kd_map, kd_stat, kd_bmon, kd_frame, kd_cfg, kd_disc, kd_alloc, kd_gq, kd_rpt, kd_tl and kd_ctx (kd_bmon on RTL before DR-51). kd_reg and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB) and kd_fair reached global routing only.
-- Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51) and the mends DR-52 to DR-58, because neither whole build is placed. The units those mends changed were synthesized again alone (see the table above).
+- Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51) and the mends DR-52 to DR-59, because neither whole build is placed. The units those mends changed were synthesized again alone (see the table above).
 - `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline (`bmon_list_full`).
@@ -158,7 +158,12 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - A re-poll release that a fall of `CTRL.ENABLE`, a time load, a commit, an ONU block, a zeroing table request or a cancelled GATE cuts short is checked in the model's own order with every re-poll first, which is exact only while those re-polls carry no demand.
 - No port shows a commit's swap clock in the tests, so the scoreboard bounds it by the `COMMIT_STATUS` reads on either side and judges a window whose placement interval meets that bound with the values of both epochs. Discovery and ranging windows, whose requests carry no epoch the model knows, keep every epoch whose span meets their interval.
 - Quanta that the ledger trims stay owed in the link's carry, up to 255 TQ. After a transient (links coming up in weighted or tiered mode, a mode change, a demand step) several links can hold owed quanta, which never drain while every link is backlogged, because each cycle's shares then exceed `X` by the owed total and the ledger trims the last links served. Where the owed quanta change hands inside 64 cycles, a link whose share is below about 400 TQ a cycle can end more than 1% off its weighted max-min share. `fair_weighted`, `fair_tiered` and the `fair_trim_*` tests bring their links up in limited mode and commit the mode, so they measure the steady state without start-up debts. A link whose share reaches its demand keeps no carry, so a quantum trimmed from it is not owed (its queue reports it again).
-- A time load during a ranging backoff ends the backoff only when `CTRL.ENABLE` is 1 and the ranging unit's context port is free in the clock after the load. Otherwise the backoff runs to its old end time compared with the new `now`, which can hold that link's ranging for up to 2^31 TQ, against the specification's rule. It was found by reading the RTL and has no test.
+- While `CTRL.ENABLE` is 0, kd_cfg moves a link whose drain has finished to FREE at once, and counts DRAIN_DONE, although the specification keeps it DRAINING until its DEREGISTER can be sent. A commit that gives the link another ONU or LLID while the block is disabled then passes validation, and the DEREGISTER sent after the rise of `CTRL.ENABLE` carries the new ONU and LLID, so the old ONU keeps the LLID until its MPCP timeout. The reference model frees the link in the same way. It was shown in a simulation of kd_cfg alone and has no test, and it should be mended before a release.
+- A REGISTER or DEREGISTER record that waits for room in a full GATE queue across a time load keeps a deadline from before the load, so the ranging GATE placed after the load can be sent before its REGISTER and the attempt fails and is retried after a backoff. It was shown in a simulation of kd_tl with kd_gq and has no test.
+- After a time load kd_bmon ignores a segment that matches no window and begins before the first window placed after the load, and only a later segment that is not ignored ends this check. If the PON stays quiet for 2^31 TQ after that window, the wrap-safe compare turns and every unmatched segment is ignored for up to another 2^31 TQ, with no ROGUE count and no ONU block. It was shown in a simulation of kd_bmon alone and has no test.
+- kd_stat drops a finished UTIL interval when a time load or a write of `UTIL_INTERVAL` comes one or two clocks after its end, or a stop one clock after it. It takes `CNT_CLEAR` and the rise of `CTRL.ENABLE` one clock late for the cycle statistics, so a polling cycle opened in that clock still counts, and a cycle longer than 2^32 TQ wraps in `CYCLE_LAST`. These were shown in a simulation of kd_stat alone and have no test.
+- A valid REGISTER_ACK that arrives while `CTRL.ENABLE` is 0 completes ranging only at the rise. If a commit removes the link in that wait, the link drains without `RANGE_OK` or a RANGED event. A ranging attempt whose link waits for the context port when `CTRL.ENABLE` falls still starts once the port is free. Both were shown in a simulation of kd_disc_range alone and have no test.
+- A GATE cancellation that reaches kd_tl in the clock of a time load is not reclaimed, so the time carried across the load still counts the cancelled window and the timeline stays idle for that long. It was found by reading.
 - kd_tl forgets a bundle's tail with the `GATE_LEAD` of the current epoch, not the request's, and gives a follower placed after its leader was presented the current `MAC_MARGIN`, not the leader's. After a commit that changes either value a request in flight can be placed as a leader where its own values allow a follower, or queued in another order. kd_gq judges every follower with its leader's margin. Both were found by reading and have no test.
 - The reference model fails a ranging attempt at a time load from the clock its REGISTER record is presented, while the block fails it only once the timeline has taken the ranging window's request. No test loads between the two.
 - The kd_gq proof assumes kd_tl's contract that a follower's presented-leader bit is set exactly when its leader has been presented. `range_rtt_race` passes with either the ranging or the intake mend of DR-52 and DR-53 alone, so the intake's own ordering is shown by `start_rtt_race`. The framed build ranges one link per map, so `range_ctx_congest` runs on the polling build only.
