@@ -744,6 +744,14 @@ module kd_disc_range_tb;
       case_fail("no START re-poll for the link");
   endtask
 
+  // The given attempt's window is placed and answered validly (m 380), so the link is ranged on it
+  task automatic range_on_attempt(logic [`KD_LINK_W-1:0] link, int attempt);
+    place_window(attempt);
+    mark();
+    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
+    expect_ranged(link, 16'd380);
+  endtask
+
   // Outcome of the last failed attempt since the mark, after the given number of REGISTER takes
   task automatic expect_give_up(logic [`KD_LINK_W-1:0] link, int takes, int limit);
     logic [`KD_LLID_W-1:0] llid = llid_of(link);
@@ -981,10 +989,7 @@ module kd_disc_range_tb;
     expect_quiet(200, "while CTRL.ENABLE is 0");
     ctrl_enable <= 1'b1;
     expect_prompt_read("after a load while CTRL.ENABLE was 0");
-    place_window(2);
-    mark();
-    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
-    expect_ranged(link, 16'd380);
+    range_on_attempt(link, 2);
     if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
   endtask
 
@@ -1005,10 +1010,7 @@ module kd_disc_range_tb;
     expect_quiet(40, "while the port is busy");
     port_free_pct <= 100;
     expect_prompt_read("after a load while the port was busy");
-    place_window(2);
-    mark();
-    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
-    expect_ranged(link, 16'd380);
+    range_on_attempt(link, 2);
     if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
   endtask
 
@@ -1031,10 +1033,7 @@ module kd_disc_range_tb;
     expect_quiet(20, "while CTRL.ENABLE is 0");
     ctrl_enable <= 1'b1;
     expect_prompt_read("after a backoff that ended more than 2^31 TQ before");
-    place_window(2);
-    mark();
-    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
-    expect_ranged(link, 16'd380);
+    range_on_attempt(link, 2);
     if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
   endtask
 
@@ -1065,10 +1064,7 @@ module kd_disc_range_tb;
     time_load();
     expect_read_after_load("after a load in the second backoff");
 
-    place_window(3);
-    mark();
-    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
-    expect_ranged(link, 16'd380);
+    range_on_attempt(link, 3);
     if (n_takes != 3) case_fail($sformatf("%0d REGISTER records, expected 3", n_takes));
   endtask
 
@@ -1096,10 +1092,7 @@ module kd_disc_range_tb;
       time_load();
     end
     expect_read_after_load("after a load that ends the backoff");
-    place_window(2);
-    mark();
-    send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
-    expect_ranged(link, 16'd380);
+    range_on_attempt(link, 2);
     if (n_takes != 2) case_fail($sformatf("%0d REGISTER records, expected 2", n_takes));
   endtask
 
@@ -1123,10 +1116,7 @@ module kd_disc_range_tb;
       expect_no_retry(300, "in the backoff of a load before the answer");
       time_load();
       expect_read_after_load("after a load that ends the backoff");
-      place_window(2);
-      mark();
-      send_ack(link, llid_of(link), 1'b0, win_start + 300, 380);
-      expect_ranged(link, 16'd380);
+      range_on_attempt(link, 2);
     end
     if (n_takes != (offset >= 2 ? 1 : 2)) case_fail($sformatf("%0d REGISTER records", n_takes));
   endtask
