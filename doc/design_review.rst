@@ -530,3 +530,22 @@ and the interface specification.
        goes back to the one before when the newest is cancelled.
      - kd_gq bench (``follower_cancelled_alone``, ``follower_without_leader``),
        kd_gq proof, ``kd_gq_chk``
+   * - DR-59
+     - Link 2's first ranging attempt fails on a NACK answer, software
+       writes ``CTRL`` = 0, a time load moves ``now`` 45,298 TQ back, and
+       ``CTRL`` = 1 follows 20 to 400 clocks later. kd_disc_range left the
+       backoff on the load only in a clock with ``CTRL.ENABLE`` 1 and its
+       context port free, so the load was lost and the retry waited until
+       the new ``now`` reached the old backoff end, up to 2^31 TQ for other
+       loads. A load in the two clocks between the failure and the backoff
+       state was lost as well, and the end compare turned false again
+       2^31 TQ after the end while the retry waited.
+     - high
+     - The backoff's end is a flag that a load after the failure or the end
+       compare sets and the next ranging request clears, so the retry starts
+       as soon as ``CTRL.ENABLE`` and the port allow. Registration and
+       ranging states that the backoff starts at the failure.
+     - ``range_load_disabled``, ``frame:range_load_disabled``,
+       kd_disc_range bench (cases ``load_in_disabled_backoff``,
+       ``load_in_busy_backoff``, ``long_disabled_backoff``,
+       ``load_at_nack``, ``load_at_timeout``), ``kd_disc_range_chk``
