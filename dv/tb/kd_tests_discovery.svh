@@ -1646,6 +1646,7 @@ class kd_test_range_ack_edges extends kd_test_disc_base;
     end
     if (waited >= 30_000) tb_error($sformatf("no ranging GATE for link %0d", link));
     s = model.range_s;
+    e = model.range_e;
     if (windows.exists(link)) windows[link]++;
     else windows[link] = 1;
   endtask
