@@ -1654,21 +1654,19 @@ fails all its tests, xfail or not. Build options stay at
 ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, because ``-O2`` cost several
 times the build for a few percent of run time.
 
-The last ``bash .ci/run`` ran on a clean clone of commit c6bf604 with an
-empty HOME and all eight cores (``NPROC`` 8), beside two layout runs. That
-commit has the RTL, testbench and test list of the present commit, with two
-coverage waivers on the lines their code held before the change:
+The last ``bash .ci/run`` ran on a clean clone of commit 4a7f5b3 (the
+present RTL, testbench and test list) with an empty HOME, pinned to six
+cores (``NPROC`` 6). For part of the run the other two cores ended the
+two-core run described below.
 
 =========================================  =====================================
 target                                     result
 =========================================  =====================================
-``make test``                              118 passed, 0 failed, 2 xfail
+``make test``                              120 passed, 0 failed, 2 xfail
                                            (``frame:time_load_presented``,
                                            ``restart_latency``)
-``make coverage``                          failed on the two moved waivers.
-                                           With the waivers moved, the same
-                                           data passed: lines 99.8%, branches
-                                           99.5%, 101 of 103 cover points
+``make coverage``                          passed: lines 99.9%, branches
+                                           99.5%, 104 of 106 cover points
                                            hit, 2 waived
 ``make lint``, ``make elab``               passed
 ``make formal``                            kd_gq and kd_tl proved by
@@ -1676,23 +1674,24 @@ target                                     result
 ``make mutants``                           39 rows: 38 killed, m029 waived
 =========================================  =====================================
 
-Seconds per target of that run (lint, elab and formal ran beside test and
-coverage):
+The same script ran on commit 3cc187a pinned to two cores, on a machine
+otherwise idle until the six-core run started. That commit lacked the
+window end in ``range_ack_edges``, which failed there, so ``make coverage``
+stopped before judging. Every other target passed as above. Seconds per
+target (lint, elab and formal ran beside test and coverage; CPU is user
+plus system time):
 
-==========  ======  ======
-target      wall    CPU
-==========  ======  ======
-test        1,836   8,165
-coverage    4       3
-lint        46      29
-elab        64      40
-formal      217     183
-mutants     713     2,207
-ci          2,552   10,627
-==========  ======  ======
+==========  ==========  =========  ==========  =========
+target      six cores   CPU        two cores   CPU
+==========  ==========  =========  ==========  =========
+test        1,232       7,139      3,512       6,995
+coverage    2           2          2           2
+lint        39          24         56          24
+elab        50          34         82          33
+formal      161         149        225         149
+mutants     427         1,534      1,061       1,504
+ci          1,663                  4,577
+==========  ==========  =========  ==========  =========
 
-The suite has not been run on two cores since. Its 10,627 CPU s leave 173 s
-of the 10,800 core seconds that two cores give in 90 minutes, so the limit
-is met only if both cores stay busy nearly all the time. The run before,
-pinned to two cores beside detailed routes, took 6,731 s wall and 12,470
-CPU s.
+On two cores the suite took 76 minutes, within the 90-minute limit, and
+judging coverage adds about 2 s.
