@@ -102,10 +102,16 @@ demand from before it, so it is decided again with the new ``RX_TOLERANCE``,
 A few internal orders are not visible at the ports, and the model then checks
 within the outcomes that remain possible:
 
-* A START is known when the REGISTER_ACK passes ``s_rpt``, and a zero entry
-  for a quarantined link when its REPORT does, but the intake serves both a
-  little later. The model writes them at once and accepts, for the next two
-  ``s_rpt`` requests, the grant computed with or without them.
+* A time load up to 3 clocks after a REGISTER_ACK's ``s_rpt`` transfer
+  comes first. The model therefore holds an answer to the placed ranging
+  window for those clocks and judges it in the fourth, with the ``now`` of
+  its transfer. A load in those clocks drops it, and no time-out is taken
+  while it is held.
+* A START is known when the REGISTER_ACK is judged, and a zero entry for a
+  quarantined link when its REPORT passes ``s_rpt``, but the intake serves
+  both a little later. The model writes them at once and accepts, for the
+  next two ``s_rpt`` requests, the grant computed with or without them. A
+  link ranged while ``CTRL.ENABLE`` is 0 gets its START at the rise.
 * The rise of ``CTRL.ENABLE`` releases the pending re-polls together, and
   the intake takes REPORTs between them at points the ports do not show. The
   model logs every request from the rise until each released re-poll, and
@@ -719,6 +725,19 @@ Discovery and ranging
        frame later in the framed build), the link ACTIVE with its RTT of
        300 TQ after two ranging GATEs, within the time the timeline rule
        gives a fresh attempt
+   * - ``range_load_meets_ack``, ``frame:range_load_meets_ack``
+     - a new link's first ranging window answered by the test and a time
+       load 2,000 to 5,000 TQ back 0 to 6 clocks after the answer's
+       ``s_rpt`` transfer: a valid answer at every offset with ``BACKOFF``
+       4, a NACK at 4 to 6 clocks with ``BACKOFF`` 16, once with
+       ``CTRL.ENABLE`` 0 at the load, and no answer with the load in the
+       first clock in which ``now`` has passed ``E + MISS_TIMEOUT``
+     - at 0 to 3 clocks the answer ignored and the link ranged by the retry,
+       whose REGISTER follows the load within 15 TQ and 192 clocks, after two
+       ranging GATEs, at 4 to 6 clocks the link ranged by the answer after
+       one, and after a NACK or the time-out the retry's REGISTER within
+       192 clocks of the load or the rise, every link ACTIVE with its RTT of
+       300 TQ (REGISTERs one frame later in the framed build)
 
 ``commit_behind_disc`` raises ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by
 500 TQ, and a commit lands once validated because no link is active. The

@@ -326,6 +326,15 @@ class kd_ref_model;
   int unsigned     range_ambiguous;         // attempts that started with two candidate sets
   int unsigned     range_acks_failed;
   int unsigned     range_timeouts;
+  // A time load up to answer_meet clocks after a REGISTER_ACK's transfer
+  // comes first, so an answer to the placed window waits out those clocks.
+  int unsigned     answer_meet = 3;
+  bit [127:0]      answers[$];
+  bit [31:0]       answers_now[$];
+  longint unsigned answers_clock[$];
+  longint unsigned answer_clock;         // s_rpt transfer of the last REGISTER_ACK
+  int unsigned     answers_seen;
+  int unsigned     answers_met;          // dropped by a load that came first
 
   // DISCOVERY
   // The last discovery window is taken from m_gate, a few clocks after its placement,
@@ -473,6 +482,9 @@ class kd_ref_model;
     range_link = -1;
     range_register_seen = 0;
     range_window_valid = 0;
+    answers.delete();
+    answers_now.delete();
+    answers_clock.delete();
     disc_valid = 0;
     disc_last_now = 0;
     disc_open_s.delete();
@@ -999,7 +1011,7 @@ class kd_ref_model;
       return -1;
     end
     if (kind == `KD_RT_REG_ACK) begin
-      register_ack(record, now);
+      range_answer(record, now, clock);
       return -1;
     end
     if (kind != `KD_RT_REPORT || link >= `KD_NLINK) begin
@@ -1888,6 +1900,34 @@ class kd_ref_model;
     end
   endfunction
 
+  // An answer for the link being ranged, once its window is placed, is judged
+  // answer_meet + 1 clocks after its transfer with the now of the transfer.
+  function void range_answer(bit [127:0] record, bit [31:0] now, longint unsigned clock);
+    answer_clock = clock;
+    answers_seen++;
+    if (record[`KD_R_LINK] != range_link || !range_window_valid) return;
+    answers.push_back(record);
+    answers_now.push_back(now);
+    answers_clock.push_back(clock);
+  endfunction
+
+  function void answers_due(longint unsigned clock);
+    while (answers.size() > 0 && clock > answers_clock[0] + answer_meet) begin
+      void'(answers_clock.pop_front());
+      register_ack(answers.pop_front(), answers_now.pop_front());
+    end
+  endfunction
+
+  // Called with the clock of a time load, before the load. An answer that
+  // it meets is ignored, and the load fails the attempt.
+  function void answers_at_load(longint unsigned clock);
+    answers_due(clock);
+    answers_met += answers.size();
+    answers.delete();
+    answers_now.delete();
+    answers_clock.delete();
+  endfunction
+
   function void register_ack(bit [127:0] record, bit [31:0] now);
     int link = record[`KD_R_LINK];
     bit [31:0] receive = record[`KD_R_RXTIME];
@@ -1915,7 +1955,8 @@ class kd_ref_model;
     bump(`KD_C_RANGE_OK);
     range_link = -1;
     repoll_last = link;
-    void'(repoll(link, `KD_KIND_START, now));
+    // after a fall the START waits for the rise, which sets every START again
+    if (enable) void'(repoll(link, `KD_KIND_START, now));
     range_next(now);
   endfunction
 
@@ -1923,7 +1964,9 @@ class kd_ref_model;
   function void advance(bit [31:0] now);
     last_now = now;
     if (uncertain_repolls > 0 && tdiff(now, fall_now + settle_tq) > 0) settle_repolls(now, 0);
-    if (range_link >= 0 && range_window_valid && tdiff(now, range_e + range_values().timeout) > 0) begin
+    // a held answer came before the time-out
+    if (range_link >= 0 && range_window_valid && answers.size() == 0 &&
+        tdiff(now, range_e + range_values().timeout) > 0) begin
       range_timeouts++;
       range_failed(now);
     end

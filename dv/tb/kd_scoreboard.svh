@@ -792,6 +792,7 @@ class kd_scoreboard;
   function void load(bit [31:0] now, int presented_link, longint unsigned clock, bit [31:0] old_now);
     load_before = old_now;
     load_value = now;
+    model.answers_at_load(clock);
     // The burst monitor forgets its windows at a load, so it must not see the
     // loaded time first, which would retire them all.
     step(now, 1, 0);
@@ -832,6 +833,7 @@ class kd_scoreboard;
       gate(early_records.pop_front(), early_presented.pop_front(), now, tb.cycle);
     end
     model.reports_held = mac.hold;
+    model.answers_due(tb.cycle);
     model.advance(now);
     if (retire) bmon.advance(now);
     while (waiting.size() > 0 &&

@@ -1646,6 +1646,7 @@ class kd_test_range_ack_edges extends kd_test_disc_base;
     end
     if (waited >= 30_000) tb_error($sformatf("no ranging GATE for link %0d", link));
     s = model.range_s;
+    e = model.range_e;
     if (windows.exists(link)) windows[link]++;
     else windows[link] = 1;
   endtask
@@ -1767,19 +1768,20 @@ class kd_test_range_rtt_race extends kd_test_disc_base;
     end
     commit_ok();
 
-    // The model takes the REGISTER_ACK just after the falling edge before its
+    // The model sees the REGISTER_ACK just after the falling edge before its
     // transfer, so the write's address phase is presented in the next clock.
-    while (model.state[RANGED] != `KD_ST_ACTIVE && waited < 100_000) begin
+    while (model.answers.size() == 0 && waited < 100_000) begin
       @(negedge env.tb.clk);
       #0.3;
       waited++;
     end
+    ack_clock = env.tb.cycle;
+    sw.write(`KD_A_CTRL, 0);
+    while (model.answers.size() > 0) @(negedge env.tb.clk);
     if (model.state[RANGED] != `KD_ST_ACTIVE) begin
       tb_error($sformatf("link %0d not ranged", RANGED));
       return;
     end
-    ack_clock = env.tb.cycle;
-    sw.write(`KD_A_CTRL, 0);
     tb_info($sformatf("response clock of CTRL = 0 %0d clocks after the REGISTER_ACK of RTT %0d",
                       sw.response_clock - ack_clock, model.rtt[RANGED]));
     // 937 TQ, longer than the period, so a discovery window is due at the rise
@@ -1998,8 +2000,8 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
   // placed no later than t + RTT plus the ones before it. A framed window
   // also starts in a frame that is still open, at most MAP_LEAD and one frame
   // ahead, or a frame later when it does not fit in the rest of that one.
-  // The ONU answers at S - RTT_MIN, and the MAC delivers within 1 TQ of the
-  // arrival.
+  // The ONU answers at S - RTT_MIN, the MAC delivers within 1 TQ of the
+  // arrival, and the answer is judged 4 clocks after its transfer.
   function int unsigned ranged_limit(int active);
     kd_onu_entry_t o = onu_params;
     int unsigned gap = 32'(o.laser_on) + o.sync + o.report + o.laser_off + o.guard;
@@ -2009,20 +2011,16 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
     ahead = model.gp(`KD_GP_GATE_LEAD) + rtt;
     if (env.map_sink != null)
       ahead = 32'(umax(ahead, model.gp(`KD_GP_MAP_LEAD) + model.gp(`KD_GP_FRAME_LEN))) + model.gp(`KD_GP_FRAME_LEN);
-    return 18 + ahead + active * gap - RTT_MIN + TRUE_RTT + 1;
+    return 18 + ahead + active * gap - RTT_MIN + TRUE_RTT + 2;
   endfunction
 
   // One round for link, with CTRL.ENABLE 0 at the load unless enabled is set.
   task automatic round(int link, bit [31:0] shift, bit enabled, string label);
     bit [31:0] s;
-    bit [31:0] register_now;
-    bit [31:0] ranged_by;
     longint unsigned waited = 0;
     longint unsigned ack_clock;
     longint unsigned rise_clock;
-    longint unsigned register_clock;
     int active = model.active_links();
-    int retry_attempts;
     int unsigned ranged_before = model.count[`KD_C_RANGE_OK];
 
     add_link(link);
@@ -2044,7 +2042,7 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
       env.mac.raw.push_back(item);
     end
     while (model.range_attempts == 0 && model.range_link == link) @(negedge env.tb.clk);
-    ack_clock = env.tb.cycle;
+    ack_clock = model.answer_clock;
     if (model.range_link != link || model.range_attempts != 1 || model.range_register_seen) begin
       tb_error($sformatf("%s: the NACK did not fail the first attempt of link %0d", label, link));
       return;
@@ -2052,10 +2050,10 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
 
     // disable about 10 clocks after the NACK, load 34 clocks after that
     if (!enabled) begin
-      env.clocks(6);
+      while (env.tb.cycle < ack_clock + 7) @(negedge env.tb.clk);
       sw.write(`KD_A_CTRL, 0);
     end
-    while (env.tb.cycle + 1 < (enabled ? ack_clock + 10 : sw.response_clock) + 34) @(negedge env.tb.clk);
+    while (env.tb.cycle + 1 < (enabled ? ack_clock + 11 : sw.response_clock) + 34) @(negedge env.tb.clk);
     if (model.range_register_seen) begin
       tb_error($sformatf("%s: the backoff of link %0d ended before the load, %0d clocks after the NACK", label,
                          link, env.tb.cycle - ack_clock));
@@ -2083,12 +2081,24 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
       rise_clock = sw.response_clock;
     end
 
-    // the load ended the backoff, so the retry starts at once
-    while (!model.range_register_seen && env.tb.cycle - rise_clock <= register_limit()) @(negedge env.tb.clk);
+    tb_info($sformatf("%s: rise %0d clocks after the load", label, rise_clock - env.scoreboard.load_clock));
+    expect_retry(link, rise_clock, register_limit(), enabled ? "the load" : "the rise of CTRL.ENABLE", active,
+                 ranged_before, 2, label);
+  endtask
+
+  // The retry's REGISTER within limit clocks of from_clock, and the link
+  // ranged by the ONU's answer to the retry, then gates GATEs for it.
+  task automatic expect_retry(int link, longint unsigned from_clock, longint unsigned limit, string from,
+                              int active, int unsigned ranged_before, int gates, string label);
+    bit [31:0] register_now;
+    bit [31:0] ranged_by;
+    longint unsigned register_clock;
+    int retry_attempts;
+
+    while (!model.range_register_seen && env.tb.cycle - from_clock <= limit) @(negedge env.tb.clk);
     if (!model.range_register_seen || model.range_link != link) begin
       tb_error($sformatf("%s: no REGISTER for link %0d within %0d clocks of %s (state %0d, attempt %0d)", label,
-                         link, register_limit(), enabled ? "the load" : "the rise of CTRL.ENABLE",
-                         model.state[link], model.range_attempts));
+                         link, limit, from, model.state[link], model.range_attempts));
       return;
     end
     register_clock = env.tb.cycle;
@@ -2101,14 +2111,13 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
                          ranged_limit(active), model.state[link]));
       return;
     end
-    tb_info($sformatf("%s: rise %0d clocks after the load, REGISTER %0d clocks after %s, link %0d ACTIVE %0d TQ later (limits %0d clocks, %0d TQ)",
-                      label, rise_clock - env.scoreboard.load_clock, register_clock - rise_clock,
-                      enabled ? "the load" : "the rise", link,
-                      tdiff(env.tb.now, register_now), register_limit(), ranged_limit(active)));
+    tb_info($sformatf("%s: REGISTER %0d clocks after %s, link %0d ACTIVE %0d TQ later (limits %0d clocks, %0d TQ)",
+                      label, register_clock - from_clock, from, link, tdiff(env.tb.now, register_now), limit,
+                      ranged_limit(active)));
     if (retry_attempts != 1)
       tb_error($sformatf("%s: the retry of link %0d is attempt %0d, expected 2", label, link, retry_attempts + 1));
 
-    wait_gates(link, 2, 100_000);
+    wait_gates(link, gates, 100_000);
     if (ranging_gates(link) != 2)
       tb_error($sformatf("%s: %0d ranging GATEs for link %0d, expected 2", label, ranging_gates(link), link));
     check_ranged(link, TRUE_RTT);
@@ -2142,6 +2151,221 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
   endtask
 endclass
 
+// TIME LOAD AGAINST A REGISTER_ACK
+// Links 2 to 13 are added one at a time beside two active links, each on its
+// own ONU 300 TQ away. The test answers the first ranging window itself and
+// loads now 2,000 to 5,000 TQ back 0 to 6 clocks after the answer's s_rpt
+// transfer, with every other upstream record held around the two. A load up
+// to 3 clocks after the transfer comes first: a valid answer is ignored and
+// the retry follows the usual backoff, which is short in these rounds. A
+// later load comes after the answer, so a valid answer ranges the link, and
+// the backoff that a NACK starts is ended by the load, also with CTRL.ENABLE
+// 0 at the load. The last round loads in the first clock in which now has
+// passed E + MISS_TIMEOUT of an unanswered window, which ends the backoff
+// that the time-out starts.
+class kd_test_range_load_meets_ack extends kd_test_range_load_disabled;
+  localparam int unsigned SHORT_BACKOFF = 4;
+  localparam int MEET_CLOCKS = 3;  // a load this many clocks after the transfer still comes first
+
+  // short windows keep the START windows that each load releases brief
+  function new(kd_env env);
+    super.new(env);
+    onu_params = '{guard: 16, report: 8, laser_on: 4, laser_off: 4, sync: 4};
+  endfunction
+
+  task automatic first_window(int link, string label, output bit ok);
+    longint unsigned waited = 0;
+    add_link(link);
+    while (!(model.range_link == link && model.range_window_valid) && waited < 200_000) begin
+      env.clocks(1);
+      waited++;
+    end
+    ok = waited < 200_000;
+    if (!ok) tb_error($sformatf("%s: no ranging GATE for link %0d", label, link));
+  endtask
+
+  // Holds the other upstream records and the segments until both buses are
+  // idle, so the answer and the load land in the clocks chosen.
+  task automatic quiet();
+    env.mac.hold = 1;
+    env.mac.burst_hold = 1;
+    while (env.rpt_bus.tvalid || env.burst_bus.tvalid || env.mac.raw.size() > 0) @(negedge env.tb.clk);
+    env.clocks(8);
+  endtask
+
+  // The answer is pushed between two falling edges, so the MAC presents it
+  // at the next one, and the load is then driven offset clocks later.
+  task automatic answer_and_load(kd_upstream answer, int offset, string label, output bit ok);
+    int unsigned seen = model.answers_seen;
+    quiet();
+    #0.5;
+    env.mac.raw.push_back(answer);
+    repeat (offset) @(negedge env.tb.clk);
+    time_load(env.tb.now - pick.range(2_000, 5_000));
+    env.mac.hold = 0;
+    ok = model.answers_seen == seen + 1 && env.scoreboard.load_clock - model.answer_clock == offset;
+    if (!ok)
+      tb_error($sformatf("%s: load %0d clocks after the answer's transfer, expected %0d (%0d answers)", label,
+                         longint'(env.scoreboard.load_clock) - longint'(model.answer_clock), offset,
+                         model.answers_seen - seen));
+    else
+      tb_info($sformatf("%s: answer at clock %0d, load %0d clocks later from %0d to %0d", label, model.answer_clock,
+                        offset, env.scoreboard.load_before, env.scoreboard.load_value));
+  endtask
+
+  function kd_upstream answer(int link, bit nack);
+    kd_upstream item = register_ack(link, 'h100 + link, model.range_s - RTT_MIN + TRUE_RTT, TRUE_RTT);
+    item.record[`KD_R_FLAG_NACK] = nack;
+    return item;
+  endfunction
+
+  task automatic wait_arrival(kd_upstream item);
+    while (tdiff(env.tb.now, item.record[`KD_R_RXTIME]) < 0) env.clocks(1);
+  endtask
+
+  // A valid answer met by a load offset clocks after its transfer.
+  task automatic valid_round(int link, int offset);
+    string label = $sformatf("valid answer, load after %0d clocks", offset);
+    int active = model.active_links();
+    int unsigned ranged_before = model.count[`KD_C_RANGE_OK];
+    kd_upstream item;
+    bit ok;
+
+    first_window(link, label, ok);
+    if (!ok) return;
+    item = answer(link, 0);
+    wait_arrival(item);
+    answer_and_load(item, offset, label, ok);
+    if (!ok) return;
+
+    if (offset <= MEET_CLOCKS) begin
+      // the load failed the attempt, and the retry waits out the usual backoff
+      if (model.state[link] != `KD_ST_RANGING || model.range_link != link || model.range_attempts != 1) begin
+        tb_error($sformatf("%s: the model did not fail the attempt of link %0d at the load", label, link));
+        return;
+      end
+      env.onus[link].range_mute = 0;
+      expect_retry(link, env.scoreboard.load_clock,
+                   register_limit() + ((longint'(1) << SHORT_BACKOFF) * 16 + 2) / 3, "the load", active,
+                   ranged_before, 1, label);
+      return;
+    end
+
+    // the answer came first and ranged the link
+    if (model.state[link] != `KD_ST_ACTIVE) begin
+      tb_error($sformatf("%s: the model did not range link %0d before the load", label, link));
+      return;
+    end
+    env.onus[link].range_mute = 0;
+    wait_gates(link, 1, 100_000);
+    if (ranging_gates(link) != 1)
+      tb_error($sformatf("%s: %0d ranging GATEs for link %0d, expected 1", label, ranging_gates(link), link));
+    check_ranged(link, TRUE_RTT);
+    expect_link_state(link, `KD_ST_ACTIVE, label);
+    expect_counter(`KD_C_RANGE_OK, ranged_before + 1, label);
+    expect_counter(`KD_C_RANGE_FAIL, 0, label);
+  endtask
+
+  // A NACK followed by a load offset clocks after its transfer, with
+  // CTRL.ENABLE 0 from before the NACK unless enabled is set.
+  task automatic nack_round(int link, int offset, bit enabled);
+    string label = enabled ? $sformatf("NACK, load after %0d clocks", offset) :
+                             $sformatf("NACK, load after %0d clocks while disabled", offset);
+    int active = model.active_links();
+    int unsigned ranged_before = model.count[`KD_C_RANGE_OK];
+    longint unsigned rise_clock;
+    kd_upstream item;
+    bit ok;
+
+    first_window(link, label, ok);
+    if (!ok) return;
+    item = answer(link, 1);
+    if (!enabled) sw.write(`KD_A_CTRL, 0);
+    wait_arrival(item);
+    answer_and_load(item, offset, label, ok);
+    if (!ok) return;
+    if (model.range_link != link || model.range_attempts != 1 || model.range_register_seen) begin
+      tb_error($sformatf("%s: the NACK did not fail the first attempt of link %0d", label, link));
+      return;
+    end
+    env.onus[link].range_mute = 0;
+
+    rise_clock = env.scoreboard.load_clock;
+    if (!enabled) begin
+      env.clocks(pick.range(20, 400));
+      if (model.range_register_seen) begin
+        tb_error($sformatf("%s: REGISTER of link %0d while CTRL.ENABLE is 0", label, link));
+        return;
+      end
+      sw.write(`KD_A_CTRL, 1);
+      rise_clock = sw.response_clock;
+    end
+    expect_retry(link, rise_clock, register_limit(), enabled ? "the load" : "the rise of CTRL.ENABLE", active,
+                 ranged_before, 1, label);
+  endtask
+
+  // No answer, and a load in the first clock in which now has passed
+  // E + MISS_TIMEOUT. The next value of now is known a clock ahead.
+  task automatic timeout_round(int link);
+    string label = "time-out, load as now passes E + MISS_TIMEOUT";
+    int active = model.active_links();
+    int unsigned ranged_before = model.count[`KD_C_RANGE_OK];
+    int unsigned timeouts = model.range_timeouts;
+    bit [31:0] due;
+    bit ok;
+
+    first_window(link, label, ok);
+    if (!ok) return;
+    due = model.range_e + model.range_values().timeout;
+    while (tdiff(env.tb.now, due - 8) < 0) env.clocks(1);
+    quiet();
+    while (tdiff(env.tb.now + 32'(env.tb.tick), due) <= 0) @(negedge env.tb.clk);
+    time_load(env.tb.now - pick.range(2_000, 5_000));
+    env.mac.hold = 0;
+    tb_info($sformatf("%s: E + MISS_TIMEOUT %0d, load from %0d to %0d", label, due, env.scoreboard.load_before,
+                      env.scoreboard.load_value));
+    if (env.scoreboard.load_before != due + 1) begin
+      tb_error($sformatf("%s: load at now %0d, expected %0d", label, env.scoreboard.load_before, due + 1));
+      return;
+    end
+    if (model.range_link != link || model.range_attempts != 1 || model.range_timeouts != timeouts + 1) begin
+      tb_error($sformatf("%s: the model did not time out the first attempt of link %0d", label, link));
+      return;
+    end
+    env.onus[link].range_mute = 0;
+    expect_retry(link, env.scoreboard.load_clock, register_limit(), "the load", active, ranged_before, 1, label);
+  endtask
+
+  task automatic body();
+    int link = 2;
+    sw.set_param(`KD_GP_MISS_TMO, 600);
+    sw.set_param(`KD_GP_BACKOFF, SHORT_BACKOFF);
+    sw.set_param(`KD_GP_RETRIES, 3);
+    if (env.map_sink != null) begin
+      set_timing(RTT_MIN, RTT_MAX, 128, 64);
+      sw.set_param(`KD_GP_FRAME_LEN, `KD_FRAME_LEN_MIN);
+      sw.set_param(`KD_GP_MAP_LEAD, RTT_MAX + 64 + 16);
+      commit_ok();
+    end
+    bring_up(links, 1, RTT_MIN, RTT_MAX, 200_000, 128, 64);
+    env.sink.stall_permille = 0;
+    env.scoreboard.keep_sent = 1;
+
+    for (int offset = 0; offset <= 6; offset++) valid_round(link++, offset);
+
+    // a full backoff of up to 65,535 TQ would outlast every bound below
+    sw.set_param(`KD_GP_BACKOFF, 16);
+    nack_round(link++, 4, 0);
+    for (int offset = 4; offset <= 6; offset++) nack_round(link++, offset, 1);
+    timeout_round(link++);
+
+    if (model.answers_met != MEET_CLOCKS + 1)
+      tb_error($sformatf("the model ignored %0d answers at a load, expected %0d", model.answers_met, MEET_CLOCKS + 1));
+    expect_counter(`KD_C_BURST_EARLY, 0, "bursts at the ranged RTT");
+    expect_counter(`KD_C_BURST_LATE, 0, "bursts at the ranged RTT");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_discovery(string name, kd_env env);
   case (name)
@@ -2161,6 +2385,7 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "range_ctx_congest":        begin kd_test_range_ctx_congest t = new(env); return t; end
     "range_stale_ack":          begin kd_test_range_stale_ack t = new(env); return t; end
     "range_load_disabled":      begin kd_test_range_load_disabled t = new(env); return t; end
+    "range_load_meets_ack":     begin kd_test_range_load_meets_ack t = new(env); return t; end
     default:                    return null;
   endcase
 endfunction
