@@ -545,7 +545,7 @@ and the interface specification.
        compare sets and the next ranging request clears, so the retry starts
        as soon as ``CTRL.ENABLE`` and the port allow. Registration and
        ranging states that the backoff starts at the failure.
-     - ``range_load_disabled``, ``frame:range_load_disabled``,
-       kd_disc_range bench (cases ``load_in_disabled_backoff``,
+     - ``range_load_disabled``, ``range_load_meets_ack`` and their framed
+       lines, kd_disc_range bench (cases ``load_in_disabled_backoff``,
        ``load_in_busy_backoff``, ``long_disabled_backoff``,
        ``load_at_nack``, ``load_at_timeout``), ``kd_disc_range_chk``

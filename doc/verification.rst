@@ -1673,15 +1673,14 @@ fails all its tests, xfail or not. Build options stay at
 ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, because ``-O2`` cost several
 times the build for a few percent of run time.
 
-The last ``bash .ci/run`` ran on a clean clone of commit 4a7f5b3 (the
-present RTL, testbench and test list) with an empty HOME, pinned to six
-cores (``NPROC`` 6). For part of the run the other two cores ended the
-two-core run described below.
+The last ``bash .ci/run`` ran on a clean clone of commit 3377a6b (the
+present RTL, testbench and test list) with an empty HOME on all eight cores
+of an otherwise idle machine.
 
 =========================================  =====================================
 target                                     result
 =========================================  =====================================
-``make test``                              120 passed, 0 failed, 2 xfail
+``make test``                              122 passed, 0 failed, 2 xfail
                                            (``frame:time_load_presented``,
                                            ``restart_latency``)
 ``make coverage``                          passed: lines 99.9%, branches
@@ -1693,24 +1692,26 @@ target                                     result
 ``make mutants``                           39 rows: 38 killed, m029 waived
 =========================================  =====================================
 
-The same script ran on commit 3cc187a pinned to two cores, on a machine
-otherwise idle until the six-core run started. That commit lacked the
-window end in ``range_ack_edges``, which failed there, so ``make coverage``
-stopped before judging. Every other target passed as above. Seconds per
-target (lint, elab and formal ran beside test and coverage; CPU is user
-plus system time):
+The same script ran earlier on commit 3cc187a pinned to two cores. That
+commit lacked ``range_load_meets_ack`` and the window end in
+``range_ack_edges``, which failed there, so ``make coverage`` stopped before
+judging. Every other target passed. Seconds per target (lint, elab and formal
+ran beside test and coverage; CPU is user plus system time):
 
 ==========  ==========  =========  ==========  =========
-target      six cores   CPU        two cores   CPU
+target      eight       CPU        two cores   CPU
+            cores                  (3cc187a)
 ==========  ==========  =========  ==========  =========
-test        1,232       7,139      3,512       6,995
-coverage    2           2          2           2
-lint        39          24         56          24
-elab        50          34         82          33
-formal      161         149        225         149
-mutants     427         1,534      1,061       1,504
-ci          1,663                  4,577
+test        1,162       8,968      3,512       6,995
+coverage    3           3          2           2
+lint        43          28         56          24
+elab        54          41         82          33
+formal      215         210        225         149
+mutants     527         2,284      1,061       1,504
+ci          1,694       11,534     4,577
 ==========  ==========  =========  ==========  =========
 
-On two cores the suite took 76 minutes, within the 90-minute limit, and
-judging coverage adds about 2 s.
+On two cores the suite took 76 minutes, within the 90-minute limit.
+``range_load_meets_ack`` adds about 82 CPU s in its two builds, and judging
+coverage about 2 s, which were not measured on two cores. CPU time on eight
+busy cores runs higher than on two for the same work.
