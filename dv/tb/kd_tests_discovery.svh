@@ -2014,33 +2014,42 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
     return 18 + ahead + active * gap - RTT_MIN + TRUE_RTT + 2;
   endfunction
 
-  // One round for link, with CTRL.ENABLE 0 at the load unless enabled is set.
-  task automatic round(int link, bit [31:0] shift, bit enabled, string label);
-    bit [31:0] s;
+  task automatic first_window(int link, string label, output bit ok);
     longint unsigned waited = 0;
-    longint unsigned ack_clock;
-    longint unsigned rise_clock;
-    int active = model.active_links();
-    int unsigned ranged_before = model.count[`KD_C_RANGE_OK];
-
     add_link(link);
     while (!(model.range_link == link && model.range_window_valid) && waited < 200_000) begin
       env.clocks(1);
       waited++;
     end
-    if (waited >= 200_000) begin
-      tb_error($sformatf("%s: no ranging GATE for link %0d", label, link));
-      return;
-    end
-    s = model.range_s;
+    ok = waited < 200_000;
+    if (!ok) tb_error($sformatf("%s: no ranging GATE for link %0d", label, link));
+  endtask
 
-    // NACK stamped at the window's transmit start, sent once it has arrived
-    begin
-      kd_upstream item = register_ack(link, 'h100 + link, s - RTT_MIN + TRUE_RTT, TRUE_RTT);
-      item.record[`KD_R_FLAG_NACK] = 1;
-      while (tdiff(env.tb.now, item.record[`KD_R_RXTIME]) < 0) env.clocks(1);
-      env.mac.raw.push_back(item);
-    end
+  // An answer stamped at the window's transmit start, and the wait for its arrival
+  function kd_upstream answer(int link, bit nack);
+    kd_upstream item = register_ack(link, 'h100 + link, model.range_s - RTT_MIN + TRUE_RTT, TRUE_RTT);
+    item.record[`KD_R_FLAG_NACK] = nack;
+    return item;
+  endfunction
+
+  task automatic wait_arrival(kd_upstream item);
+    while (tdiff(env.tb.now, item.record[`KD_R_RXTIME]) < 0) env.clocks(1);
+  endtask
+
+  // One round for link, with CTRL.ENABLE 0 at the load unless enabled is set.
+  task automatic round(int link, bit [31:0] shift, bit enabled, string label);
+    kd_upstream item;
+    longint unsigned ack_clock;
+    longint unsigned rise_clock;
+    int active = model.active_links();
+    int unsigned ranged_before = model.count[`KD_C_RANGE_OK];
+    bit ok;
+
+    first_window(link, label, ok);
+    if (!ok) return;
+    item = answer(link, 1);
+    wait_arrival(item);
+    env.mac.raw.push_back(item);
     while (model.range_attempts == 0 && model.range_link == link) @(negedge env.tb.clk);
     ack_clock = model.answer_clock;
     if (model.range_link != link || model.range_attempts != 1 || model.range_register_seen) begin
@@ -2126,13 +2135,10 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
     expect_counter(`KD_C_RANGE_FAIL, 0, label);
   endtask
 
-  task automatic body();
-    sw.set_param(`KD_GP_MISS_TMO, 2000);
-    sw.set_param(`KD_GP_BACKOFF, 16);
-    sw.set_param(`KD_GP_RETRIES, 3);
-    // The framed build polls a silent link once a frame, so frames are short.
-    // They are committed before the first enable, which starts the frame
-    // timer with the active length and lead.
+  // The framed build polls a silent link once a frame, so frames are short.
+  // They are committed before the first enable, which starts the frame timer
+  // with the active length and lead.
+  task automatic start_links();
     if (env.map_sink != null) begin
       set_timing(RTT_MIN, RTT_MAX, 128, 64);
       sw.set_param(`KD_GP_FRAME_LEN, `KD_FRAME_LEN_MIN);
@@ -2142,6 +2148,13 @@ class kd_test_range_load_disabled extends kd_test_disc_base;
     bring_up(links, 1, RTT_MIN, RTT_MAX, 200_000, 128, 64);
     env.sink.stall_permille = 0;
     env.scoreboard.keep_sent = 1;
+  endtask
+
+  task automatic body();
+    sw.set_param(`KD_GP_MISS_TMO, 2000);
+    sw.set_param(`KD_GP_BACKOFF, 16);
+    sw.set_param(`KD_GP_RETRIES, 3);
+    start_links();
 
     round(2, -pick.range(5_000, 60_000), 0, "load back while disabled");
     round(3, 32'h8000_0000 + pick.range(1, 32'h4000_0000), 0, "load forward past 2^31 while disabled");
@@ -2173,17 +2186,6 @@ class kd_test_range_load_meets_ack extends kd_test_range_load_disabled;
     onu_params = '{guard: 16, report: 8, laser_on: 4, laser_off: 4, sync: 4};
   endfunction
 
-  task automatic first_window(int link, string label, output bit ok);
-    longint unsigned waited = 0;
-    add_link(link);
-    while (!(model.range_link == link && model.range_window_valid) && waited < 200_000) begin
-      env.clocks(1);
-      waited++;
-    end
-    ok = waited < 200_000;
-    if (!ok) tb_error($sformatf("%s: no ranging GATE for link %0d", label, link));
-  endtask
-
   // Holds the other upstream records and the segments until both buses are
   // idle, so the answer and the load land in the clocks chosen.
   task automatic quiet();
@@ -2211,16 +2213,6 @@ class kd_test_range_load_meets_ack extends kd_test_range_load_disabled;
     else
       tb_info($sformatf("%s: answer at clock %0d, load %0d clocks later from %0d to %0d", label, model.answer_clock,
                         offset, env.scoreboard.load_before, env.scoreboard.load_value));
-  endtask
-
-  function kd_upstream answer(int link, bit nack);
-    kd_upstream item = register_ack(link, 'h100 + link, model.range_s - RTT_MIN + TRUE_RTT, TRUE_RTT);
-    item.record[`KD_R_FLAG_NACK] = nack;
-    return item;
-  endfunction
-
-  task automatic wait_arrival(kd_upstream item);
-    while (tdiff(env.tb.now, item.record[`KD_R_RXTIME]) < 0) env.clocks(1);
   endtask
 
   // A valid answer met by a load offset clocks after its transfer.
@@ -2341,15 +2333,7 @@ class kd_test_range_load_meets_ack extends kd_test_range_load_disabled;
     sw.set_param(`KD_GP_MISS_TMO, 600);
     sw.set_param(`KD_GP_BACKOFF, SHORT_BACKOFF);
     sw.set_param(`KD_GP_RETRIES, 3);
-    if (env.map_sink != null) begin
-      set_timing(RTT_MIN, RTT_MAX, 128, 64);
-      sw.set_param(`KD_GP_FRAME_LEN, `KD_FRAME_LEN_MIN);
-      sw.set_param(`KD_GP_MAP_LEAD, RTT_MAX + 64 + 16);
-      commit_ok();
-    end
-    bring_up(links, 1, RTT_MIN, RTT_MAX, 200_000, 128, 64);
-    env.sink.stall_permille = 0;
-    env.scoreboard.keep_sent = 1;
+    start_links();
 
     for (int offset = 0; offset <= 6; offset++) valid_round(link++, offset);
 
