@@ -1674,8 +1674,11 @@ fails all its tests, xfail or not. Build options stay at
 times the build for a few percent of run time.
 
 The last ``bash .ci/run`` ran on a clean clone of commit 3377a6b (the
-present RTL, testbench and test list) with an empty HOME on all eight cores
-of an otherwise idle machine.
+present RTL and test list) with an empty HOME on all eight cores of an
+otherwise idle machine. A later commit only moved steps that
+``range_load_disabled`` and ``range_load_meets_ack`` share into their common
+class, and those two tests passed again on both builds after it, as did
+``range_ack_edges`` on the polling build.
 
 =========================================  =====================================
 target                                     result
