@@ -101,7 +101,8 @@ module kd_cfg #(
   localparam [1:0] D_WRITE = 2'd1;
   localparam [1:0] D_NOTIFY = 2'd2;
 
-  // Commits and drains do not depend on CTRL.ENABLE
+  // Commits do not depend on CTRL.ENABLE. A drain ends when kd_disc takes its DEREGISTER
+  // request, which it does only while CTRL.ENABLE is 1.
   wire                unused_enable = ctrl_enable;
 
   // VALIDATION
@@ -337,25 +338,25 @@ module kd_cfg #(
   end
 
   // DRAIN SEQUENCE
+  // A link whose drain has finished stays DRAINING until kd_disc takes its DEREGISTER request,
+  // which waits while CTRL.ENABLE is 0 or the discovery port is busy. The state write, the
+  // DRAIN_DONE count and the take are one clock, so the record carries the ONU and LLID that
+  // the drained link held: a commit that changes them fails while the link is not FREE.
   reg [1:0] drain_reg;
   reg [`KD_LINK_W-1:0] drain_link_reg;
-  reg drain_sent_reg;
-  reg event_sent_reg;
 
-  // The candidate bits are a few clocks old, so the link is checked again in the clock of the write.
-  // A drain write never goes out in a swap clock, where the commit transitions own the state.
+  // The candidate bits are a few clocks old, so the link is checked again in every clock of the
+  // request. A drain write never goes out in a swap clock, where the commit transitions own the
+  // state.
   wire still_drainable = draining_vec[drain_link_reg] & ~await_vec[drain_link_reg] &
       ~busy_vec[drain_link_reg] & ~pending_vec[drain_link_reg];
-  wire drain_write = (drain_reg == D_WRITE) & still_drainable & ~commit_swap_reg;
-  wire drain_accept = drain_valid & drain_ready;
+  wire drain_write = drain_valid & drain_ready;
   wire event_accept = evt_valid & evt_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       drain_reg      <= D_SCAN;
       drain_link_reg <= {`KD_LINK_W{1'b0}};
-      drain_sent_reg <= 1'b0;
-      event_sent_reg <= 1'b0;
     end else begin
       case (drain_reg)
         D_SCAN: begin
@@ -365,22 +366,14 @@ module kd_cfg #(
           end
         end
         D_WRITE: begin
-          drain_sent_reg <= 1'b0;
-          event_sent_reg <= 1'b0;
           if (drain_write) begin
             drain_reg <= D_NOTIFY;
-          end else if (!commit_swap_reg) begin
+          end else if (!still_drainable && !commit_swap_reg) begin
             drain_reg <= D_SCAN;
           end
         end
         default: begin
-          if (drain_accept) begin
-            drain_sent_reg <= 1'b1;
-          end
           if (event_accept) begin
-            event_sent_reg <= 1'b1;
-          end
-          if ((drain_sent_reg || drain_accept) && (event_sent_reg || event_accept)) begin
             drain_reg <= D_SCAN;
           end
         end
@@ -392,9 +385,9 @@ module kd_cfg #(
   assign st_wr_link  = drain_link_reg;
   assign st_wr_from  = `KD_ST_DRAINING;
   assign st_wr_to    = `KD_ST_FREE;
-  assign drain_valid = (drain_reg == D_NOTIFY) & ~drain_sent_reg;
+  assign drain_valid = (drain_reg == D_WRITE) & still_drainable & ~commit_swap_reg;
   assign drain_link  = drain_link_reg;
-  assign evt_valid   = (drain_reg == D_NOTIFY) & ~event_sent_reg;
+  assign evt_valid   = drain_reg == D_NOTIFY;
   assign evt_data    = {`KD_EVC_DRAIN_DONE, 4'd0, 16'd0, drain_link_reg};
 
   // UNBLOCK

@@ -215,6 +215,7 @@ module kd_disc #(
   // RANGING
   wire                  rng_port_free;
   wire                  rng_uses_port;
+  wire                  rng_swap_defer;
   wire                  rng_grant_valid;
   wire [  `KD_GR_W-1:0] rng_grant_data;
   wire                  rng_aux_valid;
@@ -255,7 +256,7 @@ module kd_disc #(
       .ack_meas      (rec_meas),
       .port_free     (rng_port_free),
       .uses_port     (rng_uses_port),
-      .swap_defer    (swap_defer),
+      .swap_defer    (rng_swap_defer),
       .grant_valid   (rng_grant_valid),
       .grant_ready   (m_grant_ready),
       .grant_data    (rng_grant_data),
@@ -340,6 +341,11 @@ module kd_disc #(
       drain_onu_reg  <= aux_rdata[`KD_LC_ONU];
     end
   end
+
+  // kd_cfg frees a drained link in the clock of the take, and a commit that rebinds it can land
+  // once it reads FREE. No commit lands from the clock after the take until the link's ONU and
+  // LLID have been read, so the record carries the values of the link that drained.
+  assign swap_defer = rng_swap_defer || drg_state_reg == DS_RD_LC || drg_state_reg == DS_LC_WAIT;
 
   // CONTEXT ACCESS
   wire drg_aux_valid = drg_state_reg == DS_RD_LC;

@@ -7,6 +7,8 @@ module kd_cfg_chk #(
     input wire clk,
     input wire rst_n,
 
+    input wire ctrl_enable,
+
     // COMMIT
     input wire                   commit_hold,
     input wire                   swap_defer,
@@ -150,9 +152,17 @@ module kd_cfg_chk #(
       aux_valid && !aux_ready |=>
       aux_valid && $stable(aux_tgt) && $stable(aux_active) && $stable(aux_index));
 
+  // The request drops in a swap clock and when its link no longer drains, and keeps its link
+  // while it waits.
   a_drain_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_valid && !drain_ready |=> drain_valid && $stable(drain_link));
+      drain_valid && !drain_ready |=> $stable(drain_link));
+
+  // A drained link is freed only while CTRL.ENABLE is 1, when its DEREGISTER request can go.
+  a_drain_free_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) st_wr_valid |-> ctrl_enable);
+  c_drain_waits_enable :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_valid && !ctrl_enable);
 
   a_evt_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -192,6 +202,7 @@ bind kd_cfg kd_cfg_chk #(
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .ctrl_enable   (ctrl_enable),
     .commit_hold   (commit_hold),
     .swap_defer    (swap_defer),
     .rederive_busy (rederive_busy),

@@ -69,6 +69,7 @@ module kd_disc_chk #(
   reg register_sent_reg;
   reg [`KD_LINK_W-1:0] register_link_reg;
   reg release_owed_reg;  // REGISTER sent, neither ranged nor deregistered since
+  reg drain_read_reg;  // a drained link taken, its configuration read not yet answered
   reg rst_past_reg;
 
   // Values of the attempt, taken with its REGISTER record
@@ -140,7 +141,14 @@ module kd_disc_chk #(
       register_link_reg <= {`KD_LINK_W{1'b0}};
       release_owed_reg  <= 1'b0;
       attempt_open_reg  <= 1'b0;
+      drain_read_reg    <= 1'b0;
     end else begin
+      if (drain_valid && drain_ready) begin
+        drain_read_reg <= 1'b1;
+      end else if (aux_rvalid) begin
+        drain_read_reg <= 1'b0;
+      end
+
       if (aux_valid && aux_ready) begin
         requests_open_reg <= 1'b1;
       end else if (aux_rvalid) begin
@@ -258,7 +266,11 @@ module kd_disc_chk #(
       onu_word_index_reg == {1'b0, m_grant_data[`KD_GR_ONU]});
   a_defer_for_register :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swap_defer |-> register_sent_reg || m_grant_valid && grant_type == `KD_GT_REGISTER);
+      swap_defer |-> register_sent_reg || m_grant_valid && grant_type == `KD_GT_REGISTER ||
+      drain_read_reg);
+  // From the clock after a drain's take until its configuration read is answered
+  a_defer_for_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_read_reg |-> swap_defer);
   a_no_grant_in_messages :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_grant_valid && grant_type != `KD_GT_RANGE && grant_type != `KD_GT_DISC |->
