@@ -768,8 +768,15 @@ state. The sequence is given under Epochs and banks.
 
 A link disabled by a commit enters DRAINING. Its REPORT or re-poll closes the
 token without a grant. kd_cfg looks for a DRAINING link with no token, no
-busy request and no pending re-poll, sets it FREE, queues a DRAIN_DONE event
-and asks kd_disc to send the DEREGISTER record.
+busy request and no pending re-poll and offers it to kd_disc on ``drain``.
+kd_disc takes it only while ``CTRL.ENABLE`` is 1 and its ``dgrant`` port is
+free. In the clock of the take kd_cfg sets the link FREE and queues a
+DRAIN_DONE event, and kd_disc then reads the link's ONU and LLID for the
+DEREGISTER record. kd_disc raises ``swap_defer`` from the clock after the
+take until that read returns, because a commit checked against the FREE
+link may give it another ONU or LLID. The request is checked against the
+link's vectors in every clock it is offered and is withdrawn in a swap
+clock, where the commit transitions own the state.
 
 Table commands
 ~~~~~~~~~~~~~~
@@ -1067,7 +1074,7 @@ taken in the clock it is valid.
      - kd_disc
      - kd_cfg
      - none
-     - level, see Ranging
+     - level, see Ranging and Commit and drain
    * - ``rq_start``, ``rq_end``, ``sync_end``
      - kd_rpt, kd_tl, kd_alloc
      - kd_cfg

@@ -1184,10 +1184,15 @@ reads 1 until the write is done.
 
 A removed link drains. A DRAINING link takes no new grant. Its REPORT or
 re-poll closes its token. Once it holds no token, no request and no pending
-re-poll, it becomes FREE, a DRAIN_DONE event is queued, ``DRAIN_DONE``
-increments and a DEREGISTER record is sent. While ``CTRL.ENABLE`` is 0, a
-link whose drain has finished stays DRAINING until its DEREGISTER can be
-sent.
+re-poll, its drain has finished and a DEREGISTER record is sent for it. The
+link becomes FREE, a DRAIN_DONE event is queued and ``DRAIN_DONE``
+increments in the clock in which the discovery unit takes that DEREGISTER,
+which it does only while ``CTRL.ENABLE`` is 1 and no discovery request,
+other DEREGISTER or ranging step holds its port. While ``CTRL.ENABLE`` is 0,
+a link whose drain has finished therefore stays DRAINING, and a commit that
+gives it another ONU or LLID fails with REBIND. No commit lands from the
+clock after the take until the discovery unit has read the link's ONU and
+LLID, so the record carries the values of the link that drained.
 
 Burst monitoring
 ----------------
