@@ -774,9 +774,14 @@ free. In the clock of the take kd_cfg sets the link FREE and queues a
 DRAIN_DONE event, and kd_disc then reads the link's ONU and LLID for the
 DEREGISTER record. kd_disc raises ``swap_defer`` from the clock after the
 take until that read returns, because a commit checked against the FREE
-link may give it another ONU or LLID. The request is checked against the
+link may give it another ONU or LLID. A swap decided in the clock of the
+take still lands in the next one, which is safe because that commit was
+checked while the link was DRAINING. The request is checked against the
 link's vectors in every clock it is offered and is withdrawn in a swap
-clock, where the commit transitions own the state.
+clock, where the commit transitions own the state, and when the link no
+longer drains, for instance while the START re-poll of a rise of
+``CTRL.ENABLE`` waits for it. kd_disc latches nothing from a request it has
+not taken.
 
 Table commands
 ~~~~~~~~~~~~~~
@@ -1064,7 +1069,8 @@ taken in the clock it is valid.
      - kd_cfg
      - kd_disc
      - link index
-     - valid/ready
+     - valid/ready, withdrawn without a transfer when the link no longer
+       drains or in a swap clock
    * - ``commit_req``, ``commit_hold``, ``commit_release``, ``commit_swap``
      - kd_cfg, kd_rpt
      - kd_rpt, kd_cfg, kd_ctx, kd_reg, kd_disc

@@ -314,7 +314,8 @@ Each link is in one of five states.
      - polled every cycle
    * - DRAINING
      - 3
-     - removed, waiting for its outstanding window to close
+     - removed, waiting for its outstanding window to close and for its
+       DEREGISTER to be taken
    * - QUARANTINED
      - 4
      - taken out of polling after a timestamp drift or too many misses
@@ -350,7 +351,8 @@ ACTIVE and its ONU is not blocked. Only active links are granted.
        pending re-poll
    * - DRAINING
      - FREE
-     - the link holds no token, no request and no pending re-poll
+     - the link holds no token, no request and no pending re-poll, and its
+       DEREGISTER is taken, which waits while ``CTRL.ENABLE`` is 0
 
 The commit transitions are applied to every link in the clock of the commit.
 When two units change one link's state in one clock, the order of Requests
@@ -1191,8 +1193,10 @@ which it does only while ``CTRL.ENABLE`` is 1 and no discovery request,
 other DEREGISTER or ranging step holds its port. While ``CTRL.ENABLE`` is 0,
 a link whose drain has finished therefore stays DRAINING, and a commit that
 gives it another ONU or LLID fails with REBIND. No commit lands from the
-clock after the take until the discovery unit has read the link's ONU and
-LLID, so the record carries the values of the link that drained.
+second clock after the take until the discovery unit has read the link's ONU
+and LLID, and a commit that lands in the clock after the take was checked
+while the link was DRAINING, so the record carries the values of the link
+that drained.
 
 Burst monitoring
 ----------------
