@@ -140,6 +140,7 @@ class kd_axil_sw;
     if (data[`KD_CTRL_ENABLE] && !model.enable) begin
       model.settle_repolls(tb.now, 1);
       model.enable = 1;
+      model.deregisters_released(tb.now);
       model.stat.restart();
       model.release_repolls(tb.now);
     end else if (!data[`KD_CTRL_ENABLE] && model.enable) begin

@@ -9,6 +9,13 @@ typedef struct packed {
   bit        enable;
 } kd_link_entry_t;
 
+// A DEREGISTER record owed, with the ONU and LLID it must carry
+typedef struct packed {
+  bit [7:0]  link;
+  bit [6:0]  onu;
+  bit [14:0] llid;
+} kd_deregister_t;
+
 typedef struct packed {
   bit [15:0] guard;
   bit [15:0] report;
@@ -314,6 +321,9 @@ class kd_ref_model;
   bit [31:0]       range_s;
   bit [31:0]       range_e;
   bit [31:0]       range_low;
+  bit [6:0]        range_onu;      // carried by the attempt's REGISTER
+  bit [14:0]       range_llid;
+  bit              range_quitting; // given up, DEREGISTER waiting for CTRL.ENABLE
   // A commit that lands between the REGISTER's placement and its presentation
   // is not visible, so both value sets stay candidates until the ranging
   // window's length tells them apart.
@@ -379,8 +389,10 @@ class kd_ref_model;
   int              place_slack = 2;
   int              ledger_binds;
   int              ledger_bind_cycle;
-  int              deregisters_due;
-  int              early_deregister[$];
+  int              deregisters_due;    // DEREGISTERs taken by the discovery unit
+  bit [127:0]      early_deregister[$];
+  bit              drained[`KD_NLINK];  // drain finished, DEREGISTER not yet taken
+  kd_deregister_t  owed[$];
 
   // COUNTERS AND EVENTS
   int unsigned     count[`KD_NCNT];
@@ -508,6 +520,9 @@ class kd_ref_model;
     ledger_bind_cycle = -1;
     deregisters_due = 0;
     early_deregister.delete();
+    owed.delete();
+    foreach (drained[i]) drained[i] = 0;
+    range_quitting = 0;
     level_table.reset();
     floating.delete();
     deferred.delete();
@@ -746,13 +761,38 @@ class kd_ref_model;
     return 0;
   endfunction
 
+  // DRAIN AND DEREGISTER
+  // A finished drain leaves the link DRAINING until the discovery unit takes
+  // its DEREGISTER, which it does only while CTRL.ENABLE is 1. The take comes
+  // a few clocks after the drain or the rise, and the model frees the link at
+  // once, so a status read or commit check within those clocks is not judged.
   function void drain_check(int link);
-    if (state[link] == `KD_ST_DRAINING && !busy[link] && !awaiting[link]) begin
-      state[link] = `KD_ST_FREE;
-      push_event(`KD_EVC_DRAIN_DONE, 0, link);
-      bump(`KD_C_DRAIN_DONE);
-      deregisters_due++;
-    end
+    if (state[link] != `KD_ST_DRAINING || busy[link] || awaiting[link] || drained[link]) return;
+    drained[link] = 1;
+    owe_deregister(link, link_active[link].onu, link_active[link].llid);
+    if (enable) drain_free(link);
+  endfunction
+
+  function void drain_free(int link);
+    drained[link] = 0;
+    state[link] = `KD_ST_FREE;
+    push_event(`KD_EVC_DRAIN_DONE, 0, link);
+    bump(`KD_C_DRAIN_DONE);
+    deregisters_due++;
+  endfunction
+
+  function void owe_deregister(int link, bit [6:0] onu, bit [14:0] llid);
+    kd_deregister_t d;
+    d.link = 8'(link);
+    d.onu = onu;
+    d.llid = llid;
+    owed.push_back(d);
+  endfunction
+
+  // The rise lets every waiting DEREGISTER go, the ranging unit's included.
+  function void deregisters_released(bit [31:0] now);
+    foreach (drained[i]) if (drained[i]) drain_free(i);
+    if (range_quitting) range_give_up(now);
   endfunction
 
   // COMMIT WITH TRAFFIC
@@ -769,10 +809,21 @@ class kd_ref_model;
     commit_log.delete();
   endfunction
 
-  function void deregister(int link, bit [31:0] now);
+  function void deregister(bit [127:0] record, bit [31:0] now);
+    int link = record[`KD_G_LINK];
+    int found[$];
     if (state[link] == `KD_ST_DRAINING && inflight[link] != null) void'(vanish(link, now));
     if (state[link] != `KD_ST_FREE)
       tb_error($sformatf("DEREGISTER for link %0d in state %0d", link, state[link]));
+    found = owed.find_first_index(d) with (d.link == link);
+    if (found.size() == 0) begin
+      tb_error($sformatf("DEREGISTER for link %0d, which owes none", link));
+      return;
+    end
+    if (record[`KD_G_LLID] != owed[found[0]].llid || record[`KD_G_ONU] != owed[found[0]].onu)
+      tb_error($sformatf("DEREGISTER for link %0d carries LLID 0x%0x ONU %0d, expected LLID 0x%0x ONU %0d", link,
+                         record[`KD_G_LLID], record[`KD_G_ONU], owed[found[0]].llid, owed[found[0]].onu));
+    owed.delete(found[0]);
   endfunction
 
   function void commit_land(bit [31:0] now);
@@ -1833,6 +1884,8 @@ class kd_ref_model;
   // Called when the attempt's REGISTER is presented.
   function void range_freeze(int link, bit [31:0] now);
     int o = link_active[link].onu;
+    range_onu = link_active[link].onu;
+    range_llid = link_active[link].llid;
     range_sets.delete();
     range_sets.push_back(range_set(gp_active, onu_active[o]));
     if (commit_open) range_sets.push_back(range_set(gp_shadow, onu_shadow[o]));
@@ -1884,20 +1937,33 @@ class kd_ref_model;
       end
   endfunction
 
+  // A link removed during its attempt drains through the commit, so the
+  // attempt ends without a retry, a DEREGISTER or an event.
   function void range_failed(bit [31:0] now);
     range_attempts++;
     range_register_seen = 0;
     range_window_valid = 0;
     range_low = now;
     range_sets.delete();
-    if (range_attempts > gp(`KD_GP_RETRIES)) begin
-      state[range_link] = `KD_ST_FREE;
-      push_event(`KD_EVC_RANGE_FAIL, 0, range_link);
-      bump(`KD_C_RANGE_FAIL);
-      deregisters_due++;
+    if (state[range_link] != `KD_ST_RANGING) begin
       range_link = -1;
       range_next(now);
+    end else if (range_attempts > gp(`KD_GP_RETRIES)) begin
+      owe_deregister(range_link, range_onu, range_llid);
+      range_quitting = 1;
+      if (enable) range_give_up(now);
     end
+  endfunction
+
+  // The link stays RANGING until its DEREGISTER is taken.
+  function void range_give_up(bit [31:0] now);
+    range_quitting = 0;
+    state[range_link] = `KD_ST_FREE;
+    push_event(`KD_EVC_RANGE_FAIL, 0, range_link);
+    bump(`KD_C_RANGE_FAIL);
+    deregisters_due++;
+    range_link = -1;
+    range_next(now);
   endfunction
 
   // An answer for the link being ranged, once its window is placed, is judged
@@ -1938,6 +2004,10 @@ class kd_ref_model;
     v = range_values();
     // an answer to an earlier window is ignored
     if (tdiff(stamp, range_s - v.rtt_min) < 0 || tdiff(stamp, range_e - v.rtt_min) > 0) return;
+    if (state[link] != `KD_ST_RANGING) begin
+      range_failed(now);
+      return;
+    end
     if (record[`KD_R_LLID] != link_active[link].llid || record[`KD_R_FLAG_NACK] ||
         tdiff(receive, range_s) < 0 || tdiff(receive, range_e + v.tolerance) > 0 ||
         measured < v.rtt_min || measured > v.rtt_max) begin

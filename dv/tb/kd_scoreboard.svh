@@ -25,6 +25,8 @@ class kd_scoreboard;
   int unsigned       followers;
   int unsigned       sei_starts;
   int unsigned       deregisters;
+  bit [127:0]        deregister_records[$];
+  longint unsigned   deregister_clocks[$];  // presentation of each
   int unsigned       disc_windows;
   bit [31:0]         disc_times[$];    // now at each discovery GATE
   int unsigned       gates_per_link[`KD_NLINK];
@@ -235,12 +237,14 @@ class kd_scoreboard;
     if (kind == `KD_GT_DEREGISTER) begin
       // a cancelled GATE of a removed link closes its token without a new grant
       deregisters++;
+      deregister_records.push_back(record);
+      deregister_clocks.push_back(presented_clock);
       if (model.commit_open) begin
         // the landing is seen by software a few clocks after the drain
-        model.early_deregister.push_back(link);
+        model.early_deregister.push_back(record);
         return;
       end
-      model.deregister(link, now);
+      model.deregister(record, now);
       return;
     end
     if (kind != `KD_GT_GATE && kind != `KD_GT_RANGE && kind != `KD_GT_REGISTER) begin
