@@ -2350,6 +2350,243 @@ class kd_test_range_load_meets_ack extends kd_test_range_load_disabled;
   endtask
 endclass
 
+// DRAIN THAT ENDS WHILE CTRL.ENABLE IS 0
+// Two links are active on ONUs 0 and 1. Each round adds a link on its own
+// ONU, which never answers its ranging GATEs, and writes CTRL = 0 up to 3,000
+// clocks after the first ranging GATE. A commit then disables the link, whose
+// drain has finished at once. The link must stay DRAINING with DRAIN_DONE
+// unchanged, a commit that gives it ONU 1 and another LLID must fail with
+// REBIND, and after the rise its DEREGISTER must carry the ONU and LLID it
+// drained with before the link becomes FREE. The rounds differ in the clocks
+// from the fall to the disabling commit. The last round keeps CTRL.ENABLE
+// at 1, so the link is freed at once, the rebinding commit lands and the
+// DEREGISTER still carries the old values.
+class kd_test_drain_disabled extends kd_test_disc_base;
+  localparam int REBIND_ONU = 1;
+  localparam int unsigned RTT_MIN = 200;
+  localparam int unsigned RTT_MAX = 700;
+  kd_rand pick;
+
+  function new(kd_env env);
+    super.new(env);
+    links = 2;
+    gmax = 300;
+    watchdog_cycles = 1_000_000;
+    pick = rand_stream(test_seed, 4000);
+  endfunction
+
+  function bit [14:0] old_llid(int link);
+    return 15'h7a0 + 15'(link);
+  endfunction
+
+  function bit [14:0] new_llid(int link);
+    return 15'h7f0 + 15'(link);
+  endfunction
+
+  function int drain_events(int link);
+    int count = 0;
+    foreach (sw.events_popped[i])
+      if (sw.events_popped[i][`KD_EV_CODE] == `KD_EVC_DRAIN_DONE && sw.events_popped[i][`KD_EV_ID] == link) count++;
+    return count;
+  endfunction
+
+  task automatic read_state(int link, output int state);
+    bit [31:0] words[4];
+    bit [31:0] status;
+    bit [31:0] dynamic;
+    sw.read_link(link, 1, words, status, dynamic);
+    state = status[2:0];
+  endtask
+
+  // Framed DEREGISTERs wait for the next map, one frame and its close at most.
+  function longint unsigned deregister_limit();
+    longint unsigned limit = 400;
+    if (env.map_sink != null) limit += (longint'(model.gp(`KD_GP_FRAME_LEN)) * 6) + `KD_MAP_CLOSE_LAT + 200;
+    return limit;
+  endfunction
+
+  task automatic wait_deregister(int unsigned from, longint unsigned limit, string label, output bit [127:0] record,
+                                 output bit found);
+    longint unsigned waited = 0;
+    found = 0;
+    while (env.scoreboard.deregisters == from && waited < limit) begin
+      @(negedge env.tb.clk);
+      waited++;
+    end
+    if (env.scoreboard.deregisters == from) begin
+      tb_error($sformatf("%s: no DEREGISTER within %0d clocks", label, limit));
+      return;
+    end
+    record = env.scoreboard.deregister_records[from];
+    found = 1;
+  endtask
+
+  task automatic add_silent(int link);
+    kd_link_entry_t entry = link_entry(link, link);
+    kd_source source = new(rand_stream(test_seed, 1000 + link), KD_SRC_SILENT);
+    kd_onu onu = env.onu(link, pick.range(rtt_low, rtt_high), onu_params);
+    sw.write_onu(link, onu_params);
+    onu.add_link(link, old_llid(link), source);
+    onu.range_mute = 1;
+    entry.llid = old_llid(link);
+    sw.write_link(link, entry);
+    commit_ok();
+  endtask
+
+  task automatic disable_link(int link);
+    kd_link_entry_t entry = link_entry(link, link, 0);
+    entry.llid = old_llid(link);
+    sw.write_link(link, entry);
+    commit_ok();
+  endtask
+
+  // From 300 clocks after the disabling commit: the link held DRAINING while
+  // CTRL.ENABLE is 0, the rebinding commit, the rise and the DEREGISTER.
+  task automatic check_drain(int link, bit enabled, int unsigned drains, int drain_seen, int unsigned deregisters,
+                             string label);
+    kd_link_entry_t rebound = link_entry(link, REBIND_ONU, !enabled);
+    bit [127:0] record;
+    bit found;
+    longint unsigned waited = 0;
+    longint unsigned rise_clock;
+    int expected;
+    int state;
+    int cause;
+
+    // DRAINING and no count while disabled, FREE at once while enabled
+    env.clocks(300);
+    expected = enabled ? `KD_ST_FREE : `KD_ST_DRAINING;
+    if (model.state[link] != expected)
+      tb_error($sformatf("%s: the model holds link %0d in state %0d, expected %0d", label, link, model.state[link],
+                         expected));
+    read_state(link, state);
+    if (state != expected)
+      tb_error($sformatf("%s: LINK_STATUS of link %0d reads state %0d, expected %0d", label, link, state, expected));
+    expect_counter(`KD_C_DRAIN_DONE, drains + enabled, label);
+    if (!enabled && env.scoreboard.deregisters != deregisters)
+      tb_error($sformatf("%s: DEREGISTER while CTRL.ENABLE is 0", label));
+
+    // rebinding commit
+    rebound.llid = new_llid(link);
+    sw.write_link(link, rebound);
+    sw.commit(cause);
+    expected = enabled ? `KD_CE_NONE : `KD_CE_REBIND;
+    if (cause != expected) begin
+      tb_error($sformatf("%s: rebinding commit of link %0d ends with cause %0d, expected %0d", label, link, cause,
+                         expected));
+      return;
+    end
+
+    // the DEREGISTER carries the values of the link that drained
+    env.clocks(200);
+    if (!enabled) sw.write(`KD_A_CTRL, 1);
+    rise_clock = sw.response_clock;
+    if (enabled && env.scoreboard.deregisters > deregisters) record = env.scoreboard.deregister_records[deregisters];
+    else begin
+      wait_deregister(deregisters, deregister_limit(), label, record, found);
+      if (!found) return;
+    end
+    if (record[`KD_G_LINK] != link || record[`KD_G_LLID] != old_llid(link) || record[`KD_G_ONU] != link)
+      tb_error($sformatf("%s: DEREGISTER for link %0d with LLID 0x%0x ONU %0d, expected link %0d LLID 0x%0x ONU %0d",
+                         label, record[`KD_G_LINK], record[`KD_G_LLID], record[`KD_G_ONU], link, old_llid(link), link));
+    if (!enabled)
+      tb_info($sformatf("%s: DEREGISTER presented %0d clocks after the rise", label,
+                        env.scoreboard.deregister_clocks[deregisters] - rise_clock));
+
+    // then FREE, counted and its event queued
+    env.clocks(100);
+    read_state(link, state);
+    if (state != `KD_ST_FREE)
+      tb_error($sformatf("%s: LINK_STATUS of link %0d reads state %0d after its DEREGISTER", label, link, state));
+    expect_counter(`KD_C_DRAIN_DONE, drains + 1, label);
+    while (drain_events(link) == drain_seen && waited < 2000) begin
+      env.clocks(10);
+      waited += 10;
+    end
+    if (drain_events(link) != drain_seen + 1)
+      tb_error($sformatf("%s: %0d DRAIN_DONE events for link %0d, expected 1", label, drain_events(link) - drain_seen,
+                         link));
+  endtask
+
+  task automatic round(int link, int unsigned disable_after, bit enabled, string label, bit last = 0);
+    kd_link_entry_t entry = link_entry(link, link, 0);
+    longint unsigned waited = 0;
+    int unsigned fall_after = pick.range(0, 3000);
+    int unsigned drains;
+    int drain_seen;
+    int unsigned deregisters;
+
+    // added, REGISTER and ranging GATE presented, no answer
+    add_silent(link);
+    while (!(model.range_link == link && model.range_window_valid) && waited < 200_000) begin
+      env.clocks(1);
+      waited++;
+    end
+    if (model.range_link != link || !model.range_window_valid) begin
+      tb_error($sformatf("%s: no ranging GATE for link %0d", label, link));
+      return;
+    end
+
+    env.clocks(fall_after);
+    if (!enabled) sw.write(`KD_A_CTRL, 0);
+    env.clocks(disable_after);
+    drains = model.count[`KD_C_DRAIN_DONE];
+    drain_seen = drain_events(link);
+    deregisters = env.scoreboard.deregisters;
+    disable_link(link);
+    tb_info($sformatf("%s: CTRL.ENABLE %0d from %0d clocks after the ranging GATE, link %0d disabled %0d clocks later",
+                      label, enabled, fall_after, link, disable_after));
+    check_drain(link, enabled, drains, drain_seen, deregisters, label);
+
+    // The ranging unit's attempt ends at its time-out and sends nothing more
+    // for the link, so the next round starts on an idle ranging unit. After
+    // the last round the end of the test covers the wait.
+    if (last) return;
+    waited = 0;
+    while (model.range_link == link && waited < 100_000) begin
+      env.clocks(50);
+      waited += 50;
+    end
+    if (model.range_link == link) tb_error($sformatf("%s: the attempt of link %0d never ends", label, link));
+    env.clocks(500);
+    if (env.scoreboard.deregisters != deregisters + 1)
+      tb_error($sformatf("%s: %0d DEREGISTER records, expected 1", label, env.scoreboard.deregisters - deregisters));
+    if (ranging_gates(link) != 1)
+      tb_error($sformatf("%s: %0d ranging GATEs for link %0d, expected 1", label, ranging_gates(link), link));
+
+    // the failed commit left the rebinding entry in shadow, and the next add commits it
+    entry.llid = old_llid(link);
+    if (!enabled) sw.write_link(link, entry);
+  endtask
+
+  // Short frames keep the framed DEREGISTER and ranging window close, and are
+  // committed before the first enable.
+  task automatic body();
+    sw.set_param(`KD_GP_RETRIES, 3);
+    sw.set_param(`KD_GP_BACKOFF, 4);
+    sw.set_param(`KD_GP_MISS_TMO, 2000);
+    if (env.map_sink != null) begin
+      set_timing(RTT_MIN, RTT_MAX, 256, 64);
+      sw.set_param(`KD_GP_FRAME_LEN, `KD_FRAME_LEN_MIN);
+      sw.set_param(`KD_GP_MAP_LEAD, RTT_MAX + 64 + 100);
+      commit_ok();
+    end
+    start_traffic();
+    env.scoreboard.keep_sent = 1;
+    env.clocks(500);
+
+    round(2, 300, 0, "disabled 300 clocks after the fall");
+
+    // a shorter time-out ends each later attempt sooner
+    sw.set_param(`KD_GP_MISS_TMO, 600);
+    round(3, pick.range(0, 40), 0, "disabled just after the fall");
+    round(4, pick.range(1000, 3000), 0, "disabled long after the fall");
+    round(5, 300, 1, "enabled throughout", 1);
+    expect_counter(`KD_C_RANGE_FAIL, 0, "at the end");
+    expect_counter(`KD_C_COMMIT_ERR, 3, "at the end");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_discovery(string name, kd_env env);
   case (name)
@@ -2370,6 +2607,7 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "range_stale_ack":          begin kd_test_range_stale_ack t = new(env); return t; end
     "range_load_disabled":      begin kd_test_range_load_disabled t = new(env); return t; end
     "range_load_meets_ack":     begin kd_test_range_load_meets_ack t = new(env); return t; end
+    "drain_disabled":           begin kd_test_drain_disabled t = new(env); return t; end
     default:                    return null;
   endcase
 endfunction
