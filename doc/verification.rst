@@ -130,6 +130,13 @@ within the outcomes that remain possible:
   requests checked in the model's own order (all re-polls first), which is
   exact only while the released re-polls carry no demand. The statistics
   model keeps the cycle openings of the model's own order.
+* The discovery unit takes a drained link's DEREGISTER a few clocks after
+  the drain finishes, or after the rise when ``CTRL.ENABLE`` was 0. The model
+  frees the link, counts ``DRAIN_DONE`` and queues the event at the drain or
+  at the rise, so a status read in those clocks is not judged. It keeps the
+  ONU and LLID the link held when its drain finished, or those of the
+  attempt's REGISTER when ranging gives up, and checks every DEREGISTER
+  record against them.
 * A CANCEL is learned only when the link's next GATE carries a later serial.
   Its grant is checked against ``[base, base + D]`` under the ledger cap, and
   the link's carry becomes a range that each observed grant narrows until it
@@ -738,6 +745,17 @@ Discovery and ranging
        one, and after a NACK or the time-out the retry's REGISTER within
        192 clocks of the load or the rise, every link ACTIVE with its RTT of
        300 TQ (REGISTERs one frame later in the framed build)
+   * - ``drain_disabled``, ``frame:drain_disabled``
+     - a new link on a silent ONU, ``CTRL.ENABLE`` 0 up to 3,000 clocks after
+       its ranging GATE, a commit that disables it 300 clocks later (0 to 40
+       and 1,000 to 3,000 clocks in two more rounds), then a commit that
+       gives it ONU 1 and another LLID, and a rise 200 clocks later, and
+       once with ``CTRL.ENABLE`` 1 throughout
+     - the link DRAINING with ``DRAIN_DONE`` unchanged until the rise, the
+       rebinding commit failing with REBIND, the DEREGISTER after the rise
+       carrying the link's own ONU and LLID, then FREE with its count and
+       DRAIN_DONE event, and with ``CTRL.ENABLE`` 1 the link FREE at once
+       and the rebinding commit landing
 
 ``commit_behind_disc`` raises ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by
 500 TQ, and a commit lands once validated because no link is active. The
