@@ -549,3 +549,20 @@ and the interface specification.
        lines, kd_disc_range bench (cases ``load_in_disabled_backoff``,
        ``load_in_busy_backoff``, ``long_disabled_backoff``,
        ``load_at_nack``, ``load_at_timeout``), ``kd_disc_range_chk``
+   * - DR-60
+     - Link 2 is ranging on a silent ONU when software writes ``CTRL`` = 0,
+       disables the link by a commit 300 clocks later and then commits it
+       on ONU 1 with LLID 0x7F2. kd_cfg freed the drained link at once,
+       counted ``DRAIN_DONE`` and queued its event, so the rebinding commit
+       passed, and the DEREGISTER sent after the rise read the link's new
+       ONU and LLID from the table. ONU 2 was never told to release LLID
+       0x7A2.
+     - high
+     - kd_cfg offers a finished drain to kd_disc while the link is still
+       DRAINING and frees it, counts and queues the event in the clock of
+       the take, which waits while ``CTRL.ENABLE`` is 0 or the port is busy.
+       kd_disc holds commits from the clock after the take until it has read
+       the link's ONU and LLID. Configuration and commit and the link state
+       table say when the link becomes FREE.
+     - ``drain_disabled`` and its framed line, ``kd_cfg_chk``
+       (``a_drain_free_enabled``), ``kd_disc_chk`` (``a_defer_for_drain``)
