@@ -141,6 +141,7 @@ class kd_axil_sw;
       model.settle_repolls(tb.now, 1);
       model.enable = 1;
       model.stat.restart();
+      model.range_release(tb.now);
       model.release_repolls(tb.now);
     end else if (!data[`KD_CTRL_ENABLE] && model.enable) begin
       model.enable = 0;

@@ -326,6 +326,7 @@ class kd_ref_model;
   int unsigned     range_ambiguous;         // attempts that started with two candidate sets
   int unsigned     range_acks_failed;
   int unsigned     range_timeouts;
+  bit              range_give_up;           // last attempt failed while disabled, DEREGISTER waits for the rise
   // A time load up to answer_meet clocks after a REGISTER_ACK's transfer
   // comes first, so an answer to the placed window waits out those clocks.
   int unsigned     answer_meet = 3;
@@ -480,6 +481,7 @@ class kd_ref_model;
     spacing_reach_high.delete();
     spacing_loose = 0;
     range_link = -1;
+    range_give_up = 0;
     range_register_seen = 0;
     range_window_valid = 0;
     answers.delete();
@@ -643,6 +645,10 @@ class kd_ref_model;
         drain_check(i);
       end
     end
+    // a link removed between attempts gets no retry
+    if (range_link >= 0 && state[range_link] != `KD_ST_RANGING && !range_give_up && !range_register_seen &&
+        !range_window_valid)
+      range_link = -1;
     range_next(now);
   endfunction
 
@@ -1891,13 +1897,22 @@ class kd_ref_model;
     range_low = now;
     range_sets.delete();
     if (range_attempts > gp(`KD_GP_RETRIES)) begin
-      state[range_link] = `KD_ST_FREE;
-      push_event(`KD_EVC_RANGE_FAIL, 0, range_link);
-      bump(`KD_C_RANGE_FAIL);
-      deregisters_due++;
-      range_link = -1;
-      range_next(now);
+      range_give_up = 1;
+      if (enable) range_release(now);
     end
+  endfunction
+
+  // The link stays RANGING until its DEREGISTER can start, so while
+  // CTRL.ENABLE is 0 it waits for the rise.
+  function void range_release(bit [31:0] now);
+    if (range_link < 0 || !range_give_up) return;
+    state[range_link] = `KD_ST_FREE;
+    push_event(`KD_EVC_RANGE_FAIL, 0, range_link);
+    bump(`KD_C_RANGE_FAIL);
+    deregisters_due++;
+    range_give_up = 0;
+    range_link = -1;
+    range_next(now);
   endfunction
 
   // An answer for the link being ranged, once its window is placed, is judged

@@ -252,7 +252,7 @@ class kd_scoreboard;
                          record[`KD_G_LLID], onu, entry.llid, entry.onu));
 
     if (kind == `KD_GT_REGISTER) begin
-      if (link != model.range_link || model.range_register_seen || model.range_window_valid)
+      if (link != model.range_link || model.range_register_seen || model.range_window_valid || model.range_give_up)
         tb_error($sformatf("%s: REGISTER not expected (ranging link %0d)", where, model.range_link));
       if (record[63:0] != 0) tb_error($sformatf("%s: REGISTER with start or length", where));
       model.range_register_seen = 1;
