@@ -2350,6 +2350,377 @@ class kd_test_range_load_meets_ack extends kd_test_range_load_disabled;
   endtask
 endclass
 
+// LEAVING RANGING OR DRAINING WHILE DISABLED
+// Links leave RANGING or DRAINING while CTRL.ENABLE is 0, one round each,
+// beside links 0 and 1, which start ACTIVE. Link 2's ONU never answers and
+// its last attempt times out while disabled. Link 1 is removed while it
+// holds a token, and link 5 after a time load while disabled took its token.
+// Link 3 is removed in the pause after its first attempt timed out while
+// disabled, and link 0, quarantined by a drift step while link 3 was being
+// ranged, is removed by the same commit. Link 4 is ranged while disabled and
+// then removed. Until the rise each link keeps its state, with no count,
+// event or DEREGISTER, and a commit that gives it another ONU and LLID fails
+// with REBIND. After the rise its single DEREGISTER carries its own ONU and
+// LLID, and then it is FREE with the count and event of its path. Links 0
+// and 3 get no REGISTER after their removal.
+class kd_test_leave_disabled extends kd_test_range_load_disabled;
+  localparam int GIVE_UP = 2;
+  localparam int HOLDER = 1;
+  localparam int PAUSED = 3;
+  localparam int RANGED = 4;
+  localparam int LOADED = 5;
+  localparam int DRIFTED = 0;
+  localparam int OTHER_ONU = 6;
+  localparam int unsigned TIMEOUT = 1000;
+  bit [127:0]      messages[$];       // REGISTER and DEREGISTER records, in transfer order
+  longint unsigned message_clocks[$];
+
+  function new(kd_env env);
+    super.new(env);
+    links = 2;
+    watchdog_cycles = 1_000_000;
+  endfunction
+
+  // REGISTER AND DEREGISTER RECORDS
+  // Sampled after the sink has set tready, so a transfer is seen in the clock
+  // before its rising edge.
+  task automatic watch_messages();
+    virtual kd_stream_if bus = env.gate_bus;
+    if (env.map_sink != null) bus = env.map_bus;
+    forever begin
+      @(negedge env.tb.clk);
+      #0.4;
+      if (bus.tvalid && bus.tready &&
+          (bus.tdata[`KD_G_TYPE] == `KD_GT_REGISTER || bus.tdata[`KD_G_TYPE] == `KD_GT_DEREGISTER)) begin
+        messages.push_back(bus.tdata);
+        message_clocks.push_back(env.tb.cycle);
+      end
+    end
+  endtask
+
+  function int unsigned messages_after(int link, int kind, longint unsigned clock);
+    int unsigned count = 0;
+    foreach (messages[i])
+      if (messages[i][`KD_G_TYPE] == kind && messages[i][`KD_G_LINK] == link && message_clocks[i] > clock) count++;
+    return count;
+  endfunction
+
+  // The link's first DEREGISTER after clock, within limit clocks of it
+  task automatic wait_deregister(int link, longint unsigned clock, longint unsigned limit, string label,
+                                 output bit [127:0] record, output bit found);
+    found = 0;
+    while (!found && env.tb.cycle <= clock + limit) begin
+      foreach (messages[i])
+        if (!found && messages[i][`KD_G_TYPE] == `KD_GT_DEREGISTER && messages[i][`KD_G_LINK] == link &&
+            message_clocks[i] > clock) begin
+          record = messages[i];
+          found = 1;
+          tb_info($sformatf("%s: DEREGISTER of link %0d %0d clocks after the rise", label, link,
+                            message_clocks[i] - clock));
+        end
+      if (!found) env.clocks(1);
+    end
+    if (!found) tb_error($sformatf("%s: no DEREGISTER for link %0d within %0d clocks of the rise", label, link, limit));
+  endtask
+
+  // The service routine pops every event while the interrupt is high.
+  task automatic settle_events();
+    env.clocks(100);
+    for (int waited = 0; (env.tb.irq || sw.in_service) && waited < 5_000; waited += 10) env.clocks(10);
+  endtask
+
+  task automatic add(int link, bit mute);
+    kd_source source = new(rand_stream(test_seed, 1000 + link), KD_SRC_SILENT);
+    kd_onu onu = env.onu(link, TRUE_RTT, onu_params);
+    sw.write_onu(link, onu_params);
+    onu.add_link(link, 15'h100 + link, source);
+    onu.range_mute = mute;
+    sw.write_link(link, link_entry(link, link));
+    commit_ok();
+  endtask
+
+  task automatic wait_window(int link, int attempt, string label, output bit ok);
+    longint unsigned waited = 0;
+    while (!(model.range_link == link && model.range_attempts == attempt && model.range_window_valid) &&
+           waited < 200_000) begin
+      env.clocks(1);
+      waited++;
+    end
+    ok = waited < 200_000;
+    if (!ok) tb_error($sformatf("%s: no ranging GATE for attempt %0d of link %0d", label, attempt + 1, link));
+  endtask
+
+  task automatic wait_timeout(int unsigned timeouts, string label, output bit ok);
+    longint unsigned waited = 0;
+    while (model.range_timeouts == timeouts && waited < 100_000) begin
+      env.clocks(5);
+      waited += 5;
+    end
+    ok = model.range_timeouts != timeouts;
+    if (!ok) tb_error($sformatf("%s: the attempt never timed out", label));
+  endtask
+
+  // WHILE DISABLED
+  // The link keeps state, nothing of its exit shows, and a commit that gives
+  // it another ONU and LLID fails. The shadow entry is then written back.
+  task automatic check_held(int link, int state, int unsigned count_before, longint unsigned fall_clock,
+                            kd_link_entry_t restore, string label);
+    kd_link_entry_t entry = link_entry(link, OTHER_ONU);
+    int unsigned errors = model.count[`KD_C_COMMIT_ERR];
+    int code = (state == `KD_ST_RANGING) ? `KD_EVC_RANGE_FAIL : `KD_EVC_DRAIN_DONE;
+    int index = (state == `KD_ST_RANGING) ? `KD_C_RANGE_FAIL : `KD_C_DRAIN_DONE;
+    int cause;
+
+    if (model.state[link] != state)
+      tb_error($sformatf("%s: the model holds link %0d in state %0d, expected %0d", label, link, model.state[link],
+                         state));
+    expect_link_state(link, state, label);
+    if (model.count[index] != count_before)
+      tb_error($sformatf("%s: the model counts %0d on counter %0d, expected %0d", label, model.count[index], index,
+                         count_before));
+    expect_counter(index, count_before, label);
+    settle_events();
+    if (saw_event(code, link)) tb_error($sformatf("%s: event %0d of link %0d while disabled", label, code, link));
+    if (messages_after(link, `KD_GT_DEREGISTER, fall_clock) != 0)
+      tb_error($sformatf("%s: DEREGISTER of link %0d while disabled", label, link));
+
+    entry.llid = 15'h1f0 + 15'(link);
+    sw.write_link(link, entry);
+    sw.commit(cause);
+    if (cause != `KD_CE_REBIND)
+      tb_error($sformatf("%s: rebinding commit of link %0d ends with cause %0d, expected REBIND", label, link, cause));
+    expect_counter(`KD_C_COMMIT_ERR, errors + 1, label);
+    sw.write_link(link, restore);
+    expect_link_state(link, state, label);
+  endtask
+
+  // AFTER THE RISE
+  task automatic rise(output longint unsigned rise_clock);
+    env.clocks(pick.range(200, 1_000));
+    sw.write(`KD_A_CTRL, 1);
+    rise_clock = sw.response_clock;
+  endtask
+
+  // One DEREGISTER with the link's own ONU and LLID, then FREE with the
+  // event of its path. The caller checks the count.
+  task automatic check_left(int link, int code, longint unsigned rise_clock, string label);
+    bit [127:0] record;
+    bit found;
+
+    wait_deregister(link, rise_clock, 4 * register_limit(), label, record, found);
+    if (!found) return;
+    if (record[`KD_G_LLID] != 15'h100 + link || record[`KD_G_ONU] != link)
+      tb_error($sformatf("%s: DEREGISTER of link %0d carries LLID 0x%0x ONU %0d, expected LLID 0x%0x ONU %0d", label,
+                         link, record[`KD_G_LLID], record[`KD_G_ONU], 15'h100 + link, link));
+    env.clocks(300);
+    expect_link_state(link, `KD_ST_FREE, label);
+    settle_events();
+    if (!saw_event(code, link)) tb_error($sformatf("%s: no event %0d for link %0d", label, code, link));
+    if (messages_after(link, `KD_GT_DEREGISTER, rise_clock - 1) != 1)
+      tb_error($sformatf("%s: %0d DEREGISTER records for link %0d after the rise", label,
+                         messages_after(link, `KD_GT_DEREGISTER, rise_clock - 1), link));
+  endtask
+
+  // ROUNDS
+  // Ranging gives up while disabled.
+  task automatic give_up_round();
+    string label = "ranging gives up while disabled";
+    int unsigned timeouts;
+    int unsigned failed = model.count[`KD_C_RANGE_FAIL];
+    longint unsigned fall_clock;
+    longint unsigned rise_clock;
+    bit ok;
+
+    add(GIVE_UP, 1);
+    wait_window(GIVE_UP, model.gp(`KD_GP_RETRIES), label, ok);
+    if (!ok) return;
+    timeouts = model.range_timeouts;
+    sw.write(`KD_A_CTRL, 0);
+    fall_clock = sw.response_clock;
+    if (model.range_timeouts != timeouts || model.range_link != GIVE_UP) begin
+      tb_error($sformatf("%s: the last attempt of link %0d ended before the fall", label, GIVE_UP));
+      return;
+    end
+    wait_timeout(timeouts, label, ok);
+    if (!ok) return;
+    env.clocks(300);
+    check_held(GIVE_UP, `KD_ST_RANGING, failed, fall_clock, link_entry(GIVE_UP, GIVE_UP), label);
+    rise(rise_clock);
+    check_left(GIVE_UP, `KD_EVC_RANGE_FAIL, rise_clock, label);
+    expect_counter(`KD_C_RANGE_FAIL, failed + 1, label);
+    // later commits leave it FREE
+    sw.write_link(GIVE_UP, link_entry(GIVE_UP, GIVE_UP, 0));
+  endtask
+
+  // An ACTIVE link removed while it holds a token. Its REPORT is dropped
+  // while disabled and the RETIRE of its window waits for the rise, so the
+  // token closes only then.
+  task automatic holder_round();
+    string label = "ACTIVE link with a token removed while disabled";
+    int unsigned drained = model.count[`KD_C_DRAIN_DONE];
+    longint unsigned fall_clock;
+    longint unsigned rise_clock;
+    bit [31:0] retired_by;
+
+    wait_gates(HOLDER, 2, 100_000);
+    sw.write(`KD_A_CTRL, 0);
+    fall_clock = sw.response_clock;
+    if (!model.busy[HOLDER] && !model.awaiting[HOLDER]) begin
+      tb_error($sformatf("%s: link %0d holds no token at the fall", label, HOLDER));
+      return;
+    end
+    sw.write_link(HOLDER, link_entry(HOLDER, HOLDER, 0));
+    commit_ok();
+    env.clocks(300);
+    expect_link_state(HOLDER, `KD_ST_DRAINING, label);
+
+    for (int waited = 0; model.busy[HOLDER] && waited < 50_000; waited += 10) env.clocks(10);
+    retired_by = model.window_e[HOLDER] + model.gp(`KD_GP_RX_TOL) + TIMEOUT + 300;
+    while (tdiff(env.tb.now, retired_by) < 0) env.clocks(50);
+    check_held(HOLDER, `KD_ST_DRAINING, drained, fall_clock, link_entry(HOLDER, HOLDER, 0), label);
+    rise(rise_clock);
+    check_left(HOLDER, `KD_EVC_DRAIN_DONE, rise_clock, label);
+    expect_counter(`KD_C_DRAIN_DONE, drained + 1, label);
+  endtask
+
+  // A link ranged while disabled holds no token, because its START waits for
+  // the rise, so its drain has nothing to wait for.
+  task automatic ranged_round();
+    string label = "link ranged and removed while disabled";
+    int unsigned drained = model.count[`KD_C_DRAIN_DONE];
+    longint unsigned fall_clock;
+    longint unsigned rise_clock;
+    bit ok;
+
+    add(RANGED, 0);
+    wait_window(RANGED, 0, label, ok);
+    if (!ok) return;
+    sw.write(`KD_A_CTRL, 0);
+    fall_clock = sw.response_clock;
+    if (model.state[RANGED] != `KD_ST_RANGING) begin
+      tb_error($sformatf("%s: link %0d ranged before the fall", label, RANGED));
+      return;
+    end
+    wait_state(RANGED, `KD_ST_ACTIVE, 50_000, label);
+    settle_events();
+    check_ranged(RANGED, TRUE_RTT);
+
+    sw.write_link(RANGED, link_entry(RANGED, RANGED, 0));
+    commit_ok();
+    env.clocks(300);
+    check_held(RANGED, `KD_ST_DRAINING, drained, fall_clock, link_entry(RANGED, RANGED, 0), label);
+    rise(rise_clock);
+    check_left(RANGED, `KD_EVC_DRAIN_DONE, rise_clock, label);
+    expect_counter(`KD_C_DRAIN_DONE, drained + 1, label);
+  endtask
+
+  // An ACTIVE link whose token a time load took while disabled. Its START
+  // waits for the rise, so its drain has nothing to wait for.
+  task automatic loaded_round();
+    string label = "ACTIVE link removed after a time load while disabled";
+    int unsigned drained = model.count[`KD_C_DRAIN_DONE];
+    longint unsigned fall_clock;
+    longint unsigned rise_clock;
+
+    add(LOADED, 0);
+    wait_state(LOADED, `KD_ST_ACTIVE, 100_000, label);
+    wait_gates(LOADED, 2, 100_000);
+    sw.write(`KD_A_CTRL, 0);
+    fall_clock = sw.response_clock;
+    for (int waited = 0; model.busy[LOADED] && waited < 50_000; waited += 10) env.clocks(10);
+    env.clocks(pick.range(50, 500));
+    time_load(env.tb.now - pick.range(2_000, 5_000));
+    if (model.busy[LOADED] || model.awaiting[LOADED]) begin
+      tb_error($sformatf("%s: link %0d holds a token after the load", label, LOADED));
+      return;
+    end
+
+    sw.write_link(LOADED, link_entry(LOADED, LOADED, 0));
+    commit_ok();
+    env.clocks(300);
+    check_held(LOADED, `KD_ST_DRAINING, drained, fall_clock, link_entry(LOADED, LOADED, 0), label);
+    rise(rise_clock);
+    check_left(LOADED, `KD_EVC_DRAIN_DONE, rise_clock, label);
+    expect_counter(`KD_C_DRAIN_DONE, drained + 1, label);
+  endtask
+
+  // A RANGING link removed between attempts, and a QUARANTINED link
+  // removed by the same commit. The first attempt of the ranging link times
+  // out while disabled and its retry waits for the rise. The QUARANTINED
+  // link waits behind that attempt and then for the rise. Its REPORT
+  // closed its token, so its drain has nothing to wait for.
+  task automatic paused_round();
+    string label = "RANGING link removed between attempts while disabled";
+    string drifted_label = "QUARANTINED link removed while disabled";
+    int unsigned drained = model.count[`KD_C_DRAIN_DONE];
+    int unsigned failed = model.count[`KD_C_RANGE_FAIL];
+    int unsigned timeouts;
+    longint unsigned fall_clock;
+    longint unsigned removed_clock;
+    longint unsigned rise_clock;
+    bit ok;
+
+    add(PAUSED, 1);
+    wait_window(PAUSED, 0, label, ok);
+    if (!ok) return;
+    timeouts = model.range_timeouts;
+
+    // a drift step past DRIFT_LIMIT quarantines DRIFTED
+    env.onus[DRIFTED].rtt_nominal -= 24;
+    env.onus[DRIFTED].rtt = env.onus[DRIFTED].rtt_nominal;
+    wait_state(DRIFTED, `KD_ST_QUARANTINED, 20_000, drifted_label);
+    sw.write(`KD_A_CTRL, 0);
+    fall_clock = sw.response_clock;
+    if (model.range_link != PAUSED || model.range_timeouts != timeouts) begin
+      tb_error($sformatf("%s: the first attempt of link %0d ended before the fall", label, PAUSED));
+      return;
+    end
+    wait_timeout(timeouts, label, ok);
+    if (!ok) return;
+    // past the longest backoff
+    env.clocks(((1 << model.gp(`KD_GP_BACKOFF)) * 16 + 2) / 3 + pick.range(50, 500));
+    if (model.range_link != PAUSED || model.range_attempts != 1 || model.range_register_seen) begin
+      tb_error($sformatf("%s: link %0d is not between its first two attempts", label, PAUSED));
+      return;
+    end
+    expect_link_state(DRIFTED, `KD_ST_QUARANTINED, drifted_label);
+
+    removed_clock = env.tb.cycle;
+    sw.write_link(PAUSED, link_entry(PAUSED, PAUSED, 0));
+    sw.write_link(DRIFTED, link_entry(DRIFTED, DRIFTED, 0));
+    commit_ok();
+    env.clocks(300);
+    check_held(DRIFTED, `KD_ST_DRAINING, drained, fall_clock, link_entry(DRIFTED, DRIFTED, 0), drifted_label);
+    check_held(PAUSED, `KD_ST_DRAINING, drained, fall_clock, link_entry(PAUSED, PAUSED, 0), label);
+    rise(rise_clock);
+    check_left(DRIFTED, `KD_EVC_DRAIN_DONE, rise_clock, drifted_label);
+    check_left(PAUSED, `KD_EVC_DRAIN_DONE, rise_clock, label);
+    expect_counter(`KD_C_DRAIN_DONE, drained + 2, label);
+    if (messages_after(PAUSED, `KD_GT_REGISTER, removed_clock) != 0)
+      tb_error($sformatf("%s: REGISTER of link %0d after its removal", label, PAUSED));
+    if (messages_after(DRIFTED, `KD_GT_REGISTER, removed_clock) != 0)
+      tb_error($sformatf("%s: REGISTER of link %0d after its removal", drifted_label, DRIFTED));
+    expect_counter(`KD_C_RANGE_FAIL, failed, label);
+    if (saw_event(`KD_EVC_RANGE_FAIL, PAUSED)) tb_error($sformatf("%s: RANGE_FAIL event of link %0d", label, PAUSED));
+  endtask
+
+  task automatic body();
+    sw.set_param(`KD_GP_MISS_TMO, TIMEOUT);
+    sw.set_param(`KD_GP_BACKOFF, 4);
+    sw.set_param(`KD_GP_RETRIES, 1);
+    start_links();
+    fork
+      watch_messages();
+    join_none
+
+    give_up_round();
+    holder_round();
+    loaded_round();
+    paused_round();
+    ranged_round();
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic kd_test_base create_test_discovery(string name, kd_env env);
   case (name)
@@ -2370,6 +2741,7 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "range_stale_ack":          begin kd_test_range_stale_ack t = new(env); return t; end
     "range_load_disabled":      begin kd_test_range_load_disabled t = new(env); return t; end
     "range_load_meets_ack":     begin kd_test_range_load_meets_ack t = new(env); return t; end
+    "leave_disabled":           begin kd_test_leave_disabled t = new(env); return t; end
     default:                    return null;
   endcase
 endfunction
