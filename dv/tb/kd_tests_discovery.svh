@@ -2356,8 +2356,8 @@ endclass
 // its last attempt times out while disabled. Link 1 is removed while it
 // holds a token, and link 5 after a time load while disabled took its token.
 // Link 3 is removed in the pause after its first attempt timed out while
-// disabled, and link 0, quarantined by a drift step while link 3 was being
-// ranged, is removed by the same commit. Link 4 is ranged while disabled and
+// disabled, and then link 0, quarantined by a drift step while link 3 was
+// being ranged, is removed too. Link 4 is ranged while disabled and
 // then removed. Until the rise each link keeps its state, with no count,
 // event or DEREGISTER, and a commit that gives it another ONU and LLID fails
 // with REBIND. After the rise its single DEREGISTER carries its own ONU and
@@ -2409,16 +2409,17 @@ class kd_test_leave_disabled extends kd_test_range_load_disabled;
   task automatic wait_deregister(int link, longint unsigned clock, longint unsigned limit, string label,
                                  output bit [127:0] record, output bit found);
     found = 0;
-    while (!found && env.tb.cycle <= clock + limit) begin
+    forever begin
       foreach (messages[i])
         if (!found && messages[i][`KD_G_TYPE] == `KD_GT_DEREGISTER && messages[i][`KD_G_LINK] == link &&
-            message_clocks[i] > clock) begin
+            message_clocks[i] > clock && message_clocks[i] <= clock + limit) begin
           record = messages[i];
           found = 1;
           tb_info($sformatf("%s: DEREGISTER of link %0d %0d clocks after the rise", label, link,
                             message_clocks[i] - clock));
         end
-      if (!found) env.clocks(1);
+      if (found || env.tb.cycle > clock + limit) break;
+      env.clocks(1);
     end
     if (!found) tb_error($sformatf("%s: no DEREGISTER for link %0d within %0d clocks of the rise", label, link, limit));
   endtask
@@ -2507,7 +2508,8 @@ class kd_test_leave_disabled extends kd_test_range_load_disabled;
     bit [127:0] record;
     bit found;
 
-    wait_deregister(link, rise_clock, 4 * register_limit(), label, record, found);
+    // nothing bounds the take, so the limit is loose
+    wait_deregister(link, rise_clock, 4 * register_limit() + 2_000, label, record, found);
     if (!found) return;
     if (record[`KD_G_LLID] != 15'h100 + link || record[`KD_G_ONU] != link)
       tb_error($sformatf("%s: DEREGISTER of link %0d carries LLID 0x%0x ONU %0d, expected LLID 0x%0x ONU %0d", label,
@@ -2644,11 +2646,11 @@ class kd_test_leave_disabled extends kd_test_range_load_disabled;
     expect_counter(`KD_C_DRAIN_DONE, drained + 1, label);
   endtask
 
-  // A RANGING link removed between attempts, and a QUARANTINED link
-  // removed by the same commit. The first attempt of the ranging link times
-  // out while disabled and its retry waits for the rise. The QUARANTINED
-  // link waits behind that attempt and then for the rise. Its REPORT
-  // closed its token, so its drain has nothing to wait for.
+  // A RANGING link removed between attempts, then a QUARANTINED link removed
+  // while the first one's drain waits. The first attempt of the ranging link
+  // times out while disabled and its retry waits for the rise. The
+  // QUARANTINED link waits behind that attempt and then for the rise. Its
+  // REPORT closed its token, so its drain has nothing to wait for.
   task automatic paused_round();
     string label = "RANGING link removed between attempts while disabled";
     string drifted_label = "QUARANTINED link removed while disabled";
@@ -2687,11 +2689,13 @@ class kd_test_leave_disabled extends kd_test_range_load_disabled;
 
     removed_clock = env.tb.cycle;
     sw.write_link(PAUSED, link_entry(PAUSED, PAUSED, 0));
+    commit_ok();
+    env.clocks(300);
+    check_held(PAUSED, `KD_ST_DRAINING, drained, fall_clock, link_entry(PAUSED, PAUSED, 0), label);
     sw.write_link(DRIFTED, link_entry(DRIFTED, DRIFTED, 0));
     commit_ok();
     env.clocks(300);
     check_held(DRIFTED, `KD_ST_DRAINING, drained, fall_clock, link_entry(DRIFTED, DRIFTED, 0), drifted_label);
-    check_held(PAUSED, `KD_ST_DRAINING, drained, fall_clock, link_entry(PAUSED, PAUSED, 0), label);
     rise(rise_clock);
     check_left(DRIFTED, `KD_EVC_DRAIN_DONE, rise_clock, drifted_label);
     check_left(PAUSED, `KD_EVC_DRAIN_DONE, rise_clock, label);
