@@ -2355,7 +2355,7 @@ endclass
 // beside links 0 and 1, which start ACTIVE. Link 2's ONU never answers and
 // its last attempt times out while disabled. Link 1 is removed while it
 // holds a token, and link 5 after a time load while disabled took its token.
-// Link 3 is removed in the pause after its first attempt timed out while
+// Link 3 is removed in the pause after an attempt timed out while
 // disabled, and then link 0, quarantined by a drift step while link 3 was
 // being ranged, is removed too. Link 4 is ranged while disabled and
 // then removed. Until the rise each link keeps its state, with no count,
@@ -2647,10 +2647,10 @@ class kd_test_leave_disabled extends kd_test_range_load_disabled;
   endtask
 
   // A RANGING link removed between attempts, then a QUARANTINED link removed
-  // while the first one's drain waits. The first attempt of the ranging link
-  // times out while disabled and its retry waits for the rise. The
-  // QUARANTINED link waits behind that attempt and then for the rise. Its
-  // REPORT closed its token, so its drain has nothing to wait for.
+  // while the first one's drain waits. An attempt of the ranging link times
+  // out while disabled and its retry waits for the rise. The QUARANTINED
+  // link waits behind that ranging and then for the rise. Its REPORT closed
+  // its token, so its drain has nothing to wait for.
   task automatic paused_round();
     string label = "RANGING link removed between attempts while disabled";
     string drifted_label = "QUARANTINED link removed while disabled";
@@ -2662,29 +2662,36 @@ class kd_test_leave_disabled extends kd_test_range_load_disabled;
     longint unsigned rise_clock;
     bit ok;
 
+    // A framed link is polled once a frame, so the quarantine can outlast
+    // the first attempt, and the retries keep the ranging unit busy.
+    sw.set_param(`KD_GP_RETRIES, 3);
     add(PAUSED, 1);
     wait_window(PAUSED, 0, label, ok);
     if (!ok) return;
-    timeouts = model.range_timeouts;
 
     // a drift step past DRIFT_LIMIT quarantines DRIFTED
     env.onus[DRIFTED].rtt_nominal -= 24;
     env.onus[DRIFTED].rtt = env.onus[DRIFTED].rtt_nominal;
-    wait_state(DRIFTED, `KD_ST_QUARANTINED, 20_000, drifted_label);
+    wait_state(DRIFTED, `KD_ST_QUARANTINED, 50_000, drifted_label);
     sw.write(`KD_A_CTRL, 0);
     fall_clock = sw.response_clock;
-    if (model.range_link != PAUSED || model.range_timeouts != timeouts) begin
-      tb_error($sformatf("%s: the first attempt of link %0d ended before the fall", label, PAUSED));
+    timeouts = model.range_timeouts;
+    if (model.range_link != PAUSED || model.range_quitting) begin
+      tb_error($sformatf("%s: the ranging of link %0d ended before the fall", label, PAUSED));
       return;
     end
-    wait_timeout(timeouts, label, ok);
-    if (!ok) return;
+    if (model.range_register_seen || model.range_window_valid) begin
+      wait_timeout(timeouts, label, ok);
+      if (!ok) return;
+    end
     // past the longest backoff
     env.clocks(((1 << model.gp(`KD_GP_BACKOFF)) * 16 + 2) / 3 + pick.range(50, 500));
-    if (model.range_link != PAUSED || model.range_attempts != 1 || model.range_register_seen) begin
-      tb_error($sformatf("%s: link %0d is not between its first two attempts", label, PAUSED));
+    if (model.range_link != PAUSED || model.range_quitting || model.range_register_seen ||
+        model.range_window_valid) begin
+      tb_error($sformatf("%s: link %0d is not between two attempts", label, PAUSED));
       return;
     end
+    tb_info($sformatf("%s: link %0d removed after %0d attempts", label, PAUSED, model.range_attempts));
     expect_link_state(DRIFTED, `KD_ST_QUARANTINED, drifted_label);
 
     removed_clock = env.tb.cycle;
