@@ -658,6 +658,10 @@ class kd_ref_model;
         drain_check(i);
       end
     end
+    // a link removed between attempts gets no retry
+    if (range_link >= 0 && state[range_link] != `KD_ST_RANGING && !range_quitting && !range_register_seen &&
+        !range_window_valid)
+      range_link = -1;
     range_next(now);
   endfunction
 
