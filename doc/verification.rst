@@ -756,6 +756,20 @@ Discovery and ranging
        carrying the link's own ONU and LLID, then FREE with its count and
        DRAIN_DONE event, and with ``CTRL.ENABLE`` 1 the link FREE at once
        and the rebinding commit landing
+   * - ``leave_disabled``, ``frame:leave_disabled``
+     - with ``CTRL.ENABLE`` 0, a ranging attempt on a silent ONU that gives
+       up, an ACTIVE link removed while it holds a token, another whose token
+       a time load took, a RANGING link removed between attempts and a
+       QUARANTINED link removed after a drift step, one round each
+     - each link kept in its state with no count, event or DEREGISTER until
+       the rise, a commit that rebinds it failing with REBIND, then one
+       DEREGISTER with its own ONU and LLID, FREE, and the count and event of
+       its path, and no REGISTER after a removal
+   * - ``range_ack_disabled``, ``frame:range_ack_disabled`` (xfail)
+     - a new link's ONU answers its ranging window validly while
+       ``CTRL.ENABLE`` is 0, then the link is removed
+     - the link ACTIVE with its RTT of 300 TQ before the rise, then drained
+       at the rise as in ``leave_disabled``
 
 ``commit_behind_disc`` raises ``RTT_MAX`` by 200 TQ and ``GATE_LEAD`` by
 500 TQ, and a commit lands once validated because no link is active. The

@@ -2594,12 +2594,11 @@ endclass
 // holds a token, and link 5 after a time load while disabled took its token.
 // Link 3 is removed in the pause after an attempt timed out while
 // disabled, and then link 0, quarantined by a drift step while link 3 was
-// being ranged, is removed too. Link 4 is ranged while disabled and
-// then removed. Until the rise each link keeps its state, with no count,
-// event or DEREGISTER, and a commit that gives it another ONU and LLID fails
-// with REBIND. After the rise its single DEREGISTER carries its own ONU and
-// LLID, and then it is FREE with the count and event of its path. Links 0
-// and 3 get no REGISTER after their removal.
+// being ranged, is removed too. Until the rise each link keeps its state,
+// with no count, event or DEREGISTER, and a commit that gives it another ONU
+// and LLID fails with REBIND. After the rise its single DEREGISTER carries
+// its own ONU and LLID, and then it is FREE with the count and event of its
+// path. Links 0 and 3 get no REGISTER after their removal.
 class kd_test_leave_disabled extends kd_test_range_load_disabled;
   localparam int GIVE_UP = 2;
   localparam int HOLDER = 1;
@@ -2952,7 +2951,7 @@ class kd_test_leave_disabled extends kd_test_range_load_disabled;
     if (saw_event(`KD_EVC_RANGE_FAIL, PAUSED)) tb_error($sformatf("%s: RANGE_FAIL event of link %0d", label, PAUSED));
   endtask
 
-  task automatic body();
+  task automatic bring_up();
     sw.set_param(`KD_GP_MISS_TMO, TIMEOUT);
     sw.set_param(`KD_GP_BACKOFF, 4);
     sw.set_param(`KD_GP_RETRIES, 1);
@@ -2960,11 +2959,28 @@ class kd_test_leave_disabled extends kd_test_range_load_disabled;
     fork
       watch_messages();
     join_none
+  endtask
 
+  task automatic body();
+    bring_up();
     give_up_round();
     holder_round();
     loaded_round();
     paused_round();
+  endtask
+endclass
+
+// VALID ANSWER WHILE DISABLED
+// Link 4's ONU answers its ranging window while CTRL.ENABLE is 0. The link
+// must become ACTIVE with its RTT before the rise, and it is then removed and
+// its drain held until the rise as in leave_disabled.
+class kd_test_range_ack_disabled extends kd_test_leave_disabled;
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  task automatic body();
+    bring_up();
     ranged_round();
   endtask
 endclass
@@ -2991,6 +3007,7 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "range_load_meets_ack":     begin kd_test_range_load_meets_ack t = new(env); return t; end
     "drain_disabled":           begin kd_test_drain_disabled t = new(env); return t; end
     "leave_disabled":           begin kd_test_leave_disabled t = new(env); return t; end
+    "range_ack_disabled":       begin kd_test_range_ack_disabled t = new(env); return t; end
     default:                    return null;
   endcase
 endfunction
