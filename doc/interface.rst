@@ -1149,9 +1149,11 @@ in which case it is ignored. The commit proceeds as follows.
    while no link is active, or while ``CTRL.ENABLE`` is 0 and no REPORT
    transferred while it was 1 remains to be issued. The commit also waits
    until no request of an older epoch than the current one remains between
-   the intake and the timeline, and while ranging holds it back after a
-   commit that landed during a REGISTER record's wait (Registration and
-   ranging). It lands at the first boundary after all of these.
+   the intake and the timeline, while ranging holds it back after a commit
+   that landed during a REGISTER record's wait (Registration and ranging),
+   and while the discovery unit reads the ONU and LLID of a drained link for
+   its DEREGISTER (below). It lands at the first boundary after all of
+   these.
 #. The commit lands in one clock, the swap clock, in which the values from
    before the commit are still active. At its end every global shadow value
    and every dirty table entry becomes active and the epoch increments, so
