@@ -1172,31 +1172,34 @@ than an xfail run fails, a passing run left no data, or a waiver no longer
 matches its line or waives a point that was hit. A unit below 90% is marked but
 does not fail the target on its own.
 
-The last ``bash .ci/run`` (commit 9e27f8e, see Continuous integration) gave
+The last ``bash .ci/run`` (commit d287584, see Continuous integration) gave
 these figures per unit (``make coverage COV_REUSE=1``):
 
 ==========  ================  ================  ======
 unit        lines             branches          waived
 ==========  ================  ================  ======
-kd_alloc    75/75 100.0%      94/96 97.9%       0
+kd_alloc    85/85 100.0%      104/106 98.1%     0
 kd_bmon     87/87 100.0%      106/107 99.1%     0
-kd_cfg      121/121 100.0%    130/131 99.2%     0
+kd_cfg      119/119 100.0%    126/127 99.2%     0
 kd_core     0/0 100.0%        10/10 100.0%      0
 kd_ctx      94/94 100.0%      75/75 100.0%      0
-kd_disc     156/158 98.7%     205/205 100.0%    1
+kd_disc     157/159 98.7%     210/210 100.0%    1
 kd_fair     436/436 100.0%    390/392 99.5%     18
 kd_fifo     4/4 100.0%        14/14 100.0%      0
 kd_frame    11/11 100.0%      20/20 100.0%      0
-kd_gq       25/25 100.0%      28/28 100.0%      0
+kd_gq       33/33 100.0%      30/30 100.0%      0
 kd_map      83/83 100.0%      64/64 100.0%      0
 kd_ram      3/3 100.0%        12/12 100.0%      0
 kd_reg      180/180 100.0%    167/168 99.4%     0
-kd_rpt      146/146 100.0%    145/145 100.0%    0
+kd_rpt      161/161 100.0%    155/155 100.0%    0
 kd_rr       5/5 100.0%        4/4 100.0%        0
 kd_stat     31/31 100.0%      62/62 100.0%      0
-kd_tl       237/237 100.0%    299/301 99.3%     0
-all         1694/1696 99.9%   1825/1834 99.5%   19
+kd_tl       262/262 100.0%    303/305 99.3%     0
+all         1751/1753 99.9%   1852/1861 99.5%   19
 ==========  ================  ================  ======
+
+The branch of kd_cfg not reached is a DRAIN_DONE event that waits for the
+event arbiter, which needs another unit's event in its first clock.
 
 Exclusions
 ~~~~~~~~~~
@@ -1705,21 +1708,19 @@ fails all its tests, xfail or not. Build options stay at
 ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, because ``-O2`` cost several
 times the build for a few percent of run time.
 
-The last ``bash .ci/run`` ran on a clean clone of commit 3377a6b (the
-present RTL and test list) with an empty HOME on all eight cores of an
-otherwise idle machine. A later commit only moved steps that
-``range_load_disabled`` and ``range_load_meets_ack`` share into their common
-class, and those two tests passed again on both builds after it, as did
-``range_ack_edges`` on the polling build.
+The last ``bash .ci/run`` ran on a clean clone of commit d287584 (the
+present RTL and test list; later commits change documents only) with an empty
+HOME on all eight cores of an otherwise idle machine.
 
 =========================================  =====================================
 target                                     result
 =========================================  =====================================
-``make test``                              122 passed, 0 failed, 2 xfail
-                                           (``frame:time_load_presented``,
+``make test``                              126 passed, 0 failed, 4 xfail
+                                           (``range_ack_disabled`` in both
+                                           builds, ``frame:time_load_presented``,
                                            ``restart_latency``)
 ``make coverage``                          passed: lines 99.9%, branches
-                                           99.5%, 104 of 106 cover points
+                                           99.5%, 105 of 107 cover points
                                            hit, 2 waived
 ``make lint``, ``make elab``               passed
 ``make formal``                            kd_gq and kd_tl proved by
@@ -1727,26 +1728,28 @@ target                                     result
 ``make mutants``                           39 rows: 38 killed, m029 waived
 =========================================  =====================================
 
-The same script ran earlier on commit 3cc187a pinned to two cores. That
-commit lacked ``range_load_meets_ack`` and the window end in
-``range_ack_edges``, which failed there, so ``make coverage`` stopped before
-judging. Every other target passed. Seconds per target (lint, elab and formal
-ran beside test and coverage; CPU is user plus system time):
+Seconds per target (lint, elab and formal ran beside test and coverage; CPU
+is user plus system time). The two-core column is an earlier run on commit
+3cc187a, pinned to two cores, in which ``range_ack_edges`` failed, so
+``make coverage`` stopped before judging.
 
 ==========  ==========  =========  ==========  =========
 target      eight       CPU        two cores   CPU
             cores                  (3cc187a)
 ==========  ==========  =========  ==========  =========
-test        1,162       8,968      3,512       6,995
-coverage    3           3          2           2
-lint        43          28         56          24
-elab        54          41         82          33
-formal      215         210        225         149
-mutants     527         2,284      1,061       1,504
-ci          1,694       11,534     4,577
+test        1,480       11,388     3,512       6,995
+coverage    4           4          2           2
+lint        67          47         56          24
+elab        91          65         82          33
+formal      364         350        225         149
+mutants     647         2,904      1,061       1,504
+ci          2,131       14,758     4,577
 ==========  ==========  =========  ==========  =========
 
-On two cores the suite took 76 minutes, within the 90-minute limit.
-``range_load_meets_ack`` adds about 82 CPU s in its two builds, and judging
-coverage about 2 s, which were not measured on two cores. CPU time on eight
-busy cores runs higher than on two for the same work.
+The eight-core run misses the half-hour aim. Most of the rise from the
+1,694 s of commit 3377a6b is the machine. ``early_late``, whose stimulus has
+not changed, ran in 162 s on commit 0325e92 on the same idle machine and
+day, against 114 s measured on an earlier commit. ``drain_disabled``,
+``leave_disabled`` and ``range_ack_disabled`` take about 100 CPU s in their
+six lines. The present commit was not run on two cores, and at this
+machine's speed it may not fit 90 minutes there.

@@ -141,7 +141,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI on two cores was measured on an earlier commit of this change (3cc187a): `bash .ci/run` on a clean clone with an empty HOME, pinned with `taskset` to two cores, took 4,577 s wall, within the 90-minute limit, but `range_ack_edges` failed there (the window end its test read was restored later), so `make coverage` did not judge. The later commits add `range_load_meets_ack`, about 82 CPU s in both builds, which was not measured on two cores. The present RTL and tests (commit 3377a6b, before two discovery tests moved their shared steps into one class without changing them) passed `bash .ci/run` on eight cores in 1,694 s wall and 11,534 CPU s (`make test` 122 passed, 0 failed, 2 xfail; coverage lines 99.9%, branches 99.5%, 104 of 106 cover points hit and 2 waived; mutants 38 of 39 killed, m029 waived).
+- `bash .ci/run` on a clean clone of d287584 (the present RTL and tests) with an empty HOME on eight idle cores passed every target in 2,131 s wall and 14,758 CPU s, above the half-hour aim (`make test` 126 passed, 0 failed, 4 xfail; coverage lines 99.9%, branches 99.5%, 105 of 107 cover points hit and 2 waived; mutants 38 of 39 killed, m029 waived). The machine was slower than on earlier days (`early_late` 162 s against 114 s, same stimulus). The last two-core run, on the earlier commit 3cc187a, took 4,577 s; the present commit was not run on two cores and may not fit 90 minutes there at this machine's speed.
 - In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link. Limited mode meets it at every commit size.
 - After a restart with a RETIRE pending on each of 256 links, REPORTs wait behind the re-polls of unserved links and miss the 96-clock target (3,116 clocks during the release, 274 just after it, in `restart_latency`, xfail), because the specification serves those re-polls first.
 - A variant that sent the re-derivation table requests back to back failed `ledger_binds_tiered` and `reconfig_weighted`, and a rebuilt variant passed both, so the cause is not known. The product does not use that variant.
