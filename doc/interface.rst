@@ -314,7 +314,8 @@ Each link is in one of five states.
      - polled every cycle
    * - DRAINING
      - 3
-     - removed, waiting for its outstanding window to close
+     - removed, waiting for its outstanding window to close and for its
+       DEREGISTER to be taken
    * - QUARANTINED
      - 4
      - taken out of polling after a timestamp drift or too many misses
@@ -350,7 +351,8 @@ ACTIVE and its ONU is not blocked. Only active links are granted.
        pending re-poll
    * - DRAINING
      - FREE
-     - the link holds no token, no request and no pending re-poll
+     - the link holds no token, no request and no pending re-poll, and its
+       DEREGISTER is taken, which waits while ``CTRL.ENABLE`` is 0
 
 The commit transitions are applied to every link in the clock of the commit.
 When two units change one link's state in one clock, the order of Requests
@@ -1147,9 +1149,11 @@ in which case it is ignored. The commit proceeds as follows.
    while no link is active, or while ``CTRL.ENABLE`` is 0 and no REPORT
    transferred while it was 1 remains to be issued. The commit also waits
    until no request of an older epoch than the current one remains between
-   the intake and the timeline, and while ranging holds it back after a
-   commit that landed during a REGISTER record's wait (Registration and
-   ranging). It lands at the first boundary after all of these.
+   the intake and the timeline, while ranging holds it back after a commit
+   that landed during a REGISTER record's wait (Registration and ranging),
+   and while the discovery unit reads the ONU and LLID of a drained link for
+   its DEREGISTER (below). It lands at the first boundary after all of
+   these.
 #. The commit lands in one clock, the swap clock, in which the values from
    before the commit are still active. At its end every global shadow value
    and every dirty table entry becomes active and the epoch increments, so
@@ -1184,10 +1188,17 @@ reads 1 until the write is done.
 
 A removed link drains. A DRAINING link takes no new grant. Its REPORT or
 re-poll closes its token. Once it holds no token, no request and no pending
-re-poll, it becomes FREE, a DRAIN_DONE event is queued, ``DRAIN_DONE``
-increments and a DEREGISTER record is sent. While ``CTRL.ENABLE`` is 0, a
-link whose drain has finished stays DRAINING until its DEREGISTER can be
-sent.
+re-poll, its drain has finished and a DEREGISTER record is sent for it. The
+link becomes FREE, a DRAIN_DONE event is queued and ``DRAIN_DONE``
+increments in the clock in which the discovery unit takes that DEREGISTER,
+which it does only while ``CTRL.ENABLE`` is 1 and no discovery request,
+other DEREGISTER or ranging step holds its port. While ``CTRL.ENABLE`` is 0,
+a link whose drain has finished therefore stays DRAINING, and a commit that
+gives it another ONU or LLID fails with REBIND. No commit lands from the
+second clock after the take until the discovery unit has read the link's ONU
+and LLID, and a commit that lands in the clock after the take was checked
+while the link was DRAINING, so the record carries the values of the link
+that drained.
 
 Burst monitoring
 ----------------
