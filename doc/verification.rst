@@ -1728,28 +1728,30 @@ target                                     result
 ``make mutants``                           39 rows: 38 killed, m029 waived
 =========================================  =====================================
 
-Seconds per target (lint, elab and formal ran beside test and coverage; CPU
-is user plus system time). The two-core column is an earlier run on commit
-3cc187a, pinned to two cores, in which ``range_ack_edges`` failed, so
-``make coverage`` stopped before judging.
+The same script then ran on a clean clone of the merge f472e23 (the same RTL
+and tests) pinned with ``taskset`` to two cores, with the other six idle.
+Every target passed with the same results. Seconds per target (lint, elab
+and formal ran beside test and coverage; CPU is user plus system time):
 
 ==========  ==========  =========  ==========  =========
 target      eight       CPU        two cores   CPU
-            cores                  (3cc187a)
+            cores
 ==========  ==========  =========  ==========  =========
-test        1,480       11,388     3,512       6,995
-coverage    4           4          2           2
-lint        67          47         56          24
-elab        91          65         82          33
-formal      364         350        225         149
-mutants     647         2,904      1,061       1,504
-ci          2,131       14,758     4,577
+test        1,480       11,388     6,390       12,706
+coverage    4           4          4           4
+lint        67          47         125         43
+elab        91          65         136         60
+formal      364         350        576         384
+mutants     647         2,904      1,871       2,625
+ci          2,131       14,758     8,264       15,822
 ==========  ==========  =========  ==========  =========
 
-The eight-core run misses the half-hour aim. Most of the rise from the
-1,694 s of commit 3377a6b is the machine. ``early_late``, whose stimulus has
-not changed, ran in 162 s on commit 0325e92 on the same idle machine and
-day, against 114 s measured on an earlier commit. ``drain_disabled``,
+Both runs miss their limits: the eight-core run the half-hour aim, and the
+two-core run the 90-minute limit by 47 minutes, also beyond the 120 minutes
+after which a run is stopped. On commit 3cc187a the two-core run had taken
+4,577 s. ``early_late`` measures the two causes. On this machine and day it
+ran in 136 s on commit 9e27f8e, against 114 s when that commit was measured,
+so the machine was about a fifth slower. It ran in 162 s on 0325e92, so the
+testbench since 9e27f8e costs about a fifth more as well. ``drain_disabled``,
 ``leave_disabled`` and ``range_ack_disabled`` take about 100 CPU s in their
-six lines. The present commit was not run on two cores, and at this
-machine's speed it may not fit 90 minutes there.
+six lines.
