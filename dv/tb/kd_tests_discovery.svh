@@ -2390,14 +2390,6 @@ class kd_test_drain_disabled extends kd_test_disc_base;
     return count;
   endfunction
 
-  task automatic read_state(int link, output int state);
-    bit [31:0] words[4];
-    bit [31:0] status;
-    bit [31:0] dynamic;
-    sw.read_link(link, 1, words, status, dynamic);
-    state = status[2:0];
-  endtask
-
   // Framed DEREGISTERs wait for the next map, one frame and its close at most.
   function longint unsigned deregister_limit();
     longint unsigned limit = 400;
@@ -2450,7 +2442,6 @@ class kd_test_drain_disabled extends kd_test_disc_base;
     longint unsigned waited = 0;
     longint unsigned rise_clock;
     int expected;
-    int state;
     int cause;
 
     // DRAINING and no count while disabled, FREE at once while enabled
@@ -2459,9 +2450,7 @@ class kd_test_drain_disabled extends kd_test_disc_base;
     if (model.state[link] != expected)
       tb_error($sformatf("%s: the model holds link %0d in state %0d, expected %0d", label, link, model.state[link],
                          expected));
-    read_state(link, state);
-    if (state != expected)
-      tb_error($sformatf("%s: LINK_STATUS of link %0d reads state %0d, expected %0d", label, link, state, expected));
+    expect_link_state(link, expected, label);
     expect_counter(`KD_C_DRAIN_DONE, drains + enabled, label);
     if (!enabled && env.scoreboard.deregisters != deregisters)
       tb_error($sformatf("%s: DEREGISTER while CTRL.ENABLE is 0", label));
@@ -2495,9 +2484,7 @@ class kd_test_drain_disabled extends kd_test_disc_base;
 
     // then FREE, counted and its event queued
     env.clocks(100);
-    read_state(link, state);
-    if (state != `KD_ST_FREE)
-      tb_error($sformatf("%s: LINK_STATUS of link %0d reads state %0d after its DEREGISTER", label, link, state));
+    expect_link_state(link, `KD_ST_FREE, $sformatf("%s, after its DEREGISTER", label));
     expect_counter(`KD_C_DRAIN_DONE, drains + 1, label);
     while (drain_events(link) == drain_seen && waited < 2000) begin
       env.clocks(10);
