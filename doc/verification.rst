@@ -290,9 +290,9 @@ Registers, bring-up and steady state
      - validation causes, LOOKAHEAD bound to the TQ, limited grants
    * - ``regmap``
      - every register, table command and commit error cause
-     - reset values, ``SLVERR`` on gaps, read-only and W1C bits,
-       LIMITED_SUM and BASE_SUM at the edge, registration FIFO order and
-       overflow
+     - reset values, ``SLVERR`` on gaps, read-only and W1C bits, command
+       read-back after writes to other registers, LIMITED_SUM and BASE_SUM at
+       the edge, registration FIFO order and overflow
    * - ``link_add`` (seeds 1 and 7)
      - one link added by a commit
      - REGISTER, ranging GATE, REGISTER_ACK, ACTIVE, RANGED event, first GATE

@@ -503,6 +503,38 @@ class kd_test_regmap extends kd_test_base;
     end
   endtask
 
+  // Bits 30:10, and bit 7 of ONU_CMD, have no defined value, so they are masked.
+  task automatic expect_command(bit [11:0] addr, string name, bit [31:0] command, string when);
+    bit [31:0] mask = (addr == `KD_A_ONU_CMD) ? 32'h8000_037f : 32'h8000_03ff;
+    bit [31:0] value;
+    sw.read(addr, value);
+    if ((value & mask) != command)
+      tb_error($sformatf("%s reads 0x%08x %s, expected 0x%08x under mask 0x%08x", name, value, when, command,
+                         mask));
+  endtask
+
+  // Every write differs from the command in its low ten bits. IRQ_ENABLE and
+  // the shadow DISC_OH get their old values back at the end.
+  task automatic disturb_command(bit [11:0] addr, string name, bit [31:0] command);
+    bit [11:0] others[4] = '{`KD_A_LINK_DATA2, `KD_A_IRQ_ENABLE, `KD_A_ONU_DATA1,
+                             `KD_A_SHADOW + 12'(4 * `KD_GP_DISC_OH)};
+    bit [31:0] values[4] = '{32'h5a5a_a1c6, 32'h0000_0235, 32'h3c3c_00d3, 32'h0000_03a7};
+    string labels[4] = '{"LINK_DATA2", "IRQ_ENABLE", "ONU_DATA1", "shadow DISC_OH"};
+    bit [31:0] old_enable;
+    bit [31:0] old_overhead;
+
+    sw.read(`KD_A_IRQ_ENABLE, old_enable);
+    sw.read(`KD_A_SHADOW + 12'(4 * `KD_GP_DISC_OH), old_overhead);
+    foreach (others[i]) begin
+      sw.write(others[i], values[i]);
+      expect_command(addr, name, command, {"after a ", labels[i], " write"});
+    end
+
+    sw.write(`KD_A_IRQ_ENABLE, old_enable);
+    sw.set_param(`KD_GP_DISC_OH, old_overhead);
+    expect_command(addr, name, command, "after IRQ_ENABLE and DISC_OH are restored");
+  endtask
+
   // REGISTRATION FIFO
   function kd_upstream register_request(bit [47:0] mac, bit [31:0] stamp, bit [31:0] receive);
     kd_upstream item = new();
@@ -741,6 +773,10 @@ class kd_test_regmap extends kd_test_base;
       bit [31:0] onu_old[3] = '{32'h0102_0304, 32'h0506_0708, 32'h0000_090a};
       bit [31:0] onu_new[3] = '{32'h1112_1314, 32'h1516_1718, 32'h0000_191a};
       bit [31:0] onu_written[3];
+      bit [31:0] link_read = 32'd9 | (32'd1 << `KD_CMD_ACTIVE);
+      bit [31:0] link_write = 32'd20 | (32'd1 << `KD_CMD_WRITE);
+      bit [31:0] onu_read = 32'd3 | (32'd1 << `KD_CMD_ACTIVE);
+      bit [31:0] onu_write = 32'd40 | (32'd1 << `KD_CMD_WRITE);
 
       // Words 2 and 3 carry the true reciprocal of the weight in bits 31:24,
       // so the read-back holds whether the hardware stores or derives them.
@@ -770,6 +806,23 @@ class kd_test_regmap extends kd_test_base;
       expect_link(20, 0, link_new, "shadow link after second commit");
       expect_onu(40, 1, onu_new, "active ONU after second commit");
       expect_onu(40, 0, onu_new, "shadow ONU after second commit");
+
+      // command read-back
+      sw.write(`KD_A_LINK_CMD, link_read);
+      sw.wait_command(`KD_A_LINK_CMD);
+      expect_command(`KD_A_LINK_CMD, "LINK_CMD", link_read, "once the read is done");
+      disturb_command(`KD_A_LINK_CMD, "LINK_CMD", link_read);
+      write_link_words(20, link_new);
+      expect_command(`KD_A_LINK_CMD, "LINK_CMD", link_write, "once the write is done");
+      disturb_command(`KD_A_LINK_CMD, "LINK_CMD", link_write);
+
+      sw.write(`KD_A_ONU_CMD, onu_read);
+      sw.wait_command(`KD_A_ONU_CMD);
+      expect_command(`KD_A_ONU_CMD, "ONU_CMD", onu_read, "once the read is done");
+      disturb_command(`KD_A_ONU_CMD, "ONU_CMD", onu_read);
+      write_onu_words(40, onu_new);
+      expect_command(`KD_A_ONU_CMD, "ONU_CMD", onu_write, "once the write is done");
+      disturb_command(`KD_A_ONU_CMD, "ONU_CMD", onu_write);
     end
 
     // counters clear
