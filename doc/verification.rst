@@ -1655,6 +1655,18 @@ of kd_tl_part, which only the framed timeline uses, so it runs on the
 kd_frame bench (where the checker ``a_hold_bounded`` fails) and not on the
 kd_tl bench, which builds kd_tl with ``FRAMED=0``.
 
+We also ran a one-line fault that was not drawn from the table. It negates
+the condition that loads ``LINK_CMD`` bits 9:0 in kd_reg (``if
+(link_start)`` to ``if (!(link_start))``), so the register takes the low bits
+of every later write instead of the command. It was reported to pass every
+test of CI, and it passed ``regmap`` 1 here, because the command registers
+were read only for BUSY and at reset. ``regmap`` now reads both command
+registers back after writes to other registers. On copies of the RTL it fails with ``LINK_CMD reads
+0x000001c6 after a LINK_DATA2 write``, and with the same fault on the
+``ONU_CMD`` line it fails with ``ONU_CMD reads 0x00000146``. The table only
+takes drawn lines, so neither fault is a row, and ``make mutants`` does not
+run them.
+
 Gate-level check
 ----------------
 
