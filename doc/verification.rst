@@ -1172,7 +1172,7 @@ than an xfail run fails, a passing run left no data, or a waiver no longer
 matches its line or waives a point that was hit. A unit below 90% is marked but
 does not fail the target on its own.
 
-The last ``bash .ci/run`` (commit d287584, see Continuous integration) gave
+The last ``bash .ci/run`` (commit 5ca1119, see Continuous integration) gave
 these figures per unit (``make coverage COV_REUSE=1``):
 
 ==========  ================  ================  ======
@@ -1720,9 +1720,9 @@ fails all its tests, xfail or not. Build options stay at
 ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, because ``-O2`` cost several
 times the build for a few percent of run time.
 
-The last ``bash .ci/run`` ran on a clean clone of commit d287584 (the
-present RTL and test list; later commits change documents only) with an empty
-HOME on all eight cores of an otherwise idle machine.
+The last ``bash .ci/run`` ran on a clean clone of commit 5ca1119 (the
+present RTL and tests) with an empty HOME on all eight cores of an otherwise
+idle machine.
 
 =========================================  =====================================
 target                                     result
@@ -1740,30 +1740,27 @@ target                                     result
 ``make mutants``                           39 rows: 38 killed, m029 waived
 =========================================  =====================================
 
-The same script then ran on a clean clone of the merge f472e23 (the same RTL
-and tests) pinned with ``taskset`` to two cores, with the other six idle.
-Every target passed with the same results. Seconds per target (lint, elab
-and formal ran beside test and coverage; CPU is user plus system time):
+The same script then ran on a second clean clone of 5ca1119 pinned with
+``taskset`` to two cores, with the other six idle. Every target passed with
+the same results. Seconds per target (lint, elab and formal ran beside test
+and coverage; CPU is user plus system time):
 
 ==========  ==========  =========  ==========  =========
 target      eight       CPU        two cores   CPU
             cores
 ==========  ==========  =========  ==========  =========
-test        1,480       11,388     6,390       12,706
-coverage    4           4          4           4
-lint        67          47         125         43
-elab        91          65         136         60
-formal      364         350        576         384
-mutants     647         2,904      1,871       2,625
-ci          2,131       14,758     8,264       15,822
+test        1,099       8,509      3,899       7,766
+coverage    2           2          2           2
+lint        42          30         79          27
+elab        57          43         87          38
+formal      185         186        222         174
+mutants     457         1,976      1,280       1,801
+ci          1,558       10,746     5,182       9,808
 ==========  ==========  =========  ==========  =========
 
-Both runs miss their limits: the eight-core run the half-hour aim, and the
-two-core run the 90-minute limit by 47 minutes, also beyond the 120 minutes
-after which a run is stopped. On commit 3cc187a the two-core run had taken
-4,577 s. ``early_late`` measures the two causes. On this machine and day it
-ran in 136 s on commit 9e27f8e, against 114 s when that commit was measured,
-so the machine was about a fifth slower. It ran in 162 s on 0325e92, so the
-testbench since 9e27f8e costs about a fifth more as well. ``drain_disabled``,
-``leave_disabled`` and ``range_ack_disabled`` take about 100 CPU s in their
-six lines.
+Both runs meet their limits, the two-core run by only 4 minutes. The margin
+depends on the machine more than on the tests. Two days earlier the merge
+f472e23, with the same RTL and with tests that differ only by the command
+read-back of ``regmap`` and a shared helper in ``drain_disabled``, took 2,131 s on eight cores (14,758 CPU s) and
+8,264 s on two (15,822 CPU s), beyond the 90-minute limit and the 120-minute
+stop.

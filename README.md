@@ -141,7 +141,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI does not fit its budget on this machine. `bash .ci/run` on a clean clone of d287584 (the present RTL and tests) with an empty HOME passed every target on eight idle cores in 2,131 s wall and 14,758 CPU s, above the half-hour aim (`make test` 126 passed, 0 failed, 4 xfail; coverage lines 99.9%, branches 99.5%, 105 of 107 cover points hit and 2 waived; mutants 38 of 39 killed, m029 waived). Pinned to two cores on the merge f472e23 (same RTL and tests) it passed with the same results in 8,264 s, 47 minutes over the 90-minute limit and beyond the 120-minute stop. The machine ran `early_late` of commit 9e27f8e in 136 s against 114 s when that commit was measured, and the testbench since then adds about as much again (162 s on 0325e92). The long tests (`frame:long_window`, `frame:steady_256`, `steady_256`) and the mutant builds are where to cut; nothing was cut here.
+- CI fits its budget with little margin, and not on every day on this machine. `bash .ci/run` on a clean clone of 5ca1119 (the present RTL and tests) with an empty HOME passed every target on eight idle cores in 1,558 s (`make ci`, 10,746 CPU s; `make test` 126 passed, 0 failed, 4 xfail; coverage lines 99.9%, branches 99.5%, 105 of 107 cover points hit and 2 waived; mutants 38 of 39 killed, m029 waived), and pinned to two cores in 5,182 s, 4 minutes inside the 90-minute limit. Two days earlier the same RTL, with the tests but for the `regmap` command read-back and a shared helper in `drain_disabled` (merge f472e23), took 2,131 s on eight cores and 8,264 s on two, beyond the limit and the 120-minute stop, so the machine's speed alone decides the two-core run. The long tests (`frame:long_window`, `frame:steady_256`, `steady_256`) and the mutant builds are where to cut; nothing was cut here.
 - In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link. Limited mode meets it at every commit size.
 - After a restart with a RETIRE pending on each of 256 links, REPORTs wait behind the re-polls of unserved links and miss the 96-clock target (3,116 clocks during the release, 274 just after it, in `restart_latency`, xfail), because the specification serves those re-polls first.
 - A variant that sent the re-derivation table requests back to back failed `ledger_binds_tiered` and `reconfig_weighted`, and a rebuilt variant passed both, so the cause is not known. The product does not use that variant.
