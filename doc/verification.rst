@@ -1661,11 +1661,11 @@ the condition that loads ``LINK_CMD`` bits 9:0 in kd_reg (``if
 of every later write instead of the command. It was reported to pass every
 test of CI, and it passed ``regmap`` 1 here, because the command registers
 were read only for BUSY and at reset. ``regmap`` now reads both command
-registers back after writes to other registers. On copies of the RTL it fails with ``LINK_CMD reads
-0x000001c6 after a LINK_DATA2 write``, and with the same fault on the
-``ONU_CMD`` line it fails with ``ONU_CMD reads 0x00000146``. The table only
-takes drawn lines, so neither fault is a row, and ``make mutants`` does not
-run them.
+registers back after writes to other registers. On copies of the RTL it
+fails with ``LINK_CMD reads 0x000001c6 after a LINK_DATA2 write``, and with
+the same fault on the ``ONU_CMD`` line it fails with ``ONU_CMD reads
+0x00000146``. The table only takes drawn lines, so neither fault is a row,
+and ``make mutants`` does not run them.
 
 Gate-level check
 ----------------
@@ -1761,6 +1761,6 @@ ci          1,558       10,746     5,182       9,808
 Both runs meet their limits, the two-core run by only 4 minutes. The margin
 depends on the machine more than on the tests. Two days earlier the merge
 f472e23, with the same RTL and with tests that differ only by the command
-read-back of ``regmap`` and a shared helper in ``drain_disabled``, took 2,131 s on eight cores (14,758 CPU s) and
-8,264 s on two (15,822 CPU s), beyond the 90-minute limit and the 120-minute
-stop.
+read-back of ``regmap`` and a shared helper in ``drain_disabled``, took
+2,131 s on eight cores (14,758 CPU s) and 8,264 s on two (15,822 CPU s),
+beyond the 90-minute limit and the 120-minute stop.

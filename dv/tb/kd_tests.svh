@@ -504,8 +504,9 @@ class kd_test_regmap extends kd_test_base;
   endtask
 
   // Bits 30:10, and bit 7 of ONU_CMD, have no defined value, so they are masked.
-  task automatic expect_command(bit [11:0] addr, string name, bit [31:0] command, string when);
+  task automatic expect_command(bit [11:0] addr, bit [31:0] command, string when);
     bit [31:0] mask = (addr == `KD_A_ONU_CMD) ? 32'h8000_037f : 32'h8000_03ff;
+    string name = (addr == `KD_A_ONU_CMD) ? "ONU_CMD" : "LINK_CMD";
     bit [31:0] value;
     sw.read(addr, value);
     if ((value & mask) != command)
@@ -515,7 +516,7 @@ class kd_test_regmap extends kd_test_base;
 
   // Every write differs from the command in its low ten bits. IRQ_ENABLE and
   // the shadow DISC_OH get their old values back at the end.
-  task automatic disturb_command(bit [11:0] addr, string name, bit [31:0] command);
+  task automatic disturb_command(bit [11:0] addr, bit [31:0] command);
     bit [11:0] others[4] = '{`KD_A_LINK_DATA2, `KD_A_IRQ_ENABLE, `KD_A_ONU_DATA1,
                              `KD_A_SHADOW + 12'(4 * `KD_GP_DISC_OH)};
     bit [31:0] values[4] = '{32'h5a5a_a1c6, 32'h0000_0235, 32'h3c3c_00d3, 32'h0000_03a7};
@@ -527,12 +528,12 @@ class kd_test_regmap extends kd_test_base;
     sw.read(`KD_A_SHADOW + 12'(4 * `KD_GP_DISC_OH), old_overhead);
     foreach (others[i]) begin
       sw.write(others[i], values[i]);
-      expect_command(addr, name, command, {"after a ", labels[i], " write"});
+      expect_command(addr, command, {"after a ", labels[i], " write"});
     end
 
     sw.write(`KD_A_IRQ_ENABLE, old_enable);
     sw.set_param(`KD_GP_DISC_OH, old_overhead);
-    expect_command(addr, name, command, "after IRQ_ENABLE and DISC_OH are restored");
+    expect_command(addr, command, "after IRQ_ENABLE and DISC_OH are restored");
   endtask
 
   // REGISTRATION FIFO
@@ -810,19 +811,19 @@ class kd_test_regmap extends kd_test_base;
       // command read-back
       sw.write(`KD_A_LINK_CMD, link_read);
       sw.wait_command(`KD_A_LINK_CMD);
-      expect_command(`KD_A_LINK_CMD, "LINK_CMD", link_read, "once the read is done");
-      disturb_command(`KD_A_LINK_CMD, "LINK_CMD", link_read);
+      expect_command(`KD_A_LINK_CMD, link_read, "once the read is done");
+      disturb_command(`KD_A_LINK_CMD, link_read);
       write_link_words(20, link_new);
-      expect_command(`KD_A_LINK_CMD, "LINK_CMD", link_write, "once the write is done");
-      disturb_command(`KD_A_LINK_CMD, "LINK_CMD", link_write);
+      expect_command(`KD_A_LINK_CMD, link_write, "once the write is done");
+      disturb_command(`KD_A_LINK_CMD, link_write);
 
       sw.write(`KD_A_ONU_CMD, onu_read);
       sw.wait_command(`KD_A_ONU_CMD);
-      expect_command(`KD_A_ONU_CMD, "ONU_CMD", onu_read, "once the read is done");
-      disturb_command(`KD_A_ONU_CMD, "ONU_CMD", onu_read);
+      expect_command(`KD_A_ONU_CMD, onu_read, "once the read is done");
+      disturb_command(`KD_A_ONU_CMD, onu_read);
       write_onu_words(40, onu_new);
-      expect_command(`KD_A_ONU_CMD, "ONU_CMD", onu_write, "once the write is done");
-      disturb_command(`KD_A_ONU_CMD, "ONU_CMD", onu_write);
+      expect_command(`KD_A_ONU_CMD, onu_write, "once the write is done");
+      disturb_command(`KD_A_ONU_CMD, onu_write);
     end
 
     // counters clear
