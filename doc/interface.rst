@@ -1118,6 +1118,10 @@ in which case it is ignored. The commit proceeds as follows.
         - 8
         - a link that is not FREE has a different ONU or LLID in shadow than
           in active
+      * - DRAINING
+        - 13
+        - a link that is enabled in shadow is DRAINING in the clock after the
+          response clock of the ``COMMIT`` write
       * - BASE_SUM
         - 1
         - the sum over enabled links of ``max(F + A, MIN_GRANT)`` (``F`` and
@@ -1194,11 +1198,13 @@ increments in the clock in which the discovery unit takes that DEREGISTER,
 which it does only while ``CTRL.ENABLE`` is 1 and no discovery request,
 other DEREGISTER or ranging step holds its port. While ``CTRL.ENABLE`` is 0,
 a link whose drain has finished therefore stays DRAINING, and a commit that
-gives it another ONU or LLID fails with REBIND. No commit lands from the
-second clock after the take until the discovery unit has read the link's ONU
-and LLID, and a commit that lands in the clock after the take was checked
-while the link was DRAINING, so the record carries the values of the link
-that drained.
+gives it another ONU or LLID fails with REBIND. A DRAINING link always becomes
+FREE, so software adds a removed link again by a commit after its DRAIN_DONE,
+and an earlier commit that enables it fails with DRAINING. No commit lands
+from the second clock after the take until the discovery unit has read the
+link's ONU and LLID, and a commit that lands in the clock after the take was
+checked while the link was DRAINING, so the record carries the values of the
+link that drained.
 
 Burst monitoring
 ----------------

@@ -511,6 +511,28 @@ module kd_cfg_check #(
     end
   end
 
+  // DRAINING LINKS
+  // A drain ends in FREE whatever the link's entry holds, so a commit that enables a DRAINING link
+  // fails. The states are taken in the start clock, because no link can enter DRAINING before this
+  // commit lands.
+  wire [NLINK-1:0] draining_vec;
+  reg              draining_bad_reg;
+
+  genvar link_index;
+  generate
+    for (link_index = 0; link_index < NLINK; link_index = link_index + 1) begin : g_draining
+      assign draining_vec[link_index] = (st_vec[link_index*`KD_ST_W+:`KD_ST_W] == `KD_ST_DRAINING);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      draining_bad_reg <= 1'b0;
+    end else if (start) begin
+      draining_bad_reg <= |(draining_vec & en_shadow_vec);
+    end
+  end
+
   // VERDICT
   // The first failing check in the order of the cause table is reported.
   wire base_bad = (base_sum_reg > budget_wide);
@@ -535,6 +557,8 @@ module kd_cfg_check #(
       cause = `KD_CE_FA_PEAK;
     end else if (rebind_bad_reg) begin
       cause = `KD_CE_REBIND;
+    end else if (draining_bad_reg) begin
+      cause = `KD_CE_DRAINING;
     end else if (base_bad) begin
       cause = `KD_CE_BASE_SUM;
     end else if (limited_bad) begin

@@ -329,6 +329,7 @@
 `define KD_CE_MODE        4'd10   // reserved mode value
 `define KD_CE_MAP_LEAD    4'd11   // framed build, map_lead shorter than rtt_max + mac_margin + 16
 `define KD_CE_FRAME_LEN   4'd12   // framed build, frame_len below KD_FRAME_LEN_MIN
+`define KD_CE_DRAINING    4'd13   // a DRAINING link enabled in shadow
 
 // GLOBAL PARAMETERS, each in its own 32-bit slot of the parameter vector
 `define KD_NGP            21

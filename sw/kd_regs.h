@@ -113,6 +113,7 @@
 #define KD_CE_MODE             10u
 #define KD_CE_MAP_LEAD         11u /* framed build */
 #define KD_CE_FRAME_LEN        12u /* framed build */
+#define KD_CE_DRAINING         13u
 
 /* IRQ_STATUS AND IRQ_ENABLE BITS */
 #define KD_IRQ_COMMIT          0u

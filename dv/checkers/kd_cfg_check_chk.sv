@@ -2,15 +2,18 @@
 `include "kd_defs.vh"
 
 module kd_cfg_check_chk #(
+    parameter NLINK  = `KD_NLINK,
     parameter FRAMED = 0
 ) (
-    input wire                 clk,
-    input wire                 rst_n,
-    input wire                 start,
-    input wire [`KD_GP_VW-1:0] gp_shadow,
-    input wire                 done,
-    input wire                 fail,
-    input wire [ `KD_CE_W-1:0] cause
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      start,
+    input wire [     `KD_GP_VW-1:0] gp_shadow,
+    input wire [NLINK*`KD_ST_W-1:0] st_vec,
+    input wire [         NLINK-1:0] en_shadow_vec,
+    input wire                      done,
+    input wire                      fail,
+    input wire [      `KD_CE_W-1:0] cause
 );
 
   // verilog_format: off
@@ -44,7 +47,35 @@ module kd_cfg_check_chk #(
 
   a_cause_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done |-> cause <= ((FRAMED != 0) ? `KD_CE_FRAME_LEN : `KD_CE_MODE));
+      done |-> cause <= `KD_CE_DRAINING);
+
+  a_framed_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && (FRAMED == 0) |-> cause != `KD_CE_MAP_LEAD && cause != `KD_CE_FRAME_LEN);
+
+  // DRAINING LINKS
+  // A walk that started with an enabled DRAINING link fails with DRAINING or with a cause that
+  // comes before it in the order.
+  reg enabled_draining_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) enabled_draining_reg <= 1'b0;
+    else if (start) begin
+      enabled_draining_reg <= 1'b0;
+      for (int l = 0; l < NLINK; l++)
+        if (st_vec[l*`KD_ST_W+:`KD_ST_W] == `KD_ST_DRAINING && en_shadow_vec[l])
+          enabled_draining_reg <= 1'b1;
+    end
+  end
+
+  a_draining_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && enabled_draining_reg |-> fail && cause inside {`KD_CE_MODE, `KD_CE_RTT_RANGE,
+      `KD_CE_GMAX, `KD_CE_MARGIN, `KD_CE_WEIGHT, `KD_CE_FA_PEAK, `KD_CE_REBIND, `KD_CE_DRAINING});
+
+  a_draining_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && cause == `KD_CE_DRAINING |-> enabled_draining_reg);
 
   // FRAMED BUILD CHECKS
   // These come last in the order, so either one alone fails the commit with its own cause.
@@ -77,13 +108,16 @@ module kd_cfg_check_chk #(
 endmodule
 
 bind kd_cfg_check kd_cfg_check_chk #(
+    .NLINK (NLINK),
     .FRAMED(FRAMED)
 ) u_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .start    (start),
-    .gp_shadow(gp_shadow),
-    .done     (done),
-    .fail     (fail),
-    .cause    (cause)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .gp_shadow    (gp_shadow),
+    .st_vec       (st_vec),
+    .en_shadow_vec(en_shadow_vec),
+    .done         (done),
+    .fail         (fail),
+    .cause        (cause)
 );

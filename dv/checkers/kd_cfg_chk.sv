@@ -194,6 +194,8 @@ module kd_cfg_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_RTT_RANGE);
   c_fail_mode :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_MODE);
+  c_fail_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_fail && cfg_cause == `KD_CE_DRAINING);
 
 endmodule
 

@@ -161,7 +161,6 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - A REGISTER or DEREGISTER record that waits for room in a full GATE queue across a time load keeps a deadline from before the load, so the ranging GATE placed after the load can be sent before its REGISTER and the attempt fails and is retried after a backoff. It was shown in a simulation of kd_tl with kd_gq and has no test.
 - After a time load kd_bmon ignores a segment that matches no window and begins before the first window placed after the load, and only a later segment that is not ignored ends this check. If the PON stays quiet for 2^31 TQ after that window, the wrap-safe compare turns and every unmatched segment is ignored for up to another 2^31 TQ, with no ROGUE count and no ONU block. It was shown in a simulation of kd_bmon alone and has no test.
 - kd_stat drops a finished UTIL interval when a time load or a write of `UTIL_INTERVAL` comes one or two clocks after its end, or a stop one clock after it. It takes `CNT_CLEAR` and the rise of `CTRL.ENABLE` one clock late for the cycle statistics, so a polling cycle opened in that clock still counts, and a cycle longer than 2^32 TQ wraps in `CYCLE_LAST`. These were shown in a simulation of kd_stat alone and have no test.
-- A commit that enables a DRAINING link again with the same ONU and LLID lands and leaves the link DRAINING, so when its drain ends the link becomes FREE with its entry enabled and is ranged only at the next commit. The specification gives no transition for an enabled DRAINING link. Because a finished drain waits for `CTRL.ENABLE`, a link removed and added again while the block is disabled meets this for the whole time the block is disabled. Found by reading kd_ctx and kd_cfg, with no test.
 - The specification does not say how a ranging attempt ends when a commit removes its link. The block sends nothing more for it and drains the link, and the reference model ends the attempt at its time-out with no retry, DEREGISTER or event. The model also moves a QUARANTINED link to RANGING while `CTRL.ENABLE` is 0, although no reranging starts then; `leave_disabled` keeps the ranging unit busy in that wait to stay clear of it.
 - A finished drain that kd_disc does not take in the clock of a rise of `CTRL.ENABLE` waits until its link's START re-poll from the rise has been served, because a pending re-poll withdraws the request. With many links its DEREGISTER can follow the rise by several hundred clocks. This is estimated by reading and was not measured.
 - A valid REGISTER_ACK that arrives while `CTRL.ENABLE` is 0 completes ranging only at the rise, so the link reads RANGING until then (`range_ack_disabled` and its framed line, xfail). If a commit removes the link in that wait, the link drains without `RANGE_OK` or a RANGED event, which was shown in a simulation of kd_disc_range alone. A ranging attempt whose link waits for the context port when `CTRL.ENABLE` falls still starts once the port is free, also shown only in kd_disc_range alone, with no test.
