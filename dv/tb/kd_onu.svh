@@ -344,6 +344,10 @@ class kd_onu;
       return;
     end
     if (!entry[`KD_M_BUNDLE] && !entry[`KD_M_CONT]) step_drift();
+    if (mute_windows > 0) begin
+      if (last) mute_windows--;
+      return;
+    end
     if (length < overhead + closing) begin
       tb_error($sformatf("part of link %0d is %0d TQ, below its overheads %0d", link, length, overhead + closing));
       return;

@@ -598,6 +598,8 @@ class kd_ref_model;
       if (state[i] != `KD_ST_FREE &&
           (link_shadow[i].onu != link_active[i].onu || link_shadow[i].llid != link_active[i].llid))
         return `KD_CE_REBIND;
+    foreach (link_shadow[i])
+      if (state[i] == `KD_ST_DRAINING && link_shadow[i].enable) return `KD_CE_DRAINING;
 
     span = p[`KD_GP_BUDGET];
     foreach (link_shadow[i]) begin

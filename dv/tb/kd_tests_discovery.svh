@@ -2383,11 +2383,15 @@ class kd_test_drain_disabled extends kd_test_disc_base;
     return 15'h7f0 + 15'(link);
   endfunction
 
-  function int drain_events(int link);
+  function int events_of(int code, int link);
     int count = 0;
     foreach (sw.events_popped[i])
-      if (sw.events_popped[i][`KD_EV_CODE] == `KD_EVC_DRAIN_DONE && sw.events_popped[i][`KD_EV_ID] == link) count++;
+      if (sw.events_popped[i][`KD_EV_CODE] == code && sw.events_popped[i][`KD_EV_ID] == link) count++;
     return count;
+  endfunction
+
+  function int drain_events(int link);
+    return events_of(`KD_EVC_DRAIN_DONE, link);
   endfunction
 
   // Framed DEREGISTERs wait for the next map, one frame and its close at most.
@@ -2432,6 +2436,54 @@ class kd_test_drain_disabled extends kd_test_disc_base;
     commit_ok();
   endtask
 
+  task automatic wait_ranging_gate(int link, string label, output bit found);
+    longint unsigned waited = 0;
+    while (!(model.range_link == link && model.range_window_valid) && waited < 200_000) begin
+      env.clocks(1);
+      waited++;
+    end
+    found = model.range_link == link && model.range_window_valid;
+    if (!found) tb_error($sformatf("%s: no ranging GATE for link %0d", label, link));
+  endtask
+
+  // The ranging unit's attempt ends at its time-out and sends nothing more
+  // for a link removed during it.
+  task automatic wait_attempt_end(int link, string label);
+    longint unsigned waited = 0;
+    while (model.range_link == link && waited < 100_000) begin
+      env.clocks(50);
+      waited += 50;
+    end
+    if (model.range_link == link) tb_error($sformatf("%s: the attempt of link %0d never ends", label, link));
+    env.clocks(500);
+  endtask
+
+  function void check_deregister(bit [127:0] record, int link, string label);
+    if (record[`KD_G_LINK] != link || record[`KD_G_LLID] != old_llid(link) || record[`KD_G_ONU] != link)
+      tb_error($sformatf("%s: DEREGISTER for link %0d with LLID 0x%0x ONU %0d, expected link %0d LLID 0x%0x ONU %0d",
+                         label, record[`KD_G_LINK], record[`KD_G_LLID], record[`KD_G_ONU], link, old_llid(link), link));
+  endfunction
+
+  // Waits for one more event of the code for the link than seen.
+  task automatic wait_event(int code, int link, int seen, string label);
+    longint unsigned waited = 0;
+    while (events_of(code, link) == seen && waited < 2000) begin
+      env.clocks(10);
+      waited += 10;
+    end
+    if (events_of(code, link) != seen + 1)
+      tb_error($sformatf("%s: %0d events of code %0d for link %0d, expected 1", label, events_of(code, link) - seen,
+                         code, link));
+  endtask
+
+  // From 100 clocks after the DEREGISTER: FREE, counted and its event queued
+  task automatic expect_freed(int link, int unsigned drains, int drain_seen, string label);
+    env.clocks(100);
+    expect_link_state(link, `KD_ST_FREE, $sformatf("%s, after its DEREGISTER", label));
+    expect_counter(`KD_C_DRAIN_DONE, drains + 1, label);
+    wait_event(`KD_EVC_DRAIN_DONE, link, drain_seen, label);
+  endtask
+
   // From 300 clocks after the disabling commit: the link held DRAINING while
   // CTRL.ENABLE is 0, the rebinding commit, the rise and the DEREGISTER.
   task automatic check_drain(int link, bit enabled, int unsigned drains, int drain_seen, int unsigned deregisters,
@@ -2439,7 +2491,6 @@ class kd_test_drain_disabled extends kd_test_disc_base;
     kd_link_entry_t rebound = link_entry(link, REBIND_ONU, !enabled);
     bit [127:0] record;
     bit found;
-    longint unsigned waited = 0;
     longint unsigned rise_clock;
     int expected;
     int cause;
@@ -2475,44 +2526,25 @@ class kd_test_drain_disabled extends kd_test_disc_base;
       wait_deregister(deregisters, deregister_limit(), label, record, found);
       if (!found) return;
     end
-    if (record[`KD_G_LINK] != link || record[`KD_G_LLID] != old_llid(link) || record[`KD_G_ONU] != link)
-      tb_error($sformatf("%s: DEREGISTER for link %0d with LLID 0x%0x ONU %0d, expected link %0d LLID 0x%0x ONU %0d",
-                         label, record[`KD_G_LINK], record[`KD_G_LLID], record[`KD_G_ONU], link, old_llid(link), link));
+    check_deregister(record, link, label);
     if (!enabled)
       tb_info($sformatf("%s: DEREGISTER presented %0d clocks after the rise", label,
                         env.scoreboard.deregister_clocks[deregisters] - rise_clock));
-
-    // then FREE, counted and its event queued
-    env.clocks(100);
-    expect_link_state(link, `KD_ST_FREE, $sformatf("%s, after its DEREGISTER", label));
-    expect_counter(`KD_C_DRAIN_DONE, drains + 1, label);
-    while (drain_events(link) == drain_seen && waited < 2000) begin
-      env.clocks(10);
-      waited += 10;
-    end
-    if (drain_events(link) != drain_seen + 1)
-      tb_error($sformatf("%s: %0d DRAIN_DONE events for link %0d, expected 1", label, drain_events(link) - drain_seen,
-                         link));
+    expect_freed(link, drains, drain_seen, label);
   endtask
 
   task automatic round(int link, int unsigned disable_after, bit enabled, string label, bit last = 0);
     kd_link_entry_t entry = link_entry(link, link, 0);
-    longint unsigned waited = 0;
     int unsigned fall_after = pick.range(0, 3000);
     int unsigned drains;
     int drain_seen;
     int unsigned deregisters;
+    bit found;
 
     // added, REGISTER and ranging GATE presented, no answer
     add_silent(link);
-    while (!(model.range_link == link && model.range_window_valid) && waited < 200_000) begin
-      env.clocks(1);
-      waited++;
-    end
-    if (model.range_link != link || !model.range_window_valid) begin
-      tb_error($sformatf("%s: no ranging GATE for link %0d", label, link));
-      return;
-    end
+    wait_ranging_gate(link, label, found);
+    if (!found) return;
 
     env.clocks(fall_after);
     if (!enabled) sw.write(`KD_A_CTRL, 0);
@@ -2525,17 +2557,10 @@ class kd_test_drain_disabled extends kd_test_disc_base;
                       label, enabled, fall_after, link, disable_after));
     check_drain(link, enabled, drains, drain_seen, deregisters, label);
 
-    // The ranging unit's attempt ends at its time-out and sends nothing more
-    // for the link, so the next round starts on an idle ranging unit. After
-    // the last round the end of the test covers the wait.
+    // The next round starts on an idle ranging unit. After the last round
+    // the end of the test covers the wait.
     if (last) return;
-    waited = 0;
-    while (model.range_link == link && waited < 100_000) begin
-      env.clocks(50);
-      waited += 50;
-    end
-    if (model.range_link == link) tb_error($sformatf("%s: the attempt of link %0d never ends", label, link));
-    env.clocks(500);
+    wait_attempt_end(link, label);
     if (env.scoreboard.deregisters != deregisters + 1)
       tb_error($sformatf("%s: %0d DEREGISTER records, expected 1", label, env.scoreboard.deregisters - deregisters));
     if (ranging_gates(link) != 1)
@@ -2548,10 +2573,10 @@ class kd_test_drain_disabled extends kd_test_disc_base;
 
   // Short frames keep the framed DEREGISTER and ranging window close, and are
   // committed before the first enable.
-  task automatic body();
+  task automatic start(int unsigned timeout);
     sw.set_param(`KD_GP_RETRIES, 3);
     sw.set_param(`KD_GP_BACKOFF, 4);
-    sw.set_param(`KD_GP_MISS_TMO, 2000);
+    sw.set_param(`KD_GP_MISS_TMO, timeout);
     if (env.map_sink != null) begin
       set_timing(RTT_MIN, RTT_MAX, 256, 64);
       sw.set_param(`KD_GP_FRAME_LEN, `KD_FRAME_LEN_MIN);
@@ -2561,7 +2586,10 @@ class kd_test_drain_disabled extends kd_test_disc_base;
     start_traffic();
     env.scoreboard.keep_sent = 1;
     env.clocks(500);
+  endtask
 
+  task automatic body();
+    start(2000);
     round(2, 300, 0, "disabled 300 clocks after the fall");
 
     // a shorter time-out ends each later attempt sooner
@@ -2571,6 +2599,186 @@ class kd_test_drain_disabled extends kd_test_disc_base;
     round(5, 300, 1, "enabled throughout", 1);
     expect_counter(`KD_C_RANGE_FAIL, 0, "at the end");
     expect_counter(`KD_C_COMMIT_ERR, 3, "at the end");
+  endtask
+endclass
+
+// DRAINING LINK ENABLED AGAIN
+// Link 2 is removed while it is being ranged with CTRL.ENABLE 0, and later,
+// ACTIVE with CTRL.ENABLE 1, while it awaits a window its ONU leaves unused.
+// A commit that enables it again with its own ONU and LLID while it is
+// DRAINING fails with DRAINING and changes nothing. The same shadow entry
+// lands once the DEREGISTER and DRAIN_DONE have been seen, and the link is
+// ranged again and granted.
+class kd_test_drain_reenable extends kd_test_drain_disabled;
+  localparam int LINK = 2;
+  localparam int unsigned TIMEOUT = 4000;
+  localparam int RETIRE_MARGIN = 200;  // TQ between the refused commit and the retirement
+
+  function new(kd_env env);
+    super.new(env);
+  endfunction
+
+  function kd_link_entry_t own_entry(bit enable);
+    kd_link_entry_t entry = link_entry(LINK, LINK, enable);
+    entry.llid = old_llid(LINK);
+    return entry;
+  endfunction
+
+  // The cause is checked here as well as against the model, so a block and a
+  // model that both land the commit still fail the test.
+  task automatic refused(string label);
+    int cause;
+    int unsigned errors = model.count[`KD_C_COMMIT_ERR];
+    if (model.state[LINK] != `KD_ST_DRAINING)
+      tb_error($sformatf("%s: the model holds link %0d in state %0d before the commit", label, LINK, model.state[LINK]));
+    sw.write_link(LINK, own_entry(1));
+    sw.commit(cause);
+    if (cause != `KD_CE_DRAINING) begin
+      tb_error($sformatf("%s: commit enabling DRAINING link %0d ends with cause %0d, expected DRAINING", label, LINK,
+                         cause));
+      return;
+    end
+    expect_counter(`KD_C_COMMIT_ERR, errors + 1, label);
+    expect_link_state(LINK, `KD_ST_DRAINING, $sformatf("%s, after the refused commit", label));
+  endtask
+
+  function longint unsigned last_ranging_clock();
+    for (int k = env.scoreboard.sent.size() - 1; k >= 0; k--)
+      if (env.scoreboard.sent[k].kind == `KD_GT_RANGE && env.scoreboard.sent[k].link == LINK)
+        return env.scoreboard.sent[k].clock;
+    return 0;
+  endfunction
+
+  // The shadow still holds the entry of the refused commit.
+  task automatic readd(int unsigned deregisters, string label);
+    int unsigned ranging = ranging_gates(LINK);
+    int ranged = events_of(`KD_EVC_RANGED, LINK);
+    longint unsigned commit_clock;
+    bit found;
+
+    commit_ok();
+    commit_clock = env.tb.cycle;
+    if (model.state[LINK] != `KD_ST_RANGING)
+      tb_error($sformatf("%s: the model holds link %0d in state %0d after the commit", label, LINK, model.state[LINK]));
+    expect_link_state(LINK, `KD_ST_RANGING, $sformatf("%s, added again", label));
+    wait_ranging_gate(LINK, label, found);
+    if (!found) return;
+    if (ranging_gates(LINK) != ranging + 1 || last_ranging_clock() <= env.scoreboard.deregister_clocks[deregisters])
+      tb_error($sformatf("%s: %0d new ranging GATEs for link %0d, expected one after its DEREGISTER", label,
+                         ranging_gates(LINK) - ranging, LINK));
+
+    // ranged and granted
+    wait_state(LINK, `KD_ST_ACTIVE, 400_000, label);
+    tb_info($sformatf("%s: link %0d ACTIVE again at clock %0d, %0d clocks after the commit", label, LINK, env.tb.cycle,
+                      env.tb.cycle - commit_clock));
+    wait_gates(LINK, 1, 200_000);
+    wait_event(`KD_EVC_RANGED, LINK, ranged, label);
+    check_ranged(LINK, env.onus[LINK].rtt);
+  endtask
+
+  // Link 2 is added on a silent ONU and removed during its attempt while
+  // CTRL.ENABLE is 0.
+  task automatic removed_disabled();
+    string label = "removed while disabled";
+    int unsigned fall_after = pick.range(0, 3000);
+    int unsigned drains;
+    int drain_seen;
+    int unsigned deregisters;
+    bit [127:0] record;
+    bit found;
+
+    add_silent(LINK);
+    wait_ranging_gate(LINK, label, found);
+    if (!found) return;
+    env.clocks(fall_after);
+    sw.write(`KD_A_CTRL, 0);
+    env.clocks(300);
+    drains = model.count[`KD_C_DRAIN_DONE];
+    drain_seen = drain_events(LINK);
+    deregisters = env.scoreboard.deregisters;
+    disable_link(LINK);
+    tb_info($sformatf("%s: CTRL.ENABLE 0 from %0d clocks after the ranging GATE", label, fall_after));
+    expect_link_state(LINK, `KD_ST_DRAINING, label);
+    refused(label);
+    expect_counter(`KD_C_DRAIN_DONE, drains, label);
+    if (env.scoreboard.deregisters != deregisters) tb_error($sformatf("%s: DEREGISTER while CTRL.ENABLE is 0", label));
+
+    // the rise lets the DEREGISTER go
+    env.clocks(200);
+    env.onus[LINK].range_mute = 0;
+    sw.write(`KD_A_CTRL, 1);
+    wait_deregister(deregisters, deregister_limit(), label, record, found);
+    if (!found) return;
+    check_deregister(record, LINK, label);
+    expect_freed(LINK, drains, drain_seen, label);
+
+    // The attempt from before the removal runs to its time-out, and adding
+    // the link before that would make it the attempt of the new add.
+    wait_attempt_end(LINK, label);
+    if (env.scoreboard.deregisters != deregisters + 1 || ranging_gates(LINK) != 1)
+      tb_error($sformatf("%s: %0d DEREGISTER records and %0d ranging GATEs, expected 1 each", label,
+                         env.scoreboard.deregisters - deregisters, ranging_gates(LINK)));
+    readd(deregisters, label);
+  endtask
+
+  // Link 2 carries traffic, and its ONU leaves one window unused. The link
+  // is removed while it awaits that window and drains when it retires.
+  task automatic removed_enabled();
+    string label = "removed while enabled";
+    int unsigned traffic_clocks = pick.range(2000, 6000);
+    int unsigned from;
+    int unsigned drains;
+    int drain_seen;
+    int unsigned deregisters;
+    bit [31:0] retire;
+    bit [127:0] record;
+    bit found;
+
+    env.onus[LINK].sources[LINK].mode = KD_SRC_ON_OFF;
+    env.clocks(traffic_clocks);
+    from = env.scoreboard.gates_per_link[LINK];
+    env.onus[LINK].mute_windows = 1_000_000;
+    wait_gate_count(LINK, from + 1, 400_000);
+    if (env.scoreboard.gates_per_link[LINK] == from || !model.awaiting[LINK]) begin
+      tb_error($sformatf("%s: no window for link %0d after %0d clocks of traffic", label, LINK, traffic_clocks));
+      return;
+    end
+    retire = model.window_e[LINK] + TIMEOUT;
+
+    drains = model.count[`KD_C_DRAIN_DONE];
+    drain_seen = drain_events(LINK);
+    deregisters = env.scoreboard.deregisters;
+    disable_link(LINK);
+    expect_link_state(LINK, `KD_ST_DRAINING, label);
+    refused(label);
+    env.onus[LINK].mute_windows = 0;
+    tb_info($sformatf("%s: refused commit done %0d TQ before the window retires, after %0d clocks of traffic", label,
+                      tdiff(retire, env.tb.now), traffic_clocks));
+    if (tdiff(retire, env.tb.now) < RETIRE_MARGIN)
+      tb_error($sformatf("%s: the refused commit ends %0d TQ before the window retires, less than %0d", label,
+                         tdiff(retire, env.tb.now), RETIRE_MARGIN));
+    if (env.scoreboard.deregisters != deregisters) tb_error($sformatf("%s: DEREGISTER before the retirement", label));
+
+    // the retirement ends the drain
+    wait_deregister(deregisters, 6 * longint'(tdiff(retire, env.tb.now)) + deregister_limit(), label, record, found);
+    if (!found) return;
+    if (tdiff(env.tb.now, retire) <= 0)
+      tb_error($sformatf("%s: DEREGISTER at %0d, before the window retires at %0d", label, env.tb.now, retire));
+    check_deregister(record, LINK, label);
+    expect_freed(LINK, drains, drain_seen, label);
+    readd(deregisters, label);
+  endtask
+
+  task automatic body();
+    start(TIMEOUT);
+    removed_disabled();
+    removed_enabled();
+    expect_counter(`KD_C_RANGE_FAIL, 0, "at the end");
+    expect_counter(`KD_C_COMMIT_ERR, 2, "at the end");
+
+    // a shorter time-out lets the windows retire sooner at the end
+    sw.set_param(`KD_GP_MISS_TMO, 600);
+    commit_ok();
   endtask
 endclass
 
@@ -2993,6 +3201,7 @@ function automatic kd_test_base create_test_discovery(string name, kd_env env);
     "range_load_disabled":      begin kd_test_range_load_disabled t = new(env); return t; end
     "range_load_meets_ack":     begin kd_test_range_load_meets_ack t = new(env); return t; end
     "drain_disabled":           begin kd_test_drain_disabled t = new(env); return t; end
+    "drain_reenable":           begin kd_test_drain_reenable t = new(env); return t; end
     "leave_disabled":           begin kd_test_leave_disabled t = new(env); return t; end
     "range_ack_disabled":       begin kd_test_range_ack_disabled t = new(env); return t; end
     default:                    return null;
