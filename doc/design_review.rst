@@ -566,3 +566,19 @@ and the interface specification.
        table say when the link becomes FREE.
      - ``drain_disabled`` and its framed line, ``kd_cfg_chk``
        (``a_drain_free_enabled``), ``kd_disc_chk`` (``a_defer_for_drain``)
+   * - DR-61
+     - Link 2 is ranging on a silent ONU when software writes ``CTRL`` = 0,
+       disables the link by a commit 300 clocks later and then enables it
+       again with its own ONU and LLID. The second commit passed every check
+       and landed, but a commit moves only a FREE link to RANGING, so the
+       link stayed DRAINING and became FREE with its entry enabled after the
+       rise. No REGISTER followed. With ``CTRL.ENABLE`` 1 the same happened
+       to a link enabled again before its missed window retired.
+     - high
+     - A commit fails with the new cause DRAINING (13) when a link enabled
+       in shadow is DRAINING as validation starts. Software adds a removed
+       link again after its DRAIN_DONE. A drain that ended in RANGING
+       instead would have let a landed commit take effect only after the
+       drain, which can outlast two polling cycles.
+     - ``drain_reenable`` and its framed line, ``kd_cfg_check_chk``
+       (``a_draining_fails``, ``a_draining_cause``)

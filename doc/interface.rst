@@ -1199,12 +1199,12 @@ which it does only while ``CTRL.ENABLE`` is 1 and no discovery request,
 other DEREGISTER or ranging step holds its port. While ``CTRL.ENABLE`` is 0,
 a link whose drain has finished therefore stays DRAINING, and a commit that
 gives it another ONU or LLID fails with REBIND. A DRAINING link always becomes
-FREE, so software adds a removed link again by a commit after its DRAIN_DONE,
-and an earlier commit that enables it fails with DRAINING. No commit lands
-from the second clock after the take until the discovery unit has read the
-link's ONU and LLID, and a commit that lands in the clock after the take was
-checked while the link was DRAINING, so the record carries the values of the
-link that drained.
+FREE, so software adds a removed link again by a commit after its DRAIN_DONE.
+Until then every commit with the link enabled in shadow fails with DRAINING.
+No commit lands from the second clock after the take until the discovery unit
+has read the link's ONU and LLID, and a commit that lands in the clock after
+the take was checked while the link was DRAINING, so the record carries the
+values of the link that drained.
 
 Burst monitoring
 ----------------

@@ -756,6 +756,18 @@ Discovery and ranging
        carrying the link's own ONU and LLID, then FREE with its count and
        DRAIN_DONE event, and with ``CTRL.ENABLE`` 1 the link FREE at once
        and the rebinding commit landing
+   * - ``drain_reenable``, ``frame:drain_reenable``
+     - link 2 removed during its ranging attempt with ``CTRL.ENABLE`` 0
+       (falling 0 to 3,000 clocks after its ranging GATE), then removed
+       again with ``CTRL.ENABLE`` 1 after 2,000 to 6,000 clocks of traffic
+       while it awaits a window its ONU leaves unused, each time followed
+       by a commit that enables it with its own ONU and LLID
+     - both commits failing with DRAINING, epoch unchanged and the link
+       still DRAINING, the DEREGISTER with its own ONU and LLID after the
+       rise or after the window retires, then FREE with its count and
+       event, and the same shadow entry landing after that, with one new
+       ranging GATE after the DEREGISTER, the link ACTIVE, granted and
+       RANGED with its round trip
    * - ``leave_disabled``, ``frame:leave_disabled``
      - with ``CTRL.ENABLE`` 0, a ranging attempt on a silent ONU that gives
        up, an ACTIVE link removed while it holds a token, another whose token
@@ -1272,11 +1284,11 @@ change and an unlabelled one fails. The test plan asks for these:
    * - commits with 0, 1, 16 and 256 changed entries, and a mode change
      - kd_reg_chk ``c_commit_none``, ``c_commit_one``,
        ``c_commit_sixteen``, ``c_commit_all``, ``c_mode_change``
-   * - every commit error cause of the polling build (1 to 10)
+   * - every commit error cause of the polling build (1 to 10 and 13)
      - kd_cfg_chk ``c_fail_base_sum``, ``c_fail_fa_peak``, ``c_fail_gmax``,
        ``c_fail_weight``, ``c_fail_margin``, ``c_fail_lookahead``,
        ``c_fail_limited_sum``, ``c_fail_rebind``, ``c_fail_rtt_range``,
-       ``c_fail_mode``
+       ``c_fail_mode``, ``c_fail_draining``
    * - the ledger binding, also in tiered mode with an assured part in the
        reserve
      - kd_alloc_chk ``c_ledger_binds``, ``c_ledger_binds_tiered_assured``
@@ -1692,7 +1704,7 @@ their behavioural models (``dv/gls/kd_gls_macros.v``).
 ================================  ============================================
 step (``make gls``)               result
 ================================  ============================================
-synthesis                         368,241 cells (37,424 flops), 28 macros
+synthesis                         378,911 cells (39,007 flops), 32 macros
 reset from X in Icarus            passed
 ``link_add`` 1 in Verilator       passed
 ================================  ============================================

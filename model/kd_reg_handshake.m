@@ -260,6 +260,7 @@ begin
   undefine shadow_onu;
 end;
 
+-- A commit that enables a DRAINING link fails with DRAINING and changes nothing, so it has no rule.
 rule "commit lands"
   (shadow_en & link_state = L_FREE) |
   (!shadow_en & (link_state = L_RANGING | link_state = L_ACTIVE))

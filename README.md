@@ -85,11 +85,11 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | framed build, same at 256 links, `MAP_LEAD` 240 TQ | reported, no target | header mean 14,139 and max 25,223 clocks, entry mean 14,199 and max 25,255 clocks | `make test` (`frame:steady_256`) |
 | block's own utilization (`UTIL_GRANTED` over `UTIL_INTERVAL`) against the scoreboard | equal within one window per interval end | 58.68% against 58.68% (limited), 95.69% against 95.69% (P2) | `make test` (`util_limited`, `util_p2`) |
 | per-link granted, used and wasted counters after traffic with faults | equal to the model | equal on 24 links, granted = used + wasted on every link | `make test` (`stat_counters`, `stat_read_clear`) |
-| worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing, the write-frame floor of kd_tl_part, the discovery-window term of kd_bmon and the mends DR-52 to DR-60 | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
+| worst setup slack, slow corner, full polling build before placement, RTL before the frame-timer start sum, the placement-clock `RTT_MAX` of discovery windows, the reclaim ageing, the write-frame floor of kd_tl_part, the discovery-window term of kd_bmon and the mends DR-52 to DR-61 | no negative slack at 3.0 ns | +0.501 ns (input `mpcp_load` to kd_stat's utilization end register), +0.962 ns register to register (kd_bmon list tail to its collision register), +0.845 ns to outputs, 807,878 cells, 44 macros, 113,037 µm² | `make synth` |
 | worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +0.771 ns register to register (kd_fair slot operation to its table source register), +0.896 ns to outputs, 761,993 cells, 58 macros, 111,281 µm² | `make synth SYN_TOP=kd_top_frame` |
 | layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,466 nets routed, 0 violations, setup +490.8 ps (WC) and +842.4 ps (BC), hold +78.2 ps (WC) and +42.4 ps (BC), 3,214 cells, 395.5 µm² | `make pnr PNR_UNITS=kd_frame` |
 | layout of kd_ctx, 64 links, 32 ONUs, RAM flop limit 1,024 bits | as above | 31,558 nets routed, 0 violations, setup +129.5 ps (WC) and +661.6 ps (BC), hold +60.3 ps (WC) and +12.9 ps (BC), 30,512 cells, 6 macros, 11,788.1 µm² | `make pnr PNR_UNITS=kd_ctx` |
-| layout of kd_cfg, 128 links, 64 ONUs | as above | 13,576 nets routed, 0 violations, setup +258.8 ps (WC) and +715.4 ps (BC), hold +50.0 ps (WC) and +32.7 ps (BC), 12,330 cells, 1,491.9 µm² | `make pnr PNR_UNITS=kd_cfg` |
+| layout of kd_cfg, 128 links, 64 ONUs | as above | 13,563 nets routed, 0 violations, setup +302.8 ps (WC) and +747.1 ps (BC), hold +69.8 ps (WC) and +32.7 ps (BC), 12,312 cells, 1,479.0 µm² | `make pnr PNR_UNITS=kd_cfg` |
 | layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
 | layout of kd_gq, 16 entries | as above | 27,851 nets routed, 0 violations, setup +585.7 ps (WC) and +936.3 ps (BC), hold +66.1 ps (WC) and +36.6 ps (BC), 27,684 cells, 3,995.7 µm² | `make pnr PNR_UNITS=kd_gq` |
 | layout of kd_stat, 128 links | as above | 11,627 nets routed, 0 violations, setup +941.9 ps (WC) and +1,570.5 ps (BC), hold +62.0 ps (WC) and +16.6 ps (BC), 11,256 cells, 6 macros, 3,211.9 µm² | `make pnr PNR_UNITS=kd_stat` |
@@ -98,7 +98,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | layout of kd_rpt, 32 links | as above | 32,895 nets routed, 0 violations, setup +516.1 ps (WC) and +935.1 ps (BC), hold +64.6 ps (WC) and +27.6 ps (BC), 31,967 cells, 4,201.7 µm² | `make pnr PNR_UNITS=kd_rpt` |
 | layout of kd_alloc, 32 links | as above | 39,976 nets routed, 0 violations, setup +917.0 ps (WC) and +1,555.8 ps (BC), hold +73.6 ps (WC) and +29.9 ps (BC), 39,793 cells, 5,781.2 µm² | `make pnr PNR_UNITS=kd_alloc` |
 | layout of kd_bmon, 32 links, 64-window list, RTL before discovery windows left the same-ONU term (DR-51) | as above | 34,000 nets routed, 0 violations, setup +570.1 ps (WC) and +880.6 ps (BC), hold +76.0 ps (WC) and +29.0 ps (BC), 33,398 cells, 3 macros, 5,144.6 µm² | `make pnr PNR_UNITS=kd_bmon` |
-| gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, same RTL as the whole-build synthesis | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed on the netlist in Verilator, 377,058 cells, 32 macros | `make gls` |
+| gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, present RTL | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed on the netlist in Verilator, 378,911 cells, 32 macros | `make gls` |
 
 The limited-mode and P2 sweeps of the reference paper's section IV.C, measured by `knee_limited` and `knee_p2` in `make test`, against the paper's equations (19) and (23) at the carried load of links 2 to 16:
 
@@ -136,7 +136,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 | kd_frame | 2,793 | 0 | 356 | +0.732 |
 | kd_disc | 17,662 | 0 | 2,294 | +0.531 |
 | kd_bmon | 57,270 | 14 | 10,966 | +0.750 |
-| kd_cfg | 12,340 | 0 | 1,568 | +0.486 |
+| kd_cfg | 13,122 | 0 | 1,621 | +0.490 |
 | kd_stat | 12,498 | 12 | 4,988 | +1.158 |
 
 ## Known issues
@@ -149,8 +149,8 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - `c_window_deferred` is waived without being shown unreachable, because only a REPORT decided four clocks late after a window re-read could meet it. `c_place_at_load` is waived as unreachable from the ports.
 - `knee_limited` at time scale 8 rests on the delay it measures in every run, because only scales up to 4 keep the a-priori bound.
 - `make pnr` has passed kd_map, kd_stat, kd_bmon, kd_frame, kd_cfg, kd_disc, kd_alloc, kd_gq, kd_rpt, kd_tl and kd_ctx (kd_bmon on RTL before DR-51). kd_reg and kd_fair have no finished layout, because each detailed route needs 16 GB or more and could not run beside the others: kd_reg was stopped in its second iteration with 7,015 violations after the first (2,820 of them M2 end-of-line keep-out, 16.2 GB) and kd_fair reached global routing only.
-- Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51) and the mends DR-52 to DR-60, because neither whole build is placed. The units those mends changed were synthesized again alone (see the table above).
-- `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the same RTL as the whole-build synthesis, because the full netlist and the vendor cell models exceed the memory of the simulators.
+- Both whole builds meet 3.0 ns only before placement, on RTL before the frame-timer start sum, the placement-clock `RTT_MAX`, the reclaim ageing, the write-frame floor and the burst monitor's discovery-window term (DR-43 to DR-48, DR-51) and the mends DR-52 to DR-61, because neither whole build is placed. The units those mends changed were synthesized again alone (see the table above).
+- `make gls` runs the reset check and one test on a netlist of 32 links and 16 ONUs with cells rewritten as assignments, on the present RTL, because the full netlist and the vendor cell models exceed the memory of the simulators.
 - After a commit that lowers `RX_TOLERANCE`, a REPORT near the edge of a window placed before it can count `DROP_WINDOW` while its burst is judged on time with the window's own tolerance, as the specification states.
 - A GATE that waits at a full expected-window list keeps its start, so a long wait ends in a cancellation at its deadline (`bmon_list_full`).
 - The 48-bit statistics counters saturate only in the kd_stat bench, because the top-level tests cannot reach 2^48 quanta.
