@@ -103,7 +103,17 @@ module kd_cfg #(
 
   // Commits do not depend on CTRL.ENABLE. A drain ends when kd_disc takes its DEREGISTER
   // request, which it does only while CTRL.ENABLE is 1.
-  wire                unused_enable = ctrl_enable;
+  wire             unused_enable = ctrl_enable;
+
+  // DRAINING LINKS
+  wire [NLINK-1:0] draining_vec;
+
+  genvar link;
+  generate
+    for (link = 0; link < NLINK; link = link + 1) begin : g_draining
+      assign draining_vec[link] = (st_vec[link*`KD_ST_W+:`KD_ST_W] == `KD_ST_DRAINING);
+    end
+  endgenerate
 
   // VALIDATION
   reg  [         2:0] commit_reg;
@@ -123,6 +133,7 @@ module kd_cfg #(
       .gp_active    (gp_active),
       .st_vec       (st_vec),
       .en_shadow_vec(en_shadow_vec),
+      .draining_vec (draining_vec),
       .done         (check_done),
       .fail         (check_fail),
       .cause        (check_cause),
@@ -271,24 +282,16 @@ module kd_cfg #(
 
   // DRAIN CANDIDATES
   // Three registered steps: candidate bits, first per group of 16, first group.
-  reg  [     NLINK-1:0] candidate_reg;
-  reg  [    NGROUP-1:0] group_any_reg;
-  reg  [  NGROUP*4-1:0] group_first_reg;
-  reg                   found_reg;
-  reg  [`KD_LINK_W-1:0] found_link_reg;
-  wire [     NLINK-1:0] draining_vec;
+  reg     [     NLINK-1:0] candidate_reg;
+  reg     [    NGROUP-1:0] group_any_reg;
+  reg     [  NGROUP*4-1:0] group_first_reg;
+  reg                      found_reg;
+  reg     [`KD_LINK_W-1:0] found_link_reg;
 
-  genvar link;
-  generate
-    for (link = 0; link < NLINK; link = link + 1) begin : g_draining
-      assign draining_vec[link] = (st_vec[link*`KD_ST_W+:`KD_ST_W] == `KD_ST_DRAINING);
-    end
-  endgenerate
-
-  integer group;
-  integer bit_index;
-  reg [NGROUP-1:0] group_any;
-  reg [NGROUP*4-1:0] group_first;
+  integer                  group;
+  integer                  bit_index;
+  reg     [    NGROUP-1:0] group_any;
+  reg     [  NGROUP*4-1:0] group_first;
 
   always @* begin
     group_any   = {NGROUP{1'b0}};

@@ -13,6 +13,7 @@ module kd_cfg_check #(
     input  wire [     `KD_GP_VW-1:0] gp_active,
     input  wire [NLINK*`KD_ST_W-1:0] st_vec,
     input  wire [         NLINK-1:0] en_shadow_vec,
+    input  wire [         NLINK-1:0] draining_vec,
     output reg                       done,
     output reg                       fail,
     output reg  [      `KD_CE_W-1:0] cause,
@@ -515,15 +516,7 @@ module kd_cfg_check #(
   // A drain ends in FREE whatever the link's entry holds, so a commit that enables a DRAINING link
   // fails. The states are taken in the start clock, because no link can enter DRAINING before this
   // commit lands.
-  wire [NLINK-1:0] draining_vec;
-  reg              draining_bad_reg;
-
-  genvar link_index;
-  generate
-    for (link_index = 0; link_index < NLINK; link_index = link_index + 1) begin : g_draining
-      assign draining_vec[link_index] = (st_vec[link_index*`KD_ST_W+:`KD_ST_W] == `KD_ST_DRAINING);
-    end
-  endgenerate
+  reg draining_bad_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
