@@ -89,7 +89,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | worst setup slack, slow corner, full framed build before placement, same RTL | no negative slack at 3.0 ns | +0.556 ns (input `mpcp_load` to kd_stat's utilization end register), +0.771 ns register to register (kd_fair slot operation to its table source register), +0.896 ns to outputs, 761,993 cells, 58 macros, 111,281 µm² | `make synth SYN_TOP=kd_top_frame` |
 | layout of kd_frame, default parameters | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | 3,466 nets routed, 0 violations, setup +490.8 ps (WC) and +842.4 ps (BC), hold +78.2 ps (WC) and +42.4 ps (BC), 3,214 cells, 395.5 µm² | `make pnr PNR_UNITS=kd_frame` |
 | layout of kd_ctx, 64 links, 32 ONUs, RAM flop limit 1,024 bits | as above | 31,558 nets routed, 0 violations, setup +129.5 ps (WC) and +661.6 ps (BC), hold +60.3 ps (WC) and +12.9 ps (BC), 30,512 cells, 6 macros, 11,788.1 µm² | `make pnr PNR_UNITS=kd_ctx` |
-| layout of kd_cfg, 128 links, 64 ONUs | as above | 13,563 nets routed, 0 violations, setup +302.8 ps (WC) and +747.1 ps (BC), hold +69.8 ps (WC) and +32.7 ps (BC), 12,312 cells, 1,479.0 µm² | `make pnr PNR_UNITS=kd_cfg` |
+| layout of kd_cfg, 128 links, 64 ONUs | as above | 13,695 nets routed, 0 violations, setup +109.4 ps (WC) and +660.0 ps (BC), hold +65.1 ps (WC) and +31.5 ps (BC), 12,451 cells, 1,492.6 µm² | `make pnr PNR_UNITS=kd_cfg` |
 | layout of kd_map, 128-window store | as above | 18,211 nets routed, 0 violations, setup +676.6 ps (WC) and +926.6 ps (BC), hold +69.7 ps (WC) and +26.8 ps (BC), 17,762 cells, 4 macros, 3,484.6 µm² | `make pnr PNR_UNITS=kd_map` |
 | layout of kd_gq, 16 entries | as above | 27,851 nets routed, 0 violations, setup +585.7 ps (WC) and +936.3 ps (BC), hold +66.1 ps (WC) and +36.6 ps (BC), 27,684 cells, 3,995.7 µm² | `make pnr PNR_UNITS=kd_gq` |
 | layout of kd_stat, 128 links | as above | 11,627 nets routed, 0 violations, setup +941.9 ps (WC) and +1,570.5 ps (BC), hold +62.0 ps (WC) and +16.6 ps (BC), 11,256 cells, 6 macros, 3,211.9 µm² | `make pnr PNR_UNITS=kd_stat` |
@@ -136,7 +136,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 | kd_frame | 2,793 | 0 | 356 | +0.732 |
 | kd_disc | 17,662 | 0 | 2,294 | +0.531 |
 | kd_bmon | 57,270 | 14 | 10,966 | +0.750 |
-| kd_cfg | 13,122 | 0 | 1,621 | +0.490 |
+| kd_cfg | 13,150 | 0 | 1,628 | +0.477 |
 | kd_stat | 12,498 | 12 | 4,988 | +1.158 |
 
 ## Known issues
@@ -172,3 +172,5 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 - The kd_gq unit bench ignores `+SEED`, and the kd_tl bench fails at Verilator seed 2 (a link 6 window placed before the model's rule, then `a_load_order_announced`) on the RTL before this change as well. CI runs both at their fixed seed, and the kd_tl failure has not been investigated.
 - No test makes a leader's deadline decide a bundle, so the deadline check with the leader's placement `MAC_MARGIN` has not been seen to fail.
 - The reference model decides the request held at a commit again with the new values, but not a REPORT that it dropped at `s_rpt` between the commit point and the landing, which the block decides with the new values.
+- `reconfig_tiered` fails at seeds 5 and 6, which are not in the test list, on the present RTL and on the RTL before the DRAINING check alike: seed 5 with a ranging GATE for link 16 that the model does not expect, at the first add of links 16 and 17, and seed 6 with a grant of 146 quanta for link 16 where the model gives 141. Neither was looked into, so it is not known whether the block or the model is wrong.
+- `reconfig_weighted`, `reconfig_tiered` and `latency_modes` add a removed link again once the reference model shows it FREE, which the model does at the end of the drain, a few clocks before the block takes the DEREGISTER. The commit follows about 40 to 50 clocks later. A take delayed beyond that, for example behind a long `m_gate` stall, would fail that commit with DRAINING while the model expects it to land. This was estimated by reading and has not been seen in a run.
