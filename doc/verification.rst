@@ -1184,7 +1184,7 @@ than an xfail run fails, a passing run left no data, or a waiver no longer
 matches its line or waives a point that was hit. A unit below 90% is marked but
 does not fail the target on its own.
 
-The last ``bash .ci/run`` (commit 5ca1119, see Continuous integration) gave
+The last ``bash .ci/run`` (commit a2f56de, see Continuous integration) gave
 these figures per unit (``make coverage COV_REUSE=1``):
 
 ==========  ================  ================  ======
@@ -1192,7 +1192,7 @@ unit        lines             branches          waived
 ==========  ================  ================  ======
 kd_alloc    85/85 100.0%      104/106 98.1%     0
 kd_bmon     87/87 100.0%      106/107 99.1%     0
-kd_cfg      119/119 100.0%    126/127 99.2%     0
+kd_cfg      124/124 100.0%    128/129 99.2%     0
 kd_core     0/0 100.0%        10/10 100.0%      0
 kd_ctx      94/94 100.0%      75/75 100.0%      0
 kd_disc     157/159 98.7%     210/210 100.0%    1
@@ -1202,12 +1202,12 @@ kd_frame    11/11 100.0%      20/20 100.0%      0
 kd_gq       33/33 100.0%      30/30 100.0%      0
 kd_map      83/83 100.0%      64/64 100.0%      0
 kd_ram      3/3 100.0%        12/12 100.0%      0
-kd_reg      180/180 100.0%    167/168 99.4%     0
+kd_reg      180/180 100.0%    168/168 100.0%    0
 kd_rpt      161/161 100.0%    155/155 100.0%    0
 kd_rr       5/5 100.0%        4/4 100.0%        0
 kd_stat     31/31 100.0%      62/62 100.0%      0
 kd_tl       262/262 100.0%    303/305 99.3%     0
-all         1751/1753 99.9%   1852/1861 99.5%   19
+all         1756/1758 99.9%   1855/1863 99.6%   19
 ==========  ================  ================  ======
 
 The branch of kd_cfg not reached is a DRAIN_DONE event that waits for the
@@ -1732,19 +1732,19 @@ fails all its tests, xfail or not. Build options stay at
 ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``, because ``-O2`` cost several
 times the build for a few percent of run time.
 
-The last ``bash .ci/run`` ran on a clean clone of commit 5ca1119 (the
+The last ``bash .ci/run`` ran on a clean clone of commit a2f56de (the
 present RTL and tests) with an empty HOME on all eight cores of an otherwise
 idle machine.
 
 =========================================  =====================================
 target                                     result
 =========================================  =====================================
-``make test``                              126 passed, 0 failed, 4 xfail
+``make test``                              128 passed, 0 failed, 4 xfail
                                            (``range_ack_disabled`` in both
                                            builds, ``frame:time_load_presented``,
                                            ``restart_latency``)
 ``make coverage``                          passed: lines 99.9%, branches
-                                           99.5%, 105 of 107 cover points
+                                           99.6%, 106 of 108 cover points
                                            hit, 2 waived
 ``make lint``, ``make elab``               passed
 ``make formal``                            kd_gq and kd_tl proved by
@@ -1752,7 +1752,7 @@ target                                     result
 ``make mutants``                           39 rows: 38 killed, m029 waived
 =========================================  =====================================
 
-The same script then ran on a second clean clone of 5ca1119 pinned with
+The same script then ran on a second clean clone of a2f56de pinned with
 ``taskset`` to two cores, with the other six idle. Every target passed with
 the same results. Seconds per target (lint, elab and formal ran beside test
 and coverage; CPU is user plus system time):
@@ -1761,18 +1761,17 @@ and coverage; CPU is user plus system time):
 target      eight       CPU        two cores   CPU
             cores
 ==========  ==========  =========  ==========  =========
-test        1,099       8,509      3,899       7,766
-coverage    2           2          2           2
-lint        42          30         79          27
-elab        57          43         87          38
-formal      185         186        222         174
-mutants     457         1,976      1,280       1,801
-ci          1,558       10,746     5,182       9,808
+test        1,077       8,350      4,393       8,736
+coverage    3           3          3           3
+lint        40          30         91          29
+elab        55          44         94          39
+formal      207         208        256         191
+mutants     489         2,087      1,451       2,038
+ci          1,569       10,722     5,848       11,036
 ==========  ==========  =========  ==========  =========
 
-Both runs meet their limits, the two-core run by only 4 minutes. The margin
-depends on the machine more than on the tests. Two days earlier the merge
-f472e23, with the same RTL and with tests that differ only by the command
-read-back of ``regmap`` and a shared helper in ``drain_disabled``, took
-2,131 s on eight cores (14,758 CPU s) and 8,264 s on two (15,822 CPU s),
-beyond the 90-minute limit and the 120-minute stop.
+The eight-core run meets its aim of half an hour. The two-core run is
+7.5 minutes beyond the 90-minute limit, though inside the 120-minute stop.
+The margin depends on the machine more than on the tests. Two days earlier
+5ca1119, before the DRAINING check and without ``drain_reenable``, took
+5,182 s on two cores (9,808 CPU s), and before that the merge f472e23 took 8,264 s.

@@ -141,7 +141,7 @@ Sizes of the units, each synthesized alone at full size (256 links, 128 ONUs) wi
 
 ## Known issues
 
-- CI fits its budget with little margin, and not on every day on this machine. `bash .ci/run` on a clean clone of 5ca1119 (the present RTL and tests) with an empty HOME passed every target on eight idle cores in 1,558 s (`make ci`, 10,746 CPU s; `make test` 126 passed, 0 failed, 4 xfail; coverage lines 99.9%, branches 99.5%, 105 of 107 cover points hit and 2 waived; mutants 38 of 39 killed, m029 waived), and pinned to two cores in 5,182 s, 4 minutes inside the 90-minute limit. Two days earlier the same RTL, with the tests but for the `regmap` command read-back and a shared helper in `drain_disabled` (merge f472e23), took 2,131 s on eight cores and 8,264 s on two, beyond the limit and the 120-minute stop, so the machine's speed alone decides the two-core run. The long tests (`frame:long_window`, `frame:steady_256`, `steady_256`) and the mutant builds are where to cut; nothing was cut here.
+- CI does not always fit its two-core budget on this machine. `bash .ci/run` on a clean clone of a2f56de (the present RTL and tests) with an empty HOME passed every target on eight idle cores in 1,569 s (`make ci`, 10,722 CPU s; `make test` 128 passed, 0 failed, 4 xfail; coverage lines 99.9%, branches 99.6%, 106 of 108 cover points hit and 2 waived; mutants 38 of 39 killed, m029 waived), and pinned to two cores it passed in 5,848 s, 7.5 minutes beyond the 90-minute limit and inside the 120-minute stop. Two days earlier 5ca1119, with the RTL before the DRAINING check and without `drain_reenable` (about 35 CPU s in both builds), took 5,182 s on two cores, and f472e23 took 8,264 s, so the machine's speed decides the two-core run more than the tests do. The long tests (`frame:long_window`, `frame:steady_256`, `steady_256`) and the mutant builds are where to cut; nothing was cut here.
 - In weighted and tiered mode, a REPORT held at a commit that re-derives more than about six links misses the 96-clock target (124 clocks for 16 links, 916 and 919 for 256 in `commit_latency`), because the intake and kd_fair take about 3.4 clocks per re-derived link. Limited mode meets it at every commit size.
 - After a restart with a RETIRE pending on each of 256 links, REPORTs wait behind the re-polls of unserved links and miss the 96-clock target (3,116 clocks during the release, 274 just after it, in `restart_latency`, xfail), because the specification serves those re-polls first.
 - A variant that sent the re-derivation table requests back to back failed `ledger_binds_tiered` and `reconfig_weighted`, and a rebuilt variant passed both, so the cause is not known. The product does not use that variant.
