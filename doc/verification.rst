@@ -1704,7 +1704,7 @@ their behavioural models (``dv/gls/kd_gls_macros.v``).
 ================================  ============================================
 step (``make gls``)               result
 ================================  ============================================
-synthesis                         378,911 cells (39,007 flops), 32 macros
+synthesis                         378,792 cells (39,007 flops), 32 macros
 reset from X in Icarus            passed
 ``link_add`` 1 in Verilator       passed
 ================================  ============================================

@@ -98,7 +98,7 @@ Simulation uses Verilator with `--assert`, random initial state and the bound ch
 | layout of kd_rpt, 32 links | as above | 32,895 nets routed, 0 violations, setup +516.1 ps (WC) and +935.1 ps (BC), hold +64.6 ps (WC) and +27.6 ps (BC), 31,967 cells, 4,201.7 µm² | `make pnr PNR_UNITS=kd_rpt` |
 | layout of kd_alloc, 32 links | as above | 39,976 nets routed, 0 violations, setup +917.0 ps (WC) and +1,555.8 ps (BC), hold +73.6 ps (WC) and +29.9 ps (BC), 39,793 cells, 5,781.2 µm² | `make pnr PNR_UNITS=kd_alloc` |
 | layout of kd_bmon, 32 links, 64-window list, RTL before discovery windows left the same-ONU term (DR-51) | as above | 34,000 nets routed, 0 violations, setup +570.1 ps (WC) and +880.6 ps (BC), hold +76.0 ps (WC) and +29.0 ps (BC), 33,398 cells, 3 macros, 5,144.6 µm² | `make pnr PNR_UNITS=kd_bmon` |
-| gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, present RTL | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed on the netlist in Verilator, 378,911 cells, 32 macros | `make gls` |
+| gate-level check, polling build at 32 links, 16 ONUs, 8 GATE entries, present RTL | every control output known after reset from X, `link_add` passes | `gls_reset` passed in Icarus, `link_add` 1 passed on the netlist in Verilator, 378,792 cells, 32 macros | `make gls` |
 
 The limited-mode and P2 sweeps of the reference paper's section IV.C, measured by `knee_limited` and `knee_p2` in `make test`, against the paper's equations (19) and (23) at the carried load of links 2 to 16:
 
